@@ -1,0 +1,111 @@
+// Register map
+// Included inside module bodies. Offsets are byte addresses on the APB port.
+
+localparam integer AMV_APB_ADDR_W = 16;
+localparam integer AMV_APB_DATA_W = 32;
+
+// Identification
+localparam [15:0] AMV_REG_ID = 16'h0000;
+localparam [15:0] AMV_REG_BUILD = 16'h0004;
+localparam [31:0] AMV_ID_VALUE = 32'h414D_5601;
+localparam integer AMV_BUILD_INLINE_BIT = 0;
+
+// Control and status, not shadowed
+localparam [15:0] AMV_REG_CTRL = 16'h0008;
+localparam integer AMV_CTRL_ENABLE_BIT = 0;
+localparam integer AMV_CTRL_STOP_BIT = 1;
+localparam [15:0] AMV_REG_COMMIT = 16'h000C;
+localparam integer AMV_COMMIT_PENDING_BIT = 0;
+localparam [15:0] AMV_REG_STATUS = 16'h0010;
+localparam integer AMV_STATUS_IDLE_BIT = 0;
+localparam integer AMV_STATUS_BUSY_BIT = 1;
+localparam integer AMV_STATUS_DESC_FULL_BIT = 2;
+localparam integer AMV_STATUS_WARP_VALID_BIT = 3;
+localparam [15:0] AMV_REG_IRQ_STATUS = 16'h0014;
+localparam [15:0] AMV_REG_IRQ_ENABLE = 16'h0018;
+localparam integer AMV_IRQ_W = 10;
+localparam integer AMV_IRQ_FRAME_DONE_BIT = 0;
+localparam integer AMV_IRQ_SOLVE_FAIL_BIT = 1;
+localparam integer AMV_IRQ_DEADLINE_BIT = 2;
+localparam integer AMV_IRQ_TRUNCATED_BIT = 3;
+localparam integer AMV_IRQ_CONFIG_ERROR_BIT = 4;
+localparam integer AMV_IRQ_AXI_ERROR_BIT = 5;
+localparam integer AMV_IRQ_LATE_BIT = 6;
+localparam integer AMV_IRQ_UNDERRUN_BIT = 7;
+localparam integer AMV_IRQ_SCENE_CUT_BIT = 8;
+localparam integer AMV_IRQ_STOPPED_BIT = 9;
+localparam [15:0] AMV_REG_ERROR_INFO = 16'h001C;
+localparam [15:0] AMV_REG_SCRATCH_LO = 16'h0020;
+localparam [15:0] AMV_REG_SCRATCH_HI = 16'h0024;
+localparam [15:0] AMV_REG_WDOG_BUDGET = 16'h0028;
+
+// Frame descriptor staging and queue (memory-to-memory build)
+localparam [15:0] AMV_REG_DESC_IN_LO = 16'h0040;
+localparam [15:0] AMV_REG_DESC_IN_HI = 16'h0044;
+localparam [15:0] AMV_REG_DESC_IN_STRIDE = 16'h0048;
+localparam [15:0] AMV_REG_DESC_OUT_LO = 16'h004C;
+localparam [15:0] AMV_REG_DESC_OUT_HI = 16'h0050;
+localparam [15:0] AMV_REG_DESC_OUT_STRIDE = 16'h0054;
+localparam [15:0] AMV_REG_DESC_PUSH = 16'h0058;
+localparam integer AMV_DESC_FLUSH_BIT = 0;
+localparam [15:0] AMV_REG_DESC_STATUS = 16'h005C;
+localparam integer AMV_DESC_DEPTH = 4;
+
+// Shadow registers, copied into the frame context at slot start
+localparam [15:0] AMV_REG_SHADOW_FIRST = 16'h0100;
+localparam [15:0] AMV_REG_IN_SIZE = 16'h0100;
+localparam [15:0] AMV_REG_IN_FORMAT = 16'h0104;
+localparam integer AMV_FMT_TOP_BOTTOM_BIT = 0;
+localparam integer AMV_FMT_HALF_RES_BIT = 1;
+localparam integer AMV_FMT_SMALL_ANA_BIT = 2;
+localparam [15:0] AMV_REG_ANA_STEP = 16'h0108;
+localparam [15:0] AMV_REG_GRID_SIZE = 16'h010C;
+localparam [15:0] AMV_REG_GRID_STEP = 16'h0110;
+localparam [15:0] AMV_REG_GRID_RECIP = 16'h0114;
+localparam [15:0] AMV_REG_FEAT_CFG = 16'h0118;
+localparam [15:0] AMV_REG_MATCH_CFG = 16'h011C;
+localparam [15:0] AMV_REG_MATCH_RANGE = 16'h0120;
+localparam [15:0] AMV_REG_LAMBDA_T = 16'h0124;
+localparam [15:0] AMV_REG_LAMBDA_PT = 16'h0128;
+localparam [15:0] AMV_REG_LAMBDA_SAL = 16'h012C;
+localparam [15:0] AMV_REG_LAMBDA_EDGE = 16'h0130;
+localparam [15:0] AMV_REG_ANCHOR = 16'h0134;
+localparam [15:0] AMV_REG_SCENE_CUT = 16'h0138;
+localparam [15:0] AMV_REG_VIEW_CFG = 16'h013C;
+localparam [15:0] AMV_REG_VIEW_K0 = 16'h0140;
+localparam [15:0] AMV_REG_PANEL_SIZE = 16'h0164;
+localparam [15:0] AMV_REG_PANEL_STEP = 16'h0168;
+localparam [15:0] AMV_REG_LATTICE = 16'h016C;
+localparam [15:0] AMV_REG_SIGMA2_DISP = 16'h0170;
+localparam [15:0] AMV_REG_OUT_DELAY = 16'h0174;
+localparam [15:0] AMV_REG_ZERO_CODE = 16'h0178;
+localparam [15:0] AMV_REG_SHADOW_LAST = 16'h0178;
+localparam integer AMV_SHADOW_WORDS = 31;
+
+// Counters, read-only
+localparam [15:0] AMV_REG_CNT_FRAMES_IN = 16'h0200;
+localparam [15:0] AMV_REG_CNT_FRAMES_OUT = 16'h0204;
+localparam [15:0] AMV_REG_CNT_TRUNCATED = 16'h0208;
+localparam [15:0] AMV_REG_CNT_DEADLINE = 16'h020C;
+localparam [15:0] AMV_REG_CNT_SOLVE_FAIL = 16'h0210;
+localparam [15:0] AMV_REG_CNT_SCENE_CUT = 16'h0214;
+localparam [15:0] AMV_REG_CNT_MATCHES = 16'h0218;
+localparam [15:0] AMV_REG_CNT_SOLVE_CYCLES = 16'h021C;
+localparam [15:0] AMV_REG_CNT_OUT_DISCARD = 16'h0220;
+localparam [15:0] AMV_REG_CNT_UNDERRUN = 16'h0224;
+localparam [15:0] AMV_REG_SUM_EMITTED_LO = 16'h0240;
+localparam [15:0] AMV_REG_SUM_EMITTED_HI = 16'h0244;
+localparam [15:0] AMV_REG_SUM_RETIRED_LO = 16'h0248;
+localparam [15:0] AMV_REG_SUM_RETIRED_HI = 16'h024C;
+localparam [15:0] AMV_REG_SUM_LATE_LO = 16'h0250;
+localparam [15:0] AMV_REG_SUM_LATE_HI = 16'h0254;
+localparam [15:0] AMV_REG_SUM_EARLY_LO = 16'h0258;
+localparam [15:0] AMV_REG_SUM_EARLY_HI = 16'h025C;
+localparam [15:0] AMV_REG_SUM_DISCARD_LO = 16'h0260;
+localparam [15:0] AMV_REG_SUM_DISCARD_HI = 16'h0264;
+localparam [15:0] AMV_REG_CNT_LATE = 16'h0268;
+localparam [15:0] AMV_REG_CNT_EARLY = 16'h026C;
+
+// Microcode program window: two words an instruction, low word first
+localparam [15:0] AMV_PROG_BASE = 16'h1000;
+localparam [15:0] AMV_PROG_LAST = 16'h17FC;
