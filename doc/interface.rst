@@ -1,0 +1,499 @@
+Aude-MVS interface specification
+================================
+
+Aude-MVS converts frame-packed stereo video into up to nine interleaved views
+for a slanted-lenticular panel. You control it through an APB4 register port,
+it signals events on one level interrupt, and it keeps its solver buffers and
+warps in DRAM behind a 256-bit AXI4 master. Two builds share the core and
+differ in their video ports: the inline build takes an AXI4-Stream input and
+drives the panel stream on its own clock, and the memory-to-memory (m2m) build
+reads stereo frames from DRAM and writes the interleaved frame back.
+
+This page specifies what is seen at the ports and registers. The solver number
+format is given in *Solver number format* (``solver_format.rst``), the AXI
+rules and the behaviour across a core reset in *AXI master and clock crossing*
+(``axi.rst``), and the internal unit interfaces in *Unit interfaces*
+(``units.rst``).
+
+Ports
+-----
+
+Common ports
+~~~~~~~~~~~~
+
+=================  =====  =====  ==========================================
+Port               Dir    Width  Description
+=================  =====  =====  ==========================================
+``clk``            in     1      Core clock, 600 MHz
+``rst_n``          in     1      Core reset, active low, asynchronous
+``por_n``          in     1      Power-on reset of the AXI port guard,
+                                 active low; tie to the chip's power-on
+                                 reset, never to ``rst_n``
+``apb_psel``       in     1      APB4 select
+``apb_penable``    in     1      APB4 enable
+``apb_pwrite``     in     1      APB4 write
+``apb_paddr``      in     16     Byte address
+``apb_pwdata``     in     32     Write data
+``apb_pstrb``      in     4      Write strobes
+``apb_pprot``      in     3      Protection, ignored
+``apb_prdata``     out    32     Read data
+``apb_pready``     out    1      Ready
+``apb_pslverr``    out    1      Error response
+``irq``            out    1      Level interrupt, high while any enabled
+                                 status bit is set
+``axi_aw*``        out    \-     Write address: ``awid[3:0]``,
+                                 ``awaddr[39:0]``, ``awlen[7:0]``,
+                                 ``awsize[2:0]``, ``awburst[1:0]``,
+                                 ``awcache[3:0]``, ``awprot[2:0]``,
+                                 ``awvalid``; ``awready`` is an input
+``axi_w*``         out    \-     Write data: ``wdata[255:0]``,
+                                 ``wstrb[31:0]``, ``wlast``, ``wvalid``;
+                                 ``wready`` is an input
+``axi_b*``         in     \-     Write response: ``bid[3:0]``,
+                                 ``bresp[1:0]``, ``bvalid``; ``bready`` is
+                                 an output
+``axi_ar*``        out    \-     Read address, as the write address
+                                 (``arid`` .. ``arvalid``); ``arready`` is an
+                                 input
+``axi_r*``         in     \-     Read data: ``rid[3:0]``, ``rdata[255:0]``,
+                                 ``rresp[1:0]``, ``rlast``, ``rvalid``;
+                                 ``rready`` is an output
+=================  =====  =====  ==========================================
+
+Every AXI port name carries the prefix ``axi_`` (for example ``axi_awvalid``).
+Bursts are INCR, 32 bytes a beat, at most 16 beats, and never cross a 4 KB
+boundary. ``awcache`` and ``arcache`` are ``0011`` and ``awprot`` and
+``arprot`` are ``000``.
+
+Inline build (``amv_inline_top``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The inline build adds a video input on the core clock and a video output on
+the panel clock.
+
+=================  =====  =====  ==========================================
+Port               Dir    Width  Description
+=================  =====  =====  ==========================================
+``panel_clk``      in     1      Panel clock, 594 MHz
+``panel_rst_n``    in     1      Panel reset, active low, asynchronous
+``vin_tdata``      in     32     Pixel {2'b0, R[9:0], G[9:0], B[9:0]}
+``vin_tuser``      in     1      Start of frame, on the first pixel
+``vin_tlast``      in     1      End of line, on the last pixel of a line
+``vin_tvalid``     in     1      Valid
+``vin_tready``     out    1      Ready
+``vout_tdata``     out    32     Panel pixel, same format
+``vout_tuser``     out    1      Start of frame
+``vout_tlast``     out    1      End of line
+``vout_tvalid``    out    1      Valid
+``vout_tready``    in     1      Ready
+=================  =====  =====  ==========================================
+
+The memory-to-memory build (``amv_m2m_top``) has the common ports only.
+
+Clocks and resets
+-----------------
+
+Each clock has its own reset, asserted asynchronously and released through a
+synchronizer inside the block, so the first cycle after a reset ends is the
+second rising edge of the clock after the reset input rises. No port accepts a
+transfer while the logic behind it is in reset.
+
+Core reset alone
+  The block returns to its reset state: registers at their reset values,
+  descriptor queue empty, no warp valid. ``apb_pready`` is low during the reset
+  and an APB access that was in progress when it was asserted ends with
+  ``apb_pready`` high in the first cycle after the reset ends, with read data
+  zero and ``apb_pslverr`` high. ``vin_tready`` is low. The AXI port guard
+  finishes the transactions already presented on the AXI port, as *AXI master
+  and clock crossing* describes, and accepts no new request from the core until
+  none is outstanding. An APB access in the first cycle after the reset ends is
+  served normally. The output FIFO toward the panel clock is emptied and its
+  read side sees no word written before the reset.
+
+Panel reset alone (inline build)
+  The output FIFO is emptied on both sides. The core discards output until the
+  next input start of frame and counts each discarded pixel in
+  ``CNT_OUT_DISCARD``. Output resumes with the frame that starts at that input
+  start of frame. ``vout_tvalid`` is low during the reset and until that
+  frame's first pixel is available.
+
+Power-on reset
+  ``por_n`` resets the AXI port guard. It must be asserted together with
+  ``rst_n`` at power-up and never while the AXI port has transactions
+  outstanding.
+
+Register map
+------------
+
+Registers are 32 bits wide and word aligned. A read of an unmapped address
+returns zero with ``apb_pslverr`` high, and a write to an unmapped or read-only
+address is ignored with ``apb_pslverr`` high. Byte strobes apply to writable
+registers. Every access completes with ``apb_pready`` high in the second cycle
+of its access phase (one wait state), except during a core reset.
+
+=========  ==================  ======  ===========  ==============================
+Offset     Name                Access  Reset        Description
+=========  ==================  ======  ===========  ==============================
+0x000      ``ID``              RO      0x414D5601   Block identifier and version
+0x004      ``BUILD``           RO      build        Bit 0 set in the inline build
+0x008      ``CTRL``            RW      0            Enable and stop
+0x00C      ``COMMIT``          RW      0            Shadow commit request
+0x010      ``STATUS``          RO      0x1          Idle, busy, queue, warp
+0x014      ``IRQ_STATUS``      W1C     0            Event bits
+0x018      ``IRQ_ENABLE``      RW      0            Interrupt enables
+0x01C      ``ERROR_INFO``      RO      0            Last error details
+0x020      ``SCRATCH_LO``      RW*     0            Scratch base, bits 31:12
+0x024      ``SCRATCH_HI``      RW*     0            Scratch base, bits 39:32
+0x028      ``WDOG_BUDGET``     RW      0            Solve cycle budget
+0x040      ``DESC_IN_LO``      RW      0            Staged input address 31:0
+0x044      ``DESC_IN_HI``      RW      0            Staged input address 39:32
+0x048      ``DESC_IN_STRIDE``  RW      0            Staged input line stride
+0x04C      ``DESC_OUT_LO``     RW      0            Staged output address 31:0
+0x050      ``DESC_OUT_HI``     RW      0            Staged output address 39:32
+0x054      ``DESC_OUT_STRIDE`` RW      0            Staged output line stride
+0x058      ``DESC_PUSH``       WO      \-           Queue the staged descriptor
+0x05C      ``DESC_STATUS``     RO      0            Queue level, done count
+0x100      ``IN_SIZE``         SH      0            View size
+0x104      ``IN_FORMAT``       SH      0            Packing
+0x108      ``ANA_STEP``        SH      0            Analysis scale steps
+0x10C      ``GRID_SIZE``       SH      0            Grid size
+0x110      ``GRID_STEP``       SH      0            Grid cell size
+0x114      ``GRID_RECIP``      SH      0            Grid cell reciprocal
+0x118      ``FEAT_CFG``        SH      0            Corner threshold, tile cap
+0x11C      ``MATCH_CFG``       SH      0            Match threshold, tolerance
+0x120      ``MATCH_RANGE``     SH      0            Disparity range
+0x124      ``LAMBDA_T``        SH      0x4000_0000  Temporal weight
+0x128      ``LAMBDA_PT``       SH      0x4000_0000  Point weight
+0x12C      ``LAMBDA_SAL``      SH      0x4000_0000  Saliency weight
+0x130      ``LAMBDA_EDGE``     SH      0x4000_0000  Edge weight
+0x134      ``ANCHOR``          SH      0x4000_0000  Anchor weight
+0x138      ``SCENE_CUT``       SH      0            Scene-cut threshold
+0x13C      ``VIEW_CFG``        SH      0            View count, baseline scale
+0x140      ``VIEW_K0`` ..      SH      0            View positions 0 to 8
+           ``VIEW_K8``
+0x164      ``PANEL_SIZE``      SH      0            Panel size
+0x168      ``PANEL_STEP``      SH      0            View to panel scale
+0x16C      ``LATTICE``         SH      0            Lenticular lattice
+0x170      ``SIGMA2_DISP``     SH      0            Display prefilter variance
+0x174      ``OUT_DELAY``       SH      0            Output delay and margin
+0x178      ``ZERO_CODE``       SH      0            Code for zero weight
+0x200 ..   counters            RO      0            See *Counters*
+0x1000 ..  program window      WO*     \-           Microcode program RAM
+0x17FC
+=========  ==================  ======  ===========  ==============================
+
+Access RW* means writable only while the block is disabled and idle
+(``CTRL.ENABLE`` clear and ``STATUS.IDLE`` set). A write at any other time is
+ignored and answered with ``apb_pslverr``. SH marks a shadow register: software
+writes and reads the shadow copy, and a frame uses the copy taken into its
+context at its slot start (see *Shadow registers and commit*). The program
+window is write-only; a read returns zero with ``apb_pslverr``.
+
+Control and status fields
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==============  =======  ===========================================================
+Register        Bits     Field
+==============  =======  ===========================================================
+``CTRL``        0        ``ENABLE``: slots may start
+``CTRL``        1        ``STOP``: finish the running slot and start no other
+``COMMIT``      0        ``PENDING``: write 1 to request a commit; reads 1 until the
+                         commit is taken at a slot start. Writing 0 withdraws it.
+``STATUS``      0        ``IDLE``: no slot running, nothing outstanding on AXI
+``STATUS``      1        ``BUSY``: a slot is running
+``STATUS``      2        ``DESC_FULL``: descriptor queue full
+``STATUS``      3        ``WARP_VALID``: a complete warp exists
+``IRQ_*``       0        ``FRAME_DONE``: a slot has finished
+``IRQ_*``       1        ``SOLVE_FAIL``: a solve failed (pivot or overflow)
+``IRQ_*``       2        ``DEADLINE``: a solve was aborted at its deadline
+``IRQ_*``       3        ``TRUNCATED``: an input frame was truncated
+``IRQ_*``       4        ``CONFIG_ERROR``: a frame was not started
+``IRQ_*``       5        ``AXI_ERROR``: an AXI response was SLVERR or DECERR
+``IRQ_*``       6        ``LATE``: a contribution was dropped as late or early
+``IRQ_*``       7        ``UNDERRUN``: the panel output ran dry inside a line
+``IRQ_*``       8        ``SCENE_CUT``: a scene cut was detected
+``IRQ_*``       9        ``STOPPED``: the block has stopped after ``CTRL.STOP``
+``ERROR_INFO``  3:0      Client number of the last AXI error
+``ERROR_INFO``  4        0 for a read, 1 for a write
+``ERROR_INFO``  6:5      Response code of the last AXI error
+``ERROR_INFO``  15:8     Code of the last configuration error (table below)
+``DESC_STATUS`` 2:0      Descriptors queued, 0 to 4
+``DESC_STATUS`` 15:8     Output frames completed, counting modulo 256
+``DESC_STATUS`` 23:16    Slots started, counting modulo 256
+``DESC_PUSH``   0        ``FLUSH``: the descriptor carries no input frame
+==============  =======  ===========================================================
+
+Shadow register fields
+~~~~~~~~~~~~~~~~~~~~~~
+
+Fixed-point fields are unsigned unless marked signed, written as integer and
+fraction bits (u4.12 has 4 integer and 12 fraction bits).
+
+===============  =======  ==========================================================
+Register         Bits     Field
+===============  =======  ==========================================================
+``IN_SIZE``      10:0     View width in pixels as stored in the frame
+``IN_SIZE``      26:16    View height in lines as stored in the frame
+``IN_FORMAT``    0        1 for top/bottom packing, 0 for side-by-side
+``IN_FORMAT``    1        Half resolution: each view is stored at half width
+                          (side-by-side) or half height (top/bottom)
+``IN_FORMAT``    2        Small analysis image, 256x144 instead of 512x288
+``ANA_STEP``     15:0     View pixels per analysis pixel across, u4.12
+``ANA_STEP``     31:16    View lines per analysis line, u4.12
+``GRID_SIZE``    7:0      Grid columns (vertices), 2 to 192
+``GRID_SIZE``    22:16    Grid rows (vertices) h, 2 to 108; the band is h + 1
+``GRID_STEP``    15:0     View pixels per grid cell across, u8.8
+``GRID_STEP``    31:16    View lines per grid cell, u8.8
+``GRID_RECIP``   15:0     Grid cells per view pixel across, u0.16
+``GRID_RECIP``   31:16    Grid cells per view line, u0.16
+``FEAT_CFG``     15:0     Corner score threshold
+``FEAT_CFG``     19:16    Features kept per 16x16 tile, 0 to 8
+``MATCH_CFG``    8:0      Largest accepted Hamming distance, 0 to 256
+``MATCH_CFG``    20:16    Vertical tolerance in analysis lines
+``MATCH_CFG``    27:24    Confidence shift
+``MATCH_RANGE``  9:0      Smallest disparity, signed, analysis pixels
+``MATCH_RANGE``  25:16    Largest disparity, signed, analysis pixels
+``LAMBDA_*``     31:0     Weight in the solver format
+``ANCHOR``       31:0     Anchor weight in the solver format
+``SCENE_CUT``    15:0     Mean absolute thumbnail difference threshold, u8.8
+``VIEW_CFG``     3:0      Number of views, 1 to 9
+``VIEW_CFG``     31:16    Baseline scale, u4.12
+``VIEW_Kv``      15:0     View position, signed s3.12, 0 at the left camera and
+                          1 at the right camera
+``VIEW_Kv``      16       Source view: 0 left, 1 right
+``PANEL_SIZE``   11:0     Panel width in pixels
+``PANEL_SIZE``   27:16    Panel height in lines
+``PANEL_STEP``   15:0     Panel pixels per view pixel across, u4.12
+``PANEL_STEP``   31:16    Panel lines per view line, u4.12
+``LATTICE``      3:0      A, the view step per subpixel column
+``LATTICE``      7:4      B, the view step per panel row
+``LATTICE``      11:8     C, the view offset
+``LATTICE``      15:12    N, the number of views on the lattice, 1 to 9
+``SIGMA2_DISP``  15:0     Display prefilter variance sigma^2_aa x abs(V_disp),
+                          u8.8
+``OUT_DELAY``    5:0      Inline output delay in input lines
+``OUT_DELAY``    21:16    Memory-to-memory vertical margin in panel rows
+``ZERO_CODE``    9:0      Subpixel code written where no weight arrived
+===============  =======  ==========================================================
+
+The view of subpixel column k in panel row l is (A k + B l + C) mod N.
+
+Counters
+~~~~~~~~
+
+All counters are 32 bits, read-only, count modulo 2^32 and clear only at a core
+reset. Weight sums are 48 bits, read as a low and a high word, and hold the
+values of the last completed output frame. Read the low word first: the high
+word is latched by that read.
+
+=========  ======================  ===============================================
+Offset     Name                    Counts
+=========  ======================  ===============================================
+0x200      ``CNT_FRAMES_IN``       Input frames accepted
+0x204      ``CNT_FRAMES_OUT``      Output frames completed
+0x208      ``CNT_TRUNCATED``       Truncated input frames
+0x20C      ``CNT_DEADLINE``        Solves aborted at their deadline
+0x210      ``CNT_SOLVE_FAIL``      Failed solves
+0x214      ``CNT_SCENE_CUT``       Scene cuts
+0x218      ``CNT_MATCHES``         Matches of the last analysed frame
+0x21C      ``CNT_SOLVE_CYCLES``    Cycles of the last solve, last binned feature
+                                   to last warp write response
+0x220      ``CNT_OUT_DISCARD``     Output pixels discarded after a panel reset
+0x224      ``CNT_UNDERRUN``        Panel cycles with the output FIFO empty inside
+                                   a line
+0x240      ``SUM_EMITTED``         Integer weight emitted by the rasterizers
+0x248      ``SUM_RETIRED``         Weight retired from the window
+0x250      ``SUM_LATE``            Weight dropped as late
+0x258      ``SUM_EARLY``           Weight dropped as early
+0x260      ``SUM_DISCARD``         Weight discarded at an early frame end
+0x268      ``CNT_LATE``            Contributions dropped as late
+0x26C      ``CNT_EARLY``           Contributions dropped as early
+=========  ======================  ===============================================
+
+For every frame, ``SUM_EMITTED`` equals the sum of the other four weight sums.
+
+Program window
+~~~~~~~~~~~~~~
+
+The microcode program RAM holds 256 instructions of 64 bits. Instruction i is
+written as two words: the low word at ``0x1000 + 8 i`` and the high word at
+``0x1004 + 8 i``. The write of the high word stores the whole instruction into
+the program RAM of both assembly cores. The instruction format is given in
+*Constraint assembly microcode* (``microcode.rst``).
+
+Shadow registers and commit
+---------------------------
+
+A frame uses exactly one register set. You write the shadow registers, then
+write 1 to ``COMMIT.PENDING``. At the next slot start the block copies the
+whole shadow set into that frame's context and clears ``PENDING`` in the same
+cycle. A slot that starts while ``PENDING`` is clear keeps the set of the
+previous frame.
+
+A write to any shadow register while ``PENDING`` is set clears ``PENDING``, so a
+set that is being changed is never taken half-written. You therefore write a
+new set completely and commit it once more. A write to a shadow register and a
+slot start in the same cycle are ordered as follows: the slot start takes the
+set as it was before the write, and the write then clears ``PENDING`` only if
+the slot start did not already take the commit.
+
+The frame's context also holds its warp-slot number and its flags (scene cut,
+truncated, solve failed). Analysis, solve and render of a frame read only its
+context.
+
+Frame flow
+----------
+
+Memory-to-memory build
+~~~~~~~~~~~~~~~~~~~~~~
+
+You place the scratch area (``SCRATCH_LO``, ``SCRATCH_HI``, 4 KB aligned, 40 MB
+in size) and load the program while the block is disabled, write and commit the
+shadow set, and set ``CTRL.ENABLE``. Each frame is then handed over as a
+descriptor: write the six staging registers and then ``DESC_PUSH``. The staging
+registers keep their values, so consecutive frames need only the changed
+fields. A push into a full queue (four descriptors) is ignored and answered
+with ``apb_pslverr``. A push and a slot start in the same cycle both take
+effect, so the level stays unchanged.
+
+A slot starts when ``CTRL.ENABLE`` is set, ``CTRL.STOP`` is clear, a descriptor
+is queued and the previous slot has finished. Slot n runs the analysis of frame
+n, the solve of frame n-1 and the render of frame n-2, which is written to the
+output address of frame n-2's descriptor. The first output frame therefore
+completes in the third slot. A descriptor with ``FLUSH`` set carries no input,
+and its slot runs only the solve and render stages, so two flush descriptors
+after the last frame bring out the last two output frames. A slot finishes when
+all of its stages have finished. ``IRQ_STATUS.FRAME_DONE`` is then set, and
+``DESC_STATUS`` counts the output frame if the slot rendered one.
+
+Input frames are packed as 32-bit pixels {2'b0, R[9:0], G[9:0], B[9:0]} with
+the programmed line stride in bytes. Side-by-side frames are two view widths
+wide, top/bottom frames two view heights high. The output frame has the panel
+size, one 32-bit pixel {2'b0, R, G, B} of three 10-bit subpixels per panel
+pixel, at the programmed output stride.
+
+Setting ``CTRL.STOP`` lets the running slot finish and starts no further slot.
+``STATUS.IDLE`` and ``IRQ_STATUS.STOPPED`` are set when no slot runs and no AXI
+transaction is outstanding. Clearing ``CTRL.STOP`` resumes with the queued
+descriptors. Clearing ``CTRL.ENABLE`` has the same effect as ``STOP`` and in
+addition allows the RW* registers and the program window to be written once
+the block is idle.
+
+Inline build
+~~~~~~~~~~~~
+
+A slot starts at every input start of frame while ``CTRL.ENABLE`` is set. The
+inline build renders frame n itself, from the stream, with the newest complete
+warp, which it latches at the frame's own start. Output start of frame follows
+input start of frame by ``OUT_DELAY`` input lines. Only side-by-side input is
+accepted. The supported delay range for 1080p input is 10 to 16 lines; a value
+outside the range for the programmed vertical scale is a configuration error.
+
+Warps
+~~~~~
+
+Warps live in three slots in the scratch area. A solve writes a slot that is
+neither the newest complete one nor the one being rendered; when two slots
+qualify, the lower-numbered one is taken. A slot becomes complete only when the
+write responses of every vertex of all four problems have returned. A warp
+whose grid or view size differs from the frame that would use it counts as
+absent, and rendering then uses the identity warp.
+
+The four problems of a frame are numbered 0 (left view, x), 1 (left view, y),
+2 (right view, x) and 3 (right view, y). The solver works in displacements
+from the regular grid, and warp words hold the displacement of each vertex as a
+32-bit two's complement number in view pixels with 12 fraction bits.
+
+Errors
+------
+
+==========================================  ====================================
+Event                                       Action
+==========================================  ====================================
+Line longer or shorter than programmed,     Line cropped or padded, frame
+early or late start of frame                flagged truncated and not solved,
+                                            ``TRUNCATED`` and its counter
+Configuration out of range                  Frame not started, ``CONFIG_ERROR``
+                                            with its code in ``ERROR_INFO``
+Pivot not positive or exponent overflow     Solve failed, warp slot not made
+in a solve                                  complete, ``SOLVE_FAIL``
+Solve still running at its deadline         Solve aborted after its AXI
+                                            transactions drain, last good warp
+                                            kept, ``DEADLINE``
+AXI SLVERR or DECERR                        ``AXI_ERROR`` with client and code;
+                                            a solver client fails the solve,
+                                            the frame reader truncates the
+                                            frame
+Contribution to a retired row, or beyond    Dropped, counted, ``LATE``
+the window
+Output FIFO empty inside a panel line       ``CNT_UNDERRUN``, ``UNDERRUN``
+==========================================  ====================================
+
+A solve's deadline is the start of the next solve, or ``WDOG_BUDGET`` cycles
+after its own start when that register is not zero, whichever comes first.
+
+Configuration error codes:
+
+====  =========================================================
+Code  Meaning
+====  =========================================================
+1     View size above 1920x1080 or below 64x32
+2     Grid size outside 2..192 by 2..108
+3     ``LATTICE.N`` zero or above 9, or A not coprime to N
+4     Top/bottom packing in the inline build
+5     Output delay or margin outside the supported range
+6     Panel size above 3840x2160
+7     View count zero or above 9
+====  =========================================================
+
+Scratch layout
+--------------
+
+Offsets are from the scratch base. Every region is 4 KB aligned.
+
+=============  ===============  ==================================================
+Offset         Size             Contents
+=============  ===============  ==================================================
+0x000_0000     4 x 0xA_2000     Bins: set s, view v at ``0xA_2000 x (2s + v)``.
+                                One 32-byte word per vertex, column-major with
+                                the programmed grid height (vertex c h + r)
+0x030_0000     4 x 0x8D_C000    L/y buffers: engine e, buffer b at
+                                ``0x30_0000 + 0x8D_C000 x (2e + b)``. One
+                                448-byte record per column
+0x270_0000     3 x 0x5_4000     Warp slots: slot s, problem q at
+                                ``0x270_0000 + 0x5_4000 s + 0x1_5000 q``. One
+                                word per vertex at ``4 x (112 c + r)``
+=============  ===============  ==================================================
+
+A bin word holds four entries of 64 bits, entry i at bits ``64 i + 63 .. 64 i``.
+An entry is {confidence[7:0], target y, target x, source y, source x}, each
+coordinate in view pixels as u12.2 (14 bits) from bit 0 upward, and confidence
+0 marks an empty entry.
+
+An L/y record holds y_j in word 0 and L(j+1, j) .. L(j+p, j) in words 1 to p, in
+the solver format, 32-bit words in ascending byte order. Words beyond p are
+zero.
+
+Meeting points
+--------------
+
+===========================================  ==========================================
+Requests that meet                           Outcome
+===========================================  ==========================================
+Shadow write and slot start, same cycle      Slot takes the set before the write;
+                                             ``PENDING`` handled as in *Shadow
+                                             registers and commit*
+``COMMIT`` write and slot start, same cycle  The slot start takes the commit only if
+                                             ``PENDING`` was already set; the written
+                                             value then sets ``PENDING`` for the next
+                                             slot
+Program window or RW* write while enabled    Ignored, ``apb_pslverr``
+or busy
+``DESC_PUSH`` into a full queue              Ignored, ``apb_pslverr``
+``DESC_PUSH`` and slot start, same cycle     Both take effect
+W1C of an ``IRQ_STATUS`` bit and a new       The bit stays set
+event on it, same cycle
+Warp-slot choice with two free slots         Lower-numbered slot
+AXI clients of equal readiness               Lower client number first (fixed
+                                             priority, see ``axi.rst``)
+===========================================  ==========================================
