@@ -389,6 +389,21 @@ input start of frame by ``OUT_DELAY`` input lines. Only side-by-side input is
 accepted. The supported delay range for 1080p input is 10 to 16 lines; a value
 outside the range for the programmed vertical scale is a configuration error.
 
+Rows leave at the pace the output stream takes them, but a row is retired only
+when every render unit has passed the last source row that can reach it.
+``vout_tvalid`` stays low until then, so a sink that is always ready cannot
+take a row before its last contributions have arrived.
+
+Bin and map sets
+~~~~~~~~~~~~~~~~
+
+Bins are kept in two sets in DRAM and the saliency and edge maps in two sets on
+chip. A frame normally takes the set of its frame parity. A binner or the map
+sampler starts writing a set only when the solve that reads it has ended, or
+has been aborted and drained. A truncated frame is never solved, so the frame
+after it takes the truncated frame's sets again once that frame's writes have
+drained, and the set a running solve reads is left alone.
+
 Warps
 ~~~~~
 

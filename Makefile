@@ -1,0 +1,74 @@
+# Aude-MVS build and test
+
+SHELL := /bin/bash
+BUILD ?= build
+SEED ?= 1
+PYTHON ?= python3
+
+include tools/tools.mk
+
+BUILDS := $(basename $(notdir $(wildcard rtl/amv_*_top.f)))
+UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
+
+.PHONY: all ci lint lint-verilator lint-slang elab test model-test tools-check list-tests
+
+all: lint elab test
+
+# Continuous integration: the test command of the README
+ci: lint elab test
+
+# Lint every shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@mkdir -p $(BUILD)/lint
+	@for top in $(BUILDS); do \
+	  echo "lint: Verilator -Wall on $$top"; \
+	  verilator --lint-only -Wall -Irtl/include rtl/lint.vlt -f rtl/$$top.f --top-module $$top \
+	    > $(BUILD)/lint/$$top.verilator.log 2>&1 || { cat $(BUILD)/lint/$$top.verilator.log; exit 1; }; \
+	done
+
+lint-slang:
+	@mkdir -p $(BUILD)/lint
+	@for top in $(BUILDS); do \
+	  echo "lint: slang on $$top"; \
+	  slang -q --top $$top -f rtl/$$top.f > $(BUILD)/lint/$$top.slang.log 2>&1 \
+	    || { cat $(BUILD)/lint/$$top.slang.log; exit 1; }; \
+	  if grep -q "warning" $(BUILD)/lint/$$top.slang.log; then cat $(BUILD)/lint/$$top.slang.log; exit 1; fi; \
+	done
+
+# Elaborate every shipped build in synthesis
+elab: tools-check
+	@mkdir -p $(BUILD)/elab
+	@for top in $(BUILDS); do \
+	  echo "elab: $$top"; \
+	  mkdir -p $(BUILD)/elab/$$top; \
+	  $(call ELAB_RUN,$$top,rtl/$$top.f,$(BUILD)/elab/$$top) || { cat $(BUILD)/elab/$$top/elab.log; exit 1; }; \
+	done
+
+# Run every test; known failures are listed in dv/known_failures.txt
+test:
+	@$(PYTHON) dv/run_tests.py --build $(BUILD)
+
+list-tests:
+	@$(PYTHON) dv/run_tests.py --build $(BUILD) --list
+
+# Reference model tests
+model-test:
+	@cd dv/model && $(PYTHON) -m pytest -q tests
+
+# One unit test
+unit-%: tools-check
+	@rm -rf $(BUILD)/unit/$* && mkdir -p $(BUILD)/unit/$*
+	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py $(BUILD)/unit/$* > $(BUILD)/unit/$*/gen.log 2>&1 \
+	  || { cat $(BUILD)/unit/$*/gen.log; exit 1; }; fi
+	@$(call SIM_RUN,dv/unit/$*/files.f,tb_$*,$(BUILD)/unit/$*,$(SEED),) \
+	  && grep -q "TEST PASSED" $(BUILD)/unit/$*/sim.log \
+	  || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }
+
+# One top-level test of the memory-to-memory build
+top-%: tools-check
+	@rm -rf $(BUILD)/top/$* && mkdir -p $(BUILD)/top/$*
+	@$(call SIM_RUN,dv/tb/tb_m2m.f,tb_m2m,$(BUILD)/top/$*,$(SEED),+test=$*) \
+	  && grep -q "TEST PASSED" $(BUILD)/top/$*/sim.log \
+	  || { tail -n 40 $(BUILD)/top/$*/sim.log; exit 1; }
