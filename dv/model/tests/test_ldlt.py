@@ -1,0 +1,146 @@
+"""Banded LDLT solver against float64"""
+
+import numpy as np
+import pytest
+
+from amv_model import fpformat as fp
+from amv_model import ldlt
+
+
+def random_grid_values(rng, h, w):
+    # Build a weighted grid Laplacian plus a positive anchor, which is SPD.
+    n = h * w
+    values = np.zeros((n, 6))
+    values[:, 0] = rng.uniform(0.01, 1.0, n)
+    for j in range(n):
+        column, row = divmod(j, h)
+        neighbours = [
+            (1, 1, row < h - 1),
+            (2, h - 1, row > 0 and column < w - 1),
+            (3, h, column < w - 1),
+            (4, h + 1, row < h - 1 and column < w - 1),
+        ]
+        for slot, offset, present in neighbours:
+            if not present:
+                continue
+            weight = 10.0 ** rng.uniform(-3, 1)
+            values[j, slot] = -weight
+            values[j, 0] += weight
+            values[j + offset, 0] += weight
+    values[:, 5] = rng.uniform(-100.0, 100.0, n)
+    return values
+
+
+def dense_factors(fac):
+    lower = np.eye(fac.n)
+    for k in range(fac.n):
+        for i in range(k + 1, min(fac.n, k + fac.p + 1)):
+            lower[i, k] = fp.to_float(fac.lower(i, k))
+    pivots = np.array([fp.to_float(word) for word in fac.d])
+    return lower, pivots
+
+
+@pytest.mark.parametrize("h,w", [(2, 8), (18, 4), (108, 3)])
+def test_random_spd_grid(h, w):
+    p = h + 1
+    rng = np.random.default_rng(1000 + p)
+    for trial in range(2):
+        system = ldlt.pack_grid(random_grid_values(rng, h, w), h)
+        assert system.p == p
+        print(f"p = {p}, n = {system.n}, trial {trial}")
+
+        x, fac, failed = ldlt.solve(system)
+        assert not failed
+        reference = ldlt.reference_solve(system)
+        result = ldlt.compare(x, reference, h=h, tolerance=1e-3)
+        print(result.report())
+        assert result.share == 1.0
+
+        # check the factors themselves against the matrix
+        lower, pivots = dense_factors(fac)
+        dense = ldlt.to_dense(system)
+        rebuilt = lower @ np.diag(pivots) @ lower.T
+        assert np.max(np.abs(rebuilt - dense)) <= 1e-5 * np.max(np.abs(dense))
+
+        # forward substitution gives L D y = b
+        y = np.array([fp.to_float(word) for word in fac.y])
+        rhs = np.array([fp.to_float(word) for word in system.rhs])
+        assert np.allclose(lower @ (pivots * y), rhs, rtol=0, atol=1e-4 * np.max(np.abs(rhs)))
+
+
+def test_general_band():
+    rng = np.random.default_rng(7)
+    n, p = 40, 5
+    band_values = np.zeros((p + 1, n))
+    band_values[1:] = rng.uniform(-1.0, 1.0, (p, n))
+    band_values[0] = 2.0 * p + rng.uniform(0.0, 1.0, n)
+    band = [[fp.from_float(band_values[d, j] if j + d < n else 0.0)[0] for d in range(p + 1)]
+            for j in range(n)]
+    rhs = [fp.from_float(value)[0] for value in rng.uniform(-10.0, 10.0, n)]
+    system = ldlt.BandedSystem(p=p, band=band, rhs=rhs)
+
+    x, _, failed = ldlt.solve(system)
+    assert not failed
+    result = ldlt.compare(x, ldlt.reference_solve(system), tolerance=1e-5)
+    print(result.report())
+    assert result.share == 1.0
+
+
+def test_grid_ignores_entries_past_the_end():
+    h, w = 3, 2
+    values = random_grid_values(np.random.default_rng(3), h, w)
+    system = ldlt.pack_grid(values, h)
+    rows = [tuple(fp.from_float(v)[0] for v in row) for row in values]
+    last = list(rows[-1])
+    last[3] = fp.ONE
+    rows[-1] = tuple(last)
+    assert ldlt.from_grid(rows, h).band == system.band
+
+
+def test_non_positive_pivot_fails():
+    rng = np.random.default_rng(11)
+    h, w = 4, 3
+    values = random_grid_values(rng, h, w)
+    values[5, 0] = -values[5, 0]
+    _, fac, failed = ldlt.solve(ldlt.pack_grid(values, h))
+    print(f"failed at column {fac.fail_column}")
+    assert failed and fac.pivot_fail
+    assert fac.fail_column <= 5
+
+
+def test_zero_pivot_fails():
+    values = np.zeros((6, 6))
+    values[:, 0] = 1.0
+    values[3, 0] = 0.0
+    values[:, 5] = 1.0
+    _, fac, failed = ldlt.solve(ldlt.pack_grid(values, 2))
+    assert failed and fac.pivot_fail and fac.fail_column == 3
+    assert fac.overflow
+
+
+def test_indefinite_matrix_fails():
+    # Positive diagonal, but the Schur complement goes negative at column 1.
+    values = np.zeros((4, 6))
+    values[:, 0] = 1.0
+    values[0, 1] = 2.0
+    values[:, 5] = 1.0
+    _, fac, failed = ldlt.solve(ldlt.pack_grid(values, 2))
+    assert failed and fac.pivot_fail and fac.fail_column == 1
+
+
+def test_overflow_fails():
+    values = np.zeros((4, 6))
+    values[:, 0] = 2.0 ** -20
+    values[:, 5] = 2.0 ** 39
+    _, fac, failed = ldlt.solve(ldlt.pack_grid(values, 2))
+    assert failed and fac.overflow and not fac.pivot_fail
+    assert fac.fail_column == 0
+
+
+def test_positive_definite_solve_passes():
+    values = np.zeros((4, 6))
+    values[:, 0] = 1.0
+    values[:, 5] = [1.0, -2.0, 3.0, -4.0]
+    x, fac, failed = ldlt.solve(ldlt.pack_grid(values, 2))
+    assert not failed and fac.fail_column is None
+    assert [fp.to_float(word) for word in x] == [1.0, -2.0, 3.0, -4.0]
