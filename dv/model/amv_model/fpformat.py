@@ -202,3 +202,63 @@ def to_fixed(word, f, w):
 def signed(pattern, w):
     """Signed value of a w-bit two's complement pattern."""
     return pattern - (1 << w) if pattern >> (w - 1) else pattern
+
+
+# Array helpers on NumPy int64 words, checked against the scalar operators
+
+def _decode_array(words):
+    import numpy as np
+
+    words = np.asarray(words, dtype=np.int64)
+    zero = ((words >> ZERO_BIT) & 1).astype(bool)
+    sign = np.where(zero, 0, (words >> SIGN_BIT) & 1)
+    man = np.where(zero, 0, words & MAN_MASK)
+    exp = (words >> EXP_LSB) & EXP_MAX
+    if np.any(~zero & ((man & MAN_HIDDEN) == 0)):
+        raise ValueError("not a solver word")
+    return sign, man, exp - EXP_SHIFT
+
+
+def _pack_array(sign, mag, scale):
+    import numpy as np
+
+    # bit lengths are exact because every magnitude is below 2^53
+    length = np.frexp(mag.astype(np.float64))[1]
+    shift = length - MAN_W
+    man = np.where(shift >= 0, mag >> np.maximum(shift, 0), mag << np.maximum(-shift, 0))
+    exp = scale + shift + EXP_SHIFT
+
+    overflow = (mag != 0) & (exp > EXP_MAX)
+    underflow = (mag == 0) | (exp < 0)
+    words = (sign << SIGN_BIT) | (np.clip(exp, 0, EXP_MAX) << EXP_LSB) | man
+    words = np.where(overflow, (sign << SIGN_BIT) | MAX, words)
+    words = np.where(underflow & ~overflow, ZERO, words)
+    return words.astype(np.int64), overflow
+
+
+def to_float_array(words):
+    import numpy as np
+
+    sign, man, exp = _decode_array(words)
+    value = np.ldexp(man.astype(np.float64), exp)
+    return np.where(sign == 1, -value, value)
+
+
+def mul_array(a, b):
+    sign_a, man_a, exp_a = _decode_array(a)
+    sign_b, man_b, exp_b = _decode_array(b)
+    return _pack_array(sign_a ^ sign_b, man_a * man_b, exp_a + exp_b)
+
+
+def recip_array(a):
+    import numpy as np
+
+    sign, man, exp = _decode_array(a)
+    zero = man == 0
+    safe = np.where(zero, MAN_HIDDEN, man)
+
+    # 1/(m 2^s) = (2^47 / m) 2^-(s + 47)
+    mag = (1 << 47) // safe
+    words, overflow = _pack_array(sign, mag, -exp - 47)
+    words = np.where(zero, MAX, words)
+    return words, overflow | zero

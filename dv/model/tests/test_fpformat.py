@@ -290,3 +290,32 @@ def test_against_float64():
         exact = sum((-1 if neg else 1) * fp.to_float(x) * fp.to_float(y) for x, y, neg in words)
         result = fp.to_float(fp.dot(words)[0])
         assert abs(result - exact) <= bound * abs(exact) + count * 2.0 ** -48 + 1e-9 * abs(exact)
+
+
+# Check the array helpers against the scalar operators
+
+def test_array_helpers():
+    rng = random.Random(SEED + 8)
+    a = [random_word(rng) for _ in range(50000)]
+    b = [random_word(rng) for _ in range(50000)]
+
+    words, overflow = fp.mul_array(a, b)
+    assert [(int(w), bool(o)) for w, o in zip(words, overflow)] == [fp.mul(x, y) for x, y in zip(a, b)]
+
+    words, overflow = fp.recip_array(a)
+    assert [(int(w), bool(o)) for w, o in zip(words, overflow)] == [fp.recip(x) for x in a]
+
+    assert list(fp.to_float_array(a)) == [fp.to_float(x) for x in a]
+
+
+def test_recip_every_significand():
+    # Every significand at one exponent, against exact integer division.
+    print("checking the reciprocal of all 2^23 significands")
+    man = np.arange(1 << 23, 1 << 24, dtype=np.int64)
+    words, overflow = fp.recip_array((24 << 24) | man)
+    assert not overflow.any()
+    expected = np.where(man == (1 << 23), 1 << 23, (1 << 47) // man)
+    assert np.array_equal(words & 0xFF_FFFF, expected)
+    assert np.array_equal((words >> 24) & 63, np.where(man == (1 << 23), 24, 23))
+    for index in range(0, 1 << 23, 99991):
+        assert int(words[index]) == fp.recip(int((24 << 24) | man[index]))[0]
