@@ -1,0 +1,296 @@
+Render and accumulation
+=======================
+
+Four render units (``amv_ewa_unit``) turn splat jobs into weighted subpixel
+contributions. Each unit feeds its own fully associative cache
+(``amv_l1_cache``), the four caches feed the sliding window of panel rows
+(``amv_window``), and the window hands retired rows to the normalizer
+(``amv_normalize``), which divides value sums by weight sums into 10-bit codes.
+The filter is the EWA splat of the reference paper *Hybrid ASIC/FPGA System for
+Fully Automatic Stereo-to-Multiview Conversion using IDW*, Sections III-D and
+IV-E. Every step below is integer arithmetic, and the reference model follows
+it bit for bit.
+
+In the formulas, ``>>`` is an arithmetic shift to the right (it rounds toward
+minus infinity), ``msb(v)`` is the position of the highest set bit of a
+positive integer, and ``a mod n`` lies in ``0 .. n-1`` for every integer a.
+
+Coordinates
+-----------
+
+Panel pixel px is centred at x = px and panel row l at y = l. Subpixel column
+k = 3 px + c carries colour c (0 red, 1 green, 2 blue) and is centred at
+x = px + (c - 1)/3, so green sits on the pixel centre. The render units work
+horizontally in subpixel units, in which column k is centred at 3x + 1 = k.
+The view of subpixel column k in panel row l is (A k + B l + C) mod N, with A,
+B, C and N from the ``LATTICE`` register.
+
+EWA unit
+--------
+
+The unit takes one splat job a cycle (``AMV_SPLAT`` record). Its fields are the
+panel position x, y (signed, 6 fraction bits), the Jacobian J00, J01, J10, J11
+(signed, 12 fraction bits, J00 = dx/du, J01 = dx/dv, J10 = dy/du, J11 = dy/dv),
+the colour codes R, G, B, the view v and the end-of-row flag. The frame
+context supplies the panel width PW and height PH, the lattice and
+``SIGMA2_DISP`` (written SD below, u8.8).
+
+Centre
+~~~~~~
+
+::
+
+   X  = 3 x + 64
+   kc = (X + 32) >> 6          fx = X - 64 kc
+   lc = (y + 32) >> 6          fy = y - 64 lc
+
+kc and lc are the nearest subpixel column and row, and fx, fy lie in
+-32 .. 31. A splat emits nothing when v >= N, kc < -64, kc > 3 PW + 63,
+lc < -16 or lc > PH + 15.
+
+Covariance
+~~~~~~~~~~
+
+The interpolation variance sigma_i^2 is 623/4096 (0.1521, sigma_i = 0.39).
+Covariances are in panel pixels squared with 12 fraction bits::
+
+   P00 = J00^2 + J01^2
+   P01 = J00 J10 + J01 J11
+   P11 = J10^2 + J11^2
+   C00 = (623 P00) >> 24       C01 = (623 P01) >> 24       C11 = (623 P11) >> 24
+   S00 = max(C00, 16 SD)       S11 = max(C11, 16 SD)       S01 = C01
+   det = max(S00 S11 - S01^2, 1)
+
+The adaptive anti-aliasing raises each diagonal to at least SD and leaves the
+off-diagonal term alone. det has 24 fraction bits.
+
+Reciprocal and inverse square root
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both come from tables of 65 entries with linear interpolation. For a
+positive integer v with e = msb(v)::
+
+   m = v << (15 - e)  when e <= 15,   m = v >> (e - 15)  otherwise
+   i = (m >> 9) - 64                  (0 .. 63)
+   f = m & 511
+   interp(T) = T[i] - (((T[i] - T[i+1]) f) >> 9)
+
+The tables hold, for i = 0 .. 64, values rounded to the nearest integer::
+
+   RECIP[i] = 2^16 x 64 / (64 + i)                 (65536 down to 32768)
+   RSQE[i]  = 2^16 / sqrt(1 + i/64)                (65536 down to 46341)
+   RSQO[i]  = 2^16 / sqrt(2 + i/32)                (46341 down to 32768)
+
+For det, with e = msb(det) and h = e >> 1::
+
+   rinv = interp(RECIP)
+   rs   = interp(RSQE) when e is even, interp(RSQO) when e is odd
+
+With det standing for its real value det x 2^-24, 1/det is close to
+rinv x 2^(8 - e) and 1/sqrt(det) to rs x 2^(-4 - h).
+
+Conic
+~~~~~
+
+The exponent is evaluated as q9 = 9 q, where q is the usual quadratic form
+(v - w)^T Sigma^-1 (v - w), with the horizontal distance dX in subpixels and
+the vertical distance dy in rows. The coefficients have 12 fraction bits::
+
+   ca = sat20(scale(S11 rinv))
+   cb = sat21(scale(-6 S01 rinv))
+   cc = sat20(scale(9 S00 rinv))
+   scale(t) = t >> (e - 8)  when e >= 8,   t << (8 - e)  otherwise
+
+sat20 clamps to 0 .. 2^20 - 1 and sat21 to -(2^20 - 1) .. 2^20 - 1.
+
+Normalization factor
+~~~~~~~~~~~~~~~~~~~~
+
+The weight of a splat is scaled by abs(det J) / sqrt(det Sigma). The constant
+1/(2 pi) of the paper cancels in the normalizer and is left out. The factor has
+13 fraction bits::
+
+   NJ = abs(J00 J11 - J01 J10)
+   nf = min((NJ rs) >> (15 + h), 65535)
+
+Bounding box
+~~~~~~~~~~~~
+
+The box reaches about 3 sigma from the nearest row and column, and is clipped
+to 7 rows and 23 subpixel columns on each side::
+
+   ry = number of r in 1 .. 7  with (2r - 1)^2 x 4096 <  36 S11
+   rx = number of r in 1 .. 23 with (2r - 1)^2 x 4096 < 324 S00
+
+The box holds the rows lc - ry .. lc + ry and the columns klo = kc - rx to
+khi = kc + rx.
+
+Lattice enumeration
+~~~~~~~~~~~~~~~~~~~
+
+In row l, the first column of view v at or after klo is klo + d(l), where d(l)
+is the one value in 0 .. N-1 with (A (klo + d) + B l + C) mod N = v. The row's
+candidates are k = klo + d(l) + N j for j = 0 .. M-1, with::
+
+   M  = 1 + number of j in 1 .. 23 with N j <= 2 rx
+   RP = floor(24 / M)                     rows per pass
+   P  = ceil((2 ry + 1) / RP)             passes
+
+The unit evaluates 24 lanes per cycle. In pass p (0 .. P-1), lane i (0 .. 23)
+takes box row rr = p RP + floor(i / M) and candidate j = i mod M, and is used
+when i < RP M and rr <= 2 ry. Its subpixel is column k in row
+l = lc - ry + rr. A splat of P passes holds the unit input for P cycles.
+
+Weight and value
+~~~~~~~~~~~~~~~~
+
+A used lane computes::
+
+   dX = 64 (k - kc) - fx           dy = 64 (l - lc) - fy
+   xx = (dX dX) >> 6      xy = (dX dy) >> 6      yy = (dy dy) >> 6
+   q9 = max((ca xx + cb xy + cc yy) >> 12, 0)
+   w  = min((nf EXP[q9 >> 4]) >> 19, 8191)
+
+It emits a contribution when k <= khi, 0 <= k < 3 PW, 0 <= l < PH,
+q9 < 5184 (q < 9) and w > 0. The contribution holds the column k, the row l,
+the weight w and the value w x code, where code is R, G or B for k mod 3 equal
+to 0, 1 or 2. The exponent table is generated (``scripts/gen_render_tables.py``)
+and holds, for i = 0 .. 323::
+
+   EXP[i] = round(2^16 exp(-(2 i + 1) / 144))
+
+which is exp(-q/2) at the middle of each step of q9/4. A weight stays below
+6800 for any Jacobian, since abs(det J)/sqrt(det Sigma) never exceeds
+1/sigma_i^2.
+
+Output groups
+~~~~~~~~~~~~~
+
+Each pass leaves the unit as one group of 24 lanes: a lane mask and one
+``AMV_CONTRIB`` record a lane, in lane order, the end-of-row bit clear. A pass
+in which no lane emits is dropped. All subpixels of a group differ.
+
+An end-of-row job leaves as a token group: mask zero, the end-of-row bit set
+in lane 0, and lane 0's row field set to bits 17:6 of the job's y (its integer
+row, taken modulo 4096). The warp interpolation puts there the panel row at
+which the unit's next source row lies before warping. A token row of 4095 ends
+the unit's frame. Tokens and groups leave in job order.
+
+The unit adds every emitted weight to a 48-bit emitted-weight count, cleared
+at frame start.
+
+L1 cache
+--------
+
+Each unit's cache holds 32 entries. An entry holds a subpixel (row and column),
+its weight and value sums and the number of contributions merged into it (1 to
+8). Entries are kept in allocation order, and eviction always takes the oldest.
+The cache never holds two entries for one subpixel.
+
+Groups are taken whole. A lane hits when an entry holds its subpixel. The
+group is accepted when the misses fit into the free entries and no lane hits
+an entry that already holds 8 contributions. Then every hit adds its weight
+and value to the entry and counts one more contribution, and the misses take
+new entries in lane order, lowest lane first. When the group is not accepted,
+the oldest entry is evicted, and the test is made again on the next cycle.
+At most one entry is evicted a cycle. Eight contributions of at most 8191 keep
+the weight sum within 16 bits and the value sum within 26.
+
+A token group evicts every entry, oldest first, and then leaves the cache as
+a token record (end-of-row bit set, the token's row, weight and value zero). A
+cache does not evict for any other reason, so its output follows from its
+input alone. The cache emits one record a cycle.
+
+Window
+------
+
+The window holds 48 panel rows of weight sums (24 bits) and value sums
+(34 bits) for every subpixel. Row l lives in slot l mod 48. Subpixel column k
+lives in bank k mod 16 at address 720 (l mod 48) + (k >> 4), and each bank
+is one two-port RAM of 48 x 720 words at full size. The four caches' streams
+enter through a crossbar, and each bank takes one operation a cycle. When two
+streams need the same bank in one cycle, the lower unit number wins, and
+retire operations come before both.
+
+A bank applies operations in the order it accepts them. A contribution adds
+its weight and value to the stored sums, as a read-modify-write over three
+cycles, and a later operation on the same address sees the new sums through
+forwarding.
+
+Retiring
+~~~~~~~~
+
+Rows are retired in order from row 0. A row is retired pixel by pixel from
+pixel 0, each pixel as three read-and-clear operations on the banks of its
+three subpixels. The old sums leave through per-bank queues and are joined
+again into one record a pixel toward the normalizer, with the start-of-frame
+flag on the first pixel of the frame and the end-of-line flag on the last
+pixel of each row. A pixel is issued only when its three banks have room in
+their queues, so backpressure from the normalizer never drops a sum.
+
+Each bank keeps two row counters: ``started`` (one past the last row whose
+retire has reached the bank) and ``done`` (one past the last row whose retire
+has passed through the bank). A contribution to row l, when the bank accepts
+it, is
+
+* late when l < started, and dropped;
+* early when l >= done + 48, and dropped;
+* accumulated otherwise.
+
+A dropped contribution adds its weight to the late or early weight sum and
+one to the late or early count.
+
+When a row may start its retire depends on the build.
+
+* Inline: each ``win_retire_grant`` pulse allows one more row. The output
+  pacing issues them.
+* Memory to memory: each unit's last token row T is kept (0 at frame start).
+  Row R may start when R + margin < T for all four units, margin being
+  ``OUT_DELAY[21:16]``. A unit may start a source row whose nominal panel
+  row is Y only when Y + margin < ``win_retire_row`` + 48, where
+  ``win_retire_row`` is the next row to retire. The retire row depends only on
+  source rows already finished, so the two rules cannot deadlock.
+
+Once row PH - 1 has been retired and its last pixel has left, the window
+pulses ``win_frame_done``.
+
+Frame end and discard
+~~~~~~~~~~~~~~~~~~~~~
+
+``win_frame_start`` sets every row counter and token row to zero and clears
+the per-frame sums. When a frame ends early, ``win_discard`` makes the window
+finish the row it is retiring, stop taking contributions, and then read and
+clear all 48 x 720 addresses of every bank, the banks in parallel. The weight
+read goes into the discarded-weight sum, and the window pulses
+``win_discard_done``. Contributions stay blocked until the next
+``win_frame_start``.
+
+Weight sums
+~~~~~~~~~~~
+
+=====================  ============================================
+Sum (48 bits)          Holds
+=====================  ============================================
+``win_sum_in``         Weight of every contribution taken
+``win_sum_retired``    Weight read by retire operations
+``win_sum_late``       Weight dropped as late
+``win_sum_early``      Weight dropped as early
+``win_sum_discard``    Weight read by the discard sweep
+=====================  ============================================
+
+At ``win_frame_done`` or ``win_discard_done``, ``win_sum_in`` equals the sum
+of the other four, and equals the emitted weight of the four render units.
+A subpixel weight sum cannot wrap, since it would take about 2,500 peak
+weights on one subpixel.
+
+Normalizer
+----------
+
+The normalizer takes one pixel a cycle (three weight and value sums) and
+emits the 32-bit pixel {2'b0, R, G, B} with its start-of-frame and end-of-line
+flags. For each subpixel with weight sum W and value sum V::
+
+   code = ZERO_CODE                                        when W = 0
+   code = min((V r + 2^(15 + e)) >> (16 + e), 1023)        otherwise
+
+where e = msb(W) and r = interp(RECIP) of W, as above.
