@@ -2,11 +2,13 @@
 
 from dataclasses import dataclass, field
 from fractions import Fraction
+from pathlib import Path
 
 import numpy as np
 from scipy.linalg import solveh_banded
 
 from . import fpformat as fp
+from . import hexfile
 
 # Offsets of the four upper neighbours of a vertex, by position in a grid row
 GRID_OFFSETS = ("one", "h_minus_one", "h", "h_plus_one")
@@ -231,3 +233,63 @@ def compare(x_words, reference, h=None, tolerance=0.5):
     share = 1.0 - len(misses) / len(model) if len(model) else 1.0
     return Comparison(tolerance=tolerance, share=share,
                       max_error=float(error.max()) if len(model) else 0.0, misses=misses)
+
+
+def random_grid(rng, h, w, rhs_range=100.0):
+    """Float values of a random SPD grid system: weighted grid Laplacian plus an anchor."""
+    n = h * w
+    values = np.zeros((n, 6))
+    values[:, 0] = rng.uniform(0.01, 1.0, n)
+    for j in range(n):
+        column, row = divmod(j, h)
+        neighbours = (
+            (1, 1, row < h - 1),
+            (2, h - 1, row > 0 and column < w - 1),
+            (3, h, column < w - 1),
+            (4, h + 1, row < h - 1 and column < w - 1),
+        )
+        for slot, offset, present in neighbours:
+            if present:
+                weight = 10.0 ** rng.uniform(-3, 1)
+                values[j, slot] = -weight
+                values[j, 0] += weight
+                values[j + offset, 0] += weight
+    values[:, 5] = rng.uniform(-rhs_range, rhs_range, n)
+    return values
+
+
+def write_solver_files(out_dir, rows, h, name="solve"):
+    """Solve the words of an assembled grid problem and write its expected files.
+
+    Returns (x words, factorization, failed).
+    """
+    out_dir = Path(out_dir)
+    rows = [tuple(row) for row in rows]
+    n = len(rows)
+    system = from_grid(rows, h)
+    x, fac, failed = solve(system)
+    shape = f"h {h}, columns {n // h}, band {system.p}"
+
+    # assembly stream, six words a vertex
+    hexfile.write_words(out_dir / f"{name}_asm.hex", [word for row in rows for word in row],
+                        f"{name}: A_jj, A_j+1, A_j+h-1, A_j+h, A_j+h+1, b_j per vertex, {shape}")
+
+    # L/y records without spare words
+    records = []
+    for j in range(n):
+        records.append(fac.y[j])
+        records.extend(fac.l[j])
+    hexfile.write_words(out_dir / f"{name}_ly.hex", records,
+                        f"{name}: y_j then L(j+1..j+p, j) per column, {system.p + 1} words, {shape}")
+
+    hexfile.write_words(out_dir / f"{name}_pivot.hex", fac.d, f"{name}: D_j per column, {shape}")
+    hexfile.write_words(out_dir / f"{name}_x.hex", x, f"{name}: x_j per vertex, {shape}")
+
+    warp = [fp.to_fixed(word, 12, 32)[0] for word in x]
+    hexfile.write_words(out_dir / f"{name}_warp.hex", warp,
+                        f"{name}: warp word per vertex in vertex order, s19.12, {shape}")
+
+    status = [int(failed), fac.fail_column if fac.fail_column is not None else 0xFFFF_FFFF]
+    hexfile.write_words(out_dir / f"{name}_status.hex", status,
+                        f"{name}: failed, first failing column or ffffffff")
+    return x, fac, failed

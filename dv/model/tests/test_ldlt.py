@@ -4,31 +4,8 @@ import numpy as np
 import pytest
 
 from amv_model import fpformat as fp
+from amv_model import hexfile
 from amv_model import ldlt
-
-
-def random_grid_values(rng, h, w):
-    # Build a weighted grid Laplacian plus a positive anchor, which is SPD.
-    n = h * w
-    values = np.zeros((n, 6))
-    values[:, 0] = rng.uniform(0.01, 1.0, n)
-    for j in range(n):
-        column, row = divmod(j, h)
-        neighbours = [
-            (1, 1, row < h - 1),
-            (2, h - 1, row > 0 and column < w - 1),
-            (3, h, column < w - 1),
-            (4, h + 1, row < h - 1 and column < w - 1),
-        ]
-        for slot, offset, present in neighbours:
-            if not present:
-                continue
-            weight = 10.0 ** rng.uniform(-3, 1)
-            values[j, slot] = -weight
-            values[j, 0] += weight
-            values[j + offset, 0] += weight
-    values[:, 5] = rng.uniform(-100.0, 100.0, n)
-    return values
 
 
 def dense_factors(fac):
@@ -45,7 +22,7 @@ def test_random_spd_grid(h, w):
     p = h + 1
     rng = np.random.default_rng(1000 + p)
     for trial in range(2):
-        system = ldlt.pack_grid(random_grid_values(rng, h, w), h)
+        system = ldlt.pack_grid(ldlt.random_grid(rng, h, w), h)
         assert system.p == p
         print(f"p = {p}, n = {system.n}, trial {trial}")
 
@@ -88,7 +65,7 @@ def test_general_band():
 
 def test_grid_ignores_entries_past_the_end():
     h, w = 3, 2
-    values = random_grid_values(np.random.default_rng(3), h, w)
+    values = ldlt.random_grid(np.random.default_rng(3), h, w)
     system = ldlt.pack_grid(values, h)
     rows = [tuple(fp.from_float(v)[0] for v in row) for row in values]
     last = list(rows[-1])
@@ -100,7 +77,7 @@ def test_grid_ignores_entries_past_the_end():
 def test_non_positive_pivot_fails():
     rng = np.random.default_rng(11)
     h, w = 4, 3
-    values = random_grid_values(rng, h, w)
+    values = ldlt.random_grid(rng, h, w)
     values[5, 0] = -values[5, 0]
     _, fac, failed = ldlt.solve(ldlt.pack_grid(values, h))
     print(f"failed at column {fac.fail_column}")
@@ -144,3 +121,22 @@ def test_positive_definite_solve_passes():
     x, fac, failed = ldlt.solve(ldlt.pack_grid(values, 2))
     assert not failed and fac.fail_column is None
     assert [fp.to_float(word) for word in x] == [1.0, -2.0, 3.0, -4.0]
+
+
+def test_solver_files(build_dir):
+    h, w = 3, 4
+    rows = [tuple(fp.from_float(value)[0] for value in row)
+            for row in ldlt.random_grid(np.random.default_rng(21), h, w)]
+    x, fac, failed = ldlt.write_solver_files(build_dir, rows, h)
+    assert not failed
+
+    _, words = hexfile.read_words(build_dir / "solve_asm.hex")
+    assert words == [word for row in rows for word in row]
+    _, words = hexfile.read_words(build_dir / "solve_ly.hex")
+    assert len(words) == h * w * (h + 2)
+    assert words[:h + 2] == [fac.y[0]] + fac.l[0]
+    _, words = hexfile.read_words(build_dir / "solve_warp.hex")
+    assert [fp.signed(word, 32) for word in words] == [
+        int(fp.unpack(word) * 4096) for word in x]
+    _, words = hexfile.read_words(build_dir / "solve_status.hex")
+    assert words == [0, 0xFFFF_FFFF]
