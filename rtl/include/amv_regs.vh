@@ -109,3 +109,73 @@ localparam [15:0] AMV_REG_CNT_EARLY = 16'h026C;
 // Microcode program window: two words an instruction, low word first
 localparam [15:0] AMV_PROG_BASE = 16'h1000;
 localparam [15:0] AMV_PROG_LAST = 16'h17FC;
+
+// Shadow fields read by the control unit
+localparam integer AMV_IN_SIZE_W_LSB = 0;
+localparam integer AMV_IN_SIZE_W_W = 11;
+localparam integer AMV_IN_SIZE_H_LSB = 16;
+localparam integer AMV_IN_SIZE_H_W = 11;
+localparam integer AMV_GRID_SIZE_COLS_LSB = 0;
+localparam integer AMV_GRID_SIZE_COLS_W = 8;
+localparam integer AMV_GRID_SIZE_ROWS_LSB = 16;
+localparam integer AMV_GRID_SIZE_ROWS_W = 7;
+localparam integer AMV_VIEW_CFG_COUNT_LSB = 0;
+localparam integer AMV_VIEW_CFG_COUNT_W = 4;
+localparam integer AMV_PANEL_SIZE_W_LSB = 0;
+localparam integer AMV_PANEL_SIZE_W_W = 12;
+localparam integer AMV_PANEL_SIZE_H_LSB = 16;
+localparam integer AMV_PANEL_SIZE_H_W = 12;
+localparam integer AMV_PANEL_STEP_Y_LSB = 16;
+localparam integer AMV_PANEL_STEP_Y_W = 16;
+localparam integer AMV_LATTICE_A_LSB = 0;
+localparam integer AMV_LATTICE_N_LSB = 12;
+localparam integer AMV_LATTICE_FIELD_W = 4;
+localparam integer AMV_OUT_DELAY_LINES_LSB = 0;
+localparam integer AMV_OUT_DELAY_MARGIN_LSB = 16;
+localparam integer AMV_OUT_DELAY_FIELD_W = 6;
+
+// Configuration error codes, reported in ERROR_INFO[15:8]
+localparam integer AMV_CFG_CODE_W = 8;
+localparam [7:0] AMV_CFG_OK = 8'd0;
+localparam [7:0] AMV_CFG_VIEW_SIZE = 8'd1;
+localparam [7:0] AMV_CFG_GRID_SIZE = 8'd2;
+localparam [7:0] AMV_CFG_LATTICE = 8'd3;
+localparam [7:0] AMV_CFG_PACKING = 8'd4;
+localparam [7:0] AMV_CFG_DELAY = 8'd5;
+localparam [7:0] AMV_CFG_PANEL_SIZE = 8'd6;
+localparam [7:0] AMV_CFG_VIEW_COUNT = 8'd7;
+
+// Register set as handed to the stages: shadow word i at bits 32 i + 31 .. 32 i
+localparam integer AMV_SET_W = 992;
+
+// Descriptor record, as queued by DESC_PUSH
+localparam integer AMV_DESC_REC_W = 145;
+localparam integer AMV_DESC_IN_ADDR_LSB = 0;
+localparam integer AMV_DESC_IN_STRIDE_LSB = 40;
+localparam integer AMV_DESC_OUT_ADDR_LSB = 72;
+localparam integer AMV_DESC_OUT_STRIDE_LSB = 112;
+localparam integer AMV_DESC_REC_FLUSH_BIT = 144;
+
+// Frame record handed to each stage with its start: descriptor, frame number and flags
+localparam integer AMV_FRAME_W = 157;
+localparam integer AMV_FRAME_DESC_LSB = 0;
+localparam integer AMV_FRAME_NUMBER_LSB = 145;
+localparam integer AMV_FRAME_NUMBER_W = 8;
+localparam integer AMV_FRAME_BIN_SET_BIT = 145;
+localparam integer AMV_FRAME_TRUNCATED_BIT = 153;
+localparam integer AMV_FRAME_SCENE_CUT_BIT = 154;
+localparam integer AMV_FRAME_SOLVE_FAILED_BIT = 155;
+localparam integer AMV_FRAME_SOLVE_ABORTED_BIT = 156;
+
+// Warp-slot number
+localparam integer AMV_WARP_SLOT_W = 2;
+
+// Shadow word numbers within the register set
+localparam integer AMV_WORD_IN_SIZE = 0;
+localparam integer AMV_WORD_IN_FORMAT = 1;
+localparam integer AMV_WORD_GRID_SIZE = 3;
+localparam integer AMV_WORD_VIEW_CFG = 15;
+localparam integer AMV_WORD_PANEL_SIZE = 25;
+localparam integer AMV_WORD_PANEL_STEP = 26;
+localparam integer AMV_WORD_LATTICE = 27;
+localparam integer AMV_WORD_OUT_DELAY = 29;
