@@ -140,3 +140,44 @@ def test_solver_files(build_dir):
         int(fp.unpack(word) * 4096) for word in x]
     _, words = hexfile.read_words(build_dir / "solve_status.hex")
     assert words == [0, 0xFFFF_FFFF]
+
+
+def test_bit_exact_against_dense_recurrence():
+    # Recompute the spec's recurrences on dense word matrices with the independent
+    # pack and dot of the format tests, and compare every word.
+    from test_fpformat import reference_dot, reference_pack
+
+    h, w = 3, 5
+    rows = [tuple(fp.from_float(value)[0] for value in row)
+            for row in ldlt.random_grid(np.random.default_rng(33), h, w)]
+    system = ldlt.from_grid(rows, h)
+    n, p = system.n, system.p
+
+    def rmul(a, b):
+        return reference_pack(fp.unpack(a) * fp.unpack(b))[0]
+
+    lower = [[fp.ZERO] * n for _ in range(n)]
+    pivot, z, y = [fp.ZERO] * n, [fp.ZERO] * n, [fp.ZERO] * n
+    for j in range(n):
+        ks = range(max(0, j - p), j)
+        weighted = {k: rmul(lower[j][k], pivot[k]) for k in ks}
+        pivot[j] = reference_dot([(lower[j][k], weighted[k], True) for k in ks], system.entry(j, j))[0]
+        inverse = reference_pack(1 / fp.unpack(pivot[j]))[0]
+        z[j] = reference_dot([(lower[j][k], z[k], True) for k in ks], system.rhs[j])[0]
+        y[j] = rmul(z[j], inverse)
+        for i in range(j + 1, min(n, j + p + 1)):
+            terms = [(lower[i][k], weighted[k], True) for k in ks if k >= i - p]
+            lower[i][j] = rmul(reference_dot(terms, system.entry(i, j))[0], inverse)
+    x = [fp.ZERO] * n
+    for j in reversed(range(n)):
+        terms = [(lower[i][j], x[i], True) for i in range(j + 1, min(n, j + p + 1))]
+        x[j] = reference_dot(terms, y[j])[0]
+
+    model_x, fac, failed = ldlt.solve(system)
+    assert not failed
+    assert fac.d == pivot
+    assert fac.y == y
+    for j in range(n):
+        for i in range(j + 1, min(n, j + p + 1)):
+            assert fac.lower(i, j) == lower[i][j]
+    assert model_x == x
