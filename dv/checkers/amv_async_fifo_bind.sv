@@ -1,0 +1,14 @@
+// Asynchronous FIFO checker bind
+
+bind amv_async_fifo amv_async_fifo_checker #(
+    .WIDTH(WIDTH)
+) u_async_fifo_checker (
+    .wr_clk  (wr_clk),
+    .wr_rst_n(wr_rst_n),
+    .wr_ready(wr_ready),
+    .rd_clk  (rd_clk),
+    .rd_rst_n(rd_rst_n),
+    .rd_valid(rd_valid),
+    .rd_ready(rd_ready),
+    .rd_data (rd_data)
+);
