@@ -1,0 +1,16 @@
+// Render records
+// Included inside module bodies. Layouts used between the render units only.
+
+// Contribution group from a render unit toward its L1 cache
+localparam integer AMV_GROUP_LANES = 24;
+localparam integer AMV_GROUP_DATA_W = AMV_GROUP_LANES * 69;
+
+// Weight and value sums of one retired pixel: three subpixels, then the flags
+localparam integer AMV_RSUM_SUB_W = 58;
+localparam integer AMV_RSUM_W = 176;
+localparam integer AMV_RSUM_SOF_BIT = 174;
+localparam integer AMV_RSUM_EOL_BIT = 175;
+
+// Weight limits
+localparam integer AMV_CONTRIB_WEIGHT_MAX = 8191;
+localparam integer AMV_L1_MERGE_MAX = 8;
