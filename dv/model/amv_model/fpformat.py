@@ -1,6 +1,8 @@
-"""Solver number format."""
+"""Solver number format"""
 
 from fractions import Fraction
+
+import numpy as np
 
 SIGN_BIT = 31
 ZERO_BIT = 30
@@ -207,8 +209,6 @@ def signed(pattern, w):
 # Array helpers on NumPy int64 words, checked against the scalar operators
 
 def _decode_array(words):
-    import numpy as np
-
     words = np.asarray(words, dtype=np.int64)
     zero = ((words >> ZERO_BIT) & 1).astype(bool)
     sign = np.where(zero, 0, (words >> SIGN_BIT) & 1)
@@ -220,8 +220,6 @@ def _decode_array(words):
 
 
 def _pack_array(sign, mag, scale):
-    import numpy as np
-
     # bit lengths are exact because every magnitude is below 2^53
     length = np.frexp(mag.astype(np.float64))[1]
     shift = length - MAN_W
@@ -237,8 +235,6 @@ def _pack_array(sign, mag, scale):
 
 
 def to_float_array(words):
-    import numpy as np
-
     sign, man, exp = _decode_array(words)
     value = np.ldexp(man.astype(np.float64), exp)
     return np.where(sign == 1, -value, value)
@@ -251,8 +247,6 @@ def mul_array(a, b):
 
 
 def recip_array(a):
-    import numpy as np
-
     sign, man, exp = _decode_array(a)
     zero = man == 0
     safe = np.where(zero, MAN_HIDDEN, man)
