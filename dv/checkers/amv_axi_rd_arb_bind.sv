@@ -1,0 +1,21 @@
+// Read arbiter checker bind
+
+bind amv_axi_rd_arb amv_axi_rd_arb_checker #(
+    .CLIENTS(CLIENTS),
+    .ID_W   (AMV_AXI_ID_W),
+    .ADDR_W (AMV_AXI_ADDR_W),
+    .LEN_W  (AMV_AXI_LEN_W)
+) u_rd_arb_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cl_arvalid(cl_arvalid),
+    .cl_arready(cl_arready),
+    .cl_araddr (cl_araddr),
+    .cl_arlen  (cl_arlen),
+    .cl_rvalid (cl_rvalid),
+    .m_arvalid (m_arvalid),
+    .m_arready (m_arready),
+    .m_arid    (m_arid),
+    .m_araddr  (m_araddr),
+    .m_arlen   (m_arlen)
+);

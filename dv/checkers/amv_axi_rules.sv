@@ -1,0 +1,16 @@
+// AXI burst rules of the block
+package amv_axi_rules;
+
+  localparam int LEN_MAX = 15;
+  localparam int BEAT_BYTES = 32;
+  localparam int PAGE_BYTES = 4096;
+
+  // INCR burst of 32-byte beats, aligned, at most 16 beats, inside one 4 KB page
+  function automatic logic burst_legal(logic [63:0] addr, logic [7:0] len);
+    int unsigned offset;
+    offset = int'(addr % PAGE_BYTES);
+    return (len <= LEN_MAX) && (addr % BEAT_BYTES == 0) &&
+        (offset + (int'(len) + 1) * BEAT_BYTES <= PAGE_BYTES);
+  endfunction
+
+endpackage

@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/axi/amv_axi_rd_arb.v
+dv/checkers/amv_axi_rules.sv
+dv/checkers/amv_valid_ready_checker.sv
+dv/checkers/amv_axi_rd_arb_checker.sv
+dv/checkers/amv_axi_rd_arb_bind.sv
+dv/unit/axi_rd_arb/tb_axi_rd_arb.sv

@@ -1,0 +1,346 @@
+// Read arbiter unit test
+
+`timescale 1ns / 1ps
+
+module tb_axi_rd_arb;
+
+  localparam int CLIENTS = 7;
+  localparam int ADDR_W = 40;
+  localparam int DATA_W = 256;
+  localparam int LEN_W = 8;
+  localparam int ID_W = 4;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int CLIENT_ROOM = 48;
+
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    logic [LEN_W-1:0]  len;
+  } burst_t;
+
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    logic [LEN_W-1:0]  len;
+    int                due;
+  } slave_burst_t;
+
+  logic                              clk = 1'b0;
+  logic                              rst_n = 1'b1;
+  logic         [       CLIENTS-1:0] cl_arvalid;
+  logic         [       CLIENTS-1:0] cl_arready;
+  logic         [CLIENTS*ADDR_W-1:0] cl_araddr;
+  logic         [ CLIENTS*LEN_W-1:0] cl_arlen;
+  logic         [       CLIENTS-1:0] cl_rvalid;
+  logic         [        DATA_W-1:0] cl_rdata;
+  logic         [               1:0] cl_rresp;
+  logic                              cl_rlast;
+  logic         [       CLIENTS-1:0] cl_error;
+  logic                              m_arvalid;
+  logic                              m_arready;
+  logic         [          ID_W-1:0] m_arid;
+  logic         [        ADDR_W-1:0] m_araddr;
+  logic         [         LEN_W-1:0] m_arlen;
+  logic                              m_rvalid;
+  logic                              m_rready;
+  logic         [          ID_W-1:0] m_rid;
+  logic         [        DATA_W-1:0] m_rdata;
+  logic         [               1:0] m_rresp;
+  logic                              m_rlast;
+
+  int                                request_pct = 0;
+  int                                arready_pct = 100;
+  int                                rvalid_pct = 100;
+  int                                latency_max = 20;
+  int                                len_max = 15;
+  bit                                illegal_client6 = 0;
+  int                                cycle = 0;
+  int                                errors = 0;
+  int                                issued = 0;
+  int                                grants              [CLIENTS];
+  int                                beats_checked = 0;
+  burst_t                            expected            [CLIENTS] [$];
+  int                                beat_index          [CLIENTS];
+  int                                beats_open          [CLIENTS];
+  slave_burst_t                      pending             [CLIENTS] [$];
+
+  always #0.8335 clk = ~clk;
+
+  amv_axi_rd_arb #(
+      .CLIENTS(CLIENTS)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cl_arvalid(cl_arvalid),
+      .cl_arready(cl_arready),
+      .cl_araddr (cl_araddr),
+      .cl_arlen  (cl_arlen),
+      .cl_rvalid (cl_rvalid),
+      .cl_rdata  (cl_rdata),
+      .cl_rresp  (cl_rresp),
+      .cl_rlast  (cl_rlast),
+      .cl_error  (cl_error),
+      .m_arvalid (m_arvalid),
+      .m_arready (m_arready),
+      .m_arid    (m_arid),
+      .m_araddr  (m_araddr),
+      .m_arlen   (m_arlen),
+      .m_rvalid  (m_rvalid),
+      .m_rready  (m_rready),
+      .m_rid     (m_rid),
+      .m_rdata   (m_rdata),
+      .m_rresp   (m_rresp),
+      .m_rlast   (m_rlast)
+  );
+
+  // Memory contents and responses follow from the address
+  function automatic logic [DATA_W-1:0] beat_data(logic [ADDR_W-1:0] addr);
+    logic [DATA_W-1:0] data;
+    for (int w = 0; w < DATA_W / 32; w++) data[w*32+:32] = addr[36:5] * 32'h9e37_79b9 + w;
+    return data;
+  endfunction
+
+  function automatic logic [1:0] beat_resp(logic [ADDR_W-1:0] addr);
+    return (addr[12] && addr[9:5] == 5'd3) ? 2'd2 : 2'd0;
+  endfunction
+
+  // Legal burst inside one 4 KB page
+  function automatic burst_t random_burst(int client);
+    burst_t burst;
+    int     len;
+    int     first_beat;
+    len = $urandom_range(len_max);
+    first_beat = $urandom_range(127 - len);
+    burst.len = LEN_W'(len);
+    burst.addr = {8'(client), 20'($urandom), 7'(first_beat), 5'd0};
+    return burst;
+  endfunction
+
+  always @(posedge clk) cycle++;
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+  end
+
+  // Clients: each holds its request until taken and checks its own data in order
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    always @(posedge clk or negedge rst_n) begin
+      burst_t burst;
+      if (!rst_n) begin
+        cl_arvalid[c] <= 1'b0;
+        cl_araddr[c*ADDR_W+:ADDR_W] <= '0;
+        cl_arlen[c*LEN_W+:LEN_W] <= '0;
+      end else if (!cl_arvalid[c] || cl_arready[c]) begin
+        if (c == 6 && illegal_client6) begin
+          cl_arvalid[c] <= 1'b1;
+          cl_araddr[c*ADDR_W+:ADDR_W] <= 40'h06_0000_0fe0;
+          cl_arlen[c*LEN_W+:LEN_W] <= 8'd1;
+        end else if ($urandom_range(99) < request_pct) begin
+          burst = random_burst(c);
+          // Ask only for what the client's own buffer can take
+          if (beats_open[c] + int'(burst.len) + 1 + (cl_arvalid[c] ? int'(cl_arlen[c*LEN_W+:LEN_W]) + 1 : 0) > CLIENT_ROOM) begin
+            cl_arvalid[c] <= 1'b0;
+          end else begin
+            cl_arvalid[c] <= 1'b1;
+          end
+          cl_araddr[c*ADDR_W+:ADDR_W] <= burst.addr;
+          cl_arlen[c*LEN_W+:LEN_W] <= burst.len;
+        end else begin
+          cl_arvalid[c] <= 1'b0;
+        end
+      end
+    end
+
+    always @(posedge clk) begin
+      logic [ADDR_W-1:0] addr;
+      if (!rst_n) begin
+        expected[c].delete();
+        beat_index[c] = 0;
+        beats_open[c] = 0;
+      end else begin
+        if (cl_rvalid[c]) beats_open[c]--;
+        if (cl_arvalid[c] && cl_arready[c]) begin
+          beats_open[c] += int'(cl_arlen[c*LEN_W+:LEN_W]) + 1;
+          expected[c].push_back('{addr: cl_araddr[c*ADDR_W+:ADDR_W], len: cl_arlen[c*LEN_W+:LEN_W]
+                                });
+          grants[c]++;
+        end
+        if (cl_rvalid[c]) begin
+          if (expected[c].size() == 0) begin
+            errors++;
+            $display("client %0d: data with no read outstanding", c);
+          end else begin
+            addr = expected[c][0].addr + ADDR_W'(beat_index[c] * 32);
+            beats_checked++;
+            if (cl_rdata !== beat_data(
+                    addr
+                ) || cl_rresp !== beat_resp(
+                    addr
+                ) || cl_rlast !== (beat_index[c] == int'(expected[c][0].len))) begin
+              errors++;
+              $display("client %0d: beat %0d of %h wrong", c, beat_index[c], expected[c][0].addr);
+            end
+            if (beat_index[c] == int'(expected[c][0].len)) begin
+              void'(expected[c].pop_front());
+              beat_index[c] = 0;
+            end else begin
+              beat_index[c]++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Slave: random latency and address backpressure, bursts of different IDs out of order
+  int          active_id;
+  int          active_beat;
+  bit          active;
+  logic [39:0] active_addr;
+
+  always @(posedge clk or negedge rst_n) begin
+    int candidates[$];
+    if (!rst_n) begin
+      m_arready <= 1'b0;
+      m_rvalid <= 1'b0;
+      m_rid <= '0;
+      m_rdata <= '0;
+      m_rresp <= '0;
+      m_rlast <= 1'b0;
+      for (int c = 0; c < CLIENTS; c++) pending[c].delete();
+      active = 0;
+    end else begin
+      if (m_arvalid && m_arready) begin
+        if (m_arid >= CLIENTS) begin
+          errors++;
+          $display("read with ID %0d issued", m_arid);
+        end else begin
+          pending[m_arid].push_back('{addr: m_araddr, len: m_arlen,
+                                    due: cycle + $urandom_range(latency_max)});
+        end
+      end
+      m_arready <= ($urandom_range(99) < arready_pct);
+
+      if (m_rvalid && m_rready) begin
+        if (m_rlast) begin
+          void'(pending[active_id].pop_front());
+          active = 0;
+        end else begin
+          active_beat++;
+        end
+      end
+      if (!active) begin
+        candidates.delete();
+        for (int c = 0; c < CLIENTS; c++) begin
+          if (pending[c].size() > 0 && pending[c][0].due <= cycle) candidates.push_back(c);
+        end
+        if (candidates.size() > 0) begin
+          active_id = candidates[$urandom_range(candidates.size()-1)];
+          active_beat = 0;
+          active = 1;
+        end
+      end
+      if (!m_rvalid || m_rready) begin
+        if (active && $urandom_range(99) < rvalid_pct) begin
+          active_addr = pending[active_id][0].addr + 40'(active_beat * 32);
+          m_rvalid <= 1'b1;
+          m_rid <= ID_W'(active_id);
+          m_rdata <= beat_data(active_addr);
+          m_rresp <= beat_resp(active_addr);
+          m_rlast <= (active_beat == int'(pending[active_id][0].len));
+        end else begin
+          m_rvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic phase(string name, int request, int arready, int rvalid, int cycles);
+    $display("phase %s: requests %0d%%, arready %0d%%, rvalid %0d%%", name, request, arready,
+             rvalid);
+    request_pct = request;
+    arready_pct = arready;
+    rvalid_pct  = rvalid;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic settle();
+    request_pct = 0;
+    arready_pct = 100;
+    rvalid_pct  = 100;
+    for (int wait_cycles = 0; wait_cycles < 4000; wait_cycles++) begin
+      @(posedge clk);
+      if (cl_arvalid == 0 && m_arvalid == 0 && !m_rvalid && !active) break;
+    end
+    repeat (latency_max + 10) @(posedge clk);
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (expected[c].size() != 0) begin
+        errors++;
+        $display("client %0d: %0d reads never completed", c, expected[c].size());
+      end
+    end
+  endtask
+
+  // Reset everything between edges while bursts are in flight
+  task automatic reset_in_traffic();
+    $display("reset in mid-traffic with %0d reads issued", issued);
+    request_pct = 100;
+    #0.3 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.4 rst_n = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && m_arvalid && m_arready) issued++;
+  end
+
+  initial begin
+    int issued_before;
+    $display("read arbiter test starts");
+    #0.1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.4 rst_n = 1'b1;
+
+    phase("light", 10, 100, 100, 2000);
+    phase("backpressure", 40, 40, 60, 4000);
+    phase("saturated", 100, 70, 100, 4000);
+    settle();
+
+    // Every cycle one burst while all clients request and the port takes all
+    $display("phase back-to-back issue");
+    request_pct = 100;
+    arready_pct = 100;
+    len_max = 0;
+    repeat (20) @(posedge clk);
+    issued_before = issued;
+    repeat (500) @(posedge clk);
+    if (issued - issued_before < 500) begin
+      errors++;
+      $display("only %0d reads issued in 500 cycles", issued - issued_before);
+    end
+    if (grants[0] == 0) errors++;
+    settle();
+    len_max = 15;
+
+    $display("phase illegal request from client 6");
+    illegal_client6 = 1;
+    phase("with an illegal request", 30, 80, 80, 2000);
+    if (!cl_error[6] || cl_error[5:0] != 0) begin
+      errors++;
+      $display("error flags %b, expected only client 6", cl_error);
+    end
+    settle();
+    illegal_client6 = 0;
+
+    phase("before reset", 60, 60, 80, 1000);
+    reset_in_traffic();
+    if (cl_error != 0) errors++;
+    phase("after reset", 60, 80, 80, 3000);
+    settle();
+
+    for (int c = 0; c < CLIENTS; c++) $display("client %0d: %0d bursts granted", c, grants[c]);
+    $display("reads issued %0d, beats checked %0d, mismatches %0d", issued, beats_checked, errors);
+    if (errors != 0) $fatal(1, "TEST FAILED");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
