@@ -1,0 +1,101 @@
+// Write arbiter checker
+module amv_axi_wr_arb_checker #(
+    parameter int CLIENTS = 7,
+    parameter int ID_W    = 4,
+    parameter int ADDR_W  = 40,
+    parameter int LEN_W   = 8,
+    parameter int DATA_W  = 256,
+    parameter int STRB_W  = 32
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [       CLIENTS-1:0] cl_awvalid,
+    input logic [       CLIENTS-1:0] cl_awready,
+    input logic [CLIENTS*ADDR_W-1:0] cl_awaddr,
+    input logic [ CLIENTS*LEN_W-1:0] cl_awlen,
+    input logic [       CLIENTS-1:0] cl_wvalid,
+    input logic [       CLIENTS-1:0] cl_wready,
+    input logic [       CLIENTS-1:0] cl_bvalid,
+    input logic                      m_awvalid,
+    input logic                      m_awready,
+    input logic [          ID_W-1:0] m_awid,
+    input logic [        ADDR_W-1:0] m_awaddr,
+    input logic [         LEN_W-1:0] m_awlen,
+    input logic                      m_wvalid,
+    input logic                      m_wready,
+    input logic [        DATA_W-1:0] m_wdata,
+    input logic [        STRB_W-1:0] m_wstrb,
+    input logic                      m_wlast
+);
+
+  logic [CLIENTS-1:0] legal;
+
+  // Recompute burst legality per client
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      legal[c] = amv_axi_rules::burst_legal(64'(cl_awaddr[c*ADDR_W+:ADDR_W]),
+                                            8'(cl_awlen[c*LEN_W+:LEN_W]));
+    end
+  end
+
+  // One grant at a time, to the lowest legal requester, never to an illegal one
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cl_awvalid & cl_awready))
+  else $error("%m: two write requests taken in one cycle");
+
+  a_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cl_wready))
+  else $error("%m: write data open to two clients");
+
+  a_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cl_bvalid))
+  else $error("%m: write response routed to two clients");
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    a_priority :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cl_awvalid[c] && cl_awready[c] |-> (cl_awvalid & legal & ((1 << c) - 1)) == 0)
+    else $error("%m: client %0d granted over a lower client number", c);
+
+    a_illegal_refused :
+    assert property (@(posedge clk) disable iff (!rst_n) cl_awvalid[c] && !legal[c] |-> !cl_awready[c])
+    else $error("%m: illegal request of client %0d taken", c);
+
+    amv_valid_ready_checker #(
+        .WIDTH(ADDR_W + LEN_W)
+    ) u_client (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(cl_awvalid[c]),
+        .ready(cl_awready[c]),
+        .data ({cl_awaddr[c*ADDR_W+:ADDR_W], cl_awlen[c*LEN_W+:LEN_W]})
+    );
+  end
+
+  a_issue_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) m_awvalid |-> amv_axi_rules::burst_legal(
+      64'(m_awaddr), 8'(m_awlen)
+  ) && m_awid < CLIENTS)
+  else $error("%m: illegal write issued");
+
+  amv_valid_ready_checker #(
+      .WIDTH(ID_W + ADDR_W + LEN_W)
+  ) u_issue (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_awvalid),
+      .ready(m_awready),
+      .data ({m_awid, m_awaddr, m_awlen})
+  );
+
+  amv_valid_ready_checker #(
+      .WIDTH(DATA_W + STRB_W + 1)
+  ) u_data (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_wvalid),
+      .ready(m_wready),
+      .data ({m_wdata, m_wstrb, m_wlast})
+  );
+
+endmodule

@@ -1,0 +1,377 @@
+// Write arbiter unit test
+
+`timescale 1ns / 1ps
+
+module tb_axi_wr_arb;
+
+  localparam int CLIENTS = 7;
+  localparam int ADDR_W = 40;
+  localparam int DATA_W = 256;
+  localparam int STRB_W = 32;
+  localparam int LEN_W = 8;
+  localparam int ID_W = 4;
+  localparam int WATCHDOG_CYCLES = 200000;
+
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    logic [LEN_W-1:0]  len;
+    logic [ID_W-1:0]   id;
+  } burst_t;
+
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b1;
+  logic   [       CLIENTS-1:0] cl_awvalid;
+  logic   [       CLIENTS-1:0] cl_awready;
+  logic   [CLIENTS*ADDR_W-1:0] cl_awaddr;
+  logic   [ CLIENTS*LEN_W-1:0] cl_awlen;
+  logic   [       CLIENTS-1:0] cl_wvalid;
+  logic   [       CLIENTS-1:0] cl_wready;
+  logic   [CLIENTS*DATA_W-1:0] cl_wdata;
+  logic   [CLIENTS*STRB_W-1:0] cl_wstrb;
+  logic   [       CLIENTS-1:0] cl_bvalid;
+  logic   [               1:0] cl_bresp;
+  logic   [       CLIENTS-1:0] cl_error;
+  logic                        m_awvalid;
+  logic                        m_awready;
+  logic   [          ID_W-1:0] m_awid;
+  logic   [        ADDR_W-1:0] m_awaddr;
+  logic   [         LEN_W-1:0] m_awlen;
+  logic                        m_wvalid;
+  logic                        m_wready;
+  logic   [        DATA_W-1:0] m_wdata;
+  logic   [        STRB_W-1:0] m_wstrb;
+  logic                        m_wlast;
+  logic                        m_bvalid;
+  logic                        m_bready;
+  logic   [          ID_W-1:0] m_bid;
+  logic   [               1:0] m_bresp;
+
+  int                          request_pct = 0;
+  int                          awready_pct = 100;
+  int                          wready_pct = 100;
+  int                          wstall_pct = 0;
+  int                          bvalid_pct = 100;
+  int                          len_max = 15;
+  bit                          illegal_client6 = 0;
+  int                          cycle = 0;
+  int                          errors = 0;
+  int                          grants              [CLIENTS];
+  int                          beats_written = 0;
+  int                          responses = 0;
+  burst_t                      to_send             [CLIENTS] [$];
+  int                          send_beat           [CLIENTS];
+  burst_t                      to_answer           [CLIENTS] [$];
+  burst_t                      slave_aw            [      $];
+  int                          slave_beat = 0;
+  int                          b_due               [CLIENTS] [$];
+  burst_t                      b_pending           [CLIENTS] [$];
+
+  always #0.8335 clk = ~clk;
+
+  amv_axi_wr_arb #(
+      .CLIENTS(CLIENTS)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cl_awvalid(cl_awvalid),
+      .cl_awready(cl_awready),
+      .cl_awaddr (cl_awaddr),
+      .cl_awlen  (cl_awlen),
+      .cl_wvalid (cl_wvalid),
+      .cl_wready (cl_wready),
+      .cl_wdata  (cl_wdata),
+      .cl_wstrb  (cl_wstrb),
+      .cl_bvalid (cl_bvalid),
+      .cl_bresp  (cl_bresp),
+      .cl_error  (cl_error),
+      .m_awvalid (m_awvalid),
+      .m_awready (m_awready),
+      .m_awid    (m_awid),
+      .m_awaddr  (m_awaddr),
+      .m_awlen   (m_awlen),
+      .m_wvalid  (m_wvalid),
+      .m_wready  (m_wready),
+      .m_wdata   (m_wdata),
+      .m_wstrb   (m_wstrb),
+      .m_wlast   (m_wlast),
+      .m_bvalid  (m_bvalid),
+      .m_bready  (m_bready),
+      .m_bid     (m_bid),
+      .m_bresp   (m_bresp)
+  );
+
+  // Data, strobes and responses follow from the address
+  function automatic logic [DATA_W-1:0] beat_data(logic [ADDR_W-1:0] addr);
+    logic [DATA_W-1:0] data;
+    for (int w = 0; w < DATA_W / 32; w++) data[w*32+:32] = addr[36:5] * 32'h85eb_ca6b + w;
+    return data;
+  endfunction
+
+  function automatic logic [STRB_W-1:0] beat_strb(logic [ADDR_W-1:0] addr);
+    return addr[8:5] == 4'd7 ? {addr[36:21], addr[20:5]} : {STRB_W{1'b1}};
+  endfunction
+
+  function automatic logic [1:0] burst_resp(logic [ADDR_W-1:0] addr);
+    return addr[12] && addr[7:5] == 3'd5 ? 2'd2 : 2'd0;
+  endfunction
+
+  function automatic burst_t random_burst(int client);
+    burst_t burst;
+    int     len;
+    len = $urandom_range(len_max);
+    burst.len = LEN_W'(len);
+    burst.addr = {8'(client), 20'($urandom), 7'($urandom_range(127 - len)), 5'd0};
+    burst.id = ID_W'(client);
+    return burst;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+  end
+
+  // Clients: an address only for a burst whose data is ready, data in address order
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    always @(posedge clk or negedge rst_n) begin
+      burst_t burst;
+      if (!rst_n) begin
+        cl_awvalid[c] <= 1'b0;
+        cl_awaddr[c*ADDR_W+:ADDR_W] <= '0;
+        cl_awlen[c*LEN_W+:LEN_W] <= '0;
+      end else if (!cl_awvalid[c] || cl_awready[c]) begin
+        if (c == 6 && illegal_client6) begin
+          cl_awvalid[c] <= 1'b1;
+          cl_awaddr[c*ADDR_W+:ADDR_W] <= 40'h06_0000_0f00;
+          cl_awlen[c*LEN_W+:LEN_W] <= 8'd8;
+        end else if ($urandom_range(99) < request_pct) begin
+          burst = random_burst(c);
+          cl_awvalid[c] <= 1'b1;
+          cl_awaddr[c*ADDR_W+:ADDR_W] <= burst.addr;
+          cl_awlen[c*LEN_W+:LEN_W] <= burst.len;
+        end else begin
+          cl_awvalid[c] <= 1'b0;
+        end
+      end
+    end
+
+    always @(posedge clk) begin
+      logic   [ADDR_W-1:0] addr;
+      burst_t              accepted;
+      if (!rst_n) begin
+        to_send[c].delete();
+        to_answer[c].delete();
+        send_beat[c] = 0;
+        cl_wvalid[c] <= 1'b0;
+      end else begin
+        if (cl_wvalid[c] && cl_wready[c]) begin
+          if (send_beat[c] == int'(to_send[c][0].len)) begin
+            void'(to_send[c].pop_front());
+            send_beat[c] = 0;
+          end else begin
+            send_beat[c]++;
+          end
+        end
+        if (cl_awvalid[c] && cl_awready[c]) begin
+          accepted = '{
+              addr: cl_awaddr[c*ADDR_W+:ADDR_W],
+              len: cl_awlen[c*LEN_W+:LEN_W],
+              id: ID_W'(c)
+          };
+          to_send[c].push_back(accepted);
+          to_answer[c].push_back(accepted);
+          grants[c]++;
+        end
+        if (cl_bvalid[c]) begin
+          if (to_answer[c].size() == 0) begin
+            errors++;
+            $display("client %0d: response with no write outstanding", c);
+          end else begin
+            if (cl_bresp !== burst_resp(to_answer[c][0].addr)) begin
+              errors++;
+              $display("client %0d: response %0d for %h", c, cl_bresp, to_answer[c][0].addr);
+            end
+            void'(to_answer[c].pop_front());
+          end
+        end
+
+        // Present the next beat; a stall is allowed only between bursts
+        if (!cl_wvalid[c] || cl_wready[c]) begin
+          if (to_send[c].size() > 0 && !(send_beat[c] == 0 && $urandom_range(
+                  99
+              ) < wstall_pct)) begin
+            addr = to_send[c][0].addr + ADDR_W'(send_beat[c] * 32);
+            cl_wvalid[c] <= 1'b1;
+            cl_wdata[c*DATA_W+:DATA_W] <= beat_data(addr);
+            cl_wstrb[c*STRB_W+:STRB_W] <= beat_strb(addr);
+          end else begin
+            cl_wvalid[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Slave: checks each data beat against the oldest address, answers per ID in order
+  always @(posedge clk or negedge rst_n) begin
+    logic [ADDR_W-1:0] addr;
+    int                candidates[$];
+    int                pick;
+    if (!rst_n) begin
+      m_awready <= 1'b0;
+      m_wready <= 1'b0;
+      m_bvalid <= 1'b0;
+      m_bid <= '0;
+      m_bresp <= '0;
+      slave_aw.delete();
+      slave_beat = 0;
+      for (int c = 0; c < CLIENTS; c++) begin
+        b_due[c].delete();
+        b_pending[c].delete();
+      end
+    end else begin
+      if (m_awvalid && m_awready) begin
+        slave_aw.push_back('{addr: m_awaddr, len: m_awlen, id: m_awid});
+      end
+      if (m_wvalid && m_wready) begin
+        beats_written++;
+        if (slave_aw.size() == 0) begin
+          errors++;
+          $display("write data ahead of its address");
+        end else begin
+          addr = slave_aw[0].addr + ADDR_W'(slave_beat * 32);
+          if (m_wdata !== beat_data(
+                  addr
+              ) || m_wstrb !== beat_strb(
+                  addr
+              ) || m_wlast !== (slave_beat == int'(slave_aw[0].len))) begin
+            errors++;
+            $display("beat %0d of burst %h from client %0d wrong", slave_beat, slave_aw[0].addr,
+                     slave_aw[0].id);
+          end
+          if (slave_beat == int'(slave_aw[0].len)) begin
+            b_pending[slave_aw[0].id].push_back(slave_aw[0]);
+            b_due[slave_aw[0].id].push_back(cycle + $urandom_range(12));
+            void'(slave_aw.pop_front());
+            slave_beat = 0;
+          end else begin
+            slave_beat++;
+          end
+        end
+      end
+      m_awready <= ($urandom_range(99) < awready_pct);
+      m_wready  <= ($urandom_range(99) < wready_pct);
+
+      if (m_bvalid && m_bready) begin
+        void'(b_pending[m_bid].pop_front());
+        void'(b_due[m_bid].pop_front());
+        responses++;
+      end
+      if (!m_bvalid || m_bready) begin
+        candidates.delete();
+        for (int c = 0; c < CLIENTS; c++) begin
+          if (b_due[c].size() > 0 && b_due[c][0] <= cycle) candidates.push_back(c);
+        end
+        if (candidates.size() > 0 && $urandom_range(99) < bvalid_pct) begin
+          pick = candidates[$urandom_range(candidates.size()-1)];
+          m_bvalid <= 1'b1;
+          m_bid <= ID_W'(pick);
+          m_bresp <= burst_resp(b_pending[pick][0].addr);
+        end else begin
+          m_bvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic phase(string name, int request, int awready, int wready, int cycles);
+    $display("phase %s: requests %0d%%, awready %0d%%, wready %0d%%", name, request, awready,
+             wready);
+    request_pct = request;
+    awready_pct = awready;
+    wready_pct  = wready;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic settle();
+    request_pct = 0;
+    awready_pct = 100;
+    wready_pct  = 100;
+    bvalid_pct  = 100;
+    for (int wait_cycles = 0; wait_cycles < 6000; wait_cycles++) begin
+      @(posedge clk);
+      if (cl_awvalid == 0 && !m_awvalid && !m_wvalid && slave_aw.size() == 0) break;
+    end
+    repeat (40) @(posedge clk);
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (to_send[c].size() != 0 || to_answer[c].size() != 0) begin
+        errors++;
+        $display("client %0d: %0d bursts unsent, %0d unanswered", c, to_send[c].size(),
+                 to_answer[c].size());
+      end
+    end
+  endtask
+
+  initial begin
+    int beats_before;
+    $display("write arbiter test starts");
+    #0.1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.4 rst_n = 1'b1;
+
+    phase("light", 5, 100, 100, 2000);
+    phase("backpressure", 20, 40, 50, 4000);
+    wstall_pct = 30;
+    phase("client stalls between bursts", 20, 80, 80, 3000);
+    wstall_pct = 0;
+    phase("saturated", 100, 70, 90, 3000);
+    settle();
+
+    // A data beat every cycle across burst boundaries
+    $display("phase back-to-back data");
+    request_pct = 100;
+    repeat (100) @(posedge clk);
+    beats_before = beats_written;
+    repeat (1000) @(posedge clk);
+    if (beats_written - beats_before < 1000) begin
+      errors++;
+      $display("only %0d data beats in 1000 cycles", beats_written - beats_before);
+    end
+    len_max = 0;
+    repeat (100) @(posedge clk);
+    beats_before = beats_written;
+    repeat (500) @(posedge clk);
+    if (beats_written - beats_before < 500) begin
+      errors++;
+      $display("only %0d single-beat bursts in 500 cycles", beats_written - beats_before);
+    end
+    len_max = 15;
+    settle();
+
+    $display("phase illegal request from client 6");
+    illegal_client6 = 1;
+    phase("with an illegal request", 20, 80, 80, 2000);
+    if (!cl_error[6] || cl_error[5:0] != 0) begin
+      errors++;
+      $display("error flags %b, expected only client 6", cl_error);
+    end
+    settle();
+    illegal_client6 = 0;
+
+    phase("before reset", 40, 60, 80, 1000);
+    $display("reset in mid-traffic");
+    request_pct = 100;
+    #0.3 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.4 rst_n = 1'b1;
+    if (cl_error != 0) errors++;
+    phase("after reset", 40, 80, 80, 3000);
+    settle();
+
+    for (int c = 0; c < CLIENTS; c++) $display("client %0d: %0d bursts granted", c, grants[c]);
+    $display("beats %0d, responses %0d, mismatches %0d", beats_written, responses, errors);
+    if (errors != 0) $fatal(1, "TEST FAILED");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
