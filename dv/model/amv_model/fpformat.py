@@ -154,7 +154,7 @@ def term(a, b, negate=False):
     return (-mag if sign_a ^ sign_b ^ bool(negate) else mag), False
 
 
-def addend(c):
+def addend_value(c):
     """Exact accumulator value of a word in units of 2^-48."""
     sign, man, exp = _decode(c)
     mag = man << (exp + ACC_FRAC)
@@ -170,9 +170,9 @@ def normalize(acc):
     return pack_scaled(sign, mag, -ACC_FRAC)
 
 
-def dot(terms, addend_word=None):
-    """Fused scalar product of (a, b, negate) terms plus an optional addend."""
-    acc = 0 if addend_word is None else addend(addend_word)
+def dot(terms, addend=None):
+    """Fused scalar product of (a, b, negate) terms plus an optional addend word."""
+    acc = 0 if addend is None else addend_value(addend)
     overflow = False
     for a, b, negate in terms:
         value, term_overflow = term(a, b, negate)
