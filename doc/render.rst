@@ -212,7 +212,10 @@ enter through a crossbar, and each bank takes one operation a cycle. When two
 streams need the same bank in one cycle, the lower unit number wins, and
 retire operations come before both.
 
-A bank applies operations in the order it accepts them. A contribution adds
+After a reset the window clears every address of every bank before it takes
+the first contribution, which takes 48 x 720 cycles at full size, because RAM
+contents are unknown at power-up. A bank applies operations in the order it
+accepts them. A contribution adds
 its weight and value to the stored sums, as a read-modify-write over three
 cycles, and a later operation on the same address sees the new sums through
 forwarding.

@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/common/amv_ram_1r1w.v
+rtl/common/amv_sync_fifo.v
+rtl/render/amv_window_bank.v
+rtl/render/amv_window.v
+dv/unit/window/tb_window.sv

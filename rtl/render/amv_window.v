@@ -1,0 +1,490 @@
+// Sliding window of panel rows
+module amv_window #(
+    parameter integer PANEL_W_MAX = 3840,
+    parameter integer ADDR_W = 16,
+    parameter integer QUEUE_DEPTH = 8,
+    parameter integer QUEUE_ADDR_W = 3
+) (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [  11:0] cfg_panel_w,
+    input  wire [  11:0] cfg_panel_h,
+    input  wire          cfg_m2m,
+    input  wire [   5:0] cfg_margin,
+    input  wire          win_frame_start,
+    input  wire          win_retire_grant,
+    input  wire          win_discard,
+    output reg           win_discard_done,
+    output reg           win_frame_done,
+    output wire [  11:0] win_retire_row,
+    input  wire [   3:0] win_in_valid,
+    output wire [   3:0] win_in_ready,
+    input  wire [ 275:0] win_in_data,
+    output reg           win_out_valid,
+    input  wire          win_out_ready,
+    output reg  [ 175:0] win_out_data,
+    output reg  [  47:0] win_sum_in,
+    output reg  [  47:0] win_sum_retired,
+    output reg  [  47:0] win_sum_late,
+    output reg  [  47:0] win_sum_early,
+    output reg  [  47:0] win_sum_discard,
+    output reg  [  31:0] win_count_late,
+    output reg  [  31:0] win_count_early
+);
+
+  `include "amv_sizes.vh"
+  `include "amv_if.vh"
+  `include "amv_render.vh"
+
+  localparam integer UNITS = AMV_RENDER_UNITS;
+  localparam integer BANKS = AMV_WINDOW_BANKS;
+  localparam integer ROWS = AMV_WINDOW_ROWS;
+  localparam integer COLS_PER_BANK = 3 * PANEL_W_MAX / BANKS;
+  localparam integer DEPTH = ROWS * COLS_PER_BANK;
+  localparam integer ROW_W = AMV_PANEL_Y_W;
+  localparam integer COL_W = AMV_SUBPIX_X_W;
+  localparam integer SUB_W = AMV_RSUM_SUB_W;
+  localparam [ROW_W-1:0] ROWS_VALUE = ROWS;
+
+  localparam [1:0] STATE_RUN = 2'd0;
+  localparam [1:0] STATE_DRAIN = 2'd1;
+  localparam [1:0] STATE_SWEEP = 2'd2;
+  localparam [1:0] STATE_HALT = 2'd3;
+
+  // Slot of a row, row mod 48
+  function automatic [5:0] row_slot;
+    input [ROW_W-1:0] row;
+    reg [3:0] digit_sum;
+    reg [1:0] high_mod3;
+    integer digit;
+    begin
+      digit_sum = 4'd0;
+      for (digit = 0; digit < 4; digit = digit + 1) begin
+        digit_sum = digit_sum + {2'b00, row[4+2*digit+:2]};
+      end
+      high_mod3 = (digit_sum >= 4'd12) ? 2'd0 : (digit_sum >= 4'd9) ? digit_sum[1:0] - 2'd1 :
+                  (digit_sum >= 4'd6) ? digit_sum[1:0] - 2'd2 : (digit_sum >= 4'd3) ? digit_sum[1:0] - 2'd3 :
+                  digit_sum[1:0];
+      row_slot = {high_mod3, row[3:0]};
+    end
+  endfunction
+
+  function automatic [ADDR_W-1:0] bank_addr;
+    input [ROW_W-1:0] row;
+    input [COL_W-1:0] col;
+    begin
+      bank_addr = row_slot(row) * COLS_PER_BANK[ADDR_W-1:0] + {{(ADDR_W - COL_W + 4) {1'b0}}, col[COL_W-1:4]};
+    end
+  endfunction
+
+  reg  [           1:0] state;
+  reg                   alive;
+  reg  [     ROW_W-1:0] retire_row;
+  reg  [     ROW_W-1:0] retire_pixel;
+  reg  [           3:0] retire_bank;
+  reg  [     ROW_W-1:0] granted_rows;
+  reg  [     ROW_W-1:0] token_row     [0:UNITS-1];
+  reg  [     ROW_W-1:0] started       [0:BANKS-1];
+  reg  [     ROW_W-1:0] done          [0:BANKS-1];
+  reg  [QUEUE_ADDR_W:0] credit        [0:BANKS-1];
+  reg  [  ADDR_W-1:0]   sweep_addr;
+  reg  [           2:0] drain_count;
+  reg                   init_sweep;
+
+  wire [     ROW_W-1:0] token_min;
+  wire                  row_allowed;
+  reg                   retire_issue;
+  reg  [     BANKS-1:0] retire_bank_hit;
+  reg  [     COL_W-1:0] retire_col      [0:BANKS-1];
+
+  reg  [     BANKS-1:0] op_valid;
+  reg  [     BANKS-1:0] op_clear;
+  reg  [    ADDR_W-1:0] op_addr         [0:BANKS-1];
+  reg  [          15:0] op_weight       [0:BANKS-1];
+  reg  [          25:0] op_value        [0:BANKS-1];
+  reg  [     UNITS-1:0] unit_take;
+  reg  [     UNITS-1:0] unit_late;
+  reg  [     UNITS-1:0] unit_early;
+  reg  [     BANKS-1:0] bank_busy;
+
+  wire [     BANKS-1:0] old_valid;
+  wire [          23:0] old_weight      [0:BANKS-1];
+  wire [          33:0] old_value       [0:BANKS-1];
+  wire [     BANKS-1:0] queue_valid;
+  wire [     BANKS-1:0] queue_ready;
+  wire [ SUB_W-1:0]     queue_data      [0:BANKS-1];
+  wire [     BANKS-1:0] queue_in_ready;
+
+  wire                  contributions_open;
+  wire [     ROW_W-1:0] retire_last_pixel;
+  wire [          13:0] subpix_count;
+
+  integer unit;
+  integer bank;
+
+  assign retire_last_pixel = cfg_panel_w - 1'b1;
+  assign subpix_count = {cfg_panel_w, 1'b0} + {2'b00, cfg_panel_w};
+  assign contributions_open = alive & (state == STATE_RUN);
+  assign win_retire_row = retire_row;
+
+  // Lowest token row over the units
+  assign token_min = (token_row[0] < token_row[1] ? token_row[0] : token_row[1]) <
+                     (token_row[2] < token_row[3] ? token_row[2] : token_row[3]) ?
+                     (token_row[0] < token_row[1] ? token_row[0] : token_row[1]) :
+                     (token_row[2] < token_row[3] ? token_row[2] : token_row[3]);
+
+  assign row_allowed = (retire_row < cfg_panel_h) &
+      (cfg_m2m ? ({1'b0, retire_row} + {7'd0, cfg_margin} < {1'b0, token_min}) : (granted_rows > retire_row));
+
+  // Choose the banks of the next retired pixel
+  always @(*) begin
+    retire_bank_hit = {BANKS{1'b0}};
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      retire_col[bank] = {COL_W{1'b0}};
+    end
+    for (unit = 0; unit < 3; unit = unit + 1) begin
+      retire_bank_hit[(retire_bank+unit)%BANKS] = 1'b1;
+      retire_col[(retire_bank+unit)%BANKS] = {retire_pixel, 1'b0} + {2'b00, retire_pixel} + unit;
+    end
+    retire_issue = (state == STATE_RUN || state == STATE_DRAIN) & alive & row_allowed;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (retire_bank_hit[bank] && credit[bank] >= QUEUE_DEPTH) begin
+        retire_issue = 1'b0;
+      end
+    end
+    if (state == STATE_DRAIN && retire_pixel == {ROW_W{1'b0}}) begin
+      retire_issue = 1'b0;
+    end
+  end
+
+  // Route retire, sweep and unit operations to the banks
+  always @(*) begin
+    bank_busy = {BANKS{1'b0}};
+    unit_take = {UNITS{1'b0}};
+    unit_late = {UNITS{1'b0}};
+    unit_early = {UNITS{1'b0}};
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      op_valid[bank] = 1'b0;
+      op_clear[bank] = 1'b0;
+      op_addr[bank] = bank_addr(retire_row, retire_col[bank]);
+      op_weight[bank] = 16'd0;
+      op_value[bank] = 26'd0;
+      if (state == STATE_SWEEP) begin
+        op_valid[bank] = 1'b1;
+        op_clear[bank] = 1'b1;
+        op_addr[bank] = sweep_addr;
+        bank_busy[bank] = 1'b1;
+      end else if (retire_issue && retire_bank_hit[bank]) begin
+        op_valid[bank] = 1'b1;
+        op_clear[bank] = 1'b1;
+        bank_busy[bank] = 1'b1;
+      end
+    end
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin
+      if (win_in_valid[unit] && contributions_open) begin
+        if (win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_EOR_BIT]) begin
+          unit_take[unit] = 1'b1;
+        end else if (!bank_busy[win_in_data[unit*AMV_CONTRIB_W+:4]]) begin
+          bank = win_in_data[unit*AMV_CONTRIB_W+:4];
+          bank_busy[bank] = 1'b1;
+          unit_take[unit] = 1'b1;
+          if (win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_ROW_LSB+:ROW_W] < started[bank]) begin
+            unit_late[unit] = 1'b1;
+          end else if ({1'b0, win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_ROW_LSB+:ROW_W]} >=
+                       {1'b0, done[bank]} + {1'b0, ROWS_VALUE}) begin
+            unit_early[unit] = 1'b1;
+          end else begin
+            op_valid[bank] = 1'b1;
+            op_addr[bank] = bank_addr(win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_ROW_LSB+:ROW_W],
+                                      win_in_data[unit*AMV_CONTRIB_W+:COL_W]);
+            op_weight[bank] = win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:16];
+            op_value[bank] = win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_VALUE_LSB+:26];
+          end
+        end
+      end
+    end
+  end
+
+  assign win_in_ready = unit_take;
+
+  genvar bank_index;
+  generate
+    for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin : g_bank
+      amv_window_bank #(
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_bank (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .op_valid  (op_valid[bank_index]),
+          .op_clear  (op_clear[bank_index]),
+          .op_addr   (op_addr[bank_index]),
+          .op_weight (op_weight[bank_index]),
+          .op_value  (op_value[bank_index]),
+          .old_valid (old_valid[bank_index]),
+          .old_weight(old_weight[bank_index]),
+          .old_value (old_value[bank_index])
+      );
+
+      // Queue retired sums; sweep reads bypass it
+      amv_sync_fifo #(
+          .WIDTH (SUB_W),
+          .DEPTH (QUEUE_DEPTH),
+          .ADDR_W(QUEUE_ADDR_W)
+      ) u_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (old_valid[bank_index] & (state != STATE_SWEEP) & (state != STATE_HALT)),
+          .in_ready (queue_in_ready[bank_index]),
+          .in_data  ({old_value[bank_index], old_weight[bank_index]}),
+          .out_valid(queue_valid[bank_index]),
+          .out_ready(queue_ready[bank_index]),
+          .out_data (queue_data[bank_index]),
+          .level    ()
+      );
+    end
+  endgenerate
+
+  // Retire sequencer, discard sweep and row counters
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive <= 1'b0;
+      state <= STATE_SWEEP;
+      init_sweep <= 1'b1;
+      retire_row <= {ROW_W{1'b0}};
+      retire_pixel <= {ROW_W{1'b0}};
+      retire_bank <= 4'd0;
+      granted_rows <= {ROW_W{1'b0}};
+      sweep_addr <= {ADDR_W{1'b0}};
+      drain_count <= 3'd0;
+      win_discard_done <= 1'b0;
+      for (unit = 0; unit < UNITS; unit = unit + 1) begin
+        token_row[unit] <= {ROW_W{1'b0}};
+      end
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        started[bank] <= {ROW_W{1'b0}};
+        done[bank] <= {ROW_W{1'b0}};
+      end
+    end else begin
+      alive <= 1'b1;
+      win_discard_done <= 1'b0;
+      if (win_retire_grant) begin
+        granted_rows <= granted_rows + 1'b1;
+      end
+      for (unit = 0; unit < UNITS; unit = unit + 1) begin
+        if (unit_take[unit] && win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_EOR_BIT]) begin
+          token_row[unit] <= win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_ROW_LSB+:ROW_W];
+        end
+      end
+      if (retire_issue) begin
+        for (bank = 0; bank < BANKS; bank = bank + 1) begin
+          if (retire_bank_hit[bank] && retire_col[bank] < 14'd16) begin
+            started[bank] <= retire_row + 1'b1;
+          end
+          if (retire_bank_hit[bank] && {1'b0, retire_col[bank]} + 15'd16 >= {1'b0, subpix_count}) begin
+            done[bank] <= retire_row + 1'b1;
+          end
+        end
+        if (retire_pixel == retire_last_pixel) begin
+          retire_pixel <= {ROW_W{1'b0}};
+          retire_bank <= 4'd0;
+          retire_row <= retire_row + 1'b1;
+        end else begin
+          retire_pixel <= retire_pixel + 1'b1;
+          retire_bank <= retire_bank + 4'd3;
+        end
+      end
+      case (state)
+        STATE_RUN: begin
+          if (win_discard) begin
+            state <= STATE_DRAIN;
+          end
+        end
+        STATE_DRAIN: begin
+          if (retire_pixel == {ROW_W{1'b0}} && !retire_issue) begin
+            state <= STATE_SWEEP;
+            sweep_addr <= {ADDR_W{1'b0}};
+          end
+        end
+        STATE_SWEEP: begin
+          if (sweep_addr == DEPTH - 1) begin
+            state <= STATE_HALT;
+            drain_count <= 3'd0;
+          end
+          sweep_addr <= sweep_addr + 1'b1;
+        end
+        default: begin
+          if (drain_count != 3'd7) begin
+            drain_count <= drain_count + 1'b1;
+          end
+          if (drain_count == 3'd5 && init_sweep) begin
+            state <= STATE_RUN;
+            init_sweep <= 1'b0;
+          end else if (drain_count == 3'd5) begin
+            win_discard_done <= 1'b1;
+          end
+        end
+      endcase
+      if (win_frame_start && !init_sweep) begin
+        state <= STATE_RUN;
+        retire_row <= {ROW_W{1'b0}};
+        retire_pixel <= {ROW_W{1'b0}};
+        retire_bank <= 4'd0;
+        granted_rows <= {ROW_W{1'b0}};
+        for (unit = 0; unit < UNITS; unit = unit + 1) begin
+          token_row[unit] <= {ROW_W{1'b0}};
+        end
+        for (bank = 0; bank < BANKS; bank = bank + 1) begin
+          started[bank] <= {ROW_W{1'b0}};
+          done[bank] <= {ROW_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // Queue credits: taken at issue, returned when the joined pixel leaves
+  reg [     3:0] join_bank;
+  reg [ROW_W-1:0] join_pixel;
+  reg [ROW_W-1:0] join_row;
+  wire           join_ready;
+  reg [BANKS-1:0] join_hit;
+  reg [BANKS-1:0] join_pop;
+
+  always @(*) begin
+    join_hit = {BANKS{1'b0}};
+    for (unit = 0; unit < 3; unit = unit + 1) begin
+      join_hit[(join_bank+unit)%BANKS] = 1'b1;
+    end
+  end
+
+  assign join_ready = ((queue_valid & join_hit) == join_hit) & (~win_out_valid | win_out_ready);
+
+  always @(*) begin
+    join_pop = join_ready ? join_hit : {BANKS{1'b0}};
+  end
+
+  assign queue_ready = join_pop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        credit[bank] <= {(QUEUE_ADDR_W + 1) {1'b0}};
+      end
+    end else begin
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        credit[bank] <= credit[bank] + {{QUEUE_ADDR_W{1'b0}}, retire_issue & retire_bank_hit[bank]} -
+            {{QUEUE_ADDR_W{1'b0}}, join_pop[bank]};
+      end
+    end
+  end
+
+  // Join three subpixels into one pixel toward the normalizer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_out_valid <= 1'b0;
+      join_bank <= 4'd0;
+      join_pixel <= {ROW_W{1'b0}};
+      join_row <= {ROW_W{1'b0}};
+      win_frame_done <= 1'b0;
+    end else begin
+      win_frame_done <= 1'b0;
+      if (~win_out_valid | win_out_ready) begin
+        win_out_valid <= join_ready;
+      end
+      if (join_ready) begin
+        if (join_pixel == retire_last_pixel) begin
+          join_pixel <= {ROW_W{1'b0}};
+          join_bank <= 4'd0;
+          join_row <= join_row + 1'b1;
+          if (join_row == cfg_panel_h - 1'b1) begin
+            win_frame_done <= 1'b1;
+          end
+        end else begin
+          join_pixel <= join_pixel + 1'b1;
+          join_bank <= join_bank + 4'd3;
+        end
+      end
+      if (win_frame_start) begin
+        join_bank <= 4'd0;
+        join_pixel <= {ROW_W{1'b0}};
+        join_row <= {ROW_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (join_ready) begin
+      win_out_data <= {join_pixel == retire_last_pixel,
+                       join_pixel == {ROW_W{1'b0}} && join_row == {ROW_W{1'b0}},
+                       queue_data[(join_bank+2)%BANKS], queue_data[(join_bank+1)%BANKS],
+                       queue_data[join_bank]};
+    end
+  end
+
+  // Weight sums
+  reg [47:0] taken_weight;
+  reg [47:0] late_weight;
+  reg [47:0] early_weight;
+  reg [47:0] sweep_weight;
+  reg [ 2:0] late_count;
+  reg [ 2:0] early_count;
+
+  always @(*) begin
+    taken_weight = 48'd0;
+    late_weight = 48'd0;
+    early_weight = 48'd0;
+    late_count = 3'd0;
+    early_count = 3'd0;
+    sweep_weight = 48'd0;
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin
+      if (unit_take[unit] && !win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_EOR_BIT]) begin
+        taken_weight = taken_weight + win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:16];
+      end
+      if (unit_late[unit]) begin
+        late_weight = late_weight + win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:16];
+        late_count = late_count + 1'b1;
+      end
+      if (unit_early[unit]) begin
+        early_weight = early_weight + win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:16];
+        early_count = early_count + 1'b1;
+      end
+    end
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (old_valid[bank] && !init_sweep && (state == STATE_SWEEP || state == STATE_HALT)) begin
+        sweep_weight = sweep_weight + old_weight[bank];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_sum_in <= 48'd0;
+      win_sum_retired <= 48'd0;
+      win_sum_late <= 48'd0;
+      win_sum_early <= 48'd0;
+      win_sum_discard <= 48'd0;
+      win_count_late <= 32'd0;
+      win_count_early <= 32'd0;
+    end else if (win_frame_start) begin
+      win_sum_in <= 48'd0;
+      win_sum_retired <= 48'd0;
+      win_sum_late <= 48'd0;
+      win_sum_early <= 48'd0;
+      win_sum_discard <= 48'd0;
+      win_count_late <= 32'd0;
+      win_count_early <= 32'd0;
+    end else begin
+      win_sum_in <= win_sum_in + taken_weight;
+      win_sum_late <= win_sum_late + late_weight;
+      win_sum_early <= win_sum_early + early_weight;
+      win_sum_discard <= win_sum_discard + sweep_weight;
+      win_count_late <= win_count_late + {29'd0, late_count};
+      win_count_early <= win_count_early + {29'd0, early_count};
+      if (join_ready) begin
+        win_sum_retired <= win_sum_retired + queue_data[join_bank][23:0] +
+            queue_data[(join_bank+1)%BANKS][23:0] + queue_data[(join_bank+2)%BANKS][23:0];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,102 @@
+// Window bank with read-modify-write
+module amv_window_bank #(
+    parameter integer DEPTH = 34560,
+    parameter integer ADDR_W = 16
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              op_valid,
+    input  wire              op_clear,
+    input  wire [ADDR_W-1:0] op_addr,
+    input  wire [      15:0] op_weight,
+    input  wire [      25:0] op_value,
+    output reg               old_valid,
+    output reg  [      23:0] old_weight,
+    output reg  [      33:0] old_value
+);
+
+  localparam integer WSUM_W = 24;
+  localparam integer VSUM_W = 34;
+  localparam integer WORD_W = WSUM_W + VSUM_W;
+
+  reg               s1_valid;
+  reg               s1_clear;
+  reg  [ADDR_W-1:0] s1_addr;
+  reg  [      15:0] s1_weight;
+  reg  [      25:0] s1_value;
+  reg               s1_from_s2;
+  reg               s1_from_s3;
+  reg               s2_valid;
+  reg  [ADDR_W-1:0] s2_addr;
+  reg  [WORD_W-1:0] s2_word;
+  reg  [WORD_W-1:0] s3_word;
+
+  wire [WORD_W-1:0] ram_word;
+  wire [WORD_W-1:0] base_word;
+  wire [WSUM_W-1:0] base_weight;
+  wire [VSUM_W-1:0] base_value;
+
+  amv_ram_1r1w #(
+      .WIDTH (WORD_W),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (s2_valid),
+      .wr_addr(s2_addr),
+      .wr_data(s2_word),
+      .rd_en  (op_valid),
+      .rd_addr(op_addr),
+      .rd_data(ram_word)
+  );
+
+  // Issue the read and note which older writes it cannot see
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else begin
+      s1_valid <= op_valid;
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_clear   <= op_clear;
+    s1_addr    <= op_addr;
+    s1_weight  <= op_weight;
+    s1_value   <= op_value;
+    s1_from_s2 <= s1_valid & (s1_addr == op_addr);
+    s1_from_s3 <= s2_valid & (s2_addr == op_addr);
+  end
+
+  // Forward the newest sums, then add or clear
+  assign base_word = s1_from_s2 ? s2_word : (s1_from_s3 ? s3_word : ram_word);
+  assign base_weight = base_word[WSUM_W-1:0];
+  assign base_value = base_word[WORD_W-1:WSUM_W];
+
+  always @(posedge clk) begin
+    s2_addr <= s1_addr;
+    if (s1_clear) begin
+      s2_word <= {WORD_W{1'b0}};
+    end else begin
+      s2_word <= {base_value + {8'd0, s1_value}, base_weight + {8'd0, s1_weight}};
+    end
+    s3_word <= s2_word;
+  end
+
+  // Old sums of a read-and-clear
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_valid <= 1'b0;
+    end else begin
+      old_valid <= s1_valid & s1_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    old_weight <= base_weight;
+    old_value  <= base_value;
+  end
+
+endmodule
