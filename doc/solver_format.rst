@@ -57,9 +57,9 @@ Fused scalar product
 
 Reciprocal
   ``recip(a)`` packs the exact 1/a. The significand is therefore
-  ``floor(2^70 / m)`` for a significand m other than 2^23, and 2^23 for m = 2^23,
-  with the exponent adjusted to match. ``recip`` of zero saturates to the
-  largest magnitude and sets the overflow flag. The hardware reaches this
+  ``floor(2^47 / m)`` for a significand m other than 2^23, and 2^23 for m = 2^23,
+  with the exponent adjusted to match. ``recip`` of zero gives the largest
+  positive value (``0x3FFF_FFFF``) and sets the overflow flag. The hardware reaches this
   result with a seed table, Newton iterations and a final correction step, so
   its result must equal the exact truncation for every input.
 
@@ -82,9 +82,10 @@ magnitude.
 
 Each product term a x b is formed exactly (48-bit significand product), and its
 magnitude is truncated toward zero to a multiple of 2^-48 before its sign is
-applied. A term whose magnitude is 2^47 or more saturates the accumulator's
-overflow flag, and the term is replaced by zero. An addend c in the format
-(exactly representable, since 2^-24 is a multiple of 2^-48) is added exactly.
+applied. A term whose magnitude is 2^40 or more sets the overflow flag, and the
+term is replaced by zero. An addend c in the format (exactly representable,
+since 2^-24 is a multiple of 2^-48) is added exactly. With at most 127 terms and
+one addend, each below 2^40, the sum stays below 2^47 and never wraps.
 All additions of the truncated terms are then exact, so the result does not
 depend on the order of the terms or on the partial-carry-save segmentation of
 the adder tree.

@@ -43,7 +43,7 @@ def reference_dot(terms, addend=None):
     for a, b, negate in terms:
         product = fp.unpack(a) * fp.unpack(b)
         mag = abs(product) // unit * unit
-        if mag >= (1 << 47):
+        if mag >= (1 << 40):
             overflow = True
             continue
         negative = (product < 0) != bool(negate)
@@ -224,9 +224,10 @@ def test_dot_term_overflow():
     sixteen, _ = fp.pack(256)
     assert fp.dot([(big, sixteen, False)], fp.ONE) == (fp.ONE, True)
 
-    # a product just under 2^47 is kept, so opposite terms cancel
-    scale, _ = fp.pack(128)
-    assert fp.dot([(fp.MAX, scale, False), (fp.MAX, scale, True)]) == (fp.ZERO, False)
+    # a product just under 2^40 is kept, so opposite terms cancel
+    assert fp.dot([(fp.MAX, fp.ONE, False), (fp.MAX, fp.ONE, True)]) == (fp.ZERO, False)
+    scale, _ = fp.pack(2)
+    assert fp.dot([(fp.MAX, scale, False), (fp.MAX, scale, True)]) == (fp.ZERO, True)
     assert fp.dot([(big, sixteen, False), (big, sixteen, True)]) == (fp.ZERO, True)
 
 
