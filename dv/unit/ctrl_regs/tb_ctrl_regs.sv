@@ -198,8 +198,11 @@ module tb_ctrl_regs;
     end while (pready !== 1'b1);
     rdata = prdata;
     err = pslverr;
+
+    // Leave one idle cycle, so that no two assignments to psel meet in one time step
     psel <= 1'b0;
     penable <= 1'b0;
+    @(posedge clk);
     irq_event <= '0;
     hook_slot = 1'b0;
     hook_event = '0;

@@ -133,8 +133,11 @@ module tb_regs_header;
     end while (pready !== 1'b1);
     rdata = prdata;
     err = pslverr;
+
+    // Leave one idle cycle, so that no two assignments to psel meet in one time step
     psel <= 1'b0;
     penable <= 1'b0;
+    @(posedge clk);
     if (waits != 2) begin
       $error("regs_header: %0d access cycles at 0x%04h, expected 2", waits, addr);
       errors++;
