@@ -30,7 +30,7 @@ module tb_async_fifo;
   int                  pop_pct = 0;
   logic    [WIDTH-1:0] next_word = 1;
   entry_t              model               [$];
-  bit                  rd_reset_window = 0;
+  int                  rd_reset_window = 0;
   int                  errors = 0;
   int                  accepted = 0;
   int                  delivered = 0;
@@ -86,15 +86,15 @@ module tb_async_fifo;
     end
   end
 
-  // Record accepted words. Words taken before the write side has seen a read
-  // reset go down with the FIFO contents.
+  // Record accepted words. Words taken in the three write cycles after a read
+  // reset asserts go down with the FIFO contents.
   always @(posedge wr_clk) begin
     if (wr_rst_n) begin
       if (wr_valid && wr_ready) begin
-        model.push_back('{data: wr_data, droppable: rd_reset_window});
+        model.push_back('{data: wr_data, droppable: rd_reset_window > 0});
         accepted++;
       end
-      if (!wr_ready) rd_reset_window = 0;
+      if (rd_reset_window > 0) rd_reset_window--;
     end
   end
 
@@ -157,7 +157,7 @@ module tb_async_fifo;
     #(rd_half * 0.4);
     rd_rst_n = 1'b0;
     mark_droppable();
-    rd_reset_window = 1;
+    rd_reset_window = 3;
     repeat (hold_cycles) @(posedge rd_clk);
     #(rd_half * 0.3) rd_rst_n = 1'b1;
   endtask

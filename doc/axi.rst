@@ -1,0 +1,219 @@
+AXI master and clock crossing
+=============================
+
+Every unit that uses DRAM is a client of one of two arbiters, the read arbiter
+(``amv_axi_rd_arb``) and the write arbiter (``amv_axi_wr_arb``). Their outputs
+meet in the AXI port guard (``amv_axi_guard``), which drives the block's AXI4
+master port and keeps it legal when the core is reset with transactions in
+flight. The arbiters run on the core clock and reset. The guard runs on the
+core clock and on its own reset, ``por_n``.
+
+Arbitration
+-----------
+
+A client's number is its AXI ID, and the numbers are those of ``amv_axi.vh``
+(seven read and seven write clients). A lower number has priority over a higher
+one. Each cycle the arbiter grants the lowest-numbered client with a legal
+request, so one read and one write burst can be issued every cycle. No fairness
+rule applies beyond the fixed order, so you must make sure that the
+high-priority clients leave bandwidth for the others.
+
+Responses are routed by ID. AXI keeps the responses of one ID in order, so a
+client sees its own bursts complete in the order it issued them, while bursts
+of different clients may complete in any order.
+
+Client rules
+~~~~~~~~~~~~
+
+A client gives the start address and ``len`` of a burst. The arbiter supplies
+the size (32 bytes) and the burst type (INCR). The client must keep these rules:
+
+* It raises ``cl_arvalid`` only when its buffer can take the whole burst, and it
+  takes every read beat in the cycle that its ``cl_rvalid`` bit is high. R and B
+  have no ready toward the clients, and the arbiters hold ``m_rready`` and
+  ``m_bready`` high.
+* It raises ``cl_awvalid`` only when the whole burst of data is ready in its own
+  buffer. After the address is taken it presents the data beats in address
+  order. It may present data as soon as the address is taken, and it should
+  not pause inside a burst, because every other writer waits behind it.
+* It leaves ``wlast`` to the arbiter, which counts the beats of each burst.
+
+Request checks
+~~~~~~~~~~~~~~
+
+The arbiters check every request. A legal request is aligned to 32 bytes, has
+``len`` of at most 15 and ends in the 4 KB page where it starts. An illegal
+request is never granted. The arbiter sets the client's bit in ``cl_error``,
+which stays set until the core reset, and goes on serving the other clients.
+The offending client stays stalled until the core is reset.
+
+Write ordering
+~~~~~~~~~~~~~~
+
+The write arbiter queues the ID and length of each granted burst and takes
+write data only from the client at the head of that queue. Data of different
+bursts is therefore never interleaved, and W follows AW order on the port. Up to
+four bursts can be granted ahead of their data. When one burst ends, the next
+one's first beat follows in the next cycle, so back-to-back bursts have no idle
+beat.
+
+Latencies
+~~~~~~~~~
+
+==============================================  ======
+Path                                            Cycles
+==============================================  ======
+Client address taken to arbiter output          1
+Client address taken to its first beat taken    1
+Client beat taken to arbiter output             1
+Read beat or write response to the client       1
+Guard register slices (AR, AW, W)               1 each
+Guard path for R and B                          0
+==============================================  ======
+
+Arbiter ports
+~~~~~~~~~~~~~
+
+``N`` is the parameter ``CLIENTS`` (``AMV_RD_CLIENTS`` or ``AMV_WR_CLIENTS``).
+Client fields are packed, client 0 in the lowest bits.
+
+================  =====  ==========  =========================================
+Port              Dir    Width       Description
+================  =====  ==========  =========================================
+``cl_arvalid``    in     N           Read request per client
+``cl_arready``    out    N           Request taken
+``cl_araddr``     in     40 N        Byte address, 32-byte aligned
+``cl_arlen``      in     8 N         Beats minus one, at most 15
+``cl_rvalid``     out    N           Read beat for this client
+``cl_rdata``      out    256         Read data, shared by all clients
+``cl_rresp``      out    2           Response of the beat
+``cl_rlast``      out    1           Last beat of the burst
+``cl_awvalid``    in     N           Write request per client
+``cl_awready``    out    N           Request taken
+``cl_awaddr``     in     40 N        Byte address, 32-byte aligned
+``cl_awlen``      in     8 N         Beats minus one, at most 15
+``cl_wvalid``     in     N           Write beat ready
+``cl_wready``     out    N           Write beat taken
+``cl_wdata``      in     256 N       Write data
+``cl_wstrb``      in     32 N        Byte strobes
+``cl_bvalid``     out    N           Write response for this client
+``cl_bresp``      out    2           Response, shared by all clients
+``cl_error``      out    N           Illegal request seen, sticky
+================  =====  ==========  =========================================
+
+The memory side of each arbiter (``m_ar*``, ``m_r*``, ``m_aw*``, ``m_w*``,
+``m_b*``) carries the usual AXI fields without size and burst type, and
+connects to the ``core_*`` ports of the guard. The guard has no ``wlast``
+input because it counts the beats itself.
+
+Core reset
+----------
+
+The guard has register slices on AR, AW and W, and counts outstanding read
+bursts (from acceptance to the last beat) and write bursts (from acceptance to
+the response). It takes at most 63 of each and at most eight write bursts whose
+data is not complete. It takes write data from the core only for addresses it
+has accepted, and presents it on the port only after the address has been
+accepted there, so W never runs ahead of AW.
+
+When ``rst_n`` is asserted, the guard closes its core side at once:
+``core_arready``, ``core_awready`` and ``core_wready`` go low, and
+``core_rvalid`` and ``core_bvalid`` stay low. The guard then does the
+following:
+
+1. An address already in a slice stays valid and stable on the port until it
+   is accepted.
+2. Every write burst whose address the guard has accepted is completed. Beats
+   already taken from the core are sent as they are, and the remaining beats
+   are sent with ``wstrb`` zero, up to and including ``wlast``. The filler
+   starts within three cycles of the assertion.
+3. ``rready`` and ``bready`` are held high, and every read beat and write
+   response is absorbed without reaching the core.
+4. The core side stays closed after ``rst_n`` rises until nothing is
+   outstanding: no read or write burst open, no write data left. It opens no
+   earlier than the third rising edge of ``clk`` after ``rst_n`` rises. Write
+   data from the core is taken from two cycles later, when the filler has
+   stopped.
+
+The core therefore never sees a response to a request made before its reset. A
+request that the core presents in the first cycle after its reset waits,
+valid, until the guard opens. The test measured up to about 750 cycles with 63
+reads open and slow memory.
+
+Note that a filled write burst leaves memory partly written. Software should
+set the stop bit and wait for ``STATUS.IDLE`` before a core reset, so that the
+guard has nothing to drain.
+
+``axi_idle`` is high, one cycle late, while nothing is outstanding and no write
+data is left. The control unit reads it for the idle status. ``por_n`` resets
+the guard itself and must never be asserted with transactions outstanding on
+the port.
+
+Guard ports
+~~~~~~~~~~~
+
+The core side ports (``core_ar*``, ``core_r*``, ``core_aw*``, ``core_w*``,
+``core_b*``) mirror the arbiters' memory side. The port side uses the AXI4
+names with the prefix ``m_axi_``.
+
+===================  =====  =====  ========================================
+Port                 Dir    Width  Description
+===================  =====  =====  ========================================
+``clk``              in     1      Core clock
+``por_n``            in     1      Power-on reset of the guard
+``rst_n``            in     1      Core reset, observed only
+``m_axi_arsize``     out    3      Always 5 (32 bytes)
+``m_axi_arburst``    out    2      Always INCR
+``m_axi_awsize``     out    3      Always 5 (32 bytes)
+``m_axi_awburst``    out    2      Always INCR
+``axi_idle``         out    1      Nothing outstanding on the port
+===================  =====  =====  ========================================
+
+Buffers
+-------
+
+``amv_sync_fifo`` keeps its words in an ``amv_ram_1r1w`` behind a head buffer
+of two words. A word written into an empty FIFO is at the output in the next
+cycle, and the FIFO takes and gives one word per cycle at any level. Its depth
+need not be a power of two. ``in_ready`` is a flop and stays low in reset and in
+the first cycle after it. ``amv_reg_slice`` is a two-entry slice with
+registered ready, which follows the same reset rule.
+
+Clock crossing
+--------------
+
+``amv_async_fifo`` crosses data between two clocks with Gray-code pointers. A
+word written on ``wr_clk`` reaches ``rd_valid`` after three or four edges of
+``rd_clk``. The depth is ``2**ADDR_W`` words.
+
+Resets
+~~~~~~
+
+Either reset empties the FIFO on both sides, through a handshake between the
+two sides. While either side is in reset or the handshake runs, ``wr_ready``
+and ``rd_valid`` are low, except for the held word described below. Each reset
+input must be released on an edge of its own clock (``amv_reset_sync``).
+
+=====================  =========================================================
+Event                  Result
+=====================  =========================================================
+Write side reset       Words that the read side takes in the first three
+                       ``rd_clk`` cycles after the assertion are delivered, in
+                       order. A word on ``rd_valid`` at that time is held until
+                       it is taken. Every other word in the FIFO is dropped.
+Read side reset        Every word in the FIFO is dropped, and so are the words
+                       that the write side takes in the first three ``wr_clk``
+                       cycles after the assertion, before ``wr_ready`` falls.
+Both at once           Every word in the FIFO is dropped.
+=====================  =========================================================
+
+No word is ever delivered twice or out of order. Apart from a held word, no
+word written before a reset is delivered after the first three read cycles
+that follow it. A write in the first cycle after a reset ends is held until
+``wr_ready`` rises. With clock periods from 1.0 ns (write) and 3.7 ns (read) to
+4.1 ns and 1.3 ns, the test measured 6 to 45 write cycles from the release to
+the first accepted word.
+
+The reset request and its acknowledgement cross in two flops and the pointers
+in three. A reset moves a pointer in several bits at once, so the other side
+must stop before it can see that change.
