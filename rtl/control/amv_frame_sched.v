@@ -129,6 +129,7 @@ module amv_frame_sched (
   reg a_flush_q;
   reg [AMV_DESC_REC_W-1:0] a_desc_q;
   reg [NUMBER_W-1:0] a_number_q;
+  reg a_bin_set_q;
   reg a_truncated_q;
   reg a_scene_cut_q;
 
@@ -136,6 +137,7 @@ module amv_frame_sched (
   reg s_flush_q;
   reg [AMV_DESC_REC_W-1:0] s_desc_q;
   reg [NUMBER_W-1:0] s_number_q;
+  reg s_bin_set_q;
   reg s_truncated_q;
   reg s_scene_cut_q;
   reg s_failed_q;
@@ -146,6 +148,7 @@ module amv_frame_sched (
   reg r_flush_q;
   reg [AMV_DESC_REC_W-1:0] r_desc_q;
   reg [NUMBER_W-1:0] r_number_q;
+  reg r_bin_set_q;
   reg r_truncated_q;
   reg r_scene_cut_q;
   reg r_failed_q;
@@ -183,6 +186,7 @@ module amv_frame_sched (
   wire config_ok;
   wire ana_go;
   wire solve_go;
+  wire a_will_solve;
   wire render_go;
   wire [AMV_SET_W-1:0] render_set_now;
   wire [GRID_DIM_W-1:0] render_grid;
@@ -229,6 +233,7 @@ module amv_frame_sched (
   assign config_ok = (check_code == AMV_CFG_OK) | a_flush_q;
   assign ana_go = a_valid_q & config_ok & ~a_flush_q;
   assign solve_go = s_valid_q & ~s_flush_q & ~s_truncated_q;
+  assign a_will_solve = a_valid_q & ~a_flush_q & ~a_truncated_q;
   assign render_go = (INLINE != 0) ? ana_go : (r_valid_q & ~r_flush_q);
   assign stages_idle = ~ana_busy_q & ~solve_busy_q & ~render_busy_q;
 
@@ -321,12 +326,14 @@ module amv_frame_sched (
       a_flush_q <= 1'b0;
       a_desc_q <= {AMV_DESC_REC_W{1'b0}};
       a_number_q <= {NUMBER_W{1'b0}};
+      a_bin_set_q <= 1'b0;
       a_truncated_q <= 1'b0;
       a_scene_cut_q <= 1'b0;
       s_valid_q <= 1'b0;
       s_flush_q <= 1'b0;
       s_desc_q <= {AMV_DESC_REC_W{1'b0}};
       s_number_q <= {NUMBER_W{1'b0}};
+      s_bin_set_q <= 1'b0;
       s_truncated_q <= 1'b0;
       s_scene_cut_q <= 1'b0;
       s_failed_q <= 1'b0;
@@ -335,6 +342,7 @@ module amv_frame_sched (
       r_flush_q <= 1'b0;
       r_desc_q <= {AMV_DESC_REC_W{1'b0}};
       r_number_q <= {NUMBER_W{1'b0}};
+      r_bin_set_q <= 1'b0;
       r_truncated_q <= 1'b0;
       r_scene_cut_q <= 1'b0;
       r_failed_q <= 1'b0;
@@ -344,12 +352,14 @@ module amv_frame_sched (
       a_flush_q <= (INLINE == 0) & desc_data[AMV_DESC_REC_FLUSH_BIT];
       a_desc_q <= (INLINE == 0) ? desc_data : {AMV_DESC_REC_W{1'b0}};
       a_number_q <= number_q;
+      a_bin_set_q <= a_bin_set_q ^ a_will_solve;
       a_truncated_q <= 1'b0;
       a_scene_cut_q <= 1'b0;
       s_valid_q <= a_valid_q;
       s_flush_q <= a_flush_q;
       s_desc_q <= a_desc_q;
       s_number_q <= a_number_q;
+      s_bin_set_q <= a_bin_set_q;
       s_truncated_q <= a_truncated_q;
       s_scene_cut_q <= a_scene_cut_q;
       s_failed_q <= 1'b0;
@@ -358,6 +368,7 @@ module amv_frame_sched (
       r_flush_q <= s_flush_q;
       r_desc_q <= s_desc_q;
       r_number_q <= s_number_q;
+      r_bin_set_q <= s_bin_set_q;
       r_truncated_q <= s_truncated_q;
       r_scene_cut_q <= s_scene_cut_q;
       r_failed_q <= s_failed_q;
@@ -500,10 +511,10 @@ module amv_frame_sched (
   assign sched_idle = ~sched_busy & axi_idle;
   assign warp_valid = newest_valid_q;
 
-  // Bin sets by frame parity; a binner waits while the solve reading its set runs
-  assign bin_set_busy[0] = solve_busy_q & ~s_number_q[0];
-  assign bin_set_busy[1] = solve_busy_q & s_number_q[0];
-  assign bin_start_allowed = ~bin_set_busy[a_number_q[0]];
+  // Bin sets alternate, except that a frame after one that is never solved reuses its set
+  assign bin_set_busy[0] = solve_busy_q & ~s_bin_set_q;
+  assign bin_set_busy[1] = solve_busy_q & s_bin_set_q;
+  assign bin_start_allowed = ~bin_set_busy[a_bin_set_q];
   assign solve_busy = solve_busy_q;
 
   // The next solve is ready when the next input frame starts while this one runs
@@ -511,11 +522,14 @@ module amv_frame_sched (
 
   // Stage contexts
   assign ana_set = frame_set;
-  assign ana_frame = {1'b0, 1'b0, a_scene_cut_q, a_truncated_q, a_number_q, a_desc_q};
+  assign ana_frame = {a_bin_set_q, 1'b0, 1'b0, a_scene_cut_q, a_truncated_q, a_number_q, a_desc_q};
   assign solve_set = s_set_q;
-  assign solve_frame = {s_aborted_q, s_failed_q, s_scene_cut_q, s_truncated_q, s_number_q, s_desc_q};
+  assign solve_frame = {
+    s_bin_set_q, s_aborted_q, s_failed_q, s_scene_cut_q, s_truncated_q, s_number_q, s_desc_q
+  };
   assign render_set = render_set_now;
-  assign render_frame = (INLINE != 0) ? ana_frame :
-                        {r_aborted_q, r_failed_q, r_scene_cut_q, r_truncated_q, r_number_q, r_desc_q};
+  assign render_frame = (INLINE != 0) ? ana_frame : {
+    r_bin_set_q, r_aborted_q, r_failed_q, r_scene_cut_q, r_truncated_q, r_number_q, r_desc_q
+  };
 
 endmodule

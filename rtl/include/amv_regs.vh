@@ -157,15 +157,15 @@ localparam integer AMV_DESC_OUT_STRIDE_LSB = 112;
 localparam integer AMV_DESC_REC_FLUSH_BIT = 144;
 
 // Frame record handed to each stage with its start: descriptor, frame number and flags
-localparam integer AMV_FRAME_W = 157;
+localparam integer AMV_FRAME_W = 158;
 localparam integer AMV_FRAME_DESC_LSB = 0;
 localparam integer AMV_FRAME_NUMBER_LSB = 145;
 localparam integer AMV_FRAME_NUMBER_W = 8;
-localparam integer AMV_FRAME_BIN_SET_BIT = 145;
 localparam integer AMV_FRAME_TRUNCATED_BIT = 153;
 localparam integer AMV_FRAME_SCENE_CUT_BIT = 154;
 localparam integer AMV_FRAME_SOLVE_FAILED_BIT = 155;
 localparam integer AMV_FRAME_SOLVE_ABORTED_BIT = 156;
+localparam integer AMV_FRAME_BIN_SET_BIT = 157;
 
 // Warp-slot number
 localparam integer AMV_WARP_SLOT_W = 2;

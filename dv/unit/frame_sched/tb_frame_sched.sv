@@ -302,6 +302,7 @@ module tb_frame_sched;
     bit started;
     bit truncated;
     int number;
+    bit bin_set;
   } frame_t;
 
   typedef struct {
@@ -378,7 +379,11 @@ module tb_frame_sched;
         check("analysis set word", ana_set[32*word+:32], frame_a.set.words[word]);
       end
       check("bin start allowed", bin_start_allowed, 1);
-      check("bin set of the analysis busy", bin_set_busy[frame_a.number % 2], 0);
+      check("analysis bin set", ana_frame[AMV_FRAME_BIN_SET_BIT], frame_a.bin_set);
+      check("bin set of the analysis busy", bin_set_busy[frame_a.bin_set], 0);
+      if (frame_s.exists && frame_s.started && !frame_s.truncated) begin
+        check("analysis and solve bin sets differ", frame_a.bin_set != frame_s.bin_set, 1);
+      end
     end
     if (rst_n && solve_start) begin
       automatic int free_slot;
@@ -389,7 +394,7 @@ module tb_frame_sched;
       end
       check("solve frame input address", solve_frame[AMV_DESC_IN_ADDR_LSB+:40], frame_s.in_addr);
       check("solve set tag", solve_set[32*WORD_TAG+:32], frame_s.set.words[WORD_TAG]);
-      check("solve bin set", solve_frame[AMV_FRAME_BIN_SET_BIT], frame_s.number % 2);
+      check("solve bin set", solve_frame[AMV_FRAME_BIN_SET_BIT], frame_s.bin_set);
 
       // Lowest slot that is neither the newest nor the one being rendered
       free_slot = -1;
@@ -440,6 +445,9 @@ module tb_frame_sched;
       incoming.number = slot_number;
       incoming.started = !incoming.flush && committed.valid;
       incoming.truncated = 0;
+
+      // Bin sets alternate unless the previous frame is never solved
+      incoming.bin_set = frame_a.bin_set ^ (frame_a.exists && frame_a.started && !frame_a.truncated);
       if (!incoming.flush && !committed.valid) expected_config_errors++;
       slot_number++;
       expected_slots++;
