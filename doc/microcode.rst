@@ -258,8 +258,8 @@ the cycle count. An instruction waits at issue while:
 Producer                                    Earliest dependent issue
 ==========================================  ============================
 ``ldin``, ``ldcf``, ``ldmat``               2 cycles later
-``mul``                                     5 cycles later
-``macp``                                    12 cycles later
+``mul``                                     6 cycles later
+``macp``                                    14 cycles later
 ``mac``, ``ldacc`` into one accumulator     next cycle
 ``stmat`` before ``ldmat`` or ``ldacc``     next cycle
 ==========================================  ============================
@@ -292,6 +292,16 @@ A vertex slot is used for at most h + 2 consecutive vertices, so 128 slots
 hold every partial sum of a grid of up to 108 rows. The program overwrites an
 element at its first contribution and reads it back at later ones, so only the
 clear at the start of a problem is needed.
+
+Performance
+~~~~~~~~~~~
+
+The program takes 95 cycles per vertex when every vertex has four match
+records, against the engine's column time of 111 cycles. This was measured in
+the core's unit test (case ``cap``, 192 vertices with four records each and no
+backpressure) as the cycles between the first and the last record leaving the
+core, divided by the 191 vertex intervals. The start of a problem adds about
+2,900 cycles for the memory clear and the reciprocal.
 
 Assembler
 ---------
@@ -349,6 +359,6 @@ Port                Dir    Width  Description
 ``col_data``        out    192    ``AMV_ASM_COL`` record
 ==================  =====  =====  =============================================
 
-The FIFO inputs are taken only while a program runs and never during a reset.
-A start pulse while a program runs is ignored. The program RAM must not be
+The FIFOs take words at any time outside a reset, and a start does not empty
+them. A start pulse while a program runs is ignored. The program RAM must not be
 written while a program runs.
