@@ -13,4 +13,6 @@ rtl/solver/amv_pcs_dot.v
 rtl/solver/amv_ldlt_lanes.v
 rtl/solver/amv_ldlt_record.v
 rtl/solver/amv_ldlt_engine.v
+dv/checkers/amv_ldlt_engine_checker.sv
+dv/checkers/amv_ldlt_engine_bind.sv
 dv/unit/ldlt_engine/tb_ldlt_engine.sv
