@@ -10,12 +10,12 @@ include tools/tools.mk
 BUILDS := $(basename $(notdir $(wildcard rtl/amv_*_top.f)))
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
-.PHONY: all ci lint lint-verilator lint-slang elab test model-test tools-check list-tests
+.PHONY: all ci microcode mutants lint lint-verilator lint-slang elab test model-test tools-check list-tests
 
 all: lint elab test
 
 # Continuous integration: the test command of the README
-ci: lint elab test
+ci: lint elab mutants test
 
 # Lint every shipped build
 lint: lint-verilator lint-slang
@@ -72,3 +72,11 @@ top-%: tools-check
 	@$(call SIM_RUN,dv/tb/tb_m2m.f,tb_m2m,$(BUILD)/top/$*,$(SEED),+test=$*) \
 	  && grep -q "TEST PASSED" $(BUILD)/top/$*/sim.log \
 	  || { tail -n 40 $(BUILD)/top/$*/sim.log; exit 1; }
+
+# Deliberate test bugs of dv/mutants/mutants.tsv, each run on a copy
+mutants:
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
+
+# Assemble the microcode image from its source
+microcode:
+	@$(PYTHON) sw/microcode/amv_asm.py sw/microcode/assembly.asm -o sw/microcode/assembly.hex

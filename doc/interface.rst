@@ -129,7 +129,10 @@ Registers are 32 bits wide and word aligned. A read of an unmapped address
 returns zero with ``apb_pslverr`` high, and a write to an unmapped or read-only
 address is ignored with ``apb_pslverr`` high. Byte strobes apply to writable
 registers. Every access completes with ``apb_pready`` high in the second cycle
-of its access phase (one wait state), except during a core reset.
+of its access phase (one wait state), except during a core reset. A write
+takes effect, and a read samples its register, at the end of the first cycle of
+the access phase. Address bits 1:0 are ignored. Bits outside the fields listed
+below read as zero and ignore writes.
 
 =========  ==================  ======  ===========  ==============================
 Offset     Name                Access  Reset        Description
@@ -187,7 +190,8 @@ Access RW* means writable only while the block is disabled and idle
 ignored and answered with ``apb_pslverr``. SH marks a shadow register: software
 writes and reads the shadow copy, and a frame uses the copy taken into its
 context at its slot start (see *Shadow registers and commit*). The program
-window is write-only; a read returns zero with ``apb_pslverr``.
+window and ``DESC_PUSH`` are write-only, and a read of either returns zero with
+``apb_pslverr``.
 
 Control and status fields
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -197,8 +201,9 @@ Register        Bits     Field
 ==============  =======  ===========================================================
 ``CTRL``        0        ``ENABLE``: slots may start
 ``CTRL``        1        ``STOP``: finish the running slot and start no other
-``COMMIT``      0        ``PENDING``: write 1 to request a commit; reads 1 until the
-                         commit is taken at a slot start. Writing 0 withdraws it.
+``COMMIT``      0        ``PENDING``: write 1 to request a commit. It reads 1 until
+                         the commit is taken at a slot start. Writing 0 withdraws
+                         it.
 ``STATUS``      0        ``IDLE``: no slot running, nothing outstanding on AXI
 ``STATUS``      1        ``BUSY``: a slot is running
 ``STATUS``      2        ``DESC_FULL``: descriptor queue full
@@ -483,7 +488,9 @@ Offset         Size             Contents
 A bin word holds four entries of 64 bits, entry i at bits ``64 i + 63 .. 64 i``.
 An entry is {confidence[7:0], target y, target x, source y, source x}, each
 coordinate in view pixels as u12.2 (14 bits) from bit 0 upward, and confidence
-0 marks an empty entry.
+0 marks an empty entry. The source is the feature's position in the bin's own
+view and the target is the matching position in the other view, so the data
+term pulls the warp at the source toward the midpoint of the two.
 
 An L/y record holds y_j in word 0 and L(j+1, j) .. L(j+p, j) in words 1 to p, in
 the solver format, 32-bit words in ascending byte order. Words beyond p are

@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Mutant runner"""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+COPIED = ["Makefile", "rtl", "dv", "sw", "tools"]
+TIME_LIMIT_S = 900
+
+
+def read_table():
+    rows = []
+    with open(TABLE) as handle:
+        for line in handle:
+            if line.strip() and not line.startswith("#"):
+                fields = line.rstrip("\n").split("\t")
+                fields += [""] * (9 - len(fields))
+                rows.append(dict(zip(["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"], fields)))
+    return rows
+
+
+def rtl_files(copy, test):
+    if test.startswith("top-"):
+        listing = os.path.join(copy, "rtl", "amv_m2m_top.f")
+    else:
+        listing = os.path.join(copy, "dv", "unit", test[len("unit-"):], "files.f")
+    files = []
+    with open(listing) as handle:
+        for line in handle:
+            word = line.strip()
+            if word.startswith("rtl/") and word.endswith(".v"):
+                files.append(word)
+    return files
+
+
+def run_one(row, build):
+    copy = os.path.join(build, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for name in COPIED:
+        source = os.path.join(ROOT, name)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(copy, name),
+                            ignore=shutil.ignore_patterns("__pycache__", ".pytest_cache"))
+        else:
+            shutil.copy(source, copy)
+
+    # Apply the fault to the copy
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return row, "LINE GONE", 0.0
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+    # Refuse a fault that does not build
+    start = time.time()
+    check = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                            "-Irtl/include"] + rtl_files(copy, row["test"]),
+                           cwd=copy, capture_output=True, text=True)
+    if check.returncode != 0:
+        return row, "NO BUILD", time.time() - start
+
+    # Run its test
+    try:
+        result = subprocess.run(["make", "-s", "BUILD=" + os.path.join(copy, "build"), row["test"]],
+                                cwd=copy, capture_output=True, text=True, timeout=TIME_LIMIT_S)
+        state = "KILLED" if result.returncode != 0 else "SURVIVED"
+    except subprocess.TimeoutExpired:
+        state = "TIMEOUT"
+    return row, state, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+
+    rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
+    print("mutants: running %d deliberate test bugs on %d jobs" % (len(rows), args.jobs), flush=True)
+    counts = {}
+    bad = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, row, os.path.abspath(args.build)) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, state, seconds = future.result()
+            if state == "SURVIVED" and row["waiver"]:
+                state = "WAIVED"
+            counts[state] = counts.get(state, 0) + 1
+            if state not in ("KILLED", "WAIVED"):
+                bad += 1
+            print("%-9s %s %s:%s by %s %.0fs" % (state, row["id"], row["file"], row["line"], row["test"], seconds),
+                  flush=True)
+    print("mutants: " + ", ".join("%d %s" % (count, state.lower()) for state, count in sorted(counts.items())))
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
