@@ -134,56 +134,56 @@ takes effect, and a read samples its register, at the end of the first cycle of
 the access phase. Address bits 1:0 are ignored. Bits outside the fields listed
 below read as zero and ignore writes.
 
-=========  ==================  ======  ===========  ==============================
-Offset     Name                Access  Reset        Description
-=========  ==================  ======  ===========  ==============================
-0x000      ``ID``              RO      0x414D5601   Block identifier and version
-0x004      ``BUILD``           RO      build        Bit 0 set in the inline build
-0x008      ``CTRL``            RW      0            Enable and stop
-0x00C      ``COMMIT``          RW      0            Shadow commit request
-0x010      ``STATUS``          RO      0x1          Idle, busy, queue, warp
-0x014      ``IRQ_STATUS``      W1C     0            Event bits
-0x018      ``IRQ_ENABLE``      RW      0            Interrupt enables
-0x01C      ``ERROR_INFO``      RO      0            Last error details
-0x020      ``SCRATCH_LO``      RW*     0            Scratch base, bits 31:12
-0x024      ``SCRATCH_HI``      RW*     0            Scratch base, bits 39:32
-0x028      ``WDOG_BUDGET``     RW      0            Solve cycle budget
-0x040      ``DESC_IN_LO``      RW      0            Staged input address 31:0
-0x044      ``DESC_IN_HI``      RW      0            Staged input address 39:32
-0x048      ``DESC_IN_STRIDE``  RW      0            Staged input line stride
-0x04C      ``DESC_OUT_LO``     RW      0            Staged output address 31:0
-0x050      ``DESC_OUT_HI``     RW      0            Staged output address 39:32
-0x054      ``DESC_OUT_STRIDE`` RW      0            Staged output line stride
-0x058      ``DESC_PUSH``       WO      \-           Queue the staged descriptor
-0x05C      ``DESC_STATUS``     RO      0            Queue level, done count
-0x100      ``IN_SIZE``         SH      0            View size
-0x104      ``IN_FORMAT``       SH      0            Packing
-0x108      ``ANA_STEP``        SH      0            Analysis scale steps
-0x10C      ``GRID_SIZE``       SH      0            Grid size
-0x110      ``GRID_STEP``       SH      0            Grid cell size
-0x114      ``GRID_RECIP``      SH      0            Grid cell reciprocal
-0x118      ``FEAT_CFG``        SH      0            Corner threshold, tile cap
-0x11C      ``MATCH_CFG``       SH      0            Match threshold, tolerance
-0x120      ``MATCH_RANGE``     SH      0            Disparity range
-0x124      ``LAMBDA_T``        SH      0x4000_0000  Temporal weight
-0x128      ``LAMBDA_PT``       SH      0x4000_0000  Point weight
-0x12C      ``LAMBDA_SAL``      SH      0x4000_0000  Saliency weight
-0x130      ``LAMBDA_EDGE``     SH      0x4000_0000  Edge weight
-0x134      ``ANCHOR``          SH      0x4000_0000  Anchor weight
-0x138      ``SCENE_CUT``       SH      0            Scene-cut threshold
-0x13C      ``VIEW_CFG``        SH      0            View count, baseline scale
-0x140      ``VIEW_K0`` ..      SH      0            View positions 0 to 8
+=========  ====================  ======  ===========  ==============================
+Offset     Name                  Access  Reset        Description
+=========  ====================  ======  ===========  ==============================
+0x000      ``ID``                RO      0x414D5601   Block identifier and version
+0x004      ``BUILD``             RO      build        Bit 0 set in the inline build
+0x008      ``CTRL``              RW      0            Enable and stop
+0x00C      ``COMMIT``            RW      0            Shadow commit request
+0x010      ``STATUS``            RO      0x1          Idle, busy, queue, warp
+0x014      ``IRQ_STATUS``        W1C     0            Event bits
+0x018      ``IRQ_ENABLE``        RW      0            Interrupt enables
+0x01C      ``ERROR_INFO``        RO      0            Last error details
+0x020      ``SCRATCH_LO``        RW*     0            Scratch base, bits 31:12
+0x024      ``SCRATCH_HI``        RW*     0            Scratch base, bits 39:32
+0x028      ``WDOG_BUDGET``       RW      0            Solve cycle budget
+0x040      ``DESC_IN_LO``        RW      0            Staged input address 31:0
+0x044      ``DESC_IN_HI``        RW      0            Staged input address 39:32
+0x048      ``DESC_IN_STRIDE``    RW      0            Staged input line stride
+0x04C      ``DESC_OUT_LO``       RW      0            Staged output address 31:0
+0x050      ``DESC_OUT_HI``       RW      0            Staged output address 39:32
+0x054      ``DESC_OUT_STRIDE``   RW      0            Staged output line stride
+0x058      ``DESC_PUSH``         WO      \-           Queue the staged descriptor
+0x05C      ``DESC_STATUS``       RO      0            Queue level, done count
+0x100      ``IN_SIZE``           SH      0            View size
+0x104      ``IN_FORMAT``         SH      0            Packing
+0x108      ``ANA_STEP``          SH      0            Analysis scale steps
+0x10C      ``GRID_SIZE``         SH      0            Grid size
+0x110      ``GRID_STEP``         SH      0            Grid cell size
+0x114      ``GRID_RECIP``        SH      0            Grid cell reciprocal
+0x118      ``FEAT_CFG``          SH      0            Corner threshold, tile cap
+0x11C      ``MATCH_CFG``         SH      0            Match threshold, tolerance
+0x120      ``MATCH_RANGE``       SH      0            Disparity range
+0x124      ``LAMBDA_T``          SH      0x4000_0000  Temporal weight
+0x128      ``LAMBDA_PT``         SH      0x4000_0000  Point weight
+0x12C      ``LAMBDA_SAL``        SH      0x4000_0000  Saliency weight
+0x130      ``LAMBDA_EDGE``       SH      0x4000_0000  Edge weight
+0x134      ``ANCHOR``            SH      0x4000_0000  Anchor weight
+0x138      ``SCENE_CUT``         SH      0            Scene-cut threshold
+0x13C      ``VIEW_CFG``          SH      0            View count, baseline scale
+0x140      ``VIEW_K0`` ..        SH      0            View positions 0 to 8
            ``VIEW_K8``
-0x164      ``PANEL_SIZE``      SH      0            Panel size
-0x168      ``PANEL_STEP``      SH      0            View to panel scale
-0x16C      ``LATTICE``         SH      0            Lenticular lattice
-0x170      ``SIGMA2_DISP``     SH      0            Display prefilter variance
-0x174      ``OUT_DELAY``       SH      0            Output delay and margin
-0x178      ``ZERO_CODE``       SH      0            Code for zero weight
-0x200 ..   counters            RO      0            See *Counters*
-0x1000 ..  program window      WO*     \-           Microcode program RAM
+0x164      ``PANEL_SIZE``        SH      0            Panel size
+0x168      ``PANEL_STEP``        SH      0            View to panel scale
+0x16C      ``LATTICE``           SH      0            Lenticular lattice
+0x170      ``SIGMA2_DISP``       SH      0            Display prefilter variance
+0x174      ``OUT_DELAY``         SH      0            Output delay and margin
+0x178      ``ZERO_CODE``         SH      0            Code for zero weight
+0x200 ..   counters              RO      0            See *Counters*
+0x1000 ..  program window        WO*     \-           Microcode program RAM
 0x17FC
-=========  ==================  ======  ===========  ==============================
+=========  ====================  ======  ===========  ==============================
 
 Access RW* means writable only while the block is disabled and idle
 (``CTRL.ENABLE`` clear and ``STATUS.IDLE`` set). A write at any other time is
@@ -196,37 +196,37 @@ window and ``DESC_PUSH`` are write-only, and a read of either returns zero with
 Control and status fields
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-==============  =======  ===========================================================
-Register        Bits     Field
-==============  =======  ===========================================================
-``CTRL``        0        ``ENABLE``: slots may start
-``CTRL``        1        ``STOP``: finish the running slot and start no other
-``COMMIT``      0        ``PENDING``: write 1 to request a commit. It reads 1 until
-                         the commit is taken at a slot start. Writing 0 withdraws
-                         it.
-``STATUS``      0        ``IDLE``: no slot running, nothing outstanding on AXI
-``STATUS``      1        ``BUSY``: a slot is running
-``STATUS``      2        ``DESC_FULL``: descriptor queue full
-``STATUS``      3        ``WARP_VALID``: a complete warp exists
-``IRQ_*``       0        ``FRAME_DONE``: a slot has finished
-``IRQ_*``       1        ``SOLVE_FAIL``: a solve failed (pivot or overflow)
-``IRQ_*``       2        ``DEADLINE``: a solve was aborted at its deadline
-``IRQ_*``       3        ``TRUNCATED``: an input frame was truncated
-``IRQ_*``       4        ``CONFIG_ERROR``: a frame was not started
-``IRQ_*``       5        ``AXI_ERROR``: an AXI response was SLVERR or DECERR
-``IRQ_*``       6        ``LATE``: a contribution was dropped as late or early
-``IRQ_*``       7        ``UNDERRUN``: the panel output ran dry inside a line
-``IRQ_*``       8        ``SCENE_CUT``: a scene cut was detected
-``IRQ_*``       9        ``STOPPED``: the block has stopped after ``CTRL.STOP``
-``ERROR_INFO``  3:0      Client number of the last AXI error
-``ERROR_INFO``  4        0 for a read, 1 for a write
-``ERROR_INFO``  6:5      Response code of the last AXI error
-``ERROR_INFO``  15:8     Code of the last configuration error (table below)
-``DESC_STATUS`` 2:0      Descriptors queued, 0 to 4
-``DESC_STATUS`` 15:8     Output frames completed, counting modulo 256
-``DESC_STATUS`` 23:16    Slots started, counting modulo 256
-``DESC_PUSH``   0        ``FLUSH``: the descriptor carries no input frame
-==============  =======  ===========================================================
+================  =======  ===========================================================
+Register          Bits     Field
+================  =======  ===========================================================
+``CTRL``          0        ``ENABLE``: slots may start
+``CTRL``          1        ``STOP``: finish the running slot and start no other
+``COMMIT``        0        ``PENDING``: write 1 to request a commit. It reads 1 until
+                           the commit is taken at a slot start. Writing 0 withdraws
+                           it.
+``STATUS``        0        ``IDLE``: no slot running, nothing outstanding on AXI
+``STATUS``        1        ``BUSY``: a slot is running
+``STATUS``        2        ``DESC_FULL``: descriptor queue full
+``STATUS``        3        ``WARP_VALID``: a complete warp exists
+``IRQ_*``         0        ``FRAME_DONE``: a slot has finished
+``IRQ_*``         1        ``SOLVE_FAIL``: a solve failed (pivot or overflow)
+``IRQ_*``         2        ``DEADLINE``: a solve was aborted at its deadline
+``IRQ_*``         3        ``TRUNCATED``: an input frame was truncated
+``IRQ_*``         4        ``CONFIG_ERROR``: a frame was not started
+``IRQ_*``         5        ``AXI_ERROR``: an AXI response was SLVERR or DECERR
+``IRQ_*``         6        ``LATE``: a contribution was dropped as late or early
+``IRQ_*``         7        ``UNDERRUN``: the panel output ran dry inside a line
+``IRQ_*``         8        ``SCENE_CUT``: a scene cut was detected
+``IRQ_*``         9        ``STOPPED``: the block has stopped after ``CTRL.STOP``
+``ERROR_INFO``    3:0      Client number of the last AXI error
+``ERROR_INFO``    4        0 for a read, 1 for a write
+``ERROR_INFO``    6:5      Response code of the last AXI error
+``ERROR_INFO``    15:8     Code of the last configuration error (table below)
+``DESC_STATUS``   2:0      Descriptors queued, 0 to 4
+``DESC_STATUS``   15:8     Output frames completed, counting modulo 256
+``DESC_STATUS``   23:16    Slots started, counting modulo 256
+``DESC_PUSH``     0        ``FLUSH``: the descriptor carries no input frame
+================  =======  ===========================================================
 
 Shadow register fields
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -340,7 +340,8 @@ set that is being changed is never taken half-written. You therefore write a
 new set completely and commit it once more. A write to a shadow register and a
 slot start in the same cycle are ordered as follows: the slot start takes the
 set as it was before the write, and the write then clears ``PENDING`` only if
-the slot start did not already take the commit.
+the slot start did not already take the commit. Every write access to a shadow
+address counts as a write here, whatever its byte strobes.
 
 The frame's context also holds its warp-slot number and its flags (scene cut,
 truncated, solve failed). Analysis, solve and render of a frame read only its
@@ -357,9 +358,12 @@ in size) and load the program while the block is disabled, write and commit the
 shadow set, and set ``CTRL.ENABLE``. Each frame is then handed over as a
 descriptor: write the six staging registers and then ``DESC_PUSH``. The staging
 registers keep their values, so consecutive frames need only the changed
-fields. A push into a full queue (four descriptors) is ignored and answered
-with ``apb_pslverr``. A push and a slot start in the same cycle both take
-effect, so the level stays unchanged.
+fields. Every write to ``DESC_PUSH`` queues the staged descriptor, and
+``FLUSH`` is taken from byte 0 (it is clear when ``apb_pstrb[0]`` is clear). A
+push into a full queue (four descriptors) is ignored and answered with
+``apb_pslverr``, even when a slot start takes a descriptor in the same cycle. A
+push and a slot start in the same cycle both take effect when the queue is not
+full, so the level stays unchanged.
 
 A slot starts when ``CTRL.ENABLE`` is set, ``CTRL.STOP`` is clear, a descriptor
 is queued and the previous slot has finished. Slot n runs the analysis of frame
@@ -369,7 +373,8 @@ completes in the third slot. A descriptor with ``FLUSH`` set carries no input,
 and its slot runs only the solve and render stages, so two flush descriptors
 after the last frame bring out the last two output frames. A slot finishes when
 all of its stages have finished. ``IRQ_STATUS.FRAME_DONE`` is then set, and
-``DESC_STATUS`` counts the output frame if the slot rendered one.
+``DESC_STATUS`` and ``CNT_FRAMES_OUT`` count the output frame if the slot
+rendered one. ``CNT_FRAMES_IN`` counts the frames whose analysis was started.
 
 Input frames are packed as 32-bit pixels {2'b0, R[9:0], G[9:0], B[9:0]} with
 the programmed line stride in bytes. Side-by-side frames are two view widths
@@ -378,21 +383,30 @@ size, one 32-bit pixel {2'b0, R, G, B} of three 10-bit subpixels per panel
 pixel, at the programmed output stride.
 
 Setting ``CTRL.STOP`` lets the running slot finish and starts no further slot.
-``STATUS.IDLE`` and ``IRQ_STATUS.STOPPED`` are set when no slot runs and no AXI
-transaction is outstanding. Clearing ``CTRL.STOP`` resumes with the queued
-descriptors. Clearing ``CTRL.ENABLE`` has the same effect as ``STOP`` and in
-addition allows the RW* registers and the program window to be written once
-the block is idle.
+``STATUS.IDLE`` is set when no slot runs and no AXI transaction is outstanding.
+``IRQ_STATUS.STOPPED`` is set when the block becomes idle while ``STOP`` is set
+or ``ENABLE`` is clear, and also when you set ``STOP`` or clear ``ENABLE``
+while it is already idle. A reset does not set it. Clearing ``CTRL.STOP``
+resumes with the queued descriptors. Clearing ``CTRL.ENABLE`` has the same
+effect as ``STOP`` and in addition allows the RW* registers and the program
+window to be written once the block is idle.
 
 Inline build
 ~~~~~~~~~~~~
 
-A slot starts at every input start of frame while ``CTRL.ENABLE`` is set. The
-inline build renders frame n itself, from the stream, with the newest complete
-warp, which it latches at the frame's own start. Output start of frame follows
-input start of frame by ``OUT_DELAY`` input lines. Only side-by-side input is
-accepted. The supported delay range for 1080p input is 10 to 16 lines; a value
-outside the range for the programmed vertical scale is a configuration error.
+A slot starts at every input start of frame while ``CTRL.ENABLE`` is set and
+``CTRL.STOP`` is clear. A start of frame at any other time starts no slot. Slot
+n runs the analysis and the render of frame n and the solve of frame n-1. The
+slot starts once the previous slot has finished, which normally happens in the
+vertical blanking. A solve that still runs at the next start of frame has
+reached its deadline, and the slot starts when the aborted solve has drained,
+so the input must hold the new frame for that time. The inline build renders
+frame n itself, from the stream, with the newest complete warp, which it
+latches at the frame's own start. Output start of frame follows input start of
+frame by ``OUT_DELAY`` input lines. Only side-by-side input is accepted. The
+supported delay range for 1080p input is 10 to 16 lines, and a value outside
+the range for the programmed vertical scale is a configuration error (code 5
+below).
 
 Rows leave at the pace the output stream takes them, but a row is retired only
 when every render unit has passed the last source row that can reach it.
@@ -450,7 +464,16 @@ Output FIFO empty inside a panel line       ``CNT_UNDERRUN``, ``UNDERRUN``
 ==========================================  ====================================
 
 A solve's deadline is the start of the next solve, or ``WDOG_BUDGET`` cycles
-after its own start when that register is not zero, whichever comes first.
+after its own start when that register is not zero, whichever comes first. In
+the memory-to-memory build the next slot waits for the solve, so only the budget
+applies. In the inline build the next input start of frame is the start of the
+next solve. The budget is sampled when the solve starts.
+
+A frame with a configuration error takes its slot and its descriptor but is
+never analysed, solved or rendered. The slot still runs the solve and the render
+of the earlier frames. The set taken by a frame is checked at its slot start,
+except for a flush descriptor, and when several checks fail the lowest code is
+reported.
 
 Configuration error codes:
 
@@ -461,7 +484,10 @@ Code  Meaning
 2     Grid size outside 2..192 by 2..108
 3     ``LATTICE.N`` zero or above 9, or A not coprime to N
 4     Top/bottom packing in the inline build
-5     Output delay or margin outside the supported range
+5     Inline build: ``OUT_DELAY[5:0]`` times the vertical panel step
+      ``PANEL_STEP[31:16]`` outside 20 to 32 panel rows (10 to 16
+      lines at a step of 2). Memory-to-memory build: margin
+      ``OUT_DELAY[21:16]`` above 32 rows
 6     Panel size above 3840x2160
 7     View count zero or above 9
 ====  =========================================================

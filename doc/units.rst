@@ -66,6 +66,47 @@ Render                 warp fetch and interpolation, render units, L1
                        caches, window, normalization, frame writer
 =====================  =================================================
 
+Each start pulse comes with the frame's register set (``AMV_SET_W`` bits, shadow
+word i at bits 32 i + 31 .. 32 i) and its frame record (``AMV_FRAME_W`` bits,
+layout in ``amv_regs.vh``). The record holds the frame's descriptor, its frame
+number, its bin set and its flags. Both stay stable until the stage's done
+pulse. The solve also gets the warp slot it writes and the slot and validity of
+the previous warp for the temporal term, and the render gets the warp slot it
+reads and its validity (identity warp when clear). A done pulse from a stage
+that was not started is an error.
+
+The analysis reports two flags with its done pulse: ``truncated`` (the frame is
+not solved) and ``scene cut``. The solve reports ``failed`` with its done pulse,
+and its warp slot becomes complete only on a done pulse without ``failed``,
+given after the last write response of all four problems.
+
+A binner or the map sampler may write its set only while the scheduler's
+``bin_start_allowed`` output is high. ``bin_set_busy`` has one bit per set and is
+high while the solve that reads that set runs, until it ends or its abort has
+drained.
+
+Solve abort
+~~~~~~~~~~~
+
+The watchdog raises ``solve_abort_req`` at the solve's deadline and holds it.
+The solve then issues no new AXI request, waits for every transaction it has
+outstanding, and answers with a one-cycle ``solve_abort_ack``. A solve answers
+with exactly one of ``solve_done`` and ``solve_abort_ack``, so a solve that
+finishes before it acknowledges ends with its done pulse and counts as
+complete. The watchdog reports the drained abort to the scheduler and to the
+registers (``DEADLINE`` and ``CNT_DEADLINE``) in the cycle after the
+acknowledgement, and the warp slot the solve was writing stays incomplete.
+
+======================================  ===========================================
+Timing                                  Cycle
+======================================  ===========================================
+Abort at the budget                     ``WDOG_BUDGET`` cycles after the cycle of
+                                        the start pulse
+Abort at the next solve                 The cycle after ``solve_next_ready`` is
+                                        first high
+Deadline report                         The cycle after ``solve_abort_ack``
+======================================  ===========================================
+
 AXI clients
 -----------
 
