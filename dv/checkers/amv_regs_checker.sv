@@ -21,7 +21,8 @@ module amv_regs_checker (
   // No response while the core is in reset
   always @(posedge clk) begin
     if (!rst_n) begin
-      a_pready_in_reset : assert (apb_pready !== 1'b1)
+      a_pready_in_reset :
+      assert (apb_pready !== 1'b1)
       else $error("amv_regs: pready high during reset");
     end
   end
@@ -32,22 +33,32 @@ module amv_regs_checker (
   default disable iff (!rst_n);
 
   // APB response
-  a_pready_in_access : assert property (apb_pready |-> apb_psel && apb_penable);
-  a_pready_one_cycle : assert property (apb_pready |=> !apb_pready);
-  a_error_with_ready : assert property (apb_pslverr |-> apb_pready);
-  a_data_with_ready : assert property (!apb_pready |-> apb_prdata == 32'd0);
-  a_error_data_zero : assert property (apb_pslverr |-> apb_prdata == 32'd0);
+  a_pready_in_access :
+  assert property (apb_pready |-> apb_psel && apb_penable);
+  a_pready_one_cycle :
+  assert property (apb_pready |=> !apb_pready);
+  a_error_with_ready :
+  assert property (apb_pslverr |-> apb_pready);
+  a_data_with_ready :
+  assert property (!apb_pready |-> apb_prdata == 32'd0);
+  a_error_data_zero :
+  assert property (apb_pslverr |-> apb_prdata == 32'd0);
 
   // Interrupt output follows the enabled status bits
-  a_irq_level : assert property (irq == |(irq_status_q & irq_enable_q));
+  a_irq_level :
+  assert property (irq == |(irq_status_q & irq_enable_q));
 
   // Configuration held while enabled
-  a_scratch_held : assert property (enable_q |=> $stable(scratch_lo_q) && $stable(scratch_hi_q));
-  a_program_held : assert property (enable_q |=> !prog_wr_en);
+  a_scratch_held :
+  assert property (enable_q |=> $stable(scratch_lo_q) && $stable(scratch_hi_q));
+  a_program_held :
+  assert property (enable_q |=> !prog_wr_en);
 
   // Descriptor queue never overfills
-  a_queue_level : assert property (queue_level <= 3'd4);
+  a_queue_level :
+  assert property (queue_level <= 3'd4);
 
-  c_commit_pending : cover property (pending_q);
+  c_commit_pending :
+  cover property (pending_q);
 
 endmodule

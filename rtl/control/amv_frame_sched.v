@@ -268,8 +268,8 @@ module amv_frame_sched (
   assign free_mask = ~(newest_mask | reader_mask);
   always @(*) begin
     casez (free_mask)
-      3'b??1: free_slot = 2'd0;
-      3'b?10: free_slot = 2'd1;
+      3'b??1:  free_slot = 2'd0;
+      3'b?10:  free_slot = 2'd1;
       default: free_slot = 2'd2;
     endcase
   end
@@ -423,12 +423,12 @@ module amv_frame_sched (
         solve_busy_q <= solve_go;
         render_busy_q <= render_go;
         if (solve_go) begin
-          solve_warp_slot <= free_slot;
-          solve_prev_slot <= newest_q;
+          solve_warp_slot  <= free_slot;
+          solve_prev_slot  <= newest_q;
           solve_prev_valid <= solve_match;
         end
         if (render_go) begin
-          render_warp_slot <= newest_q;
+          render_warp_slot  <= newest_q;
           render_warp_valid <= render_match;
         end
       end else begin

@@ -429,7 +429,7 @@ module amv_regs (
         AMV_REG_CTRL: begin
           if (apb_pstrb[0]) begin
             enable_q <= apb_pwdata[AMV_CTRL_ENABLE_BIT];
-            stop_q <= apb_pwdata[AMV_CTRL_STOP_BIT];
+            stop_q   <= apb_pwdata[AMV_CTRL_STOP_BIT];
           end
         end
         AMV_REG_IRQ_ENABLE:
@@ -565,7 +565,7 @@ module amv_regs (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_count_q <= {COUNT_W{1'b0}};
+      done_count_q  <= {COUNT_W{1'b0}};
       start_count_q <= {COUNT_W{1'b0}};
     end else begin
       if (cnt_frames_out_inc) begin
