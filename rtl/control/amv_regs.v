@@ -62,7 +62,6 @@ module amv_regs (
 
   parameter integer INLINE = 0;
 
-  localparam integer WORD_ADDR_W = AMV_APB_ADDR_W - 2;
   localparam integer SHADOW_INDEX_W = 5;
   localparam integer SUM_W = AMV_SUM_COUNTER_W;
   localparam integer SUM_HI_W = SUM_W - 32;

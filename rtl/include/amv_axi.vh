@@ -1,6 +1,9 @@
 // AXI master parameters and client numbers
 // Included inside module bodies.
 
+// Every module uses only part of this file, so unused localparams are waived here
+// verilator lint_off UNUSEDPARAM
+
 // Bus widths
 localparam integer AMV_AXI_ADDR_W = 40;
 localparam integer AMV_AXI_DATA_W = 256;
@@ -47,3 +50,5 @@ localparam [39:0] AMV_SCR_SIZE = 40'h00_0280_0000;
 localparam integer AMV_BIN_BYTES = 32;
 localparam integer AMV_LY_RECORD_BYTES = 448;
 localparam integer AMV_LY_RECORD_BEATS = 14;
+
+// verilator lint_on UNUSEDPARAM

@@ -1,6 +1,9 @@
 // Solver number format
 // Included inside module bodies.
 
+// Every module uses only part of this file, so unused localparams are waived here
+// verilator lint_off UNUSEDPARAM
+
 // Word fields
 localparam integer AMV_FP_W = 32;
 localparam integer AMV_FP_SIGN_BIT = 31;
@@ -25,3 +28,5 @@ localparam integer AMV_ACC_OVF_W = 7;
 // Warp words: two's complement displacement in input pixels
 localparam integer AMV_WARP_W = 32;
 localparam integer AMV_WARP_FRAC = 12;
+
+// verilator lint_on UNUSEDPARAM

@@ -1,6 +1,9 @@
 // Unit interface records
 // Included inside module bodies. Every stream is valid/ready; field positions are bit offsets in the record.
 
+// Every module uses only part of this file, so unused localparams are waived here
+// verilator lint_off UNUSEDPARAM
+
 // Video pixel and stream flags
 localparam integer AMV_VID_DATA_W = 32;
 localparam integer AMV_VID_B_LSB = 0;
@@ -78,3 +81,5 @@ localparam integer AMV_CONTRIB_EOR_BIT = 68;
 localparam integer AMV_WSUM_W = 24;
 localparam integer AMV_VSUM_W = 34;
 localparam integer AMV_SUM_COUNTER_W = 48;
+
+// verilator lint_on UNUSEDPARAM

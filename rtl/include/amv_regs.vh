@@ -1,6 +1,9 @@
 // Register map
 // Included inside module bodies. Offsets are byte addresses on the APB port.
 
+// Every module uses only part of this file, so unused localparams are waived here
+// verilator lint_off UNUSEDPARAM
+
 localparam integer AMV_APB_ADDR_W = 16;
 localparam integer AMV_APB_DATA_W = 32;
 
@@ -179,3 +182,5 @@ localparam integer AMV_WORD_PANEL_SIZE = 25;
 localparam integer AMV_WORD_PANEL_STEP = 26;
 localparam integer AMV_WORD_LATTICE = 27;
 localparam integer AMV_WORD_OUT_DELAY = 29;
+
+// verilator lint_on UNUSEDPARAM

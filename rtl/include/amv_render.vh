@@ -1,6 +1,9 @@
 // Render records
 // Included inside module bodies. Layouts used between the render units only.
 
+// Every module uses only part of this file, so unused localparams are waived here
+// verilator lint_off UNUSEDPARAM
+
 // Contribution group from a render unit toward its L1 cache
 localparam integer AMV_GROUP_LANES = 24;
 localparam integer AMV_GROUP_DATA_W = AMV_GROUP_LANES * 69;
@@ -14,3 +17,5 @@ localparam integer AMV_RSUM_EOL_BIT = 175;
 // Weight limits
 localparam integer AMV_CONTRIB_WEIGHT_MAX = 8191;
 localparam integer AMV_L1_MERGE_MAX = 8;
+
+// verilator lint_on UNUSEDPARAM

@@ -1,6 +1,9 @@
 // Size limits
 // Included inside module bodies; no include guard, because every module needs its own copy of the localparams.
 
+// Every module uses only part of this file, so unused localparams are waived here
+// verilator lint_off UNUSEDPARAM
+
 // Views and input frames
 localparam integer AMV_VIEW_W_MAX = 1920;
 localparam integer AMV_VIEW_H_MAX = 1080;
@@ -56,3 +59,5 @@ localparam integer AMV_WINDOW_BANKS = 16;
 localparam integer AMV_PROG_DEPTH = 256;
 localparam integer AMV_PROG_ADDR_W = 8;
 localparam integer AMV_INSTR_W = 64;
+
+// verilator lint_on UNUSEDPARAM

@@ -1,0 +1,523 @@
+// Aude-MVS core
+module amv_core (
+    clk,
+    rst_n,
+    por_n,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    irq,
+    axi_arvalid,
+    axi_arready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_rvalid,
+    axi_rready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_awvalid,
+    axi_awready,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_wvalid,
+    axi_wready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_bvalid,
+    axi_bready,
+    axi_bid,
+    axi_bresp
+);
+
+  `include "amv_sizes.vh"
+  `include "amv_axi.vh"
+  `include "amv_regs.vh"
+  `include "amv_if.vh"
+
+  parameter integer INLINE = 0;
+
+  input wire clk;
+  input wire rst_n;
+  input wire por_n;
+
+  // APB
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [AMV_APB_ADDR_W-1:0] apb_paddr;
+  input wire [AMV_APB_DATA_W-1:0] apb_pwdata;
+  input wire [3:0] apb_pstrb;
+  input wire [2:0] apb_pprot;
+  output wire [AMV_APB_DATA_W-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+  output wire irq;
+
+  // AXI master
+  output wire axi_arvalid;
+  input wire axi_arready;
+  output wire [AMV_AXI_ID_W-1:0] axi_arid;
+  output wire [AMV_AXI_ADDR_W-1:0] axi_araddr;
+  output wire [AMV_AXI_LEN_W-1:0] axi_arlen;
+  output wire [2:0] axi_arsize;
+  output wire [1:0] axi_arburst;
+  input wire axi_rvalid;
+  output wire axi_rready;
+  input wire [AMV_AXI_ID_W-1:0] axi_rid;
+  input wire [AMV_AXI_DATA_W-1:0] axi_rdata;
+  input wire [1:0] axi_rresp;
+  input wire axi_rlast;
+  output wire axi_awvalid;
+  input wire axi_awready;
+  output wire [AMV_AXI_ID_W-1:0] axi_awid;
+  output wire [AMV_AXI_ADDR_W-1:0] axi_awaddr;
+  output wire [AMV_AXI_LEN_W-1:0] axi_awlen;
+  output wire [2:0] axi_awsize;
+  output wire [1:0] axi_awburst;
+  output wire axi_wvalid;
+  input wire axi_wready;
+  output wire [AMV_AXI_DATA_W-1:0] axi_wdata;
+  output wire [AMV_AXI_STRB_W-1:0] axi_wstrb;
+  output wire axi_wlast;
+  input wire axi_bvalid;
+  output wire axi_bready;
+  input wire [AMV_AXI_ID_W-1:0] axi_bid;
+  input wire [1:0] axi_bresp;
+
+  // Resets
+  wire core_rst_n;
+  wire guard_rst_n;
+
+  // Register block
+  wire ctrl_enable;
+  wire ctrl_stop;
+  wire [AMV_AXI_ADDR_W-1:0] scratch_base;
+  wire [31:0] wdog_budget;
+  wire [AMV_SET_W-1:0] frame_set;
+  wire desc_valid;
+  wire desc_pop;
+  wire [AMV_DESC_REC_W-1:0] desc_data;
+  wire prog_wr_en;
+  wire [AMV_PROG_ADDR_W-1:0] prog_wr_addr;
+  wire [AMV_INSTR_W-1:0] prog_wr_data;
+  wire [AMV_IRQ_W-1:0] irq_event;
+  wire [AMV_CFG_CODE_W-1:0] config_error_code;
+
+  // Scheduler
+  wire slot_start;
+  wire sched_idle;
+  wire sched_busy;
+  wire warp_valid;
+  wire [AMV_IRQ_W-1:0] sched_event;
+  wire cnt_frames_in_inc;
+  wire cnt_frames_out_inc;
+  wire ana_start;
+  wire [AMV_SET_W-1:0] ana_set;
+  wire [AMV_FRAME_W-1:0] ana_frame;
+  wire ana_done;
+  wire ana_truncated;
+  wire ana_scene_cut;
+  wire [1:0] bin_set_busy;
+  wire bin_start_allowed;
+  wire solve_start;
+  wire [AMV_SET_W-1:0] solve_set;
+  wire [AMV_FRAME_W-1:0] solve_frame;
+  wire [AMV_WARP_SLOT_W-1:0] solve_warp_slot;
+  wire [AMV_WARP_SLOT_W-1:0] solve_prev_slot;
+  wire solve_prev_valid;
+  wire solve_done;
+  wire solve_failed;
+  wire solve_aborted;
+  wire solve_busy;
+  wire solve_next_ready;
+  wire render_start;
+  wire [AMV_SET_W-1:0] render_set;
+  wire [AMV_FRAME_W-1:0] render_frame;
+  wire [AMV_WARP_SLOT_W-1:0] render_warp_slot;
+  wire render_warp_valid;
+  wire render_done;
+
+  // Watchdog
+  wire solve_abort_req;
+  wire solve_abort_ack;
+  wire cnt_deadline_inc;
+  wire [AMV_IRQ_W-1:0] wdog_event;
+
+  // AXI clients
+  wire [AMV_RD_CLIENTS-1:0] rd_arvalid;
+  wire [AMV_RD_CLIENTS-1:0] rd_arready;
+  wire [AMV_RD_CLIENTS*AMV_AXI_ADDR_W-1:0] rd_araddr;
+  wire [AMV_RD_CLIENTS*AMV_AXI_LEN_W-1:0] rd_arlen;
+  wire [AMV_RD_CLIENTS-1:0] rd_rvalid;
+  wire [AMV_AXI_DATA_W-1:0] rd_rdata;
+  wire [1:0] rd_rresp;
+  wire rd_rlast;
+  wire [AMV_RD_CLIENTS-1:0] rd_error;
+  wire [AMV_WR_CLIENTS-1:0] wr_awvalid;
+  wire [AMV_WR_CLIENTS-1:0] wr_awready;
+  wire [AMV_WR_CLIENTS*AMV_AXI_ADDR_W-1:0] wr_awaddr;
+  wire [AMV_WR_CLIENTS*AMV_AXI_LEN_W-1:0] wr_awlen;
+  wire [AMV_WR_CLIENTS-1:0] wr_wvalid;
+  wire [AMV_WR_CLIENTS-1:0] wr_wready;
+  wire [AMV_WR_CLIENTS*AMV_AXI_DATA_W-1:0] wr_wdata;
+  wire [AMV_WR_CLIENTS*AMV_AXI_STRB_W-1:0] wr_wstrb;
+  wire [AMV_WR_CLIENTS-1:0] wr_bvalid;
+  wire [1:0] wr_bresp;
+  wire [AMV_WR_CLIENTS-1:0] wr_error;
+
+  // Arbiter to guard
+  wire arb_arvalid;
+  wire arb_arready;
+  wire [AMV_AXI_ID_W-1:0] arb_arid;
+  wire [AMV_AXI_ADDR_W-1:0] arb_araddr;
+  wire [AMV_AXI_LEN_W-1:0] arb_arlen;
+  wire arb_rvalid;
+  wire arb_rready;
+  wire [AMV_AXI_ID_W-1:0] arb_rid;
+  wire [AMV_AXI_DATA_W-1:0] arb_rdata;
+  wire [1:0] arb_rresp;
+  wire arb_rlast;
+  wire arb_awvalid;
+  wire arb_awready;
+  wire [AMV_AXI_ID_W-1:0] arb_awid;
+  wire [AMV_AXI_ADDR_W-1:0] arb_awaddr;
+  wire [AMV_AXI_LEN_W-1:0] arb_awlen;
+  wire arb_wvalid;
+  wire arb_wready;
+  wire [AMV_AXI_DATA_W-1:0] arb_wdata;
+  wire [AMV_AXI_STRB_W-1:0] arb_wstrb;
+  wire arb_bvalid;
+  wire arb_bready;
+  wire [AMV_AXI_ID_W-1:0] arb_bid;
+  wire [1:0] arb_bresp;
+  wire axi_idle;
+
+  // AXI error capture
+  reg axi_error_event_q;
+  reg [3:0] axi_err_client_q;
+  reg axi_err_write_q;
+  reg [1:0] axi_err_resp_q;
+  wire read_error;
+  wire write_error;
+
+  // Synchronize reset releases
+  amv_reset_sync u_core_reset (
+      .clk(clk),
+      .rst_async_n(rst_n),
+      .rst_sync_n(core_rst_n)
+  );
+
+  amv_reset_sync u_guard_reset (
+      .clk(clk),
+      .rst_async_n(por_n),
+      .rst_sync_n(guard_rst_n)
+  );
+
+  // Registers
+  amv_regs #(
+      .INLINE(INLINE)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pprot(apb_pprot),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .irq(irq),
+      .ctrl_enable(ctrl_enable),
+      .ctrl_stop(ctrl_stop),
+      .scratch_base(scratch_base),
+      .wdog_budget(wdog_budget),
+      .slot_start(slot_start),
+      .frame_set(frame_set),
+      .desc_valid(desc_valid),
+      .desc_pop(desc_pop),
+      .desc_data(desc_data),
+      .prog_wr_en(prog_wr_en),
+      .prog_wr_addr(prog_wr_addr),
+      .prog_wr_data(prog_wr_data),
+      .sched_idle(sched_idle),
+      .sched_busy(sched_busy),
+      .sched_warp_valid(warp_valid),
+      .irq_event(irq_event),
+      .axi_err_client(axi_err_client_q),
+      .axi_err_write(axi_err_write_q),
+      .axi_err_resp(axi_err_resp_q),
+      .config_error_code(config_error_code),
+      .cnt_frames_in_inc(cnt_frames_in_inc),
+      .cnt_frames_out_inc(cnt_frames_out_inc),
+      .cnt_truncated_inc(sched_event[AMV_IRQ_TRUNCATED_BIT]),
+      .cnt_deadline_inc(cnt_deadline_inc),
+      .cnt_solve_fail_inc(sched_event[AMV_IRQ_SOLVE_FAIL_BIT]),
+      .cnt_scene_cut_inc(sched_event[AMV_IRQ_SCENE_CUT_BIT]),
+      .cnt_out_discard_inc(1'b0),
+      .cnt_underrun_inc(1'b0),
+      .cnt_late_inc(1'b0),
+      .cnt_early_inc(1'b0),
+      .cnt_matches_load(1'b0),
+      .cnt_matches_value(32'd0),
+      .cnt_solve_cycles_load(1'b0),
+      .cnt_solve_cycles_value(32'd0),
+      .sums_load(1'b0),
+      .sum_emitted({AMV_SUM_COUNTER_W{1'b0}}),
+      .sum_retired({AMV_SUM_COUNTER_W{1'b0}}),
+      .sum_late({AMV_SUM_COUNTER_W{1'b0}}),
+      .sum_early({AMV_SUM_COUNTER_W{1'b0}}),
+      .sum_discard({AMV_SUM_COUNTER_W{1'b0}})
+  );
+
+  // Frame scheduler
+  amv_frame_sched #(
+      .INLINE(INLINE)
+  ) u_frame_sched (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .ctrl_enable(ctrl_enable),
+      .ctrl_stop(ctrl_stop),
+      .axi_idle(axi_idle),
+      .desc_valid(desc_valid),
+      .desc_data(desc_data),
+      .desc_pop(desc_pop),
+      .vin_sof(1'b0),
+      .slot_start(slot_start),
+      .frame_set(frame_set),
+      .ana_start(ana_start),
+      .ana_set(ana_set),
+      .ana_frame(ana_frame),
+      .ana_done(ana_done),
+      .ana_truncated(ana_truncated),
+      .ana_scene_cut(ana_scene_cut),
+      .bin_set_busy(bin_set_busy),
+      .bin_start_allowed(bin_start_allowed),
+      .solve_start(solve_start),
+      .solve_set(solve_set),
+      .solve_frame(solve_frame),
+      .solve_warp_slot(solve_warp_slot),
+      .solve_prev_slot(solve_prev_slot),
+      .solve_prev_valid(solve_prev_valid),
+      .solve_done(solve_done),
+      .solve_failed(solve_failed),
+      .solve_aborted(solve_aborted),
+      .solve_busy(solve_busy),
+      .solve_next_ready(solve_next_ready),
+      .render_start(render_start),
+      .render_set(render_set),
+      .render_frame(render_frame),
+      .render_warp_slot(render_warp_slot),
+      .render_warp_valid(render_warp_valid),
+      .render_done(render_done),
+      .sched_idle(sched_idle),
+      .sched_busy(sched_busy),
+      .warp_valid(warp_valid),
+      .sched_event(sched_event),
+      .config_error_code(config_error_code),
+      .cnt_frames_in_inc(cnt_frames_in_inc),
+      .cnt_frames_out_inc(cnt_frames_out_inc)
+  );
+
+  // Solve deadline
+  amv_watchdog u_watchdog (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .wdog_budget(wdog_budget),
+      .solve_start(solve_start),
+      .solve_done(solve_done),
+      .solve_next_ready(solve_next_ready),
+      .solve_abort_req(solve_abort_req),
+      .solve_abort_ack(solve_abort_ack),
+      .solve_aborted(solve_aborted),
+      .cnt_deadline_inc(cnt_deadline_inc),
+      .wdog_event(wdog_event)
+  );
+
+  // Stage units not yet integrated: no stage is started into a unit, so no
+  // stage reports done and no AXI client requests.
+  assign ana_done = 1'b0;
+  assign ana_truncated = 1'b0;
+  assign ana_scene_cut = 1'b0;
+  assign solve_done = 1'b0;
+  assign solve_failed = 1'b0;
+  assign solve_abort_ack = 1'b0;
+  assign render_done = 1'b0;
+  assign rd_arvalid = {AMV_RD_CLIENTS{1'b0}};
+  assign rd_araddr = {AMV_RD_CLIENTS * AMV_AXI_ADDR_W{1'b0}};
+  assign rd_arlen = {AMV_RD_CLIENTS * AMV_AXI_LEN_W{1'b0}};
+  assign wr_awvalid = {AMV_WR_CLIENTS{1'b0}};
+  assign wr_awaddr = {AMV_WR_CLIENTS * AMV_AXI_ADDR_W{1'b0}};
+  assign wr_awlen = {AMV_WR_CLIENTS * AMV_AXI_LEN_W{1'b0}};
+  assign wr_wvalid = {AMV_WR_CLIENTS{1'b0}};
+  assign wr_wdata = {AMV_WR_CLIENTS * AMV_AXI_DATA_W{1'b0}};
+  assign wr_wstrb = {AMV_WR_CLIENTS * AMV_AXI_STRB_W{1'b0}};
+
+  // Collect events
+  assign irq_event = sched_event | wdog_event | ({{(AMV_IRQ_W - 1) {1'b0}}, axi_error_event_q} << AMV_IRQ_AXI_ERROR_BIT);
+
+  // Read arbiter
+  amv_axi_rd_arb #(
+      .CLIENTS(AMV_RD_CLIENTS)
+  ) u_rd_arb (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cl_arvalid(rd_arvalid),
+      .cl_arready(rd_arready),
+      .cl_araddr(rd_araddr),
+      .cl_arlen(rd_arlen),
+      .cl_rvalid(rd_rvalid),
+      .cl_rdata(rd_rdata),
+      .cl_rresp(rd_rresp),
+      .cl_rlast(rd_rlast),
+      .cl_error(rd_error),
+      .m_arvalid(arb_arvalid),
+      .m_arready(arb_arready),
+      .m_arid(arb_arid),
+      .m_araddr(arb_araddr),
+      .m_arlen(arb_arlen),
+      .m_rvalid(arb_rvalid),
+      .m_rready(arb_rready),
+      .m_rid(arb_rid),
+      .m_rdata(arb_rdata),
+      .m_rresp(arb_rresp),
+      .m_rlast(arb_rlast)
+  );
+
+  // Write arbiter
+  amv_axi_wr_arb #(
+      .CLIENTS(AMV_WR_CLIENTS)
+  ) u_wr_arb (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cl_awvalid(wr_awvalid),
+      .cl_awready(wr_awready),
+      .cl_awaddr(wr_awaddr),
+      .cl_awlen(wr_awlen),
+      .cl_wvalid(wr_wvalid),
+      .cl_wready(wr_wready),
+      .cl_wdata(wr_wdata),
+      .cl_wstrb(wr_wstrb),
+      .cl_bvalid(wr_bvalid),
+      .cl_bresp(wr_bresp),
+      .cl_error(wr_error),
+      .m_awvalid(arb_awvalid),
+      .m_awready(arb_awready),
+      .m_awid(arb_awid),
+      .m_awaddr(arb_awaddr),
+      .m_awlen(arb_awlen),
+      .m_wvalid(arb_wvalid),
+      .m_wready(arb_wready),
+      .m_wdata(arb_wdata),
+      .m_wstrb(arb_wstrb),
+      .m_wlast(),
+      .m_bvalid(arb_bvalid),
+      .m_bready(arb_bready),
+      .m_bid(arb_bid),
+      .m_bresp(arb_bresp)
+  );
+
+  // AXI port guard
+  amv_axi_guard u_axi_guard (
+      .clk(clk),
+      .por_n(guard_rst_n),
+      .rst_n(core_rst_n),
+      .core_arvalid(arb_arvalid),
+      .core_arready(arb_arready),
+      .core_arid(arb_arid),
+      .core_araddr(arb_araddr),
+      .core_arlen(arb_arlen),
+      .core_rvalid(arb_rvalid),
+      .core_rready(arb_rready),
+      .core_rid(arb_rid),
+      .core_rdata(arb_rdata),
+      .core_rresp(arb_rresp),
+      .core_rlast(arb_rlast),
+      .core_awvalid(arb_awvalid),
+      .core_awready(arb_awready),
+      .core_awid(arb_awid),
+      .core_awaddr(arb_awaddr),
+      .core_awlen(arb_awlen),
+      .core_wvalid(arb_wvalid),
+      .core_wready(arb_wready),
+      .core_wdata(arb_wdata),
+      .core_wstrb(arb_wstrb),
+      .core_bvalid(arb_bvalid),
+      .core_bready(arb_bready),
+      .core_bid(arb_bid),
+      .core_bresp(arb_bresp),
+      .m_axi_arvalid(axi_arvalid),
+      .m_axi_arready(axi_arready),
+      .m_axi_arid(axi_arid),
+      .m_axi_araddr(axi_araddr),
+      .m_axi_arlen(axi_arlen),
+      .m_axi_arsize(axi_arsize),
+      .m_axi_arburst(axi_arburst),
+      .m_axi_rvalid(axi_rvalid),
+      .m_axi_rready(axi_rready),
+      .m_axi_rid(axi_rid),
+      .m_axi_rdata(axi_rdata),
+      .m_axi_rresp(axi_rresp),
+      .m_axi_rlast(axi_rlast),
+      .m_axi_awvalid(axi_awvalid),
+      .m_axi_awready(axi_awready),
+      .m_axi_awid(axi_awid),
+      .m_axi_awaddr(axi_awaddr),
+      .m_axi_awlen(axi_awlen),
+      .m_axi_awsize(axi_awsize),
+      .m_axi_awburst(axi_awburst),
+      .m_axi_wvalid(axi_wvalid),
+      .m_axi_wready(axi_wready),
+      .m_axi_wdata(axi_wdata),
+      .m_axi_wstrb(axi_wstrb),
+      .m_axi_wlast(axi_wlast),
+      .m_axi_bvalid(axi_bvalid),
+      .m_axi_bready(axi_bready),
+      .m_axi_bid(axi_bid),
+      .m_axi_bresp(axi_bresp),
+      .axi_idle(axi_idle)
+  );
+
+  // Capture AXI error responses; a write error wins over a read error in the same cycle
+  assign read_error = arb_rvalid && arb_rready && arb_rresp[1];
+  assign write_error = arb_bvalid && arb_bready && arb_bresp[1];
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      axi_error_event_q <= 1'b0;
+      axi_err_client_q <= 4'd0;
+      axi_err_write_q <= 1'b0;
+      axi_err_resp_q <= AMV_AXI_RESP_OKAY;
+    end else begin
+      axi_error_event_q <= read_error || write_error;
+      if (write_error) begin
+        axi_err_client_q <= arb_bid;
+        axi_err_write_q <= 1'b1;
+        axi_err_resp_q <= arb_bresp;
+      end else if (read_error) begin
+        axi_err_client_q <= arb_rid;
+        axi_err_write_q <= 1'b0;
+        axi_err_resp_q <= arb_rresp;
+      end
+    end
+  end
+
+endmodule

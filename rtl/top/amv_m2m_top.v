@@ -1,0 +1,169 @@
+// Memory-to-memory build top
+module amv_m2m_top (
+    clk,
+    rst_n,
+    por_n,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    irq,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awcache,
+    axi_awprot,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arcache,
+    axi_arprot,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_rvalid,
+    axi_rready
+);
+
+  `include "amv_axi.vh"
+  `include "amv_regs.vh"
+
+  localparam [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
+  localparam [2:0] AXI_PROT_DATA = 3'b000;
+
+  input wire clk;
+  input wire rst_n;
+  input wire por_n;
+
+  // APB
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [AMV_APB_ADDR_W-1:0] apb_paddr;
+  input wire [AMV_APB_DATA_W-1:0] apb_pwdata;
+  input wire [3:0] apb_pstrb;
+  input wire [2:0] apb_pprot;
+  output wire [AMV_APB_DATA_W-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+  output wire irq;
+
+  // AXI write address
+  output wire [AMV_AXI_ID_W-1:0] axi_awid;
+  output wire [AMV_AXI_ADDR_W-1:0] axi_awaddr;
+  output wire [AMV_AXI_LEN_W-1:0] axi_awlen;
+  output wire [2:0] axi_awsize;
+  output wire [1:0] axi_awburst;
+  output wire [3:0] axi_awcache;
+  output wire [2:0] axi_awprot;
+  output wire axi_awvalid;
+  input wire axi_awready;
+
+  // AXI write data and response
+  output wire [AMV_AXI_DATA_W-1:0] axi_wdata;
+  output wire [AMV_AXI_STRB_W-1:0] axi_wstrb;
+  output wire axi_wlast;
+  output wire axi_wvalid;
+  input wire axi_wready;
+  input wire [AMV_AXI_ID_W-1:0] axi_bid;
+  input wire [1:0] axi_bresp;
+  input wire axi_bvalid;
+  output wire axi_bready;
+
+  // AXI read address and data
+  output wire [AMV_AXI_ID_W-1:0] axi_arid;
+  output wire [AMV_AXI_ADDR_W-1:0] axi_araddr;
+  output wire [AMV_AXI_LEN_W-1:0] axi_arlen;
+  output wire [2:0] axi_arsize;
+  output wire [1:0] axi_arburst;
+  output wire [3:0] axi_arcache;
+  output wire [2:0] axi_arprot;
+  output wire axi_arvalid;
+  input wire axi_arready;
+  input wire [AMV_AXI_ID_W-1:0] axi_rid;
+  input wire [AMV_AXI_DATA_W-1:0] axi_rdata;
+  input wire [1:0] axi_rresp;
+  input wire axi_rlast;
+  input wire axi_rvalid;
+  output wire axi_rready;
+
+  // Fixed transaction attributes
+  assign axi_awcache = AXI_CACHE_MODIFIABLE;
+  assign axi_arcache = AXI_CACHE_MODIFIABLE;
+  assign axi_awprot = AXI_PROT_DATA;
+  assign axi_arprot = AXI_PROT_DATA;
+
+  // Core
+  amv_core #(
+      .INLINE(0)
+  ) u_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .por_n(por_n),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pprot(apb_pprot),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .irq(irq),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_arid(axi_arid),
+      .axi_araddr(axi_araddr),
+      .axi_arlen(axi_arlen),
+      .axi_arsize(axi_arsize),
+      .axi_arburst(axi_arburst),
+      .axi_rvalid(axi_rvalid),
+      .axi_rready(axi_rready),
+      .axi_rid(axi_rid),
+      .axi_rdata(axi_rdata),
+      .axi_rresp(axi_rresp),
+      .axi_rlast(axi_rlast),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_awid(axi_awid),
+      .axi_awaddr(axi_awaddr),
+      .axi_awlen(axi_awlen),
+      .axi_awsize(axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_wvalid(axi_wvalid),
+      .axi_wready(axi_wready),
+      .axi_wdata(axi_wdata),
+      .axi_wstrb(axi_wstrb),
+      .axi_wlast(axi_wlast),
+      .axi_bvalid(axi_bvalid),
+      .axi_bready(axi_bready),
+      .axi_bid(axi_bid),
+      .axi_bresp(axi_bresp)
+  );
+
+endmodule
