@@ -1,0 +1,1053 @@
+// Memory-to-memory top-level testbench
+
+`timescale 1ns / 1ps
+
+module tb_m2m;
+
+  `include "amv_sizes.vh"
+  `include "amv_axi.vh"
+  `include "amv_regs.vh"
+  `include "amv_fp.vh"
+
+  localparam realtime CLOCK_HALF = 0.8335;
+  localparam realtime EDGE_OFFSET = 0.4;
+  localparam logic [31:0] ALL = 32'hFFFF_FFFF;
+
+  typedef enum {
+    ACCESS_RO,
+    ACCESS_RW,
+    ACCESS_RW_IDLE,
+    ACCESS_W1C,
+    ACCESS_SHADOW
+  } access_t;
+
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] value;
+    int code;
+    string what;
+  } config_case_t;
+
+  // Single-bit field masks
+  localparam logic [31:0] STOPPED = 32'h1 << AMV_IRQ_STOPPED_BIT;
+  localparam logic [31:0] CONFIG_ERROR = 32'h1 << AMV_IRQ_CONFIG_ERROR_BIT;
+  localparam logic [31:0] PENDING = 32'h1 << AMV_COMMIT_PENDING_BIT;
+  localparam logic [31:0] FULL = 32'h1 << AMV_STATUS_DESC_FULL_BIT;
+
+  typedef struct {
+    logic [15:0] addr;
+    string name;
+    logic [31:0] reset;
+    logic [31:0] reset_mask;
+    logic [31:0] mask;
+    access_t access;
+  } register_t;
+
+  // Clock, resets and DUT ports
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic por_n = 1'b0;
+
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [15:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
+  logic [31:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic irq;
+
+  logic [3:0] axi_awid;
+  logic [39:0] axi_awaddr;
+  logic [7:0] axi_awlen;
+  logic [2:0] axi_awsize;
+  logic [1:0] axi_awburst;
+  logic [3:0] axi_awcache;
+  logic [2:0] axi_awprot;
+  logic axi_awvalid;
+  logic axi_awready;
+  logic [255:0] axi_wdata;
+  logic [31:0] axi_wstrb;
+  logic axi_wlast;
+  logic axi_wvalid;
+  logic axi_wready;
+  logic [3:0] axi_bid;
+  logic [1:0] axi_bresp;
+  logic axi_bvalid;
+  logic axi_bready;
+  logic [3:0] axi_arid;
+  logic [39:0] axi_araddr;
+  logic [7:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic [3:0] axi_arcache;
+  logic [2:0] axi_arprot;
+  logic axi_arvalid;
+  logic axi_arready;
+  logic [3:0] axi_rid;
+  logic [255:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+  logic axi_rvalid;
+  logic axi_rready;
+
+  // Run state
+  string test_name;
+  string build_dir;
+  longint cycle = 0;
+  longint timeout_cycles = 2_000_000;
+  int errors = 0;
+  register_t registers[$];
+  logic [31:0] config_values[logic [15:0]];
+
+  // Reset bookkeeping for the monitors
+  longint release_cycle = -100;
+  bit guard_window = 1'b0;
+  longint apb_done_cycle = -1;
+
+  always #(CLOCK_HALF) clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  amv_m2m_top dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .por_n(por_n),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pprot(apb_pprot),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .irq(irq),
+      .axi_awid(axi_awid),
+      .axi_awaddr(axi_awaddr),
+      .axi_awlen(axi_awlen),
+      .axi_awsize(axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_awcache(axi_awcache),
+      .axi_awprot(axi_awprot),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_wdata(axi_wdata),
+      .axi_wstrb(axi_wstrb),
+      .axi_wlast(axi_wlast),
+      .axi_wvalid(axi_wvalid),
+      .axi_wready(axi_wready),
+      .axi_bid(axi_bid),
+      .axi_bresp(axi_bresp),
+      .axi_bvalid(axi_bvalid),
+      .axi_bready(axi_bready),
+      .axi_arid(axi_arid),
+      .axi_araddr(axi_araddr),
+      .axi_arlen(axi_arlen),
+      .axi_arsize(axi_arsize),
+      .axi_arburst(axi_arburst),
+      .axi_arcache(axi_arcache),
+      .axi_arprot(axi_arprot),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_rid(axi_rid),
+      .axi_rdata(axi_rdata),
+      .axi_rresp(axi_rresp),
+      .axi_rlast(axi_rlast),
+      .axi_rvalid(axi_rvalid),
+      .axi_rready(axi_rready)
+  );
+
+  amv_apb_master apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(apb_psel),
+      .penable(apb_penable),
+      .pwrite(apb_pwrite),
+      .paddr(apb_paddr),
+      .pwdata(apb_pwdata),
+      .pstrb(apb_pstrb),
+      .pprot(apb_pprot),
+      .prdata(apb_prdata),
+      .pready(apb_pready),
+      .pslverr(apb_pslverr)
+  );
+
+  // The DRAM port is reset by por_n only, as the AXI port guard is
+  amv_axi_dram dram (
+      .clk(clk),
+      .rst_n(por_n),
+      .awid(axi_awid),
+      .awaddr(axi_awaddr),
+      .awlen(axi_awlen),
+      .awsize(axi_awsize),
+      .awburst(axi_awburst),
+      .awcache(axi_awcache),
+      .awprot(axi_awprot),
+      .awvalid(axi_awvalid),
+      .awready(axi_awready),
+      .wdata(axi_wdata),
+      .wstrb(axi_wstrb),
+      .wlast(axi_wlast),
+      .wvalid(axi_wvalid),
+      .wready(axi_wready),
+      .bid(axi_bid),
+      .bresp(axi_bresp),
+      .bvalid(axi_bvalid),
+      .bready(axi_bready),
+      .arid(axi_arid),
+      .araddr(axi_araddr),
+      .arlen(axi_arlen),
+      .arsize(axi_arsize),
+      .arburst(axi_arburst),
+      .arcache(axi_arcache),
+      .arprot(axi_arprot),
+      .arvalid(axi_arvalid),
+      .arready(axi_arready),
+      .rid(axi_rid),
+      .rdata(axi_rdata),
+      .rresp(axi_rresp),
+      .rlast(axi_rlast),
+      .rvalid(axi_rvalid),
+      .rready(axi_rready)
+  );
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > timeout_cycles) begin
+      $fatal(1, "tb: watchdog expired after %0d cycles in test %s", cycle, test_name);
+    end
+  end
+
+  function automatic void fail(input string text);
+    $error("tb: %s", text);
+    errors++;
+  endfunction
+
+  // APB completions and pready during a core reset. Edge k after the reset input
+  // rises sees cycle == release_cycle + k - 1; edge 3 is the first that may see pready.
+  always @(posedge rst_n) release_cycle = cycle;
+
+  always @(posedge clk) begin
+    if (apb_psel === 1'b1 && apb_penable === 1'b1 && apb_pready === 1'b1) apb_done_cycle = cycle;
+    if (por_n === 1'b1 && apb_pready !== 1'b0 && (rst_n === 1'b0 || cycle - release_cycle <= 1)) begin
+      fail($sformatf("apb_pready is %b inside the core reset", apb_pready));
+    end
+  end
+
+  // No new AXI request may be presented after a core reset until nothing is outstanding.
+  // Checked at the falling edge, where the request driven at the last rising edge and
+  // the DRAM's count after that edge are both settled.
+  logic aw_pending_prev = 1'b0;
+  logic ar_pending_prev = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0 && por_n === 1'b1) guard_window = 1'b1;
+  end
+
+  always @(negedge clk) begin
+    bit aw_new;
+    bit ar_new;
+    aw_new = axi_awvalid === 1'b1 && !aw_pending_prev;
+    ar_new = axi_arvalid === 1'b1 && !ar_pending_prev;
+    if (guard_window && dram.outstanding() > 0 && (aw_new || ar_new)) begin
+      fail($sformatf("a new AXI %s request was presented with %0d transactions outstanding after a core reset",
+                     aw_new ? "write" : "read", dram.outstanding()));
+    end
+    if (guard_window && dram.outstanding() == 0) guard_window = 1'b0;
+    aw_pending_prev = axi_awvalid === 1'b1 && axi_awready !== 1'b1;
+    ar_pending_prev = axi_arvalid === 1'b1 && axi_arready !== 1'b1;
+  end
+
+  // Register map, values from the interface specification
+  function automatic void add_register(input logic [15:0] addr, input string name,
+                                       input access_t access, input logic [31:0] reset,
+                                       input logic [31:0] mask);
+    register_t entry;
+    entry.addr = addr;
+    entry.name = name;
+    entry.access = access;
+    entry.reset = reset;
+    entry.reset_mask = ALL;
+    entry.mask = mask;
+    registers.push_back(entry);
+  endfunction
+
+  function automatic void build_register_map();
+    registers.delete();
+    add_register(AMV_REG_ID, "ID", ACCESS_RO, AMV_ID_VALUE, ALL);
+    add_register(AMV_REG_BUILD, "BUILD", ACCESS_RO, 32'h0, ALL);
+    registers[$].reset_mask = 32'h1 << AMV_BUILD_INLINE_BIT;
+    add_register(AMV_REG_CTRL, "CTRL", ACCESS_RW, 32'h0, 32'h0000_0003);
+    add_register(AMV_REG_COMMIT, "COMMIT", ACCESS_RW, 32'h0, 32'h0000_0001);
+    add_register(AMV_REG_STATUS, "STATUS", ACCESS_RO, 32'h1, ALL);
+    add_register(AMV_REG_IRQ_STATUS, "IRQ_STATUS", ACCESS_W1C, 32'h0, 32'h0000_03FF);
+    add_register(AMV_REG_IRQ_ENABLE, "IRQ_ENABLE", ACCESS_RW, 32'h0, 32'h0000_03FF);
+    add_register(AMV_REG_ERROR_INFO, "ERROR_INFO", ACCESS_RO, 32'h0, ALL);
+    add_register(AMV_REG_SCRATCH_LO, "SCRATCH_LO", ACCESS_RW_IDLE, 32'h0, 32'hFFFF_F000);
+    add_register(AMV_REG_SCRATCH_HI, "SCRATCH_HI", ACCESS_RW_IDLE, 32'h0, 32'h0000_00FF);
+    add_register(AMV_REG_WDOG_BUDGET, "WDOG_BUDGET", ACCESS_RW, 32'h0, ALL);
+    add_register(AMV_REG_DESC_IN_LO, "DESC_IN_LO", ACCESS_RW, 32'h0, ALL);
+    add_register(AMV_REG_DESC_IN_HI, "DESC_IN_HI", ACCESS_RW, 32'h0, 32'h0000_00FF);
+    add_register(AMV_REG_DESC_IN_STRIDE, "DESC_IN_STRIDE", ACCESS_RW, 32'h0, ALL);
+    add_register(AMV_REG_DESC_OUT_LO, "DESC_OUT_LO", ACCESS_RW, 32'h0, ALL);
+    add_register(AMV_REG_DESC_OUT_HI, "DESC_OUT_HI", ACCESS_RW, 32'h0, 32'h0000_00FF);
+    add_register(AMV_REG_DESC_OUT_STRIDE, "DESC_OUT_STRIDE", ACCESS_RW, 32'h0, ALL);
+    add_register(AMV_REG_DESC_STATUS, "DESC_STATUS", ACCESS_RO, 32'h0, ALL);
+
+    // Shadow set
+    add_register(AMV_REG_IN_SIZE, "IN_SIZE", ACCESS_SHADOW, 32'h0, 32'h07FF_07FF);
+    add_register(AMV_REG_IN_FORMAT, "IN_FORMAT", ACCESS_SHADOW, 32'h0, 32'h0000_0007);
+    add_register(AMV_REG_ANA_STEP, "ANA_STEP", ACCESS_SHADOW, 32'h0, ALL);
+    add_register(AMV_REG_GRID_SIZE, "GRID_SIZE", ACCESS_SHADOW, 32'h0, 32'h007F_00FF);
+    add_register(AMV_REG_GRID_STEP, "GRID_STEP", ACCESS_SHADOW, 32'h0, ALL);
+    add_register(AMV_REG_GRID_RECIP, "GRID_RECIP", ACCESS_SHADOW, 32'h0, ALL);
+    add_register(AMV_REG_FEAT_CFG, "FEAT_CFG", ACCESS_SHADOW, 32'h0, 32'h000F_FFFF);
+    add_register(AMV_REG_MATCH_CFG, "MATCH_CFG", ACCESS_SHADOW, 32'h0, 32'h0F1F_01FF);
+    add_register(AMV_REG_MATCH_RANGE, "MATCH_RANGE", ACCESS_SHADOW, 32'h0, 32'h03FF_03FF);
+    add_register(AMV_REG_LAMBDA_T, "LAMBDA_T", ACCESS_SHADOW, AMV_FP_ZERO, ALL);
+    add_register(AMV_REG_LAMBDA_PT, "LAMBDA_PT", ACCESS_SHADOW, AMV_FP_ZERO, ALL);
+    add_register(AMV_REG_LAMBDA_SAL, "LAMBDA_SAL", ACCESS_SHADOW, AMV_FP_ZERO, ALL);
+    add_register(AMV_REG_LAMBDA_EDGE, "LAMBDA_EDGE", ACCESS_SHADOW, AMV_FP_ZERO, ALL);
+    add_register(AMV_REG_ANCHOR, "ANCHOR", ACCESS_SHADOW, AMV_FP_ZERO, ALL);
+    add_register(AMV_REG_SCENE_CUT, "SCENE_CUT", ACCESS_SHADOW, 32'h0, 32'h0000_FFFF);
+    add_register(AMV_REG_VIEW_CFG, "VIEW_CFG", ACCESS_SHADOW, 32'h0, 32'hFFFF_000F);
+    for (int v = 0; v < AMV_VIEWS_MAX; v++) begin
+      add_register(AMV_REG_VIEW_K0 + 16'(4 * v), $sformatf("VIEW_K%0d", v), ACCESS_SHADOW, 32'h0,
+                   32'h0001_FFFF);
+    end
+    add_register(AMV_REG_PANEL_SIZE, "PANEL_SIZE", ACCESS_SHADOW, 32'h0, 32'h0FFF_0FFF);
+    add_register(AMV_REG_PANEL_STEP, "PANEL_STEP", ACCESS_SHADOW, 32'h0, ALL);
+    add_register(AMV_REG_LATTICE, "LATTICE", ACCESS_SHADOW, 32'h0, 32'h0000_FFFF);
+    add_register(AMV_REG_SIGMA2_DISP, "SIGMA2_DISP", ACCESS_SHADOW, 32'h0, 32'h0000_FFFF);
+    add_register(AMV_REG_OUT_DELAY, "OUT_DELAY", ACCESS_SHADOW, 32'h0, 32'h003F_003F);
+    add_register(AMV_REG_ZERO_CODE, "ZERO_CODE", ACCESS_SHADOW, 32'h0, 32'h0000_03FF);
+
+    // Counters and weight sums
+    for (logic [15:0] addr = AMV_REG_CNT_FRAMES_IN; addr <= AMV_REG_CNT_UNDERRUN; addr += 4) begin
+      add_register(addr, $sformatf("counter 0x%h", addr), ACCESS_RO, 32'h0, ALL);
+    end
+    for (logic [15:0] addr = AMV_REG_SUM_EMITTED_LO; addr <= AMV_REG_CNT_EARLY; addr += 4) begin
+      add_register(addr, $sformatf("counter 0x%h", addr), ACCESS_RO, 32'h0, ALL);
+    end
+  endfunction
+
+  function automatic int find_register(input logic [15:0] addr);
+    foreach (registers[i]) if (registers[i].addr == addr) return i;
+    return -1;
+  endfunction
+
+  // Addresses that no register, counter or program word occupies
+  function automatic void unmapped_addresses(output logic [15:0] list[$]);
+    list = '{16'h002C, 16'h0030, 16'h003C, 16'h0060, 16'h0080, 16'h00FC, 16'h017C, 16'h01A0,
+             16'h01FC, 16'h0228, 16'h023C, 16'h0270, 16'h02FC, 16'h0400, 16'h0800, 16'h0FFC,
+             16'h1800, 16'h1FFC, 16'h2000, 16'h4000, 16'h8000, 16'hFFFC};
+  endfunction
+
+  // Register access helpers
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+    apb.write_expect(addr, data, 4'hF, 1'b0);
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    logic slverr;
+    apb.read(addr, data, slverr);
+    if (slverr !== 1'b0) fail($sformatf("read of 0x%h gave pslverr", addr));
+  endtask
+
+  task automatic reg_expect(input logic [15:0] addr, input logic [31:0] data,
+                            input logic [31:0] mask);
+    apb.read_expect(addr, data, mask, 1'b0);
+  endtask
+
+  // Read until (data & mask) == value; fails after max_reads
+  task automatic reg_poll(input logic [15:0] addr, input logic [31:0] value,
+                          input logic [31:0] mask, input int max_reads, input string what);
+    bit matched;
+    apb.poll(addr, value, mask, max_reads, matched);
+    if (!matched) fail($sformatf("%s: 0x%h never read 0x%h under mask 0x%h", what, addr, value, mask));
+  endtask
+
+  // Edge, counted from the release of the core reset, at which the last APB access
+  // ended. Waits past the edge so that the monitor has recorded it.
+  task automatic apb_done_edge(input longint reset_release, output longint edge_number);
+    #(EDGE_OFFSET / 2);
+    edge_number = apb_done_cycle - reset_release + 1;
+  endtask
+
+  task automatic idle_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic check_irq(input logic expected, input string what);
+    idle_cycles(2);
+    if (irq !== expected) fail($sformatf("%s: irq is %b, expected %b", what, irq, expected));
+  endtask
+
+  // Resets. Inputs change between clock edges, as they would from an asynchronous source.
+  task automatic power_on_reset(input int cycles);
+    @(posedge clk);
+    #(EDGE_OFFSET);
+    por_n = 1'b0;
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #(EDGE_OFFSET);
+    por_n = 1'b1;
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Assert the core reset alone, release it after cycles edges and return right behind
+  // edge 1 after the release, so that an APB call made at once presents its setup
+  // phase in the first cycle after the reset.
+  task automatic core_reset(input int cycles);
+    #(EDGE_OFFSET);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #(EDGE_OFFSET);
+    rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  // A configuration for 320x180 side-by-side views, 32x18 grid and a 640x360 panel
+  function automatic void default_config();
+    config_values.delete();
+    config_values[AMV_REG_IN_SIZE] = {5'd0, 11'd180, 5'd0, 11'd320};
+    config_values[AMV_REG_IN_FORMAT] = 32'h1 << AMV_FMT_SMALL_ANA_BIT;
+    config_values[AMV_REG_ANA_STEP] = {16'h1400, 16'h1400};
+    config_values[AMV_REG_GRID_SIZE] = {9'd0, 7'd18, 8'd0, 8'd32};
+    config_values[AMV_REG_GRID_STEP] = {16'd2711, 16'd2643};
+    config_values[AMV_REG_GRID_RECIP] = {16'd6189, 16'd6349};
+    config_values[AMV_REG_FEAT_CFG] = {12'd0, 4'd4, 16'h0100};
+    config_values[AMV_REG_MATCH_CFG] = {4'd0, 4'd2, 3'd0, 5'd9, 7'd0, 9'd64};
+    config_values[AMV_REG_MATCH_RANGE] = {6'd0, 10'd32, 6'd0, 10'h3E0};
+    config_values[AMV_REG_LAMBDA_T] = AMV_FP_ONE;
+    config_values[AMV_REG_LAMBDA_PT] = AMV_FP_ONE;
+    config_values[AMV_REG_LAMBDA_SAL] = AMV_FP_ONE;
+    config_values[AMV_REG_LAMBDA_EDGE] = AMV_FP_ONE;
+    config_values[AMV_REG_ANCHOR] = AMV_FP_ONE;
+    config_values[AMV_REG_SCENE_CUT] = 32'h0000_0800;
+    config_values[AMV_REG_VIEW_CFG] = {16'h1000, 12'd0, 4'd5};
+    for (int v = 0; v < AMV_VIEWS_MAX; v++) begin
+      logic [15:0] position = v < 5 ? 16'(v * 16'h0400) : 16'h0;
+      config_values[AMV_REG_VIEW_K0+16'(4*v)] = {15'd0, v >= 3, position};
+    end
+    config_values[AMV_REG_PANEL_SIZE] = {4'd0, 12'd360, 4'd0, 12'd640};
+    config_values[AMV_REG_PANEL_STEP] = {16'h2000, 16'h2000};
+    config_values[AMV_REG_LATTICE] = {16'd0, 4'd5, 4'd0, 4'd1, 4'd2};
+    config_values[AMV_REG_SIGMA2_DISP] = 32'd351;
+    config_values[AMV_REG_OUT_DELAY] = {10'd0, 6'd8, 10'd0, 6'd12};
+    config_values[AMV_REG_ZERO_CODE] = 32'h200;
+  endfunction
+
+  task automatic write_config();
+    foreach (config_values[addr]) reg_write(addr, config_values[addr]);
+  endtask
+
+  // Scratch, shadow set and one descriptor, so that enabling starts a slot
+  localparam logic [39:0] SCRATCH_BASE = 40'h00_4000_0000;
+  localparam logic [39:0] INPUT_BASE = 40'h00_0100_0000;
+  localparam logic [39:0] OUTPUT_BASE = 40'h00_0200_0000;
+  localparam logic [31:0] INPUT_STRIDE = 32'd2560;
+  localparam logic [31:0] OUTPUT_STRIDE = 32'd2560;
+
+  task automatic write_scratch();
+    reg_write(AMV_REG_SCRATCH_LO, SCRATCH_BASE[31:0]);
+    reg_write(AMV_REG_SCRATCH_HI, {24'd0, SCRATCH_BASE[39:32]});
+  endtask
+
+  task automatic stage_descriptor(input int frame);
+    logic [39:0] input_addr = INPUT_BASE + 40'(frame) * 40'h8_0000;
+    reg_write(AMV_REG_DESC_IN_LO, input_addr[31:0]);
+    reg_write(AMV_REG_DESC_IN_HI, {24'd0, input_addr[39:32]});
+    reg_write(AMV_REG_DESC_IN_STRIDE, INPUT_STRIDE);
+    reg_write(AMV_REG_DESC_OUT_LO, OUTPUT_BASE[31:0]);
+    reg_write(AMV_REG_DESC_OUT_HI, {24'd0, OUTPUT_BASE[39:32]});
+    reg_write(AMV_REG_DESC_OUT_STRIDE, OUTPUT_STRIDE);
+  endtask
+
+  task automatic prepare_slot(input int descriptors);
+    write_scratch();
+    prepare_slot_config(descriptors);
+  endtask
+
+  // The scratch registers are left alone, so this also works while the block is busy
+  task automatic prepare_slot_config(input int descriptors);
+    default_config();
+    write_config();
+    reg_write(AMV_REG_COMMIT, 32'h1);
+    for (int i = 0; i < descriptors; i++) begin
+      stage_descriptor(i);
+      reg_write(AMV_REG_DESC_PUSH, 32'h0);
+    end
+  endtask
+
+  // Enable and wait for the first slot start, seen as STATUS.BUSY
+  task automatic start_slots(output bit started);
+    reg_write(AMV_REG_CTRL, 32'h1 << AMV_CTRL_ENABLE_BIT);
+    apb.poll(AMV_REG_STATUS, 32'h1 << AMV_STATUS_BUSY_BIT, 32'h1 << AMV_STATUS_BUSY_BIT, 200,
+             started);
+    if (!started) fail("no slot started within 200 reads of STATUS after CTRL.ENABLE");
+  endtask
+
+  // Fill the input frames with a pattern so that reads return known data
+  function automatic void preload_input(input int frames);
+    for (int frame = 0; frame < frames; frame++) begin
+      for (int line = 0; line < 180; line++) begin
+        for (int x = 0; x < 640; x += 8) begin
+          logic [39:0] addr = INPUT_BASE + 40'(frame) * 40'h8_0000 + 40'(line) * INPUT_STRIDE + 40'(4 * x);
+          logic [255:0] word;
+          for (int p = 0; p < 8; p++) word[32*p+:32] = {2'b00, 10'(x + p), 10'(line), 10'(frame * 37)};
+          dram.write_word(addr, word);
+        end
+      end
+    end
+  endfunction
+
+  // Wait until the DRAM has nothing outstanding
+  task automatic wait_axi_idle(input int max_cycles, input string what);
+    int cycles = 0;
+    while (dram.outstanding() != 0) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > max_cycles) begin
+        fail($sformatf("%s: %0d AXI transactions still outstanding after %0d cycles", what,
+                       dram.outstanding(), cycles));
+        break;
+      end
+    end
+  endtask
+
+  // Check every register against its reset value
+  task automatic check_reset_values(input string what);
+    int errors_before = apb.error_count;
+    foreach (registers[i]) begin
+      apb.read_expect(registers[i].addr, registers[i].reset, registers[i].reset_mask, 1'b0);
+    end
+    if (apb.error_count != errors_before) begin
+      fail($sformatf("%s: %0d registers off their reset values", what, apb.error_count - errors_before));
+    end
+    if (irq !== 1'b0) fail($sformatf("%s: irq is %b", what, irq));
+  endtask
+
+  //----------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_reg_reset();
+    $display("reg_reset: reading %0d registers", registers.size());
+    check_reset_values("after power-on reset");
+  endtask
+
+  // Walk data and strobes through one writable register, keeping a model of its value
+  task automatic exercise_register(input register_t entry);
+    logic [31:0] model = entry.reset;
+    logic [31:0] patterns[$] = '{ALL, 32'h0, 32'hA5C3_5A3C, 32'h5A3C_A5C3};
+
+    foreach (patterns[p]) begin
+      reg_write(entry.addr, patterns[p]);
+      model = patterns[p];
+      reg_expect(entry.addr, model, entry.mask);
+    end
+
+    // Single strobes
+    for (int lane = 0; lane < 4; lane++) begin
+      logic [31:0] data = 32'h1111_1111 * (lane + 6);
+      apb.write_expect(entry.addr, data, 4'(1 << lane), 1'b0);
+      model[8*lane+:8] = data[8*lane+:8];
+      reg_expect(entry.addr, model, entry.mask);
+    end
+
+    // Random data and strobes, none included
+    repeat (6) begin
+      logic [31:0] data = $urandom();
+      logic [3:0] strobes = 4'($urandom_range(15, 0));
+      apb.write_expect(entry.addr, data, strobes, 1'b0);
+      for (int lane = 0; lane < 4; lane++) if (strobes[lane]) model[8*lane+:8] = data[8*lane+:8];
+      reg_expect(entry.addr, model, entry.mask);
+    end
+
+    reg_write(entry.addr, entry.reset);
+  endtask
+
+  task automatic test_reg_rw();
+    logic [15:0] unmapped[$];
+    logic [31:0] unique_values[int];
+
+    // Writable registers, CTRL last
+    foreach (registers[i]) begin
+      if (registers[i].access inside {ACCESS_RW, ACCESS_RW_IDLE, ACCESS_SHADOW} && registers[i].addr != AMV_REG_CTRL) begin
+        $display("reg_rw: %s", registers[i].name);
+        exercise_register(registers[i]);
+      end
+    end
+    $display("reg_rw: CTRL");
+    exercise_register(registers[find_register(AMV_REG_CTRL)]);
+    reg_write(AMV_REG_CTRL, 32'h0);
+    reg_poll(AMV_REG_STATUS, 32'h1, 32'h1, 100, "idle after CTRL cleared");
+
+    // Read-only registers refuse writes and keep their values
+    $display("reg_rw: read-only registers");
+    foreach (registers[i]) begin
+      if (registers[i].access == ACCESS_RO) begin
+        apb.write_expect(registers[i].addr, ~registers[i].reset, 4'hF, 1'b1);
+        apb.read_expect(registers[i].addr, registers[i].reset, registers[i].reset_mask, 1'b0);
+      end
+    end
+
+    // IRQ_STATUS takes writes of ones without setting anything
+    apb.write_expect(AMV_REG_IRQ_STATUS, ALL, 4'hF, 1'b0);
+    reg_expect(AMV_REG_IRQ_STATUS, 32'h0, ALL);
+
+    // Unmapped addresses, then no register may have changed
+    $display("reg_rw: unmapped addresses and aliasing");
+    foreach (registers[i]) begin
+      if (registers[i].access inside {ACCESS_RW, ACCESS_RW_IDLE, ACCESS_SHADOW} && registers[i].addr != AMV_REG_CTRL && registers[i].addr != AMV_REG_COMMIT) begin
+        unique_values[i] = $urandom();
+        reg_write(registers[i].addr, unique_values[i]);
+      end
+    end
+    unmapped_addresses(unmapped);
+    foreach (unmapped[i]) begin
+      apb.read_expect(unmapped[i], 32'h0, ALL, 1'b1);
+      apb.write_expect(unmapped[i], ALL, 4'hF, 1'b1);
+    end
+    foreach (unique_values[i]) reg_expect(registers[i].addr, unique_values[i], registers[i].mask);
+    reg_expect(AMV_REG_CTRL, 32'h0, ALL);
+    reg_expect(AMV_REG_COMMIT, 32'h0, ALL);
+  endtask
+
+  task automatic test_prog_window();
+    int accepted_before;
+    bit started;
+    logic [31:0] status_before;
+    logic [31:0] status_after;
+    logic slverr;
+
+    $display("prog_window: every word while disabled and idle");
+    reg_poll(AMV_REG_STATUS, 32'h1, 32'h1, 10, "idle at start");
+    for (int word = 0; word < 2 * AMV_PROG_DEPTH; word++) begin
+      apb.write_expect(AMV_PROG_BASE + 16'(4 * word), 32'h0100_0000 + word, 4'hF, 1'b0);
+    end
+
+    $display("prog_window: reads give an error");
+    apb.read_expect(AMV_PROG_BASE, 32'h0, ALL, 1'b1);
+    apb.read_expect(AMV_PROG_BASE + 16'h4, 32'h0, ALL, 1'b1);
+    apb.read_expect(16'h1400, 32'h0, ALL, 1'b1);
+    apb.read_expect(AMV_PROG_LAST, 32'h0, ALL, 1'b1);
+
+    $display("prog_window: refused while enabled");
+    reg_write(AMV_REG_CTRL, 32'h1 << AMV_CTRL_ENABLE_BIT);
+    apb.write_expect(AMV_PROG_BASE, 32'h1, 4'hF, 1'b1);
+    apb.write_expect(AMV_PROG_BASE + 16'h4, 32'h2, 4'hF, 1'b1);
+    apb.write_expect(AMV_PROG_LAST, 32'h3, 4'hF, 1'b1);
+    reg_write(AMV_REG_CTRL, (32'h1 << AMV_CTRL_ENABLE_BIT) | (32'h1 << AMV_CTRL_STOP_BIT));
+    apb.write_expect(AMV_PROG_BASE + 16'h10, 32'h4, 4'hF, 1'b1);
+
+    $display("prog_window: accepted again once disabled");
+    reg_write(AMV_REG_CTRL, 32'h1 << AMV_CTRL_STOP_BIT);
+    reg_poll(AMV_REG_STATUS, 32'h1, 32'h1, 100, "idle with STOP alone");
+    apb.write_expect(AMV_PROG_BASE + 16'h10, 32'h4, 4'hF, 1'b0);
+    reg_write(AMV_REG_CTRL, 32'h0);
+    apb.write_expect(AMV_PROG_LAST, 32'h5, 4'hF, 1'b0);
+
+    $display("prog_window: refused while disabled but busy");
+    prepare_slot(1);
+    start_slots(started);
+    if (started) begin
+      reg_write(AMV_REG_CTRL, 32'h0);
+      reg_read(AMV_REG_STATUS, status_before);
+      apb.write(AMV_PROG_BASE + 16'h8, 32'h6, 4'hF, slverr);
+      reg_read(AMV_REG_STATUS, status_after);
+      if (!status_before[AMV_STATUS_IDLE_BIT] && !status_after[AMV_STATUS_IDLE_BIT]) begin
+        if (slverr !== 1'b1) fail("program window write while busy was not refused");
+      end else begin
+        fail("the slot ended too soon to test a program write while busy");
+      end
+    end
+  endtask
+
+  task automatic test_scratch_lock();
+    bit started;
+    logic [31:0] status_before;
+    logic [31:0] status_after;
+    logic slverr;
+
+    $display("scratch_lock: writable while disabled");
+    reg_write(AMV_REG_SCRATCH_LO, 32'h1234_5000);
+    reg_write(AMV_REG_SCRATCH_HI, 32'h0000_00A5);
+    reg_expect(AMV_REG_SCRATCH_LO, 32'h1234_5000, 32'hFFFF_F000);
+    reg_expect(AMV_REG_SCRATCH_HI, 32'h0000_00A5, 32'h0000_00FF);
+
+    $display("scratch_lock: refused while enabled");
+    reg_write(AMV_REG_CTRL, 32'h1 << AMV_CTRL_ENABLE_BIT);
+    apb.write_expect(AMV_REG_SCRATCH_LO, 32'hFEDC_B000, 4'hF, 1'b1);
+    apb.write_expect(AMV_REG_SCRATCH_HI, 32'h0000_005A, 4'hF, 1'b1);
+    apb.write_expect(AMV_REG_SCRATCH_LO, 32'hFEDC_B000, 4'h8, 1'b1);
+    reg_expect(AMV_REG_SCRATCH_LO, 32'h1234_5000, 32'hFFFF_F000);
+    reg_expect(AMV_REG_SCRATCH_HI, 32'h0000_00A5, 32'h0000_00FF);
+    reg_write(AMV_REG_CTRL, (32'h1 << AMV_CTRL_ENABLE_BIT) | (32'h1 << AMV_CTRL_STOP_BIT));
+    apb.write_expect(AMV_REG_SCRATCH_LO, 32'hFEDC_B000, 4'hF, 1'b1);
+    reg_expect(AMV_REG_SCRATCH_LO, 32'h1234_5000, 32'hFFFF_F000);
+
+    $display("scratch_lock: writable again once disabled");
+    reg_write(AMV_REG_CTRL, 32'h0);
+    reg_poll(AMV_REG_STATUS, 32'h1, 32'h1, 100, "idle after disable");
+    reg_write(AMV_REG_SCRATCH_LO, 32'h0ABC_D000);
+    reg_write(AMV_REG_SCRATCH_HI, 32'h0000_0012);
+    reg_expect(AMV_REG_SCRATCH_LO, 32'h0ABC_D000, 32'hFFFF_F000);
+    reg_expect(AMV_REG_SCRATCH_HI, 32'h0000_0012, 32'h0000_00FF);
+
+    $display("scratch_lock: refused while disabled but busy");
+    prepare_slot(1);
+    start_slots(started);
+    if (started) begin
+      reg_write(AMV_REG_CTRL, 32'h0);
+      reg_read(AMV_REG_STATUS, status_before);
+      apb.write(AMV_REG_SCRATCH_LO, 32'h7777_7000, 4'hF, slverr);
+      reg_read(AMV_REG_STATUS, status_after);
+      if (!status_before[AMV_STATUS_IDLE_BIT] && !status_after[AMV_STATUS_IDLE_BIT]) begin
+        if (slverr !== 1'b1) fail("SCRATCH_LO write while busy was not refused");
+        reg_expect(AMV_REG_SCRATCH_LO, SCRATCH_BASE[31:0], 32'hFFFF_F000);
+      end else begin
+        fail("the slot ended too soon to test a scratch write while busy");
+      end
+    end
+  endtask
+
+  task automatic test_irq();
+
+    $display("irq: enables alone raise nothing");
+    reg_write(AMV_REG_IRQ_ENABLE, 32'h3FF);
+    check_irq(1'b0, "all enabled, no status");
+
+    $display("irq: STOPPED while masked");
+    reg_write(AMV_REG_IRQ_ENABLE, 32'h0);
+    reg_write(AMV_REG_CTRL, (32'h1 << AMV_CTRL_ENABLE_BIT) | (32'h1 << AMV_CTRL_STOP_BIT));
+    reg_poll(AMV_REG_IRQ_STATUS, STOPPED, STOPPED, 200, "STOPPED after CTRL.STOP");
+    reg_expect(AMV_REG_STATUS, 32'h1, 32'h1 << AMV_STATUS_IDLE_BIT);
+    check_irq(1'b0, "STOPPED set, masked");
+
+    $display("irq: enable gating");
+    reg_write(AMV_REG_IRQ_ENABLE, STOPPED);
+    check_irq(1'b1, "STOPPED set and enabled");
+    reg_write(AMV_REG_IRQ_ENABLE, 32'h3FF & ~STOPPED);
+    check_irq(1'b0, "STOPPED set, other bits enabled");
+    reg_write(AMV_REG_IRQ_ENABLE, STOPPED);
+    check_irq(1'b1, "STOPPED enabled again");
+
+    $display("irq: write one to clear");
+    reg_write(AMV_REG_IRQ_STATUS, 32'h0);
+    reg_expect(AMV_REG_IRQ_STATUS, STOPPED, STOPPED);
+    reg_write(AMV_REG_IRQ_STATUS, 32'h3FF & ~STOPPED);
+    reg_expect(AMV_REG_IRQ_STATUS, STOPPED, STOPPED);
+    check_irq(1'b1, "other bits written");
+    apb.write_expect(AMV_REG_IRQ_STATUS, STOPPED, 4'h2, 1'b0);
+    reg_expect(AMV_REG_IRQ_STATUS, 32'h0, STOPPED);
+    check_irq(1'b0, "STOPPED cleared");
+    reg_write(AMV_REG_CTRL, 32'h0);
+    reg_poll(AMV_REG_STATUS, 32'h1, 32'h1, 100, "idle after disable");
+
+    $display("irq: CONFIG_ERROR from a view size below 64x32");
+    reg_write(AMV_REG_IRQ_STATUS, 32'h3FF);
+    prepare_slot(1);
+    reg_write(AMV_REG_IN_SIZE, {5'd0, 11'd180, 5'd0, 11'd32});
+    reg_write(AMV_REG_COMMIT, 32'h1);
+    reg_write(AMV_REG_IRQ_ENABLE, CONFIG_ERROR);
+    check_irq(1'b0, "before enable");
+    reg_write(AMV_REG_CTRL, 32'h1 << AMV_CTRL_ENABLE_BIT);
+    reg_poll(AMV_REG_IRQ_STATUS, CONFIG_ERROR, CONFIG_ERROR, 200, "CONFIG_ERROR");
+    reg_expect(AMV_REG_ERROR_INFO, 32'h0000_0100, 32'h0000_FF00);
+    check_irq(1'b1, "CONFIG_ERROR enabled");
+    reg_write(AMV_REG_CTRL, 32'h0);
+    reg_write(AMV_REG_IRQ_STATUS, CONFIG_ERROR);
+    reg_expect(AMV_REG_IRQ_STATUS, 32'h0, CONFIG_ERROR);
+    check_irq(1'b0, "CONFIG_ERROR cleared");
+  endtask
+
+  // One out-of-range field at a time, each after a core reset
+  task automatic test_config_error();
+    config_case_t cases[$];
+
+    cases.push_back('{AMV_REG_IN_SIZE, {5'd0, 11'd180, 5'd0, 11'd1921}, 1, "view width 1921"});
+    cases.push_back('{AMV_REG_IN_SIZE, {5'd0, 11'd1081, 5'd0, 11'd320}, 1, "view height 1081"});
+    cases.push_back('{AMV_REG_IN_SIZE, {5'd0, 11'd180, 5'd0, 11'd63}, 1, "view width 63"});
+    cases.push_back('{AMV_REG_IN_SIZE, {5'd0, 11'd31, 5'd0, 11'd320}, 1, "view height 31"});
+    cases.push_back('{AMV_REG_GRID_SIZE, {9'd0, 7'd18, 8'd0, 8'd1}, 2, "grid columns 1"});
+    cases.push_back('{AMV_REG_GRID_SIZE, {9'd0, 7'd18, 8'd0, 8'd193}, 2, "grid columns 193"});
+    cases.push_back('{AMV_REG_GRID_SIZE, {9'd0, 7'd1, 8'd0, 8'd32}, 2, "grid rows 1"});
+    cases.push_back('{AMV_REG_GRID_SIZE, {9'd0, 7'd109, 8'd0, 8'd32}, 2, "grid rows 109"});
+    cases.push_back('{AMV_REG_LATTICE, {16'd0, 4'd0, 4'd0, 4'd1, 4'd1}, 3, "lattice N 0"});
+    cases.push_back('{AMV_REG_LATTICE, {16'd0, 4'd10, 4'd0, 4'd1, 4'd3}, 3, "lattice N 10"});
+    cases.push_back('{AMV_REG_LATTICE, {16'd0, 4'd9, 4'd0, 4'd1, 4'd3}, 3, "lattice A 3, N 9"});
+    cases.push_back('{AMV_REG_PANEL_SIZE, {4'd0, 12'd360, 4'd0, 12'd3841}, 6, "panel width 3841"});
+    cases.push_back('{AMV_REG_PANEL_SIZE, {4'd0, 12'd2161, 4'd0, 12'd640}, 6, "panel height 2161"});
+    cases.push_back('{AMV_REG_VIEW_CFG, {16'h1000, 12'd0, 4'd0}, 7, "view count 0"});
+    cases.push_back('{AMV_REG_VIEW_CFG, {16'h1000, 12'd0, 4'd10}, 7, "view count 10"});
+
+    foreach (cases[i]) begin
+      $display("config_error: %s, code %0d", cases[i].what, cases[i].code);
+      @(posedge clk);
+      core_reset(4);
+      prepare_slot(1);
+      reg_write(cases[i].addr, cases[i].value);
+      reg_write(AMV_REG_COMMIT, 32'h1);
+      reg_write(AMV_REG_CTRL, 32'h1 << AMV_CTRL_ENABLE_BIT);
+      reg_poll(AMV_REG_IRQ_STATUS, CONFIG_ERROR, CONFIG_ERROR, 200, cases[i].what);
+      reg_expect(AMV_REG_ERROR_INFO, 32'(cases[i].code) << 8, 32'h0000_FF00);
+      reg_expect(AMV_REG_STATUS, 32'h0, 32'h1 << AMV_STATUS_BUSY_BIT);
+    end
+    @(posedge clk);
+    core_reset(4);
+    wait_axi_idle(10000, "after the last case");
+  endtask
+
+  task automatic test_commit();
+    bit started;
+
+    $display("commit: set, withdraw and clear by a shadow write");
+    reg_expect(AMV_REG_COMMIT, 32'h0, PENDING);
+    reg_write(AMV_REG_COMMIT, PENDING);
+    reg_expect(AMV_REG_COMMIT, PENDING, PENDING);
+    reg_write(AMV_REG_COMMIT, 32'h0);
+    reg_expect(AMV_REG_COMMIT, 32'h0, PENDING);
+
+    // Every shadow register clears PENDING, with any strobe
+    foreach (registers[i]) begin
+      if (registers[i].access == ACCESS_SHADOW) begin
+        reg_write(AMV_REG_COMMIT, PENDING);
+        apb.write_expect(registers[i].addr, registers[i].reset, 4'(1 << (i % 4)), 1'b0);
+        reg_expect(AMV_REG_COMMIT, 32'h0, PENDING);
+      end
+    end
+
+    // Other writable registers leave it set
+    reg_write(AMV_REG_COMMIT, PENDING);
+    foreach (registers[i]) begin
+      if (registers[i].access inside {ACCESS_RW, ACCESS_RW_IDLE, ACCESS_W1C} && registers[i].addr != AMV_REG_COMMIT) begin
+        reg_write(registers[i].addr, registers[i].reset);
+      end
+    end
+    reg_expect(AMV_REG_COMMIT, PENDING, PENDING);
+    reg_write(AMV_REG_COMMIT, 32'h0);
+
+    $display("commit: taken at the first slot start");
+    prepare_slot(1);
+    reg_expect(AMV_REG_COMMIT, PENDING, PENDING);
+    reg_expect(AMV_REG_DESC_STATUS, 32'h0000_0001, 32'h00FF_0007);
+    start_slots(started);
+    reg_poll(AMV_REG_COMMIT, 32'h0, PENDING, 50, "PENDING cleared at slot start");
+    reg_expect(AMV_REG_DESC_STATUS, 32'h0001_0000, 32'h00FF_0007);
+    reg_expect(AMV_REG_IRQ_STATUS, 32'h0, 32'h1 << AMV_IRQ_CONFIG_ERROR_BIT);
+
+    $display("commit: held while no slot starts");
+    reg_write(AMV_REG_COMMIT, PENDING);
+    idle_cycles(100);
+    reg_expect(AMV_REG_COMMIT, PENDING, PENDING);
+  endtask
+
+  task automatic test_desc_queue();
+    bit started;
+
+    $display("desc_queue: fill to four while disabled");
+    reg_expect(AMV_REG_DESC_STATUS, 32'h0, 32'h0000_0007);
+    for (int i = 1; i <= AMV_DESC_DEPTH; i++) begin
+      stage_descriptor(i);
+      apb.write_expect(AMV_REG_DESC_PUSH, i == 3 ? 32'h1 << AMV_DESC_FLUSH_BIT : 32'h0, 4'hF, 1'b0);
+      reg_expect(AMV_REG_DESC_STATUS, 32'(i), 32'h0000_0007);
+      reg_expect(AMV_REG_STATUS, i == AMV_DESC_DEPTH ? FULL : 32'h0, FULL);
+    end
+
+    $display("desc_queue: staging kept, fifth push refused");
+    reg_expect(AMV_REG_DESC_IN_LO, INPUT_BASE[31:0] + 32'h8_0000 * AMV_DESC_DEPTH, ALL);
+    reg_expect(AMV_REG_DESC_OUT_STRIDE, OUTPUT_STRIDE, ALL);
+    apb.write_expect(AMV_REG_DESC_PUSH, 32'h0, 4'hF, 1'b1);
+    apb.write_expect(AMV_REG_DESC_PUSH, 32'h1 << AMV_DESC_FLUSH_BIT, 4'hF, 1'b1);
+    reg_expect(AMV_REG_DESC_STATUS, 32'(AMV_DESC_DEPTH), 32'h00FF_FF07);
+    reg_expect(AMV_REG_STATUS, FULL, FULL);
+
+    $display("desc_queue: a slot start takes one");
+    write_scratch();
+    default_config();
+    write_config();
+    reg_write(AMV_REG_COMMIT, 32'h1);
+    start_slots(started);
+    reg_expect(AMV_REG_DESC_STATUS, 32'h0001_0003, 32'h00FF_0007);
+    reg_expect(AMV_REG_STATUS, 32'h0, FULL);
+    apb.write_expect(AMV_REG_DESC_PUSH, 32'h0, 4'hF, 1'b0);
+    reg_expect(AMV_REG_DESC_STATUS, 32'h0001_0004, 32'h00FF_0007);
+    apb.write_expect(AMV_REG_DESC_PUSH, 32'h0, 4'hF, 1'b1);
+    reg_expect(AMV_REG_STATUS, FULL, FULL);
+
+    $display("desc_queue: a core reset empties it");
+    @(posedge clk);
+    core_reset(8);
+    reg_expect(AMV_REG_DESC_STATUS, 32'h0, ALL);
+    reg_expect(AMV_REG_STATUS, 32'h0, FULL);
+    wait_axi_idle(20000, "after the reset");
+  endtask
+
+  // Start traffic and wait until the AXI port has transactions outstanding
+  task automatic start_traffic(input string what, input bit with_scratch);
+    bit started;
+    int waited = 0;
+    int requests_before = dram.ar_count + dram.aw_count;
+    if (with_scratch) prepare_slot(2);
+    else prepare_slot_config(2);
+    start_slots(started);
+    while (dram.ar_count + dram.aw_count < requests_before + 4 || dram.outstanding() == 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 50000) begin
+        fail($sformatf("%s: no AXI traffic after %0d cycles (%0d reads, %0d writes)", what, waited,
+                       dram.ar_count, dram.aw_count));
+        break;
+      end
+    end
+    $display("core_reset: %s with %0d transactions outstanding, %0d reads and %0d writes so far",
+             what, dram.outstanding(), dram.ar_count, dram.aw_count);
+  endtask
+
+  task automatic check_after_core_reset(input string what);
+    reg_expect(AMV_REG_CTRL, 32'h0, ALL);
+    reg_expect(AMV_REG_COMMIT, 32'h0, ALL);
+    reg_expect(AMV_REG_IRQ_ENABLE, 32'h0, ALL);
+    reg_expect(AMV_REG_SCRATCH_LO, 32'h0, ALL);
+    reg_expect(AMV_REG_DESC_IN_LO, 32'h0, ALL);
+    reg_expect(AMV_REG_DESC_STATUS, 32'h0, ALL);
+    reg_expect(AMV_REG_LAMBDA_T, AMV_FP_ZERO, ALL);
+    reg_expect(AMV_REG_IN_SIZE, 32'h0, ALL);
+    reg_expect(AMV_REG_CNT_FRAMES_IN, 32'h0, ALL);
+    reg_expect(AMV_REG_STATUS, 32'h0, 32'hE);
+    reg_poll(AMV_REG_STATUS, 32'h1, ALL, 5000, {what, ": STATUS back to idle"});
+    reg_expect(AMV_REG_IRQ_STATUS, 32'h0, ALL);
+    wait_axi_idle(20000, what);
+  endtask
+
+  task automatic test_core_reset();
+    logic [31:0] data;
+    logic slverr;
+    longint reset_release;
+    longint done_edge;
+
+    // Keep responses slow so that the reset meets transactions in flight
+    dram.read_latency_min = 50;
+    dram.read_latency_max = 400;
+    dram.write_latency_min = 50;
+    dram.write_latency_max = 400;
+    preload_input(2);
+
+    $display("core_reset: reset during an APB read and AXI traffic");
+    start_traffic("first reset", 1'b1);
+    fork
+      apb.read(AMV_REG_ID, data, slverr);
+      begin
+        repeat (2) @(posedge clk);
+        #(EDGE_OFFSET / 2);
+        if (!(apb_psel && apb_penable)) fail("APB read not in its access phase at the reset");
+        core_reset(16);
+        reset_release = release_cycle;
+      end
+    join
+    apb_done_edge(reset_release, done_edge);
+    if (done_edge != 3) begin
+      fail($sformatf("interrupted APB read ended at edge %0d after the reset, expected edge 3",
+                     done_edge));
+    end
+    if (slverr !== 1'b1 || data !== 32'h0) begin
+      fail($sformatf("interrupted APB read returned 0x%h with pslverr %b, expected zero with pslverr",
+                     data, slverr));
+    end
+    check_after_core_reset("first reset");
+
+    $display("core_reset: write in the first cycle after the reset");
+    start_traffic("second reset", 1'b1);
+    @(posedge clk);
+    core_reset(8);
+    reset_release = release_cycle;
+    apb.write(AMV_REG_WDOG_BUDGET, 32'h1234_5678, 4'hF, slverr);
+    apb_done_edge(reset_release, done_edge);
+    if (slverr !== 1'b0) fail("first write after the reset gave pslverr");
+    if (done_edge != 5) begin
+      fail($sformatf("first write after the reset ended at edge %0d, expected edge 5", done_edge));
+    end
+    reg_expect(AMV_REG_WDOG_BUDGET, 32'h1234_5678, ALL);
+
+    // Start a slot again at once; its requests must wait for the drain. The scratch
+    // registers stay at zero because they refuse writes until the port is idle.
+    $display("core_reset: restart while the port drains, %0d outstanding", dram.outstanding());
+    reg_write(AMV_REG_WDOG_BUDGET, 32'h0);
+    start_traffic("third reset", 1'b0);
+
+    $display("core_reset: read in the first cycle after the reset");
+    @(posedge clk);
+    core_reset(3);
+    reset_release = release_cycle;
+    apb.read(AMV_REG_ID, data, slverr);
+    if (slverr !== 1'b0 || data !== AMV_ID_VALUE) begin
+      fail($sformatf("first read after the reset returned 0x%h with pslverr %b", data, slverr));
+    end
+    apb_done_edge(reset_release, done_edge);
+    if (done_edge != 5) begin
+      fail($sformatf("first read after the reset ended at edge %0d, expected edge 5", done_edge));
+    end
+    check_after_core_reset("third reset");
+    dram.check_idle();
+  endtask
+
+  task automatic test_por();
+    $display("por: power-on reset with the port idle");
+    reg_write(AMV_REG_IRQ_ENABLE, 32'h3FF);
+    reg_write(AMV_REG_LAMBDA_PT, AMV_FP_ONE);
+    reg_write(AMV_REG_SCRATCH_LO, 32'h8000_0000);
+    wait_axi_idle(1000, "before the power-on reset");
+    power_on_reset(6);
+    apb.read_expect(AMV_REG_ID, AMV_ID_VALUE, ALL, 1'b0);
+    check_reset_values("after the second power-on reset");
+  endtask
+
+  //----------------------------------------------------------------------------
+  // Run
+
+  initial begin
+    longint value;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reg_reset";
+    if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/tb";
+    if ($value$plusargs("timeout=%d", value)) timeout_cycles = value;
+    if ($test$plusargs("apb_verbose")) apb.verbose = 1'b1;
+    if ($test$plusargs("dram_verbose")) dram.verbose = 1'b1;
+    dram.check_w_after_aw = 1'b1;
+    $display("tb_m2m: test %s, watchdog %0d cycles", test_name, timeout_cycles);
+    build_register_map();
+
+    power_on_reset(8);
+
+    case (test_name)
+      "reg_reset": test_reg_reset();
+      "reg_rw": test_reg_rw();
+      "prog_window": test_prog_window();
+      "scratch_lock": test_scratch_lock();
+      "irq": test_irq();
+      "config_error": test_config_error();
+      "commit": test_commit();
+      "desc_queue": test_desc_queue();
+      "core_reset": test_core_reset();
+      "por": test_por();
+      default: $fatal(1, "tb: unknown test %s", test_name);
+    endcase
+
+    // Summary
+    repeat (10) @(posedge clk);
+    dram.report();
+    errors += apb.error_count + dram.error_count;
+    $display("tb_m2m: %s ran %0d APB accesses in %0d cycles, %0d errors", test_name,
+             apb.access_count, cycle, errors);
+    if (errors != 0) $fatal(1, "TEST FAILED: %s", test_name);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
