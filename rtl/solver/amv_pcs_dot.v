@@ -46,10 +46,10 @@ module amv_pcs_dot #(
     end
   endfunction
 
-  // Guard bits above the accumulator keep the sum exact for every lane count
+  // Terms and addend stay below 2^40, so up to 128 leaves never wrap the accumulator
   localparam integer LEAVES = LANES + 1;
   localparam integer LEVELS = log2_ceil(LEAVES);
-  localparam integer SEGS = (AMV_ACC_W + log2_ceil(LEAVES) + SEG_W - 1) / SEG_W;
+  localparam integer SEGS = (AMV_ACC_W + SEG_W - 1) / SEG_W;
   localparam integer TREE_W = SEGS * SEG_W;
   localparam integer CARRY_W = 2 * SEGS;
   localparam integer NODE_W = TREE_W + CARRY_W;

@@ -18,9 +18,9 @@ module amv_pcs_lane #(
 
   localparam integer EXP_SUM_W = 7;
   localparam integer PRODUCT_W = 2 * AMV_FP_MAN_W;
-  // Product exponent sum at which a term reaches 2^47 (bit 95 of the accumulator)
-  localparam integer TERM_LIMIT = 94;
-  localparam integer MAG_W = 95;
+  // Product exponent sum at which a term reaches 2^40 (bit 88 of the accumulator)
+  localparam integer TERM_LIMIT = 87;
+  localparam integer MAG_W = 88;
   localparam integer WIDE_W = PRODUCT_W + TERM_LIMIT;
   localparam integer SHIFT_W = 8;
   localparam integer SHIFT_BASE = WIDE_W - 2;

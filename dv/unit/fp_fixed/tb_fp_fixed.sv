@@ -160,6 +160,7 @@ module tb_fp_fixed;
     repeat (10) @(posedge clk);
     $display("tb_fp_fixed: %0d from_fixed and %0d to_fixed results checked", from_checked, to_checked);
 
+    if (from_count == 0 || to_count == 0) $fatal(1, "no vectors");
     if (from_checked != from_count || to_checked != to_count) $error("results missing");
     if (mismatches != 0) $fatal(1, "%0d mismatches", mismatches);
     if (from_checked == from_count && to_checked == to_count) $display("TEST PASSED");

@@ -107,6 +107,7 @@ module tb_fp_mul;
     in_valid <= 1'b0;
     repeat (20) @(posedge clk);
 
+    if (vector_count == 0) $fatal(1, "no vectors");
     if (checked != vector_count) $error("checked %0d of %0d results", checked, vector_count);
     if (mismatches != 0) $fatal(1, "%0d mismatches", mismatches);
     if (checked == vector_count) $display("TEST PASSED");

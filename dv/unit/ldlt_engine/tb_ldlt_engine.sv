@@ -37,6 +37,7 @@ module tb_ldlt_engine;
   int                       watchdog;
   bit                       stress;
   bit                       monitor_on;
+  logic                     in_taken = 1'b0;
   string                    build_dir;
 
   always #1 clk = ~clk;
@@ -137,20 +138,21 @@ module tb_ldlt_engine;
     $fclose(file);
   endtask
 
-  // Feed the vertices, with random gaps under stress
+  // Note each transfer at the clock edge, so the driver can wait for it race-free
+  always @(posedge clk) in_taken <= in_valid && in_ready;
+
+  // Feed the vertices, with random gaps under stress; inputs change at the falling edge
   task automatic drive_vertices();
     for (int index = 0; index < vertices.size(); index++) begin
+      @(negedge clk);
       if (stress) begin
-        while ($urandom_range(99) < 30) begin
-          in_valid <= 1'b0;
-          @(posedge clk);
-        end
+        while ($urandom_range(99) < 30) @(negedge clk);
       end
-      in_valid <= 1'b1;
-      in_data <= vertices[index];
-      @(posedge clk);
-      while (!in_ready) @(posedge clk);
-      in_valid <= 1'b0;
+      in_valid = 1'b1;
+      in_data = vertices[index];
+      @(negedge clk);
+      while (!in_taken) @(negedge clk);
+      in_valid = 1'b0;
     end
   endtask
 
@@ -217,7 +219,7 @@ module tb_ldlt_engine;
       end
     join
     rst_n <= 1'b0;
-    in_valid <= 1'b0;
+    in_valid = 1'b0;
     monitor_on = 1'b0;
     repeat (3) @(posedge clk);
     if (busy || out_valid || in_ready) begin

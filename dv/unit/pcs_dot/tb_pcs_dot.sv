@@ -160,6 +160,7 @@ module tb_pcs_dot;
     $display("tb_pcs_dot: latency %0d cycles, %0d sums and %0d product sets checked", latency, checked,
              products_checked);
 
+    if (vector_count == 0) $fatal(1, "no vectors");
     if (checked != vector_count || products_checked != vector_count) $error("results missing");
     if (mismatches != 0) $fatal(1, "%0d mismatches", mismatches);
     if (checked == vector_count && products_checked == vector_count) $display("TEST PASSED");
