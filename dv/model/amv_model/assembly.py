@@ -21,6 +21,13 @@ CONF_W = 8
 ENTRY_W = 64
 ENTRIES = 4
 WARP_FRAC = 12
+MAP_FRAC = 16
+RECIP_FRAC = 16
+FRACTION_BITS = 16
+
+# Smallest solver word magnitude, and the relative bound of assembly arithmetic
+SMALLEST = 2.0 ** -24
+RELATIVE_BOUND = 2.0 ** -19
 
 
 @dataclass
@@ -45,6 +52,11 @@ class Weights:
         """Weights from their register words in the solver format."""
         return cls(*(fpformat.to_float(word)
                      for word in (temporal, point, saliency, edge, anchor)))
+
+    @classmethod
+    def from_registers(cls, regs):
+        return cls.from_words(regs.lambda_t, regs.lambda_pt, regs.lambda_sal,
+                              regs.lambda_edge, regs.anchor)
 
     @classmethod
     def recommended(cls, anchor=1.0 / 1024):
@@ -102,120 +114,171 @@ def warp_to_float(words):
 
 @dataclass
 class AssemblyInput:
-    """One view's share of a frame, with arrays indexed by vertex c h + r."""
+    """One view's share of a frame, with arrays indexed by vertex c h + r.
+
+    Samples are raw 16-bit fractions, the grid reciprocal is the GRID_RECIP
+    word and the previous warp is given as warp words (None when absent).
+    """
 
     grid_w: int
     grid_h: int
-    step_x: float
-    step_y: float
+    grid_recip: int
     bins: list
     saliency: np.ndarray
     edge: np.ndarray
-    previous: np.ndarray = None
+    previous_words: np.ndarray = None
     scene_cut: bool = False
 
     @property
     def vertices(self):
         return self.grid_w * self.grid_h
 
+    @property
+    def recip_x(self):
+        return (self.grid_recip & 0xFFFF) / float(1 << RECIP_FRAC)
+
+    @property
+    def recip_y(self):
+        return ((self.grid_recip >> 16) & 0xFFFF) / float(1 << RECIP_FRAC)
+
+    def previous(self):
+        if self.previous_words is None:
+            return np.zeros(self.vertices)
+        return warp_to_float(self.previous_words)
+
+    def cells(self):
+        """(vertex, match) of every match in a cell, in vertex order."""
+        out = []
+        for k, word in enumerate(self.bins):
+            column, row = divmod(k, self.grid_h)
+            if row + 1 >= self.grid_h or column + 1 >= self.grid_w:
+                continue
+            out += [(k, match) for match in decode_bin(word)]
+        return out
+
     def match_count(self):
-        return sum(len(decode_bin(word)) for word in self.bins)
+        return len(self.cells())
 
 
-def cell_weights(match, column, row, step_x, step_y):
-    """Bilinear weights of a match on the vertices k, k+1, k+h, k+h+1."""
-    fx = match.source_x / step_x - column
-    fy = match.source_y / step_y - row
-    return np.array([(1 - fx) * (1 - fy), (1 - fx) * fy,
-                     fx * (1 - fy), fx * fy])
+def grid_recip_word(step_x, step_y):
+    """GRID_RECIP for a cell size in view pixels, truncated to u0.16."""
+    return (int((1 << RECIP_FRAC) / step_y) << 16
+            | int((1 << RECIP_FRAC) / step_x))
+
+
+def cell_fractions(match, column, row, frame, exact=False):
+    """Fractions of a match within its cell, 16-bit as the feeder forms them."""
+    fx = match.source_x * frame.recip_x - column
+    fy = match.source_y * frame.recip_y - row
+    fx = min(max(fx, 0.0), 1.0)
+    fy = min(max(fy, 0.0), 1.0)
+    if not exact:
+        fx = np.floor(fx * (1 << FRACTION_BITS)) / (1 << FRACTION_BITS)
+        fy = np.floor(fy * (1 << FRACTION_BITS)) / (1 << FRACTION_BITS)
+    return fx, fy
 
 
 def point_scale(vertices, match_count):
-    """c_pt, the share of vertices per match, 0 when there are no matches."""
+    """c_pt, vertices per match, 0 when there are no matches."""
     return vertices / match_count if match_count else 0.0
 
 
-def assemble(frame, weights, problem, match_count=None):
-    """Float64 normal equations of one problem, shape (vertices, 6)."""
+def assemble(frame, weights, problem, npts=None, exact_fractions=False,
+             with_bound=False):
+    """Float64 normal equations of one problem, shape (vertices, 6).
+
+    With with_bound, also returns for each element the largest difference
+    that truncation in the solver format can explain (see error_bound).
+    """
     w = frame.grid_w
     h = frame.grid_h
     n = w * h
     axis = problem_axis(problem)
-    if match_count is None:
-        match_count = frame.match_count()
+    if npts is None:
+        npts = frame.match_count()
     out = np.zeros((n, len(COLUMNS)))
-    saliency = np.asarray(frame.saliency, dtype=float)
-    edge = np.asarray(frame.edge, dtype=float)
+    magnitude = np.zeros((n, len(COLUMNS)))
+    floor = np.zeros((n, len(COLUMNS)))
+    saliency = np.asarray(frame.saliency, dtype=float) / (1 << MAP_FRAC)
+    edge = np.asarray(frame.edge, dtype=float) / (1 << MAP_FRAC)
 
-    # corner pairs of a cell: (first corner, second corner, column, vertex
-    # offset of the column's owner from the cell's upper-left vertex)
+    def add(index, column, value, flush=0.0):
+        out[index, column] += value
+        magnitude[index, column] += np.abs(value)
+        floor[index, column] += flush
+
+    # corner pairs of a cell: first corner, second corner, column, and the
+    # offset of the column's owner from the cell's upper-left vertex
     corners = (0, 1, h, h + 1)
     cell_pairs = ((0, 1, OFF_1, 0), (0, 2, OFF_H, 0), (0, 3, OFF_H1, 0),
                   (1, 2, OFF_HM1, 1), (1, 3, OFF_H, 1), (2, 3, OFF_1, h))
 
-    def couple(low, high, column, weight):
-        # a weight x (d_high - d_low)^2 term
-        out[low, DIAG] += weight
-        out[high, DIAG] += weight
-        out[low, column] -= weight
+    def couple(low, high, column, weight, factor):
+        # factor x sample^2 x (d_high - d_low)^2, where a squared sample
+        # below the smallest word is fed as zero
+        flush = factor * SMALLEST
+        add(low, DIAG, weight, flush)
+        add(high, DIAG, weight, flush)
+        add(low, column, -weight, flush)
 
-    # anchor toward the regular grid
-    out[:, DIAG] += weights.anchor
-
-    # temporal term toward the previous displacement
-    if not frame.scene_cut and weights.temporal != 0.0:
-        out[:, DIAG] += weights.temporal
-        if frame.previous is not None:
-            out[:, RHS] += weights.temporal * np.asarray(frame.previous)
+    # anchor and temporal terms
+    every = np.arange(n)
+    add(every, DIAG, np.full(n, weights.anchor))
+    if not frame.scene_cut:
+        add(every, DIAG, np.full(n, weights.temporal))
+        add(every, RHS, weights.temporal * frame.previous())
 
     # smoothness along columns and across them
     for k in range(n):
-        row = k % h
-        column = k // h
-        down = row + 1 < h
-        across = column + 1 < w
+        column, row = divmod(k, h)
         sal = weights.saliency * saliency[k] ** 2
         edge_weight = weights.edge * edge[k] ** 2
-        if down:
-            couple(k, k + 1, OFF_1, sal)
+        if row + 1 < h:
+            couple(k, k + 1, OFF_1, sal, weights.saliency)
             if axis == 0:
-                couple(k, k + 1, OFF_1, edge_weight)
-        if across:
-            couple(k, k + h, OFF_H, sal)
+                couple(k, k + 1, OFF_1, edge_weight, weights.edge)
+        if column + 1 < w:
+            couple(k, k + h, OFF_H, sal, weights.saliency)
             if axis == 1:
-                couple(k, k + h, OFF_H, edge_weight)
+                couple(k, k + h, OFF_H, edge_weight, weights.edge)
 
     # data term, each match spread bilinearly over its cell
-    point = weights.point * point_scale(n, match_count)
-    for k, word in enumerate(frame.bins):
-        matches = decode_bin(word)
-        if not matches:
-            continue
-        row = k % h
-        column = k // h
-        if row + 1 >= h or column + 1 >= w:
-            raise ValueError(f"matches in bin {k}, which has no cell")
-        for match in matches:
-            coefficients = cell_weights(match, column, row,
-                                        frame.step_x, frame.step_y)
-            scale = sample_saliency(saliency, k, h, coefficients)
-            scale *= match.confidence / 256.0
-            source = (match.source_x, match.source_y)[axis]
-            target = (match.target_x, match.target_y)[axis]
-            goal = 0.5 * (target - source)
-            row_a = scale * coefficients
-            for i, offset in enumerate(corners):
-                out[k + offset, DIAG] += point * row_a[i] ** 2
-                out[k + offset, RHS] += point * row_a[i] * scale * goal
-            for i, j, column_index, owner in cell_pairs:
-                out[k + owner, column_index] += point * row_a[i] * row_a[j]
+    point = weights.point * point_scale(n, npts)
+    for k, match in frame.cells():
+        column, row = divmod(k, h)
+        fx, fy = cell_fractions(match, column, row, frame, exact_fractions)
+        beta = np.array([(1 - fx) * (1 - fy), (1 - fx) * fy,
+                         fx * (1 - fy), fx * fy])
+        scale = saliency[k] * match.confidence / (1 << CONF_W)
+        source = (match.source_x, match.source_y)[axis]
+        target = (match.target_x, match.target_y)[axis]
+        goal = 0.5 * (target - source)
+        row_a = scale * beta
+        target_term = scale * goal
+        for i, offset in enumerate(corners):
+            add(k + offset, DIAG, point * row_a[i] ** 2,
+                point * SMALLEST * 2 * abs(row_a[i]))
+            add(k + offset, RHS, point * row_a[i] * target_term,
+                point * SMALLEST * (abs(row_a[i]) + abs(target_term)))
+        for i, j, column_index, owner in cell_pairs:
+            add(k + owner, column_index, point * row_a[i] * row_a[j],
+                point * SMALLEST * (abs(row_a[i]) + abs(row_a[j])))
+
+    if with_bound:
+        return out, error_bound(magnitude, floor)
     return out
 
 
-def sample_saliency(saliency, k, h, coefficients):
-    """Saliency at a match, interpolated from its cell's corners."""
-    corners = saliency[[k, k + 1, k + h, k + h + 1]]
-    return float(np.dot(corners, coefficients))
+def error_bound(magnitude, floor):
+    """Truncation bound of assembled elements.
+
+    Each element passes through at most a few truncating steps (packing a
+    feeder word, a multiply, packing a partial sum), each losing less than
+    2^-23 of the magnitude it handles, so 2^-19 of the summed magnitudes
+    covers them. A feeder word below 2^-24 is packed as zero, which floor
+    accounts for, and so is a packed sum, up to four times per element.
+    """
+    return RELATIVE_BOUND * magnitude + floor + 4 * SMALLEST
 
 
 def to_banded(assembled, h):

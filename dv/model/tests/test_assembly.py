@@ -3,7 +3,7 @@
 import numpy as np
 import pytest
 
-from amv_model import assembly
+from amv_model import assembly, ldlt
 
 
 def random_frame(seed, grid_w, grid_h, fill=0.5, step=(10.0, 8.0),
@@ -22,11 +22,15 @@ def random_frame(seed, grid_w, grid_h, fill=0.5, step=(10.0, 8.0),
                 ty = min(max(sy + int(rng.integers(-8, 8)), 0), 0x3FFF)
                 matches.append((sx, sy, tx, ty, int(rng.integers(1, 256))))
             bins[column * grid_h + row] = assembly.encode_bin(matches)
+    words = None
+    if previous:
+        words = rng.integers(-8000, 8000, n) & 0xFFFF_FFFF
     return assembly.AssemblyInput(
-        grid_w=grid_w, grid_h=grid_h, step_x=step[0], step_y=step[1],
-        bins=bins, saliency=rng.random(n), edge=rng.random(n) * 0.3,
-        previous=rng.normal(0.0, 2.0, n) if previous else None,
-        scene_cut=scene_cut)
+        grid_w=grid_w, grid_h=grid_h,
+        grid_recip=assembly.grid_recip_word(*step), bins=bins,
+        saliency=rng.integers(0, 1 << 16, n),
+        edge=rng.integers(0, 1 << 14, n),
+        previous_words=words, scene_cut=scene_cut)
 
 
 def energy_rows(frame, weights, problem):
@@ -34,51 +38,47 @@ def energy_rows(frame, weights, problem):
     w, h = frame.grid_w, frame.grid_h
     n = w * h
     axis = assembly.problem_axis(problem)
+    saliency = frame.saliency / 65536.0
+    edge = frame.edge / 65536.0
+    previous = frame.previous()
     rows = []
 
     # anchor and temporal terms
     for k in range(n):
         rows.append((weights.anchor, {k: 1.0}, 0.0))
         if not frame.scene_cut:
-            previous = 0.0 if frame.previous is None else frame.previous[k]
-            rows.append((weights.temporal, {k: 1.0}, previous))
+            rows.append((weights.temporal, {k: 1.0}, previous[k]))
 
     # saliency and edge differences
     for c in range(w):
         for r in range(h):
             k = c * h + r
-            sal = weights.saliency * frame.saliency[k] ** 2
-            edge = weights.edge * frame.edge[k] ** 2
+            sal = weights.saliency * saliency[k] ** 2
+            edge_weight = weights.edge * edge[k] ** 2
             if r + 1 < h:
                 rows.append((sal, {k + 1: 1.0, k: -1.0}, 0.0))
                 if axis == 0:
-                    rows.append((edge, {k + 1: 1.0, k: -1.0}, 0.0))
+                    rows.append((edge_weight, {k + 1: 1.0, k: -1.0}, 0.0))
             if c + 1 < w:
                 rows.append((sal, {k + h: 1.0, k: -1.0}, 0.0))
                 if axis == 1:
-                    rows.append((edge, {k + h: 1.0, k: -1.0}, 0.0))
+                    rows.append((edge_weight, {k + h: 1.0, k: -1.0}, 0.0))
 
-    # point constraints on absolute positions, rewritten in displacements
-    point = weights.point * n / max(frame.match_count(), 1)
+    # point constraints toward the midpoint of each match
+    count = frame.match_count()
+    point = weights.point * n / count if count else 0.0
     for k, word in enumerate(frame.bins):
         c, r = divmod(k, h)
+        if r + 1 >= h or c + 1 >= w:
+            continue
         for match in assembly.decode_bin(word):
-            fx = match.source_x / frame.step_x - c
-            fy = match.source_y / frame.step_y - r
+            fx, fy = assembly.cell_fractions(match, c, r, frame)
             bilinear = {k: (1 - fx) * (1 - fy), k + 1: (1 - fx) * fy,
                         k + h: fx * (1 - fy), k + h + 1: fx * fy}
-            grid = {k: (c, r), k + 1: (c, r + 1), k + h: (c + 1, r),
-                    k + h + 1: (c + 1, r + 1)}
-            step = (frame.step_x, frame.step_y)[axis]
-            regular = sum(weight * grid[v][axis] * step
-                          for v, weight in bilinear.items())
-            sal = sum(weight * frame.saliency[v]
-                      for v, weight in bilinear.items())
-            scale = (sal * match.confidence / 256.0) ** 2
+            scale = (saliency[k] * match.confidence / 256.0) ** 2
             source = (match.source_x, match.source_y)[axis]
             target = (match.target_x, match.target_y)[axis]
-            goal = 0.5 * (source + target) - regular
-            rows.append((point * scale, bilinear, goal))
+            rows.append((point * scale, bilinear, 0.5 * (target - source)))
     return rows
 
 
@@ -156,7 +156,7 @@ def test_scene_cut_without_matches_keeps_regular_grid(problem):
 
 
 def test_uniform_disparity_is_recovered():
-    w, h, step = 9, 7, (8.0, 8.0)
+    w, h, step = 9, 7, 8.0
     shift = 12
     bins = [0] * (w * h)
     rng = np.random.default_rng(7)
@@ -164,18 +164,28 @@ def test_uniform_disparity_is_recovered():
         for row in range(h - 1):
             matches = []
             for _ in range(4):
-                sx = int((column + rng.random()) * step[0] * 4)
-                sy = int((row + rng.random()) * step[1] * 4)
+                sx = int((column + rng.random()) * step * 4)
+                sy = int((row + rng.random()) * step * 4)
                 matches.append((sx, sy, sx + 4 * shift, sy, 255))
             bins[column * h + row] = assembly.encode_bin(matches)
-    frame = assembly.AssemblyInput(w, h, *step, bins,
-                                   saliency=np.full(w * h, 0.5),
-                                   edge=np.full(w * h, 0.1), scene_cut=True)
+    frame = assembly.AssemblyInput(
+        w, h, assembly.grid_recip_word(step, step), bins,
+        saliency=np.full(w * h, 1 << 15), edge=np.full(w * h, 6554),
+        scene_cut=True)
     weights = assembly.Weights.recommended(anchor=1e-6)
     x = assembly.solve(assembly.assemble(frame, weights, 0), h)
     y = assembly.solve(assembly.assemble(frame, weights, 1), h)
     np.testing.assert_allclose(x, 0.5 * shift, atol=0.01)
     np.testing.assert_allclose(y, 0.0, atol=0.01)
+
+
+def test_matches_outside_cells_are_skipped():
+    frame = random_frame(9, 4, 3, fill=0.0, scene_cut=True)
+    frame.bins[2] = assembly.encode_bin([(8, 60, 40, 60, 200)])
+    frame.bins[9] = assembly.encode_bin([(100, 8, 40, 8, 200)])
+    assert frame.match_count() == 0
+    assembled = assembly.assemble(frame, assembly.Weights.recommended(), 0)
+    assert np.all(assembled[:, assembly.RHS] == 0.0)
 
 
 def test_bin_word_round_trip():
@@ -190,3 +200,16 @@ def test_warp_words_are_signed_q12():
     words = [0, 0x1000, 0xFFFF_F000, 0x8000_0000]
     np.testing.assert_array_equal(assembly.warp_to_float(words),
                                   [0.0, 1.0, -1.0, -(1 << 19)])
+
+
+def test_packed_system_solves_within_half_pixel():
+    frame = random_frame(21, 32, 18, fill=0.7)
+    weights = assembly.Weights.recommended()
+    assembled = assembly.assemble(frame, weights, 0)
+    system = ldlt.pack_grid(assembled, frame.grid_h)
+    x, _, failed = ldlt.solve(system)
+    assert not failed
+    result = ldlt.compare(x, assembly.solve(assembled, frame.grid_h),
+                          h=frame.grid_h)
+    print(result.report(5))
+    assert result.share == 1.0
