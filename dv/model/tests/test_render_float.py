@@ -62,8 +62,7 @@ def test_single_splat_weights_match_gaussian():
             if LATTICE.view(k, row) != 3:
                 continue
             d = np.array([(k - 1) / 3 - 10.3, row - 7.6])
-            if (abs(d[0]) > 3 * np.sqrt(cov[0, 0])
-                    or abs(d[1]) > 3 * np.sqrt(cov[1, 1])):
+            if d @ inverse @ d >= 9.0:
                 continue
             expected[row, k] = norm * np.exp(-0.5 * d @ inverse @ d)
     np.testing.assert_allclose(weight, expected, rtol=1e-12, atol=0)
