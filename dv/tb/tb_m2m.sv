@@ -1020,7 +1020,8 @@ module tb_m2m;
     if ($test$plusargs("apb_verbose")) apb.verbose = 1'b1;
     if ($test$plusargs("dram_verbose")) dram.verbose = 1'b1;
     dram.check_w_after_aw = 1'b1;
-    $display("tb_m2m: test %s, watchdog %0d cycles", test_name, timeout_cycles);
+    $display("tb_m2m: test %s, build folder %s, watchdog %0d cycles", test_name, build_dir,
+             timeout_cycles);
     build_register_map();
 
     power_on_reset(8);
