@@ -130,10 +130,12 @@ p      n      Cycles per column  Stall cycles
 19     576    52.0               18000
 40     468    52.0               5433
 109    540    102.4              1198
+109    20736  110.8              1198
 =====  =====  =================  =============
 
 Below about p = 50 the loop L(c+1, c), W, D_{c+1}, reciprocal sets the rate at
 about 52 cycles per column. At p = 109 the run averages over the last 109
 columns, which have fewer elements, and a full column takes p + 2 = 111 slots.
-The 192x108 grid (n = 20736) takes about 2.3 M cycles and runs outside the
-regular test, with ``gen.py BUILD_DIR --full`` and the same testbench.
+The 192x108 grid (n = 20736) takes 2.30 M cycles. Its reference takes a few
+minutes to compute, so it runs outside the regular test, with
+``gen.py BUILD_DIR --full`` and the same testbench.
