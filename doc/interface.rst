@@ -384,9 +384,9 @@ pixel, at the programmed output stride.
 
 Setting ``CTRL.STOP`` lets the running slot finish and starts no further slot.
 ``STATUS.IDLE`` is set when no slot runs and no AXI transaction is outstanding.
-``IRQ_STATUS.STOPPED`` is set when the block becomes idle while ``STOP`` is set
-or ``ENABLE`` is clear, and also when you set ``STOP`` or clear ``ENABLE``
-while it is already idle. A reset does not set it. Clearing ``CTRL.STOP``
+``IRQ_STATUS.STOPPED`` is set once for each request to stop, that is for each
+write that sets ``STOP`` or clears ``ENABLE``, as soon as the block is idle
+after it. A reset does not set it. Clearing ``CTRL.STOP``
 resumes with the queued descriptors. Clearing ``CTRL.ENABLE`` has the same
 effect as ``STOP`` and in addition allows the RW* registers and the program
 window to be written once the block is idle.

@@ -56,9 +56,13 @@ def run_one(row, build):
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
+    # Follow the line if edits above it have moved it
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row, "LINE GONE", 0.0
+        places = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return row, "LINE GONE", 0.0
+        number = places[0]
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     with open(path, "w") as handle:

@@ -164,7 +164,9 @@ module amv_frame_sched (
   reg solve_busy_q;
   reg render_busy_q;
   reg rendered_q;
-  reg halted_q;
+  reg stop_prev_q;
+  reg enable_prev_q;
+  reg stop_request_q;
   reg frame_done_q;
   reg frames_out_q;
   reg config_error_q;
@@ -202,6 +204,7 @@ module amv_frame_sched (
   wire solve_end;
   wire solve_complete;
   wire halted;
+  wire stop_asked;
 
   // Configuration check of the set the new frame took
   amv_config_check #(
@@ -477,7 +480,9 @@ module amv_frame_sched (
       solve_fail_q <= 1'b0;
       truncated_q <= 1'b0;
       scene_cut_q <= 1'b0;
-      halted_q <= 1'b1;
+      stop_prev_q <= 1'b0;
+      enable_prev_q <= 1'b0;
+      stop_request_q <= 1'b0;
     end else begin
       config_error_q <= (state_q == ST_ISSUE) & a_valid_q & ~config_ok;
       if (state_q == ST_ISSUE) begin
@@ -486,7 +491,13 @@ module amv_frame_sched (
       solve_fail_q <= solve_end & solve_done & solve_failed;
       truncated_q <= ana_busy_q & ana_done & ana_truncated;
       scene_cut_q <= ana_busy_q & ana_done & ana_scene_cut;
-      halted_q <= halted;
+      stop_prev_q <= ctrl_stop;
+      enable_prev_q <= ctrl_enable;
+      if (stop_asked) begin
+        stop_request_q <= 1'b1;
+      end else if (halted) begin
+        stop_request_q <= 1'b0;
+      end
     end
   end
 
@@ -501,7 +512,9 @@ module amv_frame_sched (
   assign sched_event[AMV_IRQ_LATE_BIT] = 1'b0;
   assign sched_event[AMV_IRQ_UNDERRUN_BIT] = 1'b0;
   assign sched_event[AMV_IRQ_SCENE_CUT_BIT] = scene_cut_q;
-  assign sched_event[AMV_IRQ_STOPPED_BIT] = halted & ~halted_q;
+  // Report a stop once per request (STOP set or ENABLE cleared), so leaving reset disabled raises no event
+  assign stop_asked = (ctrl_stop & ~stop_prev_q) | (~ctrl_enable & enable_prev_q);
+  assign sched_event[AMV_IRQ_STOPPED_BIT] = halted & stop_request_q;
 
   assign cnt_frames_in_inc = ana_start;
   assign cnt_frames_out_inc = frames_out_q;
