@@ -3,7 +3,7 @@
 import numpy as np
 import pytest
 
-from amv_model import assembly, microcode
+from amv_model import assembly, ldlt, microcode
 from amv_model import fpformat as fp
 
 from test_assembly import random_frame
@@ -274,3 +274,21 @@ def test_generated_vectors(build_dir):
         results["problem0"].records[0])
     meta = (build_dir / "problem1.meta").read_text().split()
     assert meta[0] == "5" and meta[3] == "30" and meta[4] == "0"
+
+
+@pytest.mark.parametrize("problem", [0, 1])
+def test_assembled_words_solve_within_half_pixel(problem):
+    frame = random_frame(40 + problem, 32, 18, fill=0.8)
+    regs = microcode.FrameRegisters(grid_recip=frame.grid_recip)
+    result = microcode.run_problem(frame, regs, problem)
+    system = ldlt.from_grid(result.records, frame.grid_h)
+    x, _, failed = ldlt.solve(system)
+    assert not failed
+
+    # compare with float64 on the float64 assembly, not on the same words
+    reference = assembly.solve(
+        assembly.assemble(frame, assembly.Weights.from_registers(regs),
+                          problem), frame.grid_h)
+    comparison = ldlt.compare(x, reference, h=frame.grid_h)
+    print(comparison.report(5))
+    assert comparison.share >= 0.999
