@@ -18,11 +18,13 @@ From                 To                      Record           Contents
 ``amv_frame_reader``                                          line
 ``amv_scaler``       features, saliency,     ``AMV_APIX``     View, start of frame, end of line, 8-bit
                      Sobel                                    luma and 8-bit RGB at analysis size
-``amv_wh_desc``      ``amv_matcher``         ``AMV_FEAT``     x, y (analysis pixels), corner score,
-                                                              256-bit descriptor; left view first per
+``amv_features``     ``amv_matcher``         ``AMV_FEAT``     x, y (analysis pixels), corner score,
+                                                              256-bit descriptor, view; left view first
+                                                              per tile row, a marker after each view's
                                                               tile row
 ``amv_matcher``      ``amv_binner`` (x2)     ``AMV_MATCH``    Source and target position in view
-                                                              pixels (u12.2), confidence
+                                                              pixels (u12.2), confidence, with mark and
+                                                              last bits for progress markers
 ``amv_binner``       AXI write               bin word         One 256-bit word per vertex, column-major
 ``amv_grid_sample``  map store               ``AMV_MAP``      Saliency and edge samples per vertex and
                                                               view

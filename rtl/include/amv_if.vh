@@ -18,13 +18,16 @@ localparam integer AMV_APIX_SOF_BIT = 32;
 localparam integer AMV_APIX_EOL_BIT = 33;
 localparam integer AMV_APIX_VIEW_BIT = 34;
 
-// Feature: {descriptor, score, y, x}, analysis coordinates
-localparam integer AMV_FEAT_W = 290;
+// Feature: {last, mark, view, descriptor, score, y, x}, analysis coordinates
+localparam integer AMV_FEAT_W = 293;
 localparam integer AMV_FEAT_X_LSB = 0;
 localparam integer AMV_FEAT_Y_LSB = 9;
 localparam integer AMV_FEAT_SCORE_LSB = 18;
 localparam integer AMV_FEAT_SCORE_W = 16;
 localparam integer AMV_FEAT_DESC_LSB = 34;
+localparam integer AMV_FEAT_VIEW_BIT = 290;
+localparam integer AMV_FEAT_MARK_BIT = 291;
+localparam integer AMV_FEAT_LAST_BIT = 292;
 
 // Match and bin entry: view coordinates in 12.2 fixed point, confidence 0 marks an empty entry
 localparam integer AMV_COORD_W = 14;
@@ -37,6 +40,11 @@ localparam integer AMV_MATCH_TGT_Y_LSB = 42;
 localparam integer AMV_MATCH_CONF_LSB = 56;
 localparam integer AMV_MATCH_CONF_W = 8;
 localparam integer AMV_BIN_W = 256;
+
+// Match stream toward a binner: a match or a progress marker, {last, mark, match}
+localparam integer AMV_MATCH_REC_W = 66;
+localparam integer AMV_MATCH_MARK_BIT = 64;
+localparam integer AMV_MATCH_LAST_BIT = 65;
 
 // Map sample at a grid vertex
 localparam integer AMV_MAP_W = 16;

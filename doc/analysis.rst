@@ -1,0 +1,377 @@
+Feature analysis, matching and binning
+======================================
+
+The analysis path finds corners on the analysis luma of both views, describes
+each with a 256-bit Walsh-Hadamard descriptor, matches left features to right
+features by Hamming distance, and sorts the matches into per-vertex bins in
+DRAM for the constraint assembly. The method follows the SKB subsystem and the
+correspondence binning of "Hybrid ASIC/FPGA System for Fully Automatic
+Stereo-to-Multiview Conversion using IDW" (Sections III-B and IV-C), with a
+Harris-type corner score in place of the box-filter scale space.
+
+Three units make up the path:
+
+==================  ==================================================  ============================
+Unit                Modules                                             Rate
+==================  ==================================================  ============================
+Features            ``amv_features`` with ``amv_corner``, ``amv_nms``,  one analysis pixel per cycle
+                    ``amv_wh_desc`` and ``amv_tile_cap``
+Matcher             ``amv_matcher``                                     16 Hamming distances per
+                                                                        cycle
+Binner (x2)         ``amv_binner``, one per view                        one match per cycle, one bin
+                                                                        word written per cycle
+==================  ==================================================  ============================
+
+Every rule below is exact integer arithmetic. The reference model follows it
+bit for bit, and the unit tests compare every record.
+
+Analysis image and stream
+-------------------------
+
+The analysis image is W x H = 512 x 288 pixels, or 256 x 144 when
+``IN_FORMAT[2]`` is set. Luma L(x, y) is the 8-bit ``AMV_APIX`` luma field,
+with x counting pixels from the left and y lines from the top.
+
+The analysis stream must alternate the views line by line: line y of the left
+view, then line y of the right view, for y = 0 to H - 1. The first pixel of
+each view's line 0 carries start of frame and the last pixel of every line
+carries end of line. The features unit counts x and y itself and relies on
+these flags only to restart its counters, so you must present complete frames
+(the input unit pads or crops lines before this point).
+
+Corner score
+------------
+
+A pixel is interior when 8 <= x <= W - 9 and 8 <= y <= H - 9. The score of
+every other pixel is zero. For an interior pixel, with integer arithmetic and
+no rounding:
+
+==========================================================  ========================================
+Quantity                                                    Definition
+==========================================================  ========================================
+gx(x, y)                                                    L(x + 1, y) - L(x - 1, y)
+gy(x, y)                                                    L(x, y + 1) - L(x, y - 1)
+Sxx, Syy, Sxy                                               sums of gx^2, gy^2 and gx gy over the
+                                                            3 x 3 window centred on (x, y)
+A, B, C                                                     Sxx >> 4, Syy >> 4, Sxy >> 4, where >>
+                                                            on a negative Sxy rounds toward minus
+                                                            infinity
+R                                                           A B - C^2 - ((A + B)^2 >> 4)
+score                                                       0 when R <= 0, else min(R >> 10, 65535)
+==========================================================  ========================================
+
+R lies between -2^31 and 2^31, so a 33-bit signed datapath holds it. All luma
+reads of an interior pixel lie inside the image, so no border rule is needed.
+
+Non-maximum suppression and threshold
+-------------------------------------
+
+Pixel p = (x, y) with score s(p) is a candidate when all of the following hold:
+
+* s(p) > T, where T is ``FEAT_CFG[15:0]``;
+* s(p) > s(q) for the four neighbours before p in scan order, (x - 1, y - 1),
+  (x, y - 1), (x + 1, y - 1) and (x - 1, y);
+* s(p) >= s(q) for the four neighbours after p, (x + 1, y), (x - 1, y + 1),
+  (x, y + 1) and (x + 1, y + 1).
+
+Of two equal neighbouring maxima the one earlier in scan order is kept. Since
+T >= 0 and the score is zero outside the interior, every candidate is an
+interior pixel. Two candidates are never horizontally adjacent.
+
+Tile cap
+--------
+
+The image is divided into tiles of 16 x 16 pixels, tile (x >> 4, y >> 4). The
+candidates of one tile are ranked by score, higher first, and equal scores by
+scan order (smaller y, then smaller x). The first K of that ranking are kept as
+features, with K = min(``FEAT_CFG[19:16]``, 8). K = 0 keeps none.
+
+Descriptor
+----------
+
+The descriptor of a feature at (x, y) covers the 16 x 16 patch of columns
+x - 8 to x + 7 and lines y - 8 to y + 7, split into 4 x 4 cells. Cell (i, j),
+with i the cell column and j the cell row, both 0 to 3, holds the pixels
+L(x - 8 + 4i + c, y - 8 + 4j + r) for r, c = 0 to 3.
+
+Each cell is transformed with the 16 two-dimensional Walsh-Hadamard kernels of
+order 4, in sequency order. With
+
+====  =================
+u     h_u[0..3]
+====  =================
+0     +1  +1  +1  +1
+1     +1  +1  -1  -1
+2     +1  -1  -1  +1
+3     +1  -1  +1  -1
+====  =================
+
+the response of kernel k = 4u + v is R_k = sum over r and c of
+h_u[r] h_v[c] L(r, c), so u selects the vertical and v the horizontal pattern.
+Bit 16 (4j + i) + k of the descriptor is set when R_k > 0. Bit 0 is the lowest
+bit of the ``AMV_FEAT`` descriptor field. Kernel 0 is the cell sum, so its bit
+is set for every cell that is not entirely black.
+
+Feature stream
+--------------
+
+Features leave ``amv_features`` as ``AMV_FEAT`` records:
+
+============  =========  ======================================================
+Field         Bits       Contents
+============  =========  ======================================================
+x             8:0        Column in analysis pixels
+y             17:9       Line in analysis pixels
+score         33:18      Corner score
+descriptor    289:34     Descriptor, bit b at 34 + b
+view          290        0 left, 1 right
+mark          291        End-of-tile-row marker, carries no feature
+last          292        Set on the marker of the frame's last tile row
+============  =========  ======================================================
+
+A frame has H / 16 tile rows. For each tile row t in turn, the unit sends the
+left view's features of that row, a left marker, the right view's features and
+a right marker. Within a view the tiles go from left to right, and within a
+tile the features go in rank order. A marker has y = 16 t, its view bit, and x,
+score and descriptor zero. It is sent even for a tile row without features, so
+a frame without features consists of H / 8 markers. The right marker of the
+last tile row has ``last`` set.
+
+Matching
+--------
+
+Let tol = min(``MATCH_CFG[20:16]``, 16), dmin and dmax the signed fields of
+``MATCH_RANGE``, and thr = ``MATCH_CFG[8:0]``. For a left feature l at
+(xl, yl) in tile row t, a right feature r at (xr, yr) of the same frame is a
+candidate when |yr - yl| <= tol and dmin <= xl - xr <= dmax. Every such right
+feature lies in tile row t - 1, t or t + 1, because tol is at most 16.
+
+The distance of a candidate is the number of bits in which the two descriptors
+differ, 0 to 256. Candidates are taken in the order of the feature stream:
+tile row t - 1, then t, then t + 1. The best candidate is the first one with
+the smallest distance, b. The second-best distance s is the smallest distance
+among all other candidates, or 256 when there is only one candidate. The left
+feature is matched when it has at least one candidate and b <= thr. Its
+confidence is
+
+    confidence = min(255, ((s - b) << ``MATCH_CFG[27:24]``) + 1)
+
+so a match never has confidence zero. A right feature may be the best candidate
+of several left features, and each of those matches is kept.
+
+Coordinates of a match are converted from analysis pixels to view pixels in
+the u12.2 format, with sx = ``ANA_STEP[15:0]`` and sy = ``ANA_STEP[31:16]``
+(u4.12):
+
+    X = clamp((((2x + 1) sx) >> 11) - 2, 0, 16383)
+
+    Y = clamp((((2y + 1) sy) >> 11) - 2, 0, 16383)
+
+which maps the centre of analysis pixel x to view position (x + 0.5) sx - 0.5,
+truncated to a quarter pixel. X and Y never decrease as x and y grow.
+
+Match stream
+~~~~~~~~~~~~
+
+The matcher drives one stream per binner. Each record is ``AMV_MATCH_REC_W``
+bits wide:
+
+============  =========  ======================================================
+Field         Bits       Contents
+============  =========  ======================================================
+source x      13:0       Source point, view pixels, u12.2
+source y      27:14
+target x      41:28      Target point, view pixels, u12.2
+target y      55:42
+confidence    63:56      1 to 255 for a match, 0 on a marker
+mark          64         Progress marker, carries no match
+last          65         Set on the frame's last marker
+============  =========  ======================================================
+
+The left binner's stream has the left point as source and the right point as
+target, and the right binner's stream has them swapped. Both streams carry the
+same records in the same order. After the left features of tile row t have been
+matched, their matches are sent in the order of the left features, and then one
+marker. The marker's source y is the converted line of a bound that no later
+match of the frame goes below: Y(16 (t + 1)) on the left stream and
+Y(max(0, 16 (t + 1) - tol)) on the right stream. All its other fields are zero.
+The marker of the last tile row has ``last`` set.
+
+The matcher also pulses ``match_count_inc`` once for every match, for
+``CNT_MATCHES``.
+
+Binning
+-------
+
+The grid has C = ``GRID_SIZE[7:0]`` columns and h = ``GRID_SIZE[22:16]`` rows of
+vertices. A match goes to the cell that contains its source point, computed
+with the reciprocals ``GRID_RECIP`` (rx and ry, u0.16) and no divide:
+
+    cx = min((X rx) >> 18, C - 2)
+
+    cy = min((Y ry) >> 18, h - 2)
+
+where X and Y are the source coordinates of the record as u12.2 integers. The
+match is stored in the bin of the cell's upper-left vertex (cx, cy), vertex
+number n = cx h + cy.
+
+A bin holds at most four matches. Its matches are ranked by confidence, higher
+first, and equal confidences in arrival order. A new match enters when the bin
+holds fewer than four, or when its confidence is above the lowest one held; the
+lowest-ranked match (lowest confidence, latest arrival among equals) then
+leaves. Entry i of the bin word (bits 64 i + 63 to 64 i) holds the match of rank
+i, in the ``AMV_MATCH`` layout of bits 63:0, and unused entries are zero.
+
+Writing the bins
+~~~~~~~~~~~~~~~~
+
+Each binner writes its view v to the bin set s of the frame, at
+
+    scratch base + 0xA_2000 (2 s + v) + 32 n
+
+with one single-beat write per vertex. The binner keeps a window of 16 cell
+rows on chip. On a marker with source y Yb, every vertex row below
+cb = min((Yb ry) >> 18, h - 2) that has not been written yet is written, row by
+row, with cx ascending in each row. On the last marker every remaining vertex
+row up to h - 1 is written. Vertex row h - 1 and vertex column C - 1 are never
+the upper-left corner of a cell, so their words are always empty. Every vertex
+word of the set is thus written exactly once per frame, empty or not, and a
+frame without matches writes C h empty words.
+
+A match whose cell row is 16 or more rows beyond the oldest row not yet written
+cannot be held and is dropped, and ``bin_dropped`` pulses. No drop occurs while
+
+    (16 + 2 tol) x (``ANA_STEP[31:16]`` / 4096) <= 14 x (``GRID_STEP[31:16]`` / 256)
+
+which holds for the supported 1080p settings (tol = 3, 3.75 view lines per
+analysis line, 10 view lines per cell gives 82.5 <= 140).
+
+A binner issues a write only while the scheduler's ``bin_start_allowed`` is
+high, and only with the word already in its buffer. Writes of the set wait
+while it is low, and the match streams back up behind them. The binner pulses
+``bin_done`` one cycle after the write response of the frame's last word, and
+only then may the feeder read the set. A write response other than OKAY pulses
+``bin_error``.
+
+Ports
+-----
+
+Configuration inputs are taken from the frame's register set and must stay
+stable while a frame is in the unit.
+
+``amv_features``
+~~~~~~~~~~~~~~~~
+
+=====================  =====  ======================  ===========================
+Port                   Dir    Width                   Description
+=====================  =====  ======================  ===========================
+``clk``, ``rst_n``     in     1                       Core clock and reset
+``cfg_small``          in     1                       ``IN_FORMAT[2]``
+``cfg_threshold``      in     16                      ``FEAT_CFG[15:0]``
+``cfg_cap``            in     4                       ``FEAT_CFG[19:16]``
+``pix_valid``          in     1                       Analysis pixel
+``pix_ready``          out    1
+``pix_data``           in     ``AMV_APIX_W``
+``feat_valid``         out    1                       Feature or marker
+``feat_ready``         in     1
+``feat_data``          out    ``AMV_FEAT_W``
+=====================  =====  ======================  ===========================
+
+``amv_matcher``
+~~~~~~~~~~~~~~~
+
+=======================  =====  ====================  ===========================
+Port                     Dir    Width                 Description
+=======================  =====  ====================  ===========================
+``clk``, ``rst_n``       in     1                     Core clock and reset
+``cfg_threshold``        in     9                     ``MATCH_CFG[8:0]``
+``cfg_tolerance``        in     5                     ``MATCH_CFG[20:16]``
+``cfg_conf_shift``       in     4                     ``MATCH_CFG[27:24]``
+``cfg_disp_min``         in     10                    ``MATCH_RANGE[9:0]``
+``cfg_disp_max``         in     10                    ``MATCH_RANGE[25:16]``
+``cfg_step_x``           in     16                    ``ANA_STEP[15:0]``
+``cfg_step_y``           in     16                    ``ANA_STEP[31:16]``
+``feat_valid``           in     1                     From ``amv_features``
+``feat_ready``           out    1
+``feat_data``            in     ``AMV_FEAT_W``
+``left_valid``           out    1                     Stream to the left binner
+``left_ready``           in     1
+``left_data``            out    ``AMV_MATCH_REC_W``
+``right_valid``          out    1                     Stream to the right binner
+``right_ready``          in     1
+``right_data``           out    ``AMV_MATCH_REC_W``
+``match_count_inc``      out    1                     One pulse per match
+=======================  =====  ====================  ===========================
+
+``amv_binner``
+~~~~~~~~~~~~~~
+
+The parameter ``VIEW`` (0 left, 1 right) selects the bin block and the AXI ID
+(``AMV_WID_BINNER_L`` or ``AMV_WID_BINNER_R``, given by the arbiter port it is
+connected to).
+
+=======================  =====  ====================  ===========================
+Port                     Dir    Width                 Description
+=======================  =====  ====================  ===========================
+``clk``, ``rst_n``       in     1                     Core clock and reset
+``cfg_scratch``          in     40                    Scratch base
+``cfg_bin_set``          in     1                     The frame's bin set
+``cfg_grid_cols``        in     8                     ``GRID_SIZE[7:0]``
+``cfg_grid_rows``        in     7                     ``GRID_SIZE[22:16]``
+``cfg_recip_x``          in     16                    ``GRID_RECIP[15:0]``
+``cfg_recip_y``          in     16                    ``GRID_RECIP[31:16]``
+``bin_start_allowed``    in     1                     From the scheduler
+``match_valid``          in     1                     From ``amv_matcher``
+``match_ready``          out    1
+``match_data``           in     ``AMV_MATCH_REC_W``
+``aw_valid``             out    1                     Write client, single-beat
+``aw_ready``             in     1                     bursts (``aw_len`` zero)
+``aw_addr``              out    40
+``aw_len``               out    8
+``w_valid``              out    1
+``w_ready``              in     1
+``w_data``               out    256
+``w_strb``               out    32                    All ones
+``b_valid``              in     1
+``b_resp``               in     2
+``bin_done``             out    1                     Last response of the frame
+``bin_dropped``          out    1                     Match dropped, window full
+``bin_error``            out    1                     Response not OKAY
+=======================  =====  ====================  ===========================
+
+Storage and latency
+-------------------
+
+=====================  ==============================================  ============
+Store                  Organisation                                    Size
+=====================  ==============================================  ============
+Luma lines             4 lines x 2 views x 512 x 8 bits                32 kbit
+Score lines            2 lines x 2 views x 512 x 16 bits               32 kbit
+Candidate delay        4 lines x 2 views x 512 x 16 bits               64 kbit
+Cell sign lines        4 x 2 views x 512 x 48 bits (3 line delays)     192 kbit
+Tile lists             2 tile-row buffers x 2 views x 32 tiles         25 kbit
+Tile descriptors       2 x 2 views x 32 tiles x 8 x 256 bits           256 kbit
+Matcher left features  2 tile rows x 256 x 274 bits                    137 kbit
+Matcher right          4 tile rows x 256 x 274 bits                    274 kbit
+features
+Bin window (x2)        16 cell rows x 192 x 256 bits                   768 kbit
+=====================  ==============================================  ============
+
+The features of tile row t leave once line min(16 t + 22, H - 1) of their view
+has entered the unit. The stream stalls only when the output has been held back
+for longer than one tile row. A tile row of left features is matched once the
+right marker of the next tile row has arrived (the last row of the frame once
+its own right marker has). The matcher holds 16 left features against each
+streamed right candidate, so a tile row of n left and m candidate features
+takes about (n / 16) (m + 40) cycles, well below the 16 k cycles per tile row
+of the input at 512 x 288.
+
+Resets
+------
+
+A core reset clears every unit of the path. Lines, tile lists, matcher buffers
+and bin windows are not cleared and need not be, because every frame writes
+what it reads. After the reset the features unit takes pixels again from the
+next start of frame on, and the matcher and binners start a new frame with the
+first record they receive. A frame that was in the path at the reset is lost
+and its bins are incomplete, so the scheduler must not hand it to the solve.
