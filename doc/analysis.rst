@@ -143,7 +143,7 @@ Matching
 Let tol = min(``MATCH_CFG[20:16]``, 16), dmin and dmax the signed fields of
 ``MATCH_RANGE``, and thr = ``MATCH_CFG[8:0]``. For a left feature l at
 (xl, yl) in tile row t, a right feature r at (xr, yr) of the same frame is a
-candidate when |yr - yl| <= tol and dmin <= xl - xr <= dmax. Every such right
+candidate when abs(yr - yl) <= tol and dmin <= xl - xr <= dmax. Every such right
 feature lies in tile row t - 1, t or t + 1, because tol is at most 16.
 
 The distance of a candidate is the number of bits in which the two descriptors
