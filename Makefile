@@ -80,3 +80,13 @@ mutants:
 # Assemble the microcode image from its source
 microcode:
 	@$(PYTHON) sw/microcode/amv_asm.py sw/microcode/assembly.asm -o sw/microcode/assembly.hex
+
+# Full-size LDLT engine test at 192x108 (band 110), outside the regular suite because the model takes minutes
+unit-ldlt_engine-full: tools-check
+	@rm -rf $(BUILD)/unit/ldlt_engine_full && mkdir -p $(BUILD)/unit/ldlt_engine_full
+	@$(PYTHON) dv/unit/ldlt_engine/gen.py $(BUILD)/unit/ldlt_engine_full --full > $(BUILD)/unit/ldlt_engine_full/gen.log 2>&1 \
+	  || { cat $(BUILD)/unit/ldlt_engine_full/gen.log; exit 1; }
+	@$(call SIM_RUN,dv/unit/ldlt_engine/files.f,tb_ldlt_engine,$(BUILD)/unit/ldlt_engine_full,$(SEED),) \
+	  && grep -q "TEST PASSED" $(BUILD)/unit/ldlt_engine_full/sim.log \
+	  || { tail -n 40 $(BUILD)/unit/ldlt_engine_full/sim.log; exit 1; }
+	@grep -i "cycles" $(BUILD)/unit/ldlt_engine_full/sim.log | tail -n 3
