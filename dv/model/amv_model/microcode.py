@@ -7,7 +7,8 @@ import numpy as np
 
 from . import fpformat as fp
 from .assembly import (COORD_W, ENTRIES, ENTRY_W, CONF_W, WARP_FRAC,
-                       problem_axis, problem_view)
+                       AssemblyInput, encode_bin, grid_recip_word,
+                       problem_axis)
 
 PROGRAM_DEPTH = 256
 REGISTERS = 64
@@ -519,8 +520,6 @@ def gen_asm_vectors(seed, path, grid_w=8, grid_h=6, fill=0.7, problems=(0, 1)):
 
 def random_input(rng, grid_w, grid_h, fill, step_x, step_y):
     """A frame of random matches, maps and previous warp."""
-    from .assembly import AssemblyInput, encode_bin, grid_recip_word
-
     n = grid_w * grid_h
     bins = [0] * n
     for column in range(grid_w - 1):

@@ -1,6 +1,7 @@
 """EWA render model."""
 
 from dataclasses import dataclass
+from pathlib import Path
 
 import numpy as np
 
@@ -595,8 +596,6 @@ def gen_splat_vectors(seed, n, path, ctx=None):
     included), and meta.txt (panel width, height, LATTICE, SIGMA2_DISP,
     jobs, groups, contributions, emitted weight, in decimal).
     """
-    from pathlib import Path
-
     rng = np.random.default_rng(seed)
     if ctx is None:
         ctx = RenderContext(panel_w=64, panel_h=36,
