@@ -20,18 +20,18 @@ unknown of the problem is the displacement d_k = f_k - u_k along the problem's
 axis. In this form every smoothness target is zero, and the energy of a problem
 is the sum of the terms below.
 
-=========  =====================================  =========================  ===========================
-Term       Residual                               Weight                     Present when
-=========  =====================================  =========================  ===========================
-Anchor     d_k                                    lambda_a                   always
-Temporal   d_k - g_k                              lambda_t                   always (lambda_t = 0 on a
-                                                                             scene cut)
-Saliency   d_(k+1) - d_k                          lambda_sal s_k^2           r < h - 1
-Saliency   d_(k+h) - d_k                          lambda_sal s_k^2           c < w - 1
-Edge, x    d_(k+1) - d_k                          lambda_edge e_k^2          x problem, r < h - 1
-Edge, y    d_(k+h) - d_k                          lambda_edge e_k^2          y problem, c < w - 1
-Data       sum_j beta_j d_(k_j) - t_i             lambda_pt c_pt (s_k c_i)^2 match i in cell k
-=========  =====================================  =========================  ===========================
+=========  =====================================  ===========================  ===========================
+Term       Residual                               Weight                       Present when
+=========  =====================================  ===========================  ===========================
+Anchor     d_k                                    lambda_a                     always
+Temporal   d_k - g_k                              lambda_t                     always (lambda_t = 0 on a
+                                                                               scene cut)
+Saliency   d_(k+1) - d_k                          lambda_sal s_k^2             r < h - 1
+Saliency   d_(k+h) - d_k                          lambda_sal s_k^2             c < w - 1
+Edge, x    d_(k+1) - d_k                          lambda_edge e_k^2            x problem, r < h - 1
+Edge, y    d_(k+h) - d_k                          lambda_edge e_k^2            y problem, c < w - 1
+Data       sum_j beta_j d_(k_j) - t_i             lambda_pt c_pt (s_k c_i)^2   match i in cell k
+=========  =====================================  ===========================  ===========================
 
 Here g_k is the previous warp's displacement of vertex k (zero when that warp is
 absent or of another size), s_k and e_k are the saliency and edge samples of the
