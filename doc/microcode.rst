@@ -43,7 +43,9 @@ the distance from its source position to its target position along the axis,
 t_i = (target - source) / 2. The source position is in the problem's own view
 and the target position is the corresponding point in the other view, so the
 data term pulls both warps toward the midpoint. The data weight uses
-c_pt = (w h) / npts, where npts is the match count of the view.
+c_pt = (w h) / npts, where npts is the match count of the view: the number of
+bin entries that the feeder passes on, which excludes entries in bins of the
+last grid row and column because no cell starts there.
 
 The core assembles the normal equations A d = b with A = sum of weight x a a^T
 and b = sum of weight x a t over all terms (a is the residual's coefficient
@@ -225,8 +227,8 @@ Field         Code   Operation
 
 The term p, ``mul`` and ``pack`` are the accumulator term, the multiply and the
 normalization of *Solver number format*. An accumulator term whose magnitude is
-2^47 or more, a ``mul`` result of 2^40 or more, and a ``macp`` sum of 2^40 or
-more set OVF. Zero equals zero in ``beq`` whatever its sign bit.
+2^40 or more (the term is then dropped), a ``mul`` result of 2^40 or more, and a
+``macp`` sum of 2^40 or more set OVF. Zero equals zero in ``beq`` whatever its sign bit.
 
 An instruction acts as if its steps ran in this order:
 
