@@ -148,16 +148,22 @@ module tb_window;
     return {1'b0, value, 16'(weight), 12'(row), 14'(column)};
   endfunction
 
+  // Drive the pulses from one process at the falling edge. Back-to-back pulses then never meet two
+  // nonblocking writes of one signal in a time step, whose order Verilator does not keep once a task
+  // has resumed from an event control.
+  bit [2:0] pulse_request;
+
+  always @(negedge clk) begin
+    frame_start   <= pulse_request[0];
+    retire_grant  <= pulse_request[1];
+    discard       <= pulse_request[2];
+    pulse_request = 3'b000;
+  end
+
   task automatic pulse(int which);
-    case (which)
-      0: frame_start <= 1'b1;
-      1: retire_grant <= 1'b1;
-      default: discard <= 1'b1;
-    endcase
+    pulse_request[which] = 1'b1;
+    @(negedge clk);
     @(posedge clk);
-    frame_start <= 1'b0;
-    retire_grant <= 1'b0;
-    discard <= 1'b0;
   endtask
 
   // One m2m frame: each unit walks its source rows and sends a token per row
