@@ -3,7 +3,7 @@ module amv_solver_ly_write (
     clk,
     rst_n,
     scratch_page,
-    abort,
+    aborting,
     start,
     start_buffer,
     start_vertices,
@@ -52,7 +52,7 @@ module amv_solver_ly_write (
   input wire clk;
   input wire rst_n;
   input wire [PAGE_W-1:0] scratch_page;
-  input wire abort;
+  input wire aborting;
 
   // Problem start and state
   input wire start;
@@ -104,11 +104,11 @@ module amv_solver_ly_write (
 
   // Record beats of a problem, 14 per column
   assign start_beats = {start_vertices, 4'b0000} - {3'b000, start_vertices, 1'b0};
-  assign start_page  = scratch_page + (start_buffer ? BUFFER1_PAGE : BUFFER0_PAGE);
+  assign start_page = scratch_page + (start_buffer ? BUFFER1_PAGE : BUFFER0_PAGE);
 
-  // Take engine beats; an abort drops them
-  assign rec_ready = abort | ((in_left != {BEAT_COUNT_W{1'b0}}) & fifo_in_ready);
-  assign push = rec_valid & rec_ready & ~abort;
+  // Take engine beats, dropping them during an abort
+  assign rec_ready = aborting | ((in_left != {BEAT_COUNT_W{1'b0}}) & fifo_in_ready);
+  assign push = rec_valid & rec_ready & ~aborting;
 
   amv_sync_fifo #(
       .WIDTH (AMV_AXI_DATA_W),
@@ -130,7 +130,7 @@ module amv_solver_ly_write (
   // burst is requested once all of its beats sit in the FIFO.
   assign burst_beats = (request_left[BEAT_COUNT_W-1:4] != {(BEAT_COUNT_W - 4) {1'b0}}) ?
                        FULL_BURST : {1'b0, request_left[3:0]};
-  assign raise = ~cl_awvalid & ~abort & (request_left != {BEAT_COUNT_W{1'b0}}) &
+  assign raise = ~cl_awvalid & ~aborting & (request_left != {BEAT_COUNT_W{1'b0}}) &
                  (free_beats >= {1'b0, burst_beats}) & (outstanding != OUTSTANDING_MAX);
   assign aw_fire = cl_awvalid & cl_awready;
 
@@ -156,11 +156,11 @@ module amv_solver_ly_write (
     end
   end
 
-  // Send beats of granted bursts; after an abort, drop beats that no burst covers
+  // Send beats of granted bursts, and during an abort drop beats that no burst covers
   assign cl_wvalid = fifo_out_valid & (owed != {(FIFO_ADDR_W + 1) {1'b0}});
   assign cl_wstrb = {AMV_AXI_STRB_W{1'b1}};
   assign w_fire = cl_wvalid & cl_wready;
-  assign discard = abort & fifo_out_valid & (owed == {(FIFO_ADDR_W + 1) {1'b0}}) & ~cl_awvalid;
+  assign discard = aborting & fifo_out_valid & (owed == {(FIFO_ADDR_W + 1) {1'b0}}) & ~cl_awvalid;
   assign pop = w_fire | discard;
 
   // Count beats, bursts and responses
@@ -176,7 +176,7 @@ module amv_solver_ly_write (
       written_count[1] <= {CHUNK_W{1'b0}};
       resp_error <= 1'b0;
     end else begin
-      if (abort) begin
+      if (aborting) begin
         in_left <= {BEAT_COUNT_W{1'b0}};
         request_left <= {BEAT_COUNT_W{1'b0}};
       end else if (start) begin
@@ -201,7 +201,7 @@ module amv_solver_ly_write (
                    - {{(OUTSTANDING_W - 1) {1'b0}}, cl_bvalid};
 
       // Advance the written-through point on each response, in order
-      if (start && !abort) begin
+      if (start && !aborting) begin
         written_count[start_buffer] <= {CHUNK_W{1'b0}};
       end else if (cl_bvalid) begin
         written_count[buffer] <= written_count[buffer] + 1'b1;

@@ -1,0 +1,43 @@
+// Solver memory manager checker bind
+
+bind amv_solver_mem amv_solver_mem_checker #(
+    .ENGINES     (ENGINES),
+    .ADDR_W      (AMV_AXI_ADDR_W),
+    .DATA_W      (AMV_AXI_DATA_W),
+    .STRB_W      (AMV_AXI_STRB_W),
+    .LEN_W       (AMV_AXI_LEN_W),
+    .PAGE_W      (PAGE_W),
+    .LY_OFFSET   (AMV_SCR_LY),
+    .LY_BLOCK    (AMV_SCR_LY_BLOCK),
+    .RECORD_BEATS(AMV_LY_RECORD_BEATS)
+) u_solver_mem_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .aborting           (aborting),
+    .abort_ack          (abort_ack),
+    .warp_done          (warp_done),
+    .scratch_page       (scratch_page),
+    .factor_start_valid (factor_start_valid),
+    .factor_start_ready (factor_start_ready),
+    .factor_start_buffer(factor_start_buffer),
+    .ly_reading         (ly_reading),
+    .rec_out_valid      (rec_out_valid),
+    .rec_out_ready      (rec_out_ready),
+    .rec_out_data       (rec_out_data),
+    .rec_out_last       (rec_out_last),
+    .cl_arvalid         (cl_arvalid),
+    .cl_arready         (cl_arready),
+    .cl_araddr          (cl_araddr),
+    .cl_arlen           (cl_arlen),
+    .cl_rvalid          (cl_rvalid),
+    .cl_rlast           (cl_rlast),
+    .cl_awvalid         (cl_awvalid),
+    .cl_awready         (cl_awready),
+    .cl_awaddr          (cl_awaddr),
+    .cl_awlen           (cl_awlen),
+    .cl_wvalid          (cl_wvalid),
+    .cl_wready          (cl_wready),
+    .cl_wdata           (cl_wdata),
+    .cl_wstrb           (cl_wstrb),
+    .cl_bvalid          (cl_bvalid)
+);
