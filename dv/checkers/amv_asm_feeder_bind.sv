@@ -1,0 +1,31 @@
+// Assembly feeder checker bind
+
+bind amv_asm_feeder amv_asm_feeder_checker u_asm_feeder_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flushing      (flushing),
+    .feed_done     (feed_done),
+    .feed_abort_ack(feed_abort_ack),
+    .bin_idle      (bin_idle),
+    .warp_idle     (warp_idle),
+    .cfg_valid     (cfg_valid),
+    .cfg_ready     (cfg_ready),
+    .cfg_data      (cfg_data),
+    .data_valid    (data_valid),
+    .data_ready    (data_ready),
+    .data_data     (data_data),
+    .bin_arvalid   (bin_arvalid),
+    .bin_arready   (bin_arready),
+    .bin_araddr    (bin_araddr),
+    .bin_arlen     (bin_arlen),
+    .warp_arvalid  (warp_arvalid),
+    .warp_arready  (warp_arready),
+    .warp_araddr   (warp_araddr),
+    .warp_arlen    (warp_arlen),
+    .asm_start     (asm_start),
+    .core_running  (core_running),
+    .cfg_used_0    (cfg_used[0]),
+    .cfg_used_1    (cfg_used[1]),
+    .data_used_0   (data_used[0]),
+    .data_used_1   (data_used[1])
+);
