@@ -139,3 +139,157 @@ columns, which have fewer elements, and a full column takes p + 2 = 111 slots.
 The 192x108 grid (n = 20736) takes 2.30 M cycles. Its reference takes a few
 minutes to compute, so it runs outside the regular test, with
 ``gen.py BUILD_DIR --full`` and the same testbench.
+
+Solver memory manager
+---------------------
+
+``amv_solver_mem`` keeps the L/y records of both engines in DRAM and writes the
+warps. One instance serves both engines. For each engine it holds a record
+writer (``amv_solver_ly_write``), a reverse prefetcher (``amv_solver_ly_read``)
+and a warp writer (``amv_solver_warp_write``), and it owns six AXI clients:
+reads ``AMV_RID_SOLVER0`` and ``AMV_RID_SOLVER1``, writes ``AMV_WID_SOLVER0``,
+``AMV_WID_SOLVER1``, ``AMV_WID_WARP0`` and ``AMV_WID_WARP1``. Its client ports
+are packed in that order, so they connect to arbiter slots 2 and 3 (read) and
+1 to 4 (write) without reordering.
+
+Buffers and problems
+~~~~~~~~~~~~~~~~~~~~
+
+Each engine has two L/y buffers at the offsets of the scratch layout in
+*Aude-MVS interface specification*. Engine e solves problems 2e and 2e + 1 of a
+frame, and buffer b of engine e always carries problem 2e + b, which also
+selects the warp region that the problem's warp words are written to. The solve
+control starts every problem with two handshakes per engine:
+
+1. ``factor_start`` names the buffer that the next factorization goes into. It
+   is accepted only when the engine's record writer is idle (every burst of the
+   previous problem has its response) and the buffer is not being read. After
+   it, the engine's records are taken on ``rec_in``.
+2. ``back_start`` names the buffer to read back. It is accepted only when a
+   factorization has been started into that buffer since it was last read, and
+   when the prefetcher and the warp writer of the engine are idle. After it,
+   records leave on ``rec_out`` and warp words are taken on ``warp``.
+
+You can raise ``back_start`` as soon as the engine has sent its last record.
+The prefetcher then waits for the write responses on its own, as described
+below. The normal order is therefore factorize into 0, then read 0 while
+factorizing into 1, then read 1.
+
+``ly_writing`` and ``ly_reading`` show each buffer's state (bit 2e + b). A
+buffer is being read from the ``back_start`` handshake until the last read beat
+of its bottom chunk has returned, and ``factor_start`` into it is refused
+during that time.
+
+Record writes
+~~~~~~~~~~~~~
+
+A problem of n columns fills 14 n beats from the buffer base. The writer treats
+them as one stream and writes aligned 512-byte chunks, so every burst has 16
+beats except the last one of a problem, and no burst crosses a 4 KB page even
+where a 448-byte record does. It requests a burst only when all of the burst's
+beats sit in its 32-beat FIFO. Write responses of one ID return in order, so
+each response advances the buffer's written-through point by one chunk.
+
+Reverse prefetch
+~~~~~~~~~~~~~~~~
+
+The prefetcher requests the chunks of a buffer from the top down and delivers
+the records from column n - 1 down to 0, each record as 14 beats in ascending
+order with ``rec_out_last`` on the fourteenth. A chunk is requested only when
+both of these hold:
+
+* the chunk lies below the written-through point of its buffer;
+* the 256-beat ring (``amv_ram_1r1w``, 16 chunks) has room, meaning the chunk
+  16 above it has been delivered in full.
+
+With no backpressure from backward substitution, up to 16 bursts of 16 beats
+are in flight, which covers about 250 cycles of read latency at one beat per
+cycle. A record is delivered once the chunk that holds its first beat and all
+chunks above it have returned.
+
+Warp writes
+~~~~~~~~~~~
+
+Warp words arrive last vertex first, as backward substitution produces them.
+The warp writer counts rows down from h - 1 and columns down from c - 1, and
+places row r of column c at byte ``4 (112 c + r)`` of the problem's region in
+the frame's warp slot. It gathers eight words into one beat and writes each beat
+as a single-beat burst with byte strobes for the rows that exist, so the padding
+rows h to 111 are never written. A problem is done when its last warp word has
+been taken and its last write response has returned. ``warp_done`` pulses once
+the fourth problem since ``solve_start`` is done, which makes the slot complete.
+
+Abort and reset
+~~~~~~~~~~~~~~~
+
+``abort_req`` comes from the deadline watchdog and is held until
+``abort_ack``. From the cycle after the request the manager issues no new
+request, drops incoming records and warp words (their ready is high), empties
+``rec_out`` (its valid falls, as in a reset) and finishes every burst it has
+already requested. ``abort_ack`` rises when no request is valid, no burst is
+open and no write beat is owed, and every buffer and the completion count are
+then cleared.
+
+During a core reset, no handshake is accepted, ``rec_in_ready`` and
+``warp_ready`` are low and no valid is raised. A start presented in the first
+cycle after the reset is accepted at the second rising edge of ``clk``.
+
+Ports
+~~~~~
+
+``E`` is the number of engines (2). Per-engine fields are packed with engine 0
+in the lowest bits.
+
+========================  =====  ========  =========================================
+Port                      Dir    Width     Description
+========================  =====  ========  =========================================
+``scratch_page``          in     28        Scratch base, address bits 39:12
+``warp_slot``             in     2         Warp slot of the frame being solved
+``grid_rows``             in     7         Grid rows h
+``grid_cols``             in     8         Grid columns
+``grid_vertices``         in     15        Vertices n, h times the columns
+``solve_start``           in     1         Pulse, clears the completion count
+``abort_req``             in     1         Abort request, held until acknowledged
+``abort_ack``             out    1         Abort drained
+``warp_done``             out    1         Pulse, warp slot complete
+``read_error``            out    E         Pulse, SLVERR or DECERR on a solver read
+``write_error``           out    2 E       Pulse per write client, error response
+``factor_start_*``        \-     E         ``valid``, ``ready``, ``buffer``
+``back_start_*``          \-     E         ``valid``, ``ready``, ``buffer``
+``ly_writing``            out    2 E       Buffer being written
+``ly_reading``            out    2 E       Buffer being read
+``rec_in_*``              in     E, 256 E  Engine records: ``valid``, ``ready``,
+                                           ``data``
+``rec_out_*``             out    E, 256 E  Records toward backward substitution:
+                                           ``valid``, ``ready``, ``data``,
+                                           ``last``
+``warp_*``                in     E, 32 E   Warp words: ``valid``, ``ready``,
+                                           ``data``
+``cl_ar*``, ``cl_r*``     \-     E         Read clients, as the arbiter's client
+                                           ports
+``cl_aw*``, ``cl_w*``,    \-     2 E       Write clients, as the arbiter's client
+``cl_b*``                                  ports
+========================  =====  ========  =========================================
+
+The context inputs must hold their values while a solve runs. They are sampled
+at each ``factor_start`` and ``back_start`` handshake.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+The unit test (``dv/unit/solver_mem``) runs both managers through the real
+arbiters against the DRAM model, which returns reads ahead of older writes
+whenever AXI allows it and delays write responses by up to 200 cycles. It
+checks every delivered record against the data the engine wrote, every warp
+word and padding word of the slot, completion after the last warp response,
+a refused factorization into a buffer being read, two aborts with reads and
+writes in flight, and a core reset in mid-traffic. The read rate was measured
+with a read latency of 100 to 160 cycles, no other traffic and backpressure
+only from the memory model.
+
+================================  ===========  =========================
+Case                              Read beats   Read beats per cycle
+================================  ===========  =========================
+One engine reading (n = 1296)     18144        0.99
+Both engines reading together     18144 each   0.50 each (port limit 1.0)
+================================  ===========  =========================
