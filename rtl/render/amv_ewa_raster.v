@@ -1,0 +1,390 @@
+// Render rasterizer and lane array
+module amv_ewa_raster (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         ras_en,
+    output wire         ras_take,
+    input  wire [  3:0] cfg_views,
+    input  wire [ 35:0] cfg_inverse,
+    input  wire [ 59:0] cfg_row_step,
+    input  wire [ 13:0] cfg_col_count,
+    input  wire [ 11:0] cfg_row_count,
+    input  wire         set_valid,
+    input  wire         set_token,
+    input  wire [ 11:0] set_token_row,
+    input  wire         set_kill,
+    input  wire [  3:0] set_view,
+    input  wire [ 29:0] set_rgb,
+    input  wire [ 15:0] set_col_low,
+    input  wire [ 14:0] set_row_low,
+    input  wire [  4:0] set_rx,
+    input  wire [  2:0] set_ry,
+    input  wire [  5:0] set_fx,
+    input  wire [  5:0] set_fy,
+    input  wire [  3:0] set_view_low,
+    input  wire [  1:0] set_colour_low,
+    input  wire [  4:0] set_rows_per_pass,
+    input  wire [119:0] set_lane_row,
+    input  wire [119:0] set_lane_cand,
+    input  wire [ 19:0] set_ca,
+    input  wire [ 20:0] set_cb,
+    input  wire [ 19:0] set_cc,
+    input  wire [ 15:0] set_nf,
+    output wire         ras_group_valid,
+    output wire         ras_group_token,
+    output wire [ 11:0] ras_group_token_row,
+    output wire [ 23:0] ras_group_emit,
+    output wire [311:0] ras_group_weight,
+    output wire [551:0] ras_group_value,
+    output wire [383:0] ras_group_col,
+    output wire [287:0] ras_group_row,
+    output wire         ras_sum_valid,
+    output wire [ 17:0] ras_sum_weight
+);
+
+  `include "amv_render.vh"
+
+  localparam integer LANES = AMV_GROUP_LANES;
+  localparam integer LAST = 23;
+
+  // Hold the splat for its passes
+  reg          head_valid;
+  reg          head_token;
+  reg  [ 11:0] head_token_row;
+  reg          head_kill;
+  reg  [  3:0] head_view;
+  reg  [ 29:0] head_rgb;
+  reg  [ 15:0] head_col_low;
+  reg  [ 14:0] head_row_low;
+  reg  [  4:0] head_rx;
+  reg  [  2:0] head_ry;
+  reg  [  5:0] head_fx;
+  reg  [  5:0] head_fy;
+  reg  [  3:0] head_view_low;
+  reg  [  1:0] head_colour_low;
+  reg  [  4:0] head_rows_per_pass;
+  reg  [119:0] head_lane_row;
+  reg  [119:0] head_lane_cand;
+  reg  [ 19:0] head_ca;
+  reg  [ 20:0] head_cb;
+  reg  [ 19:0] head_cc;
+  reg  [ 15:0] head_nf;
+  reg  [  4:0] row_base;
+
+  wire [  5:0] next_base;
+  wire         head_last;
+
+  assign next_base = {1'b0, row_base} + {1'b0, head_rows_per_pass};
+  assign head_last = head_kill | head_token | (next_base > {2'b00, head_ry, 1'b0});
+  assign ras_take  = ~head_valid | head_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+      row_base   <= 5'd0;
+    end else if (ras_en) begin
+      if (ras_take) begin
+        head_valid <= set_valid;
+        row_base   <= 5'd0;
+      end else begin
+        row_base <= next_base[4:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ras_en && ras_take) begin
+      head_token         <= set_token;
+      head_token_row     <= set_token_row;
+      head_kill          <= set_kill;
+      head_view          <= set_view;
+      head_rgb           <= set_rgb;
+      head_col_low       <= set_col_low;
+      head_row_low       <= set_row_low;
+      head_rx            <= set_rx;
+      head_ry            <= set_ry;
+      head_fx            <= set_fx;
+      head_fy            <= set_fy;
+      head_view_low      <= set_view_low;
+      head_colour_low    <= set_colour_low;
+      head_rows_per_pass <= set_rows_per_pass;
+      head_lane_row      <= set_lane_row;
+      head_lane_cand     <= set_lane_cand;
+      head_ca            <= set_ca;
+      head_cb            <= set_cb;
+      head_cc            <= set_cc;
+      head_nf            <= set_nf;
+    end
+  end
+
+  // Issue one pass to the lanes
+  reg                   valid_r1;
+  reg                   token_r1;
+  reg     [       11:0] token_row_r1;
+  reg     [LANES*6-1:0] lane_rr_r1;
+  reg     [LANES*5-1:0] lane_cand_r1;
+  reg     [  LANES-1:0] lane_ok_r1;
+  reg     [        3:0] view_r1;
+  reg     [       29:0] rgb_r1;
+  reg     [       15:0] col_low_r1;
+  reg     [       14:0] row_low_r1;
+  reg     [        4:0] rx_r1;
+  reg     [        2:0] ry_r1;
+  reg     [        5:0] fx_r1;
+  reg     [        5:0] fy_r1;
+  reg     [        3:0] view_low_r1;
+  reg     [        1:0] colour_low_r1;
+  reg     [       19:0] ca_r1;
+  reg     [       20:0] cb_r1;
+  reg     [       19:0] cc_r1;
+  reg     [       15:0] nf_r1;
+  integer               lane;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_r1 <= 1'b0;
+    end else if (ras_en) begin
+      valid_r1 <= head_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ras_en) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        lane_rr_r1[lane*6+:6] <= {1'b0, row_base} + {1'b0, head_lane_row[lane*5+:5]};
+        lane_ok_r1[lane] <= ~head_kill & ~head_token & (head_lane_row[lane*5+:5] < head_rows_per_pass);
+      end
+      lane_cand_r1  <= head_lane_cand;
+      token_r1      <= head_token;
+      token_row_r1  <= head_token_row;
+      view_r1       <= head_view;
+      rgb_r1        <= head_rgb;
+      col_low_r1    <= head_col_low;
+      row_low_r1    <= head_row_low;
+      rx_r1         <= head_rx;
+      ry_r1         <= head_ry;
+      fx_r1         <= head_fx;
+      fy_r1         <= head_fy;
+      view_low_r1   <= head_view_low;
+      colour_low_r1 <= head_colour_low;
+      ca_r1         <= head_ca;
+      cb_r1         <= head_cb;
+      cc_r1         <= head_cc;
+      nf_r1         <= head_nf;
+    end
+  end
+
+  // Delay splat fields to their stage
+  wire [ 3:0] view_r2;
+  wire [15:0] col_low_r4;
+  wire [ 4:0] rx_r4;
+  wire [ 1:0] colour_low_r4;
+  wire [ 5:0] fx_r5;
+  wire [19:0] ca_r9;
+  wire [20:0] cb_r9;
+  wire [19:0] cc_r9;
+  wire [15:0] nf_r16;
+  wire [29:0] rgb_r19;
+
+  amv_render_delay #(
+      .WIDTH(4),
+      .DEPTH(1)
+  ) u_delay_view (
+      .clk(clk),
+      .en (ras_en),
+      .d  (view_r1),
+      .q  (view_r2)
+  );
+
+  amv_render_delay #(
+      .WIDTH(16 + 5 + 2),
+      .DEPTH(3)
+  ) u_delay_col (
+      .clk(clk),
+      .en (ras_en),
+      .d  ({col_low_r1, rx_r1, colour_low_r1}),
+      .q  ({col_low_r4, rx_r4, colour_low_r4})
+  );
+
+  amv_render_delay #(
+      .WIDTH(6),
+      .DEPTH(4)
+  ) u_delay_fx (
+      .clk(clk),
+      .en (ras_en),
+      .d  (fx_r1),
+      .q  (fx_r5)
+  );
+
+  amv_render_delay #(
+      .WIDTH(20 + 21 + 20),
+      .DEPTH(8)
+  ) u_delay_conic (
+      .clk(clk),
+      .en (ras_en),
+      .d  ({ca_r1, cb_r1, cc_r1}),
+      .q  ({ca_r9, cb_r9, cc_r9})
+  );
+
+  amv_render_delay #(
+      .WIDTH(16),
+      .DEPTH(15)
+  ) u_delay_nf (
+      .clk(clk),
+      .en (ras_en),
+      .d  (nf_r1),
+      .q  (nf_r16)
+  );
+
+  amv_render_delay #(
+      .WIDTH(30),
+      .DEPTH(18)
+  ) u_delay_rgb (
+      .clk(clk),
+      .en (ras_en),
+      .d  (rgb_r1),
+      .q  (rgb_r19)
+  );
+
+  // Evaluate every lane
+  wire [LANES*13-1:0] weight_r20;
+  wire [   LANES-1:0] emit_r20;
+  wire [   LANES-1:0] emit_r23;
+  wire [LANES*13-1:0] weight_r23;
+  wire [LANES*23-1:0] value_r23;
+  wire [ LANES*8-1:0] off_r23;
+  wire [ LANES*6-1:0] rr_r23;
+
+  genvar gen_lane;
+  generate
+    for (gen_lane = 0; gen_lane < LANES; gen_lane = gen_lane + 1) begin : g_lane
+      amv_ewa_lane u_lane (
+          .clk            (clk),
+          .en             (ras_en),
+          .cfg_views      (cfg_views),
+          .cfg_inverse    (cfg_inverse),
+          .cfg_row_step   (cfg_row_step),
+          .cfg_col_count  (cfg_col_count),
+          .cfg_row_count  (cfg_row_count),
+          .lane_rr_r1     (lane_rr_r1[gen_lane*6+:6]),
+          .lane_cand_r1   (lane_cand_r1[gen_lane*5+:5]),
+          .lane_ok_r1     (lane_ok_r1[gen_lane]),
+          .view_low_r1    (view_low_r1),
+          .two_ry_r1      ({ry_r1, 1'b0}),
+          .ry_r1          (ry_r1),
+          .fy_r1          (fy_r1),
+          .row_low_r1     (row_low_r1),
+          .view_r2        (view_r2),
+          .col_low_r4     (col_low_r4),
+          .rx_r4          (rx_r4),
+          .colour_low_r4  (colour_low_r4),
+          .fx_r5          (fx_r5),
+          .ca_r9          (ca_r9),
+          .cb_r9          (cb_r9),
+          .cc_r9          (cc_r9),
+          .nf_r16         (nf_r16),
+          .rgb_r19        (rgb_r19),
+          .lane_weight_r20(weight_r20[gen_lane*13+:13]),
+          .lane_emit_r20  (emit_r20[gen_lane]),
+          .lane_emit_r23  (emit_r23[gen_lane]),
+          .lane_weight_r23(weight_r23[gen_lane*13+:13]),
+          .lane_value_r23 (value_r23[gen_lane*23+:23]),
+          .lane_off_r23   (off_r23[gen_lane*8+:8]),
+          .lane_rr_r23    (rr_r23[gen_lane*6+:6])
+      );
+    end
+  endgenerate
+
+  // Carry pass flags beside the lanes
+  reg  [LAST:2] valid_pipe;
+  wire          token_r23;
+  wire [  11:0] token_row_r23;
+  wire [  15:0] col_low_r23;
+
+  // Rows of the panel fit 12 bits, so the top of the origin row is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  14:0] row_low_r23;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_pipe <= {(LAST - 1) {1'b0}};
+    end else if (ras_en) begin
+      valid_pipe <= {valid_pipe[LAST-1:2], valid_r1};
+    end
+  end
+
+  amv_render_delay #(
+      .WIDTH(1 + 12 + 16 + 15),
+      .DEPTH(LAST - 1)
+  ) u_delay_pass (
+      .clk(clk),
+      .en (ras_en),
+      .d  ({token_r1, token_row_r1, col_low_r1, row_low_r1}),
+      .q  ({token_r23, token_row_r23, col_low_r23, row_low_r23})
+  );
+
+  // Place every lane subpixel
+  reg [LANES*16-1:0] col_r23;
+  reg [LANES*12-1:0] row_r23;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      col_r23[lane*16+:16] = col_low_r23 + {8'd0, off_r23[lane*8+:8]};
+      row_r23[lane*12+:12] = row_low_r23[11:0] + {6'd0, rr_r23[lane*6+:6]};
+    end
+  end
+
+  assign ras_group_valid = valid_pipe[LAST];
+  assign ras_group_token = token_r23;
+  assign ras_group_token_row = token_row_r23;
+  assign ras_group_emit = emit_r23;
+  assign ras_group_weight = weight_r23;
+  assign ras_group_value = value_r23;
+  assign ras_group_col = col_r23;
+  assign ras_group_row = row_r23;
+
+  // Sum the emitted weight per pass
+  reg     [LANES/6*16-1:0] part_sum_r21;
+  reg     [          17:0] pass_sum_r22;
+  reg                      sum_valid_r21;
+  reg                      sum_valid_r22;
+  reg     [          15:0] part;
+  reg     [LANES/6*16-1:0] part_sum;
+  integer                  group;
+  integer                  member;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid_r21 <= 1'b0;
+      sum_valid_r22 <= 1'b0;
+    end else if (ras_en) begin
+      sum_valid_r21 <= valid_pipe[20];
+      sum_valid_r22 <= sum_valid_r21;
+    end
+  end
+
+  always @(*) begin
+    for (group = 0; group < LANES / 6; group = group + 1) begin
+      part = 16'd0;
+      for (member = 0; member < 6; member = member + 1) begin
+        if (emit_r20[group*6+member]) begin
+          part = part + {3'd0, weight_r20[(group*6+member)*13+:13]};
+        end
+      end
+      part_sum[group*16+:16] = part;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ras_en) begin
+      part_sum_r21 <= part_sum;
+      pass_sum_r22 <= {2'b00, part_sum_r21[0+:16]} + {2'b00, part_sum_r21[16+:16]}
+                    + {2'b00, part_sum_r21[32+:16]} + {2'b00, part_sum_r21[48+:16]};
+    end
+  end
+
+  assign ras_sum_valid  = sum_valid_r22 & ras_en;
+  assign ras_sum_weight = pass_sum_r22;
+
+endmodule
