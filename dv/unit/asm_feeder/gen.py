@@ -100,7 +100,9 @@ def write_hex(path, values, digits):
 
 def make_case(folder, rng, name, columns, rows, prev, scene_cut, bin_set, slot,
               full=False):
-    """prev is 'present', 'absent' or 'other' (a warp of another grid)."""
+    """Write one case. prev is 'present', 'absent' or 'other' (a warp of
+    another grid). Returns the grid height and each core's expected
+    configuration and data words."""
     step_x = rng.choice([10.0, 10.5, 20.0, 7.25])
     step_y = rng.choice([10.0, 12.5, 9.75])
     recip = assembly.grid_recip_word(step_x, step_y)
@@ -176,6 +178,7 @@ def make_case(folder, rng, name, columns, rows, prev, scene_cut, bin_set, slot,
     matches = sum(microcode.match_count(views[core][0], columns, rows) for core in range(2))
     print(f"case {name}: {columns}x{rows} grid, previous warp {prev}, "
           f"{matches} matches, {len(expected[0][1]) + len(expected[1][1])} data words")
+    return rows, expected
 
 
 def main():

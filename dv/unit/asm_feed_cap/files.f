@@ -1,0 +1,29 @@
++incdir+rtl/include
+rtl/common/amv_ram_1r1w.v
+rtl/common/amv_sync_fifo.v
+rtl/solver/amv_mul_24x24.v
+rtl/solver/amv_shift_pipe.v
+rtl/solver/amv_fp_prod_pack.v
+rtl/solver/amv_pcs_lane.v
+rtl/solver/amv_pcs_add.v
+rtl/solver/amv_fp_pack.v
+rtl/solver/amv_fp_from_fixed.v
+rtl/axi/amv_axi_rd_arb.v
+rtl/assembly/amv_asm_compare.v
+rtl/assembly/amv_asm_mac.v
+rtl/assembly/amv_asm_core.v
+rtl/assembly/amv_asm_feed_fetch.v
+rtl/assembly/amv_asm_feed_stream.v
+rtl/assembly/amv_asm_feed_words.v
+rtl/assembly/amv_asm_feeder.v
+rtl/assembly/amv_map_store.v
+dv/checkers/amv_valid_ready_checker.sv
+dv/checkers/amv_fifo_checker.sv
+dv/checkers/amv_sync_fifo_bind.sv
+dv/checkers/amv_asm_core_checker.sv
+dv/checkers/amv_asm_core_bind.sv
+dv/checkers/amv_asm_feeder_checker.sv
+dv/checkers/amv_asm_feeder_bind.sv
+dv/checkers/amv_map_store_checker.sv
+dv/checkers/amv_map_store_bind.sv
+dv/unit/asm_feed_cap/tb_asm_feed_cap.sv
