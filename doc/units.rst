@@ -115,3 +115,91 @@ AXI clients
 Each client owns one AXI ID (``amv_axi.vh``) and a request port on the read
 or write arbiter. A client requests a read only when its buffer can take the
 whole burst, and a write only when the whole burst is ready.
+
+Constraint assembly feeder
+--------------------------
+
+The feeder (``amv_asm_feeder``) fills the configuration and data FIFOs of both
+assembly cores and starts their programs. Core 0 gets problems 0 and 1 of the
+left view and core 1 problems 2 and 3 of the right view. The words are those of
+*Constraint assembly microcode*, bit for bit.
+
+When you pulse ``feed_start`` with the frame's register set and record, the
+feeder takes the grid size, ``GRID_RECIP``, the lambda and anchor words, the
+scene-cut flag and the bin set, together with the previous warp slot and its
+validity. It then reads each view's bin set three times in column-major order:
+once to count the usable matches (``npts``), once for the x problem and once
+for the y problem. When the previous warp is valid it reads problems 0 to 3 of
+that slot for the temporal term, ``ceil(h / 8)`` beats per column. When it is
+not valid, ``gk`` is zero and no warp read is made, so a warp of another grid
+or view size is never read. Saliency and edge samples come from the map store
+set that matches the bin set.
+
+Both cores share one word datapath that produces one word per cycle, so each
+core can receive a word every second cycle. A vertex at the four-point cap has
+24 data words, which leaves the feeder well ahead of the core's 95 cycles per
+vertex. Reads are issued only when the stream's buffer has room for the whole
+burst (32 beats for bins, 16 for warp words), and bursts stop at 4 KB pages
+and at the end of a warp column.
+
+The feeder pulses ``asm_start`` of a core when that core's problem words have
+begun and the core has ended its previous problem, and holds ``asm_grid_rows``
+at h. ``feed_done`` is pulsed after both cores have reported ``asm_done`` for
+their second problem.
+
+While ``feed_abort`` is high the feeder issues no read, lets its outstanding
+bursts return, and discards everything it holds, including words not yet taken
+by the cores. It then pulses ``feed_abort_ack`` and is idle. An abort does not
+reach the cores, so you must reset them before their next problem.
+
+========================  =====  ==================================================
+Port                      Dir    Description
+========================  =====  ==================================================
+``feed_start``            in     Start a solve's assembly (pulse, while idle)
+``feed_set``              in     Register set of the frame, held until the end
+``feed_frame``            in     Frame record (scene cut, bin set)
+``feed_prev_slot``        in     Warp slot of the previous warp
+``feed_prev_valid``       in     Previous warp present and of the same size
+``feed_scratch_base``     in     Scratch base address
+``feed_abort``            in     Stop and drain (level)
+``feed_abort_ack``        out    Drained after an abort (pulse)
+``feed_done``             out    Both cores have finished both problems (pulse)
+``feed_busy``             out    A solve or a drain is in progress
+``bin_ar*``, ``bin_r*``   \-     Read client ``AMV_RID_FEED_BINS``
+``warp_ar*``, ``warp_r*`` \-     Read client ``AMV_RID_FEED_WARP``
+``map_rd_*``              \-     Map store read port, one vertex per view
+``asm_start``             out    Program start per core (pulse)
+``asm_grid_rows``         out    h
+``asm_done``              in     Program end per core (pulse)
+``cfg_*``, ``data_*``     \-     Configuration and data FIFO streams per core
+========================  =====  ==================================================
+
+Map store
+---------
+
+The map store (``amv_map_store``) keeps the saliency and edge samples of both
+views in two sets, each sample pair in one 32-bit word {edge, saliency} of a
+20736-word bank per set and view. The grid sampler writes through a
+valid/ready port with the set, view and vertex index. ``map_wr_ready`` is low
+while ``map_set_busy`` marks the addressed set as read by a running solve, so
+the sampler waits, and it is low during a reset and in the first cycle after
+one. The feeder reads one vertex of each view per cycle from one set, with the
+data in the next cycle.
+
+====================  =====  =====  ===========================================
+Port                  Dir    Width  Description
+====================  =====  =====  ===========================================
+``map_set_busy``      in     2      Set read by a running solve, one bit a set
+``map_wr_valid``      in     1      Sample pair valid
+``map_wr_ready``      out    1      Sample pair taken
+``map_wr_set``        in     1      Set
+``map_wr_view``       in     1      View, 0 for left
+``map_wr_vertex``     in     15     Vertex c h + r
+``map_wr_saliency``   in     16     Saliency sample, u0.16
+``map_wr_edge``       in     16     Edge sample, u0.16
+``map_rd_en``         in     2      Read, one bit a view
+``map_rd_set``        in     1      Set read
+``map_rd_vertex``     in     30     Vertex of each view, view 0 in bits 14:0
+``map_rd_data``       out    64     {edge, saliency} of each view, one cycle
+                                    after ``map_rd_en``
+====================  =====  =====  ===========================================
