@@ -349,7 +349,7 @@ Luma lines             4 lines x 2 views x 512 x 8 bits                32 kbit
 Score lines            2 lines x 2 views x 512 x 16 bits               32 kbit
 Candidate delay        4 lines x 2 views x 512 x 16 bits               64 kbit
 Cell sign lines        4 x 2 views x 512 x 48 bits (3 line delays)     192 kbit
-Tile lists             2 tile-row buffers x 2 views x 32 tiles         25 kbit
+Tile lists             2 tile-row buffers x 2 views x 32 tiles         28 kbit
 Tile descriptors       2 x 2 views x 32 tiles x 8 x 256 bits           256 kbit
 Matcher left features  2 tile rows x 256 x 274 bits                    137 kbit
 Matcher right          4 tile rows x 256 x 274 bits                    274 kbit
