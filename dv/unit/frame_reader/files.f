@@ -1,0 +1,16 @@
++incdir+rtl/include
+rtl/common/amv_ram_1r1w.v
+rtl/common/amv_sync_fifo.v
+rtl/axi/amv_axi_rd_arb.v
+rtl/input/amv_frame_fetch.v
+rtl/input/amv_frame_reader.v
+dv/checkers/amv_axi_rules.sv
+dv/checkers/amv_valid_ready_checker.sv
+dv/checkers/amv_fifo_checker.sv
+dv/checkers/amv_sync_fifo_bind.sv
+dv/checkers/amv_axi_rd_arb_checker.sv
+dv/checkers/amv_axi_rd_arb_bind.sv
+dv/checkers/amv_frame_fetch_checker.sv
+dv/checkers/amv_frame_fetch_bind.sv
+dv/bfm/amv_axi_dram.sv
+dv/unit/frame_reader/tb_frame_reader.sv

@@ -1,0 +1,458 @@
+// Frame reader testbench
+`timescale 1ns / 1ps
+
+module tb_frame_reader;
+
+  `include "amv_axi.vh"
+
+  localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int ENGINES = 2;
+  localparam int ANA = 0;
+  localparam int TEX = 1;
+
+  typedef struct {
+    logic [39:0] addr;
+    logic [31:0] stride;
+    int width;
+    int height;
+    bit top_bottom;
+  } frame_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Engine controls
+  logic [ENGINES-1:0] start;
+  logic [39:0] addr[ENGINES];
+  logic [31:0] stride[ENGINES];
+  logic [10:0] view_w[ENGINES];
+  logic [10:0] view_h[ENGINES];
+  logic [ENGINES-1:0] top_bottom;
+  logic [ENGINES-1:0] done;
+  logic [ENGINES-1:0] out_valid;
+  logic [ENGINES-1:0] out_ready;
+  logic [31:0] out_data[ENGINES];
+  logic ana_sof;
+  logic ana_eol;
+  logic ana_truncated;
+  logic tex_error;
+
+  // Arbiter clients
+  logic [AMV_RD_CLIENTS-1:0] cl_arvalid;
+  logic [AMV_RD_CLIENTS-1:0] cl_arready;
+  logic [AMV_RD_CLIENTS*40-1:0] cl_araddr;
+  logic [AMV_RD_CLIENTS*8-1:0] cl_arlen;
+  logic [AMV_RD_CLIENTS-1:0] cl_rvalid;
+  logic [255:0] cl_rdata;
+  logic [1:0] cl_rresp;
+  logic cl_rlast;
+  logic [AMV_RD_CLIENTS-1:0] cl_error;
+  logic [39:0] ana_araddr;
+  logic [39:0] tex_araddr;
+  logic [7:0] ana_arlen;
+  logic [7:0] tex_arlen;
+  logic ana_arvalid;
+  logic tex_arvalid;
+
+  // Memory side
+  logic m_arvalid;
+  logic m_arready;
+  logic [3:0] m_arid;
+  logic [39:0] m_araddr;
+  logic [7:0] m_arlen;
+  logic m_rvalid;
+  logic m_rready;
+  logic [3:0] m_rid;
+  logic [255:0] m_rdata;
+  logic [1:0] m_rresp;
+  logic m_rlast;
+  logic bvalid;
+  logic awready;
+  logic wready;
+  logic [3:0] bid;
+  logic [1:0] bresp;
+
+  int cycle;
+  int mismatches;
+  int ready_percent[ENGINES];
+  logic [33:0] expected[ENGINES][$];
+  int received[ENGINES];
+  int done_count[ENGINES];
+  bit done_flag[ENGINES];
+  bit allow_zero_run;
+  int zero_pixels;
+
+  always #0.833 clk = ~clk;
+
+  amv_frame_reader dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ana_start     (start[ANA]),
+      .ana_addr      (addr[ANA]),
+      .ana_stride    (stride[ANA]),
+      .ana_view_w    (view_w[ANA]),
+      .ana_view_h    (view_h[ANA]),
+      .ana_top_bottom(top_bottom[ANA]),
+      .ana_done      (done[ANA]),
+      .ana_arvalid   (ana_arvalid),
+      .ana_arready   (cl_arready[AMV_RID_ANALYSIS]),
+      .ana_araddr    (ana_araddr),
+      .ana_arlen     (ana_arlen),
+      .ana_rvalid    (cl_rvalid[AMV_RID_ANALYSIS]),
+      .tex_start     (start[TEX]),
+      .tex_addr      (addr[TEX]),
+      .tex_stride    (stride[TEX]),
+      .tex_view_w    (view_w[TEX]),
+      .tex_view_h    (view_h[TEX]),
+      .tex_top_bottom(top_bottom[TEX]),
+      .tex_done      (done[TEX]),
+      .tex_arvalid   (tex_arvalid),
+      .tex_arready   (cl_arready[AMV_RID_TEXTURE]),
+      .tex_araddr    (tex_araddr),
+      .tex_arlen     (tex_arlen),
+      .tex_rvalid    (cl_rvalid[AMV_RID_TEXTURE]),
+      .rd_rdata      (cl_rdata),
+      .rd_rresp      (cl_rresp),
+      .ana_valid     (out_valid[ANA]),
+      .ana_ready     (out_ready[ANA]),
+      .ana_data      (out_data[ANA]),
+      .ana_sof       (ana_sof),
+      .ana_eol       (ana_eol),
+      .ana_truncated (ana_truncated),
+      .tex_valid     (out_valid[TEX]),
+      .tex_ready     (out_ready[TEX]),
+      .tex_data      (out_data[TEX]),
+      .tex_error     (tex_error)
+  );
+
+  // Place the two engines on their client numbers
+  always_comb begin
+    cl_arvalid = '0;
+    cl_araddr  = '0;
+    cl_arlen   = '0;
+    cl_arvalid[AMV_RID_ANALYSIS] = ana_arvalid;
+    cl_arvalid[AMV_RID_TEXTURE] = tex_arvalid;
+    cl_araddr[AMV_RID_ANALYSIS*40+:40] = ana_araddr;
+    cl_araddr[AMV_RID_TEXTURE*40+:40] = tex_araddr;
+    cl_arlen[AMV_RID_ANALYSIS*8+:8] = ana_arlen;
+    cl_arlen[AMV_RID_TEXTURE*8+:8] = tex_arlen;
+  end
+
+  amv_axi_rd_arb u_arb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cl_arvalid(cl_arvalid),
+      .cl_arready(cl_arready),
+      .cl_araddr (cl_araddr),
+      .cl_arlen  (cl_arlen),
+      .cl_rvalid (cl_rvalid),
+      .cl_rdata  (cl_rdata),
+      .cl_rresp  (cl_rresp),
+      .cl_rlast  (cl_rlast),
+      .cl_error  (cl_error),
+      .m_arvalid (m_arvalid),
+      .m_arready (m_arready),
+      .m_arid    (m_arid),
+      .m_araddr  (m_araddr),
+      .m_arlen   (m_arlen),
+      .m_rvalid  (m_rvalid),
+      .m_rready  (m_rready),
+      .m_rid     (m_rid),
+      .m_rdata   (m_rdata),
+      .m_rresp   (m_rresp),
+      .m_rlast   (m_rlast)
+  );
+
+  // The DRAM shares the core reset and so stands in for the port guard
+  amv_axi_dram #(
+      .NAME("dram")
+  ) dram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (4'd0),
+      .awaddr (40'd0),
+      .awlen  (8'd0),
+      .awsize (3'd5),
+      .awburst(2'd1),
+      .awcache(4'b0011),
+      .awprot (3'd0),
+      .awvalid(1'b0),
+      .awready(awready),
+      .wdata  (256'd0),
+      .wstrb  (32'd0),
+      .wlast  (1'b0),
+      .wvalid (1'b0),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (1'b1),
+      .arid   (m_arid),
+      .araddr (m_araddr),
+      .arlen  (m_arlen),
+      .arsize (3'd5),
+      .arburst(2'd1),
+      .arcache(4'b0011),
+      .arprot (3'd0),
+      .arvalid(m_arvalid),
+      .arready(m_arready),
+      .rid    (m_rid),
+      .rdata  (m_rdata),
+      .rresp  (m_rresp),
+      .rlast  (m_rlast),
+      .rvalid (m_rvalid),
+      .rready (m_rready)
+  );
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: analysis %0d and texture %0d pixels after %0d cycles", received[ANA],
+             received[TEX], cycle);
+    end
+  end
+
+  // Sinks with random backpressure, checked in order
+  for (genvar e = 0; e < ENGINES; e++) begin : g_sink
+    always @(posedge clk) begin
+      out_ready[e] <= ($urandom_range(1, 100) <= ready_percent[e]);
+      if (rst_n && done[e]) begin
+        done_count[e]++;
+        done_flag[e] = (e == ANA) ? ana_truncated : tex_error;
+      end
+      if (rst_n && out_valid[e] && out_ready[e]) begin
+        logic [33:0] got;
+        got = {(e == ANA) ? {ana_sof, ana_eol} : 2'b00, out_data[e]};
+        if (expected[e].size() == 0) begin
+          mismatches++;
+          $display("engine %0d: pixel beyond the frame: %09h", e, got);
+        end else begin
+          logic [33:0] want;
+          want = expected[e].pop_front();
+          if (e == TEX) want[33:32] = 2'b00;
+          if (got !== want && !(allow_zero_run && got == {want[33:32], 32'd0})) begin
+            mismatches++;
+            if (mismatches <= 10) begin
+              $display("engine %0d pixel %0d: got %09h, expected %09h", e, received[e], got, want);
+            end
+          end
+          if (got !== want) zero_pixels++;
+        end
+        received[e]++;
+      end
+    end
+  end
+
+  function automatic logic [39:0] pixel_addr(frame_t f, int line, int p);
+    logic [39:0] base = {f.addr[39:5], 5'd0};
+    logic [39:0] step = {8'd0, f.stride[31:5], 5'd0};
+    if (!f.top_bottom) begin
+      return base + line * step + 4 * p;
+    end else if (p < f.width) begin
+      return base + line * step + 4 * p;
+    end
+    return base + (f.height + line) * step + 4 * (p - f.width);
+  endfunction
+
+  // Fill a frame with random pixels and queue what the engine must deliver
+  task automatic load_frame(input int e, input frame_t f);
+    for (int y = 0; y < f.height; y++) begin
+      for (int p = 0; p < 2 * f.width; p++) begin
+        dram.write32(pixel_addr(f, y, p), $urandom());
+      end
+      for (int p = 0; p < 2 * f.width; p++) begin
+        logic sof = (y == 0) && (p == 0);
+        logic eol = (p == 2 * f.width - 1);
+        expected[e].push_back({sof, eol, dram.read32(pixel_addr(f, y, p))});
+      end
+    end
+  endtask
+
+  task automatic start_frame(input int e, input frame_t f);
+    addr[e] <= f.addr;
+    stride[e] <= f.stride;
+    view_w[e] <= 11'(f.width);
+    view_h[e] <= 11'(f.height);
+    top_bottom[e] <= f.top_bottom;
+    start[e] <= 1'b1;
+    @(posedge clk);
+    start[e] <= 1'b0;
+  endtask
+
+  task automatic wait_done(input int e, input int count);
+    while (done_count[e] < count) @(posedge clk);
+  endtask
+
+  task automatic check_end(input string name, input int e, input bit flag);
+    if (expected[e].size() != 0) begin
+      mismatches++;
+      $display("%s: %0d pixels missing", name, expected[e].size());
+    end
+    if (done_flag[e] !== flag) begin
+      mismatches++;
+      $display("%s: error flag %0b, expected %0b", name, done_flag[e], flag);
+    end
+  endtask
+
+  // Run one frame on each engine at once
+  task automatic run_pair(input string name, input frame_t fa, input frame_t ft);
+    int base_a = done_count[ANA];
+    int base_t = done_count[TEX];
+    load_frame(ANA, fa);
+    load_frame(TEX, ft);
+    fork
+      start_frame(ANA, fa);
+      start_frame(TEX, ft);
+    join
+    fork
+      wait_done(ANA, base_a + 1);
+      wait_done(TEX, base_t + 1);
+    join
+    repeat (4) @(posedge clk);
+    check_end({name, " analysis"}, ANA, 1'b0);
+    check_end({name, " texture"}, TEX, 1'b0);
+    $display("%s: %0d and %0d pixels, %0d mismatches so far", name, received[ANA], received[TEX],
+             mismatches);
+  endtask
+
+  function automatic frame_t make(input logic [39:0] a, input int s, input int w, input int h,
+                                  input bit tb);
+    frame_t f;
+    f.addr = a;
+    f.stride = s;
+    f.width = w;
+    f.height = h;
+    f.top_bottom = tb;
+    return f;
+  endfunction
+
+  task automatic reset_block(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (ana_arvalid !== 1'b0 || tex_arvalid !== 1'b0 || out_valid !== 2'b00) begin
+        mismatches++;
+        $display("request or pixel valid during reset");
+      end
+    end
+    rst_n <= 1'b1;
+  endtask
+
+  initial begin
+    string build_dir;
+    frame_t fa;
+    frame_t ft;
+    if (!$value$plusargs("build=%s", build_dir)) begin
+      $fatal(1, "missing +build=<dir>");
+    end
+    start = '0;
+    ready_percent[ANA] = 100;
+    ready_percent[TEX] = 100;
+    $display("frame_reader: build folder %s", build_dir);
+    reset_block(3);
+
+    // Side-by-side and top/bottom at the test size, sinks always ready
+    fa = make(40'h01_0000_0000, 2560, 320, 180, 1'b0);
+    ft = make(40'h02_0000_0040, 1344, 320, 180, 1'b1);
+    run_pair("full size", fa, ft);
+
+    // Half resolution, odd widths, unaligned base and stride bits, backpressure
+    ready_percent[ANA] = 60;
+    ready_percent[TEX] = 35;
+    fa = make(40'h01_0000_0f80, 1280 + 17, 160, 24, 1'b0);
+    ft = make(40'h02_0000_0fe0, 420 + 3, 101, 17, 1'b1);
+    run_pair("half and odd", fa, ft);
+    fa = make(40'h03_0000_0013, 4096 + 64, 67, 9, 1'b1);
+    ft = make(40'h04_0000_0000, 4096 * 3, 250, 11, 1'b0);
+    run_pair("page crossing", fa, ft);
+
+    // Error responses on one burst of each engine
+    allow_zero_run = 1'b1;
+    zero_pixels = 0;
+    dram.arm_error_id(AMV_RID_ANALYSIS, AMV_AXI_RESP_SLVERR, 1'b1, 1'b0, 1);
+    dram.arm_error_id(AMV_RID_TEXTURE, AMV_AXI_RESP_DECERR, 1'b1, 1'b0, 1);
+    fa = make(40'h05_0000_0000, 1024, 100, 12, 1'b0);
+    ft = make(40'h06_0000_0000, 512, 100, 12, 1'b1);
+    load_frame(ANA, fa);
+    load_frame(TEX, ft);
+    fork
+      start_frame(ANA, fa);
+      start_frame(TEX, ft);
+    join
+    fork
+      wait_done(ANA, 4);
+      wait_done(TEX, 4);
+    join
+    check_end("error analysis", ANA, 1'b1);
+    check_end("error texture", TEX, 1'b1);
+    if (zero_pixels == 0 || zero_pixels > 2 * 16 * 8) begin
+      mismatches++;
+      $display("error: %0d pixels of failed beats, expected 1 to 256", zero_pixels);
+    end
+    $display("error responses: %0d pixels delivered as zero", zero_pixels);
+    allow_zero_run = 1'b0;
+    dram.clear_errors();
+
+    // A later frame is clean again
+    run_pair("after error", make(40'h07_0000_0000, 640, 80, 6, 1'b0),
+             make(40'h08_0000_0000, 640, 80, 6, 1'b1));
+
+    // Reset in mid-frame, then start both engines in the first cycle after it
+    fa = make(40'h09_0000_0000, 1280, 160, 40, 1'b1);
+    ft = make(40'h0a_0000_0000, 1280, 160, 40, 1'b0);
+    load_frame(ANA, fa);
+    load_frame(TEX, ft);
+    begin
+      automatic int base = received[ANA];
+      fork
+        start_frame(ANA, fa);
+        start_frame(TEX, ft);
+      join
+      while (received[ANA] < base + 3000) @(posedge clk);
+    end
+    $display("reset after %0d analysis and %0d texture pixels", received[ANA], received[TEX]);
+    reset_block(4);
+    expected[ANA].delete();
+    expected[TEX].delete();
+    run_pair("after reset", fa, ft);
+
+    // Start while busy is ignored
+    fa = make(40'h0b_0000_0000, 1024, 64, 8, 1'b0);
+    load_frame(ANA, fa);
+    expected[TEX] = expected[ANA];
+    fork
+      start_frame(ANA, fa);
+      start_frame(TEX, fa);
+    join
+    repeat (20) @(posedge clk);
+    start_frame(ANA, make(40'h0c_0000_0000, 1024, 64, 8, 1'b1));
+    fork
+      wait_done(ANA, 7);
+      wait_done(TEX, 7);
+    join
+    repeat (50) @(posedge clk);
+    check_end("busy start", ANA, 1'b0);
+    check_end("busy start", TEX, 1'b0);
+    if (done_count[ANA] != 7) begin
+      mismatches++;
+      $display("a start while busy started a frame");
+    end
+
+    if (cl_error != '0) begin
+      mismatches++;
+      $display("the arbiter flagged an illegal burst: %b", cl_error);
+    end
+    dram.check_idle();
+    dram.report();
+    mismatches += dram.error_count;
+    $display("frame_reader: %0d analysis and %0d texture pixels, %0d mismatches", received[ANA],
+             received[TEX], mismatches);
+    if (mismatches != 0) begin
+      $fatal(1, "TEST FAILED");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
