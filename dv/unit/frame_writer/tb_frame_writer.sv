@@ -1,0 +1,385 @@
+// Frame writer testbench
+`timescale 1ns / 1ps
+
+module tb_frame_writer;
+
+  `include "amv_axi.vh"
+
+  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam logic [31:0] SENTINEL = 32'hDEAD_BEEF;
+
+  typedef struct {
+    logic [39:0] addr;
+    logic [31:0] stride;
+    int width;
+    int height;
+  } frame_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  logic start;
+  logic [39:0] addr;
+  logic [31:0] stride;
+  logic [11:0] panel_w;
+  logic [11:0] panel_h;
+  logic in_valid;
+  logic in_ready;
+  logic [31:0] in_data;
+  logic in_sof;
+  logic in_eol;
+  logic done;
+  logic error;
+
+  logic aw_valid;
+  logic [AMV_WR_CLIENTS-1:0] cl_awready;
+  logic [39:0] aw_addr;
+  logic [7:0] aw_len;
+  logic w_valid;
+  logic [AMV_WR_CLIENTS-1:0] cl_wready;
+  logic [255:0] w_data;
+  logic [31:0] w_strb;
+  logic [AMV_WR_CLIENTS-1:0] cl_bvalid;
+  logic [1:0] cl_bresp;
+  logic [AMV_WR_CLIENTS-1:0] cl_error;
+
+  logic m_awvalid;
+  logic m_awready;
+  logic [3:0] m_awid;
+  logic [39:0] m_awaddr;
+  logic [7:0] m_awlen;
+  logic m_wvalid;
+  logic m_wready;
+  logic [255:0] m_wdata;
+  logic [31:0] m_wstrb;
+  logic m_wlast;
+  logic m_bvalid;
+  logic m_bready;
+  logic [3:0] m_bid;
+  logic [1:0] m_bresp;
+  logic arready;
+  logic [3:0] rid;
+  logic [255:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+
+  int cycle;
+  int mismatches;
+  int done_count;
+  bit done_error;
+  int valid_percent = 100;
+  logic [33:0] stimulus[$];
+  int sent;
+  bit driving;
+
+  always #0.833 clk = ~clk;
+
+  amv_frame_writer dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fw_start   (start),
+      .fw_addr    (addr),
+      .fw_stride  (stride),
+      .fw_panel_w (panel_w),
+      .fw_panel_h (panel_h),
+      .fw_in_valid(in_valid),
+      .fw_in_ready(in_ready),
+      .fw_in_data (in_data),
+      .fw_in_sof  (in_sof),
+      .fw_in_eol  (in_eol),
+      .aw_valid   (aw_valid),
+      .aw_ready   (cl_awready[AMV_WID_FRAME_WRITER]),
+      .aw_addr    (aw_addr),
+      .aw_len     (aw_len),
+      .w_valid    (w_valid),
+      .w_ready    (cl_wready[AMV_WID_FRAME_WRITER]),
+      .w_data     (w_data),
+      .w_strb     (w_strb),
+      .b_valid    (cl_bvalid[AMV_WID_FRAME_WRITER]),
+      .b_resp     (cl_bresp),
+      .fw_done    (done),
+      .fw_error   (error)
+  );
+
+  amv_axi_wr_arb u_arb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cl_awvalid({{(AMV_WR_CLIENTS - 1) {1'b0}}, aw_valid}),
+      .cl_awready(cl_awready),
+      .cl_awaddr ({{(AMV_WR_CLIENTS - 1) {40'd0}}, aw_addr}),
+      .cl_awlen  ({{(AMV_WR_CLIENTS - 1) {8'd0}}, aw_len}),
+      .cl_wvalid ({{(AMV_WR_CLIENTS - 1) {1'b0}}, w_valid}),
+      .cl_wready (cl_wready),
+      .cl_wdata  ({{(AMV_WR_CLIENTS - 1) {256'd0}}, w_data}),
+      .cl_wstrb  ({{(AMV_WR_CLIENTS - 1) {32'd0}}, w_strb}),
+      .cl_bvalid (cl_bvalid),
+      .cl_bresp  (cl_bresp),
+      .cl_error  (cl_error),
+      .m_awvalid (m_awvalid),
+      .m_awready (m_awready),
+      .m_awid    (m_awid),
+      .m_awaddr  (m_awaddr),
+      .m_awlen   (m_awlen),
+      .m_wvalid  (m_wvalid),
+      .m_wready  (m_wready),
+      .m_wdata   (m_wdata),
+      .m_wstrb   (m_wstrb),
+      .m_wlast   (m_wlast),
+      .m_bvalid  (m_bvalid),
+      .m_bready  (m_bready),
+      .m_bid     (m_bid),
+      .m_bresp   (m_bresp)
+  );
+
+  // The DRAM shares the core reset and so stands in for the port guard
+  amv_axi_dram #(
+      .NAME("dram")
+  ) dram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_awid),
+      .awaddr (m_awaddr),
+      .awlen  (m_awlen),
+      .awsize (3'd5),
+      .awburst(2'd1),
+      .awcache(4'b0011),
+      .awprot (3'd0),
+      .awvalid(m_awvalid),
+      .awready(m_awready),
+      .wdata  (m_wdata),
+      .wstrb  (m_wstrb),
+      .wlast  (m_wlast),
+      .wvalid (m_wvalid),
+      .wready (m_wready),
+      .bid    (m_bid),
+      .bresp  (m_bresp),
+      .bvalid (m_bvalid),
+      .bready (m_bready),
+      .arid   (4'd0),
+      .araddr (40'd0),
+      .arlen  (8'd0),
+      .arsize (3'd5),
+      .arburst(2'd1),
+      .arcache(4'b0011),
+      .arprot (3'd0),
+      .arvalid(1'b0),
+      .arready(arready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast),
+      .rvalid (rvalid),
+      .rready (1'b1)
+  );
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: %0d of %0d pixels sent after %0d cycles", sent, stimulus.size(), cycle);
+    end
+  end
+
+  // Pixel source with random gaps, holding each pixel until taken
+  always @(posedge clk) begin
+    if (!rst_n || !driving) begin
+      in_valid <= 1'b0;
+    end else begin
+      if (in_valid && in_ready) begin
+        sent++;
+      end
+      if (!in_valid || in_ready) begin
+        if (sent < stimulus.size() &&
+            $urandom_range(1, 100) <= valid_percent) begin
+          in_valid <= 1'b1;
+          {in_eol, in_sof, in_data} <= stimulus[sent];
+        end else begin
+          in_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && done) begin
+      done_count++;
+      done_error = error;
+    end
+  end
+
+  function automatic frame_t make(input logic [39:0] a, input int s, input int w, input int h);
+    frame_t f;
+    f.addr = a;
+    f.stride = s;
+    f.width = w;
+    f.height = h;
+    return f;
+  endfunction
+
+  function automatic logic [39:0] row_addr(frame_t f, int y);
+    return {f.addr[39:5], 5'd0} + y * {8'd0, f.stride[31:5], 5'd0};
+  endfunction
+
+  // Fill the frame and the gaps behind its rows with a sentinel, and queue random pixels
+  task automatic prepare(input frame_t f, output logic [31:0] pixels[]);
+    int gap = ({f.stride[31:5], 5'd0} - 4 * f.width) / 4;
+    pixels = new[f.width * f.height];
+    stimulus.delete();
+    for (int y = 0; y < f.height; y++) begin
+      for (int x = 0; x < f.width + gap && x < f.width + 16; x++) begin
+        dram.write32(row_addr(f, y) + 4 * x, SENTINEL);
+      end
+      for (int x = 0; x < f.width; x++) begin
+        pixels[y*f.width+x] = {2'b00, 30'($urandom())};
+        stimulus.push_back({x == f.width - 1, x == 0 && y == 0, pixels[y*f.width+x]});
+      end
+    end
+    sent = 0;
+  endtask
+
+  task automatic start_frame(input frame_t f);
+    addr <= f.addr;
+    stride <= f.stride;
+    panel_w <= 12'(f.width);
+    panel_h <= 12'(f.height);
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+  endtask
+
+  task automatic check_frame(input string name, input frame_t f, input logic [31:0] pixels[],
+                             input bit flag);
+    int gap = ({f.stride[31:5], 5'd0} - 4 * f.width) / 4;
+    int errors = 0;
+    for (int y = 0; y < f.height; y++) begin
+      for (int x = 0; x < f.width + gap && x < f.width + 16; x++) begin
+        logic [31:0] want = (x < f.width) ? pixels[y*f.width+x] : SENTINEL;
+        logic [31:0] got = dram.read32(row_addr(f, y) + 4 * x);
+        if (got !== want) begin
+          errors++;
+          if (errors <= 5) begin
+            $display("%s: pixel %0d of row %0d is %08h, expected %08h", name, x, y, got, want);
+          end
+        end
+      end
+    end
+    if (done_error !== flag) begin
+      errors++;
+      $display("%s: error flag %0b, expected %0b", name, done_error, flag);
+    end
+    mismatches += errors;
+    $display("%s: %0dx%0d at 0x%h, stride %0d, %0d errors", name, f.width, f.height, f.addr,
+             f.stride, errors);
+  endtask
+
+  task automatic run_frame(input string name, input frame_t f, input bit flag = 1'b0);
+    logic [31:0] pixels[];
+    int base = done_count;
+    prepare(f, pixels);
+    driving = 1'b1;
+    start_frame(f);
+    while (done_count == base) @(posedge clk);
+    driving = 1'b0;
+    if (dram.outstanding_writes() != 0) begin
+      mismatches++;
+      $display("%s: done with %0d writes outstanding", name, dram.outstanding_writes());
+    end
+    check_frame(name, f, pixels, flag);
+  endtask
+
+  task automatic reset_block(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (aw_valid !== 1'b0 || w_valid !== 1'b0 || in_ready !== 1'b0) begin
+        mismatches++;
+        $display("request or ready high during reset");
+      end
+    end
+    rst_n <= 1'b1;
+  endtask
+
+  initial begin
+    string build_dir;
+    frame_t f;
+    logic [31:0] pixels[];
+    if (!$value$plusargs("build=%s", build_dir)) begin
+      $fatal(1, "missing +build=<dir>");
+    end
+    start = 1'b0;
+    driving = 1'b0;
+    $display("frame_writer: build folder %s", build_dir);
+    reset_block(3);
+
+    // Test panel, source always valid
+    run_frame("panel 640x360", make(40'h01_0000_0000, 2560, 640, 360));
+
+    // Odd widths, page crossings and unaligned address bits, with gaps
+    valid_percent = 70;
+    run_frame("odd width", make(40'h02_0000_0fa0, 4 * 101 + 100, 101, 13));
+    run_frame("page crossing", make(40'h03_0000_0013, 4096 + 96, 333, 7));
+    run_frame("narrow", make(40'h04_0000_0000, 64, 3, 20));
+    dram.w_ready_percent = 20;
+    dram.aw_ready_percent = 30;
+    run_frame("slow memory", make(40'h05_0000_0060, 1024, 250, 9));
+    dram.w_ready_percent = 70;
+    dram.aw_ready_percent = 70;
+
+    // An error response is reported with the done pulse, and the next frame is clean
+    dram.arm_error_id(AMV_WID_FRAME_WRITER, AMV_AXI_RESP_SLVERR, 1'b0, 1'b1, 1);
+    prepare(make(40'h06_0000_0000, 512, 100, 6), pixels);
+    driving = 1'b1;
+    start_frame(make(40'h06_0000_0000, 512, 100, 6));
+    while (done_count < 6) @(posedge clk);
+    driving = 1'b0;
+    if (done_error !== 1'b1) begin
+      mismatches++;
+      $display("error response not reported");
+    end
+    $display("error response: reported %0b", done_error);
+    dram.clear_errors();
+    run_frame("after error", make(40'h07_0000_0000, 512, 100, 6));
+
+    // Reset in mid-frame, then a start in the first cycle after it
+    f = make(40'h08_0000_0000, 2048, 400, 30);
+    prepare(f, pixels);
+    driving = 1'b1;
+    start_frame(f);
+    while (sent < 5000) @(posedge clk);
+    $display("reset after %0d pixels", sent);
+    driving = 1'b0;
+    reset_block(4);
+    run_frame("after reset", f);
+
+    // Start while busy is ignored
+    f = make(40'h09_0000_0000, 1024, 64, 4);
+    prepare(f, pixels);
+    driving = 1'b1;
+    start_frame(f);
+    start_frame(make(40'h0a_0000_0000, 1024, 8, 1));
+    while (done_count < 9) @(posedge clk);
+    repeat (100) @(posedge clk);
+    driving = 1'b0;
+    check_frame("busy start", f, pixels, 1'b0);
+    if (done_count != 9) begin
+      mismatches++;
+      $display("a start while busy started a frame");
+    end
+
+    if (cl_error != '0) begin
+      mismatches++;
+      $display("the arbiter flagged an illegal burst");
+    end
+    dram.check_idle();
+    dram.report();
+    mismatches += dram.error_count;
+    $display("frame_writer: %0d frames, %0d mismatches", done_count, mismatches);
+    if (mismatches != 0) begin
+      $fatal(1, "TEST FAILED");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
