@@ -63,7 +63,7 @@ module amv_solver_ly_read (
   input wire [AMV_VERTEX_W-1:0] start_vertices;
   input wire [CHUNK_W-1:0] written0;
   input wire [CHUNK_W-1:0] written1;
-  output wire idle;
+  output reg idle;
   output reg reading;
   output reg buffer;
   output reg resp_error;
@@ -113,6 +113,7 @@ module amv_solver_ly_read (
   reg read_valid_s1;
   reg read_last_s1;
 
+  wire idle_now;
   wire [CHUNK_W-1:0] written_sel;
   wire raise;
   wire ar_fire;
@@ -304,8 +305,18 @@ module amv_solver_ly_read (
   assign out_valid = fifo_out_valid & ~aborting;
   assign fifo_pop = fifo_out_valid & (out_ready | aborting);
 
-  assign idle = ~reading & ~requesting & (setup == 3'b000) & ~cl_arvalid &
+  assign idle_now = ~reading & ~requesting & (setup == 3'b000) & ~cl_arvalid &
                 (inflight == {INFLIGHT_W{1'b0}}) & (records_left == {AMV_VERTEX_W{1'b0}}) &
                 ~read_valid_s1 & (fifo_level == {(OUT_ADDR_W + 1) {1'b0}});
+
+  // Register the idle state, low from the start onward, to keep the start
+  // handshake off the long compare chain
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle <= 1'b0;
+    end else begin
+      idle <= idle_now & ~start;
+    end
+  end
 
 endmodule

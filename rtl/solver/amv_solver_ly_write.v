@@ -58,7 +58,7 @@ module amv_solver_ly_write (
   input wire start;
   input wire start_buffer;
   input wire [AMV_VERTEX_W-1:0] start_vertices;
-  output wire idle;
+  output reg idle;
   output reg buffer;
   output wire [CHUNK_W-1:0] written0;
   output wire [CHUNK_W-1:0] written1;
@@ -89,6 +89,7 @@ module amv_solver_ly_write (
   reg [CHUNK_W-1:0] written_count[0:1];
   reg [CHUNK_ADDR_W-1:0] next_chunk;
 
+  wire idle_now;
   wire [BEAT_COUNT_W-1:0] start_beats;
   wire [PAGE_W-1:0] start_page;
   wire [BURST_W-1:0] burst_beats;
@@ -212,8 +213,18 @@ module amv_solver_ly_write (
 
   assign written0 = written_count[0];
   assign written1 = written_count[1];
-  assign idle = (in_left == {BEAT_COUNT_W{1'b0}}) & (request_left == {BEAT_COUNT_W{1'b0}}) &
+  assign idle_now = (in_left == {BEAT_COUNT_W{1'b0}}) & (request_left == {BEAT_COUNT_W{1'b0}}) &
                 ~cl_awvalid & (owed == {(FIFO_ADDR_W + 1) {1'b0}}) &
                 (outstanding == {OUTSTANDING_W{1'b0}}) & (fifo_level == {(FIFO_ADDR_W + 1) {1'b0}});
+
+  // Register the idle state, low from the start onward, to keep the start
+  // handshake off the long compare chain
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle <= 1'b0;
+    end else begin
+      idle <= idle_now & ~start;
+    end
+  end
 
 endmodule

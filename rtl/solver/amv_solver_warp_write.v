@@ -60,7 +60,7 @@ module amv_solver_warp_write (
   input wire [AMV_WARP_SLOT_W-1:0] start_slot;
   input wire [AMV_GRID_Y_W-1:0] start_rows;
   input wire [AMV_GRID_X_W-1:0] start_cols;
-  output wire idle;
+  output reg idle;
   output reg done;
   output reg resp_error;
 
@@ -92,6 +92,8 @@ module amv_solver_warp_write (
   reg [OFFSET_W-1:0] region;
   reg [OFFSET_W-1:0] offset;
   reg [BEAT_ADDR_W-1:0] beat_addr;
+  reg step_pending;
+  reg step_column;
 
   // Beat being gathered, and the beat waiting for its address to be taken
   reg [AMV_AXI_DATA_W-1:0] gather_data;
@@ -102,6 +104,7 @@ module amv_solver_warp_write (
   reg [AMV_AXI_STRB_W-1:0] held_strb;
   reg [OUTSTANDING_W-1:0] outstanding;
 
+  wire idle_now;
   wire take;
   wire [2:0] lane;
   wire column_end;
@@ -161,9 +164,21 @@ module amv_solver_warp_write (
         scratch_page + {{(PAGE_W - OFFSET_W + PAGE_SHIFT) {1'b0}}, offset[OFFSET_W-1:PAGE_SHIFT]},
         offset[PAGE_SHIFT-1:BEAT_SHIFT]
       };
-    end else if (take && lane == 3'd0) begin
-      beat_addr <= beat_addr - (column_end ? {{(BEAT_ADDR_W - 4) {1'b0}}, column_step} :
-                                             {{(BEAT_ADDR_W - 1) {1'b0}}, 1'b1});
+    end else if (step_pending) begin
+      beat_addr <= beat_addr - (step_column ? {{(BEAT_ADDR_W - 4) {1'b0}}, column_step} :
+                                              {{(BEAT_ADDR_W - 1) {1'b0}}, 1'b1});
+    end
+  end
+
+  // Step the address a cycle after a beat completes. The next beat cannot
+  // complete sooner, because no word is taken while the gathered beat waits.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_pending <= 1'b0;
+      step_column  <= 1'b0;
+    end else begin
+      step_pending <= take & (lane == 3'd0);
+      step_column  <= column_end;
     end
   end
 
@@ -282,7 +297,17 @@ module amv_solver_warp_write (
   );
 
   assign cl_wvalid = send_valid;
-  assign idle = ~running & (setup == 4'd0) & ~gather_full & ~cl_awvalid & ~send_valid &
+  assign idle_now = ~running & (setup == 4'd0) & ~gather_full & ~cl_awvalid & ~send_valid &
                 (outstanding == {OUTSTANDING_W{1'b0}});
+
+  // Register the idle state, low from the start onward, to keep the start
+  // handshake off the long compare chain
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle <= 1'b0;
+    end else begin
+      idle <= idle_now & ~start;
+    end
+  end
 
 endmodule

@@ -456,7 +456,6 @@ module tb_solver_mem;
 
   // Factorization: handshake, then the engine's record stream
   task automatic factorize(int e, int buffer, int vertices);
-    beat_t data[$];
     factor_valid_q[e]  <= 1'b1;
     factor_buffer_q[e] <= buffer[0];
     accept_wait[e] = 0;
@@ -470,6 +469,11 @@ module tb_solver_mem;
       $error("engine %0d factorization into buffer %0d accepted while it is read", e, buffer);
       errors++;
     end
+    stream_records(e, buffer, vertices);
+  endtask
+
+  task automatic stream_records(int e, int buffer, int vertices);
+    beat_t data[$];
     for (int k = 0; k < RECORD_BEATS * vertices; k++) data.push_back(random_beat());
     buffer_data[e][buffer] = data;
     for (int k = 0; k < data.size(); k++) begin
@@ -488,15 +492,19 @@ module tb_solver_mem;
 
   // Backward substitution: records in reverse order, warp words last vertex first
   task automatic back_substitute(int e, int buffer, int rows, int cols);
-    beat_t expect_data[$];
-    int problem;
-    int vertices;
-    vertices = rows * cols;
-    problem  = 2 * e + buffer;
     back_valid_q[e]  <= 1'b1;
     back_buffer_q[e] <= buffer[0];
     do @(posedge clk); while (!back_start_ready[e]);
     back_valid_q[e] <= 1'b0;
+    serve_problem(e, buffer, rows, cols);
+  endtask
+
+  task automatic serve_problem(int e, int buffer, int rows, int cols);
+    beat_t expect_data[$];
+    int problem;
+    int vertices;
+    vertices = rows * cols;
+    problem = 2 * e + buffer;
     expect_data = buffer_data[e][buffer];
     warp_expect[problem] = {};
     for (int v = 0; v < vertices; v++) warp_expect[problem].push_back($urandom);
@@ -572,6 +580,79 @@ module tb_solver_mem;
       end
     join
     back_substitute(e, refuse ? 0 : 1, grid_r, grid_c);
+  endtask
+
+  // Requests raised again in the cycle after each handshake, which must wait
+  // until the previous problem has finished
+  task automatic engine_back_to_back(int e);
+    int vertices;
+    bit first_done;
+    vertices   = grid_r * grid_c;
+    first_done = 1'b0;
+    factor_valid_q[e]  <= 1'b1;
+    factor_buffer_q[e] <= 1'b0;
+    do @(posedge clk); while (!factor_start_ready[e]);
+    factor_buffer_q[e] <= 1'b1;
+    fork
+      begin
+        stream_records(e, 0, vertices);
+        first_done = 1'b1;
+      end
+      begin
+        do @(posedge clk); while (!factor_start_ready[e]);
+        factor_valid_q[e] <= 1'b0;
+        if (!first_done || write_open_at_memory(e)) begin
+          $error("engine %0d second factorization taken before the first was written", e);
+          errors++;
+        end
+      end
+    join
+    stream_records(e, 1, vertices);
+    first_done = 1'b0;
+    back_valid_q[e]  <= 1'b1;
+    back_buffer_q[e] <= 1'b0;
+    do @(posedge clk); while (!back_start_ready[e]);
+    back_buffer_q[e] <= 1'b1;
+    fork
+      begin
+        serve_problem(e, 0, grid_r, grid_c);
+        first_done = 1'b1;
+      end
+      begin
+        do @(posedge clk); while (!back_start_ready[e]);
+        back_valid_q[e] <= 1'b0;
+        if (!first_done) begin
+          $error("engine %0d second read taken before the first was delivered", e);
+          errors++;
+        end
+      end
+    join
+    serve_problem(e, 1, grid_r, grid_c);
+  endtask
+
+  function automatic bit write_open_at_memory(int e);
+    foreach (u_dram.aw_queue[i]) if (u_dram.aw_queue[i].id == 1 + e) return 1'b1;
+    foreach (u_dram.b_queue[i]) if (u_dram.b_queue[i].id == 1 + e) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic run_back_to_back(int rows, int cols, int slot_number);
+    int done_before;
+    grid_r = rows;
+    grid_c = cols;
+    slot   = slot_number;
+    mark_slot();
+    done_before = warp_done_count;
+    warp_words_left = 4 * rows * cols;
+    pulse_solve_start();
+    fork
+      engine_back_to_back(0);
+      engine_back_to_back(1);
+    join
+    wait_warp_done(done_before);
+    check_warps(4'b1111);
+    $display("[%0d] solve %0dx%0d with back-to-back requests done, %0d errors so far", cycle, cols,
+             rows, errors);
   endtask
 
   // Mark the padding rows of the slot so that stray writes show
@@ -833,6 +914,8 @@ module tb_solver_mem;
 
     $display("[%0d] phase 2: factorization into a buffer still being read", cycle);
     run_solve(11, 10, 1, 1'b1);
+
+    run_back_to_back(6, 5, 0);
 
     $display("[%0d] phase 3: abort with writes and with reads in flight", cycle);
     run_abort(12, 14, 1'b0);
