@@ -282,14 +282,15 @@ arbiters against the DRAM model, which returns reads ahead of older writes
 whenever AXI allows it and delays write responses by up to 200 cycles. It
 checks every delivered record against the data the engine wrote, every warp
 word and padding word of the slot, completion after the last warp response,
-a refused factorization into a buffer being read, two aborts with reads and
+a refused factorization into a buffer being read, start requests raised again
+in the cycle after a handshake, two aborts with reads and
 writes in flight, and a core reset in mid-traffic. The read rate was measured
 with a read latency of 100 to 160 cycles, no other traffic and backpressure
 only from the memory model.
 
-================================  ===========  =========================
+================================  ===========  ==========================
 Case                              Read beats   Read beats per cycle
-================================  ===========  =========================
+================================  ===========  ==========================
 One engine reading (n = 1296)     18144        0.99
 Both engines reading together     18144 each   0.50 each (port limit 1.0)
-================================  ===========  =========================
+================================  ===========  ==========================
