@@ -277,7 +277,7 @@ at each ``factor_start`` and ``back_start`` handshake.
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The unit test (``dv/unit/solver_mem``) runs both managers through the real
+The unit test (``dv/unit/solver_mem``) runs the manager through the real
 arbiters against the DRAM model, which returns reads ahead of older writes
 whenever AXI allows it and delays write responses by up to 200 cycles. It
 checks every delivered record against the data the engine wrote, every warp
