@@ -5,7 +5,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import assembly, hexfile
+from . import hexfile
 
 # Analysis image sizes
 FULL_SIZE = (512, 288)

@@ -77,6 +77,29 @@ def test_register_set_positions():
         EXTRAPOLATED.registers()) == EXTRAPOLATED
 
 
+def test_hand_worked_pixel():
+    print("pixel (3, 1) of a 2x2 grid, worked by hand")
+    cfg = wi.WarpConfig(width=8, height=4, grid_cols=2, grid_rows=2,
+                        recip_x=8192, recip_y=16384, views=1,
+                        positions=[2048] + [0] * 8, sources=[0] * 9)
+    words = np.zeros((4, 2, 2), dtype=np.int64)
+    words[0] = [[4096, 0], [8192, -4096]]
+    words &= 0xFFFF_FFFF
+    texture = np.full((4, 8), 0x2345_6789)
+    jobs = wi.interpolate(cfg, words, texture, texture)
+    bands = wi.warp_bands(cfg, wi.warp_memory(cfg, words))
+    terms = wi.pixel_terms(cfg, bands, 0, 3, 1)
+    assert (terms.dx, terms.gxu, terms.gxv) == (7680, 8192, -57344)
+    assert (terms.dy, terms.gyu, terms.gyv) == (0, 0, 0)
+
+    # Position 7.875 and Jacobian ((2.125, -0.875), (0, 1)) in panel pixels
+    job = jobs[0][9 + 3]
+    assert (job.x, job.y) == (504, 64)
+    assert (job.j00, job.j01, job.j10, job.j11) == (8704, -3584, 0, 4096)
+    assert job.rgb == (0x234, 0x159, 0x389)
+    assert (job.view, job.source, job.eor) == (0, 0, False)
+
+
 def test_identity_warp():
     print("identity warp: no reads, positions u SX and diagonal Jacobian")
     cfg = wi.WarpConfig(step_x=6000, step_y=5000)
