@@ -177,6 +177,8 @@ module amv_axi_guard (
       .rst_sync_n (core_rst_sync_n)
   );
 
+  // Combine two released-synchronous resets; the product can only fall while one
+  // of them is asserted, so a pulse on it resets nothing that was not due to reset.
   assign live_rst_n = por_n & core_rst_sync_n;
 
   // Open the core side again only once nothing is outstanding
