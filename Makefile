@@ -10,7 +10,7 @@ include tools/tools.mk
 BUILDS := $(basename $(notdir $(wildcard rtl/amv_*_top.f)))
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
-.PHONY: all ci microcode mutants lint lint-verilator lint-slang elab test model-test tools-check list-tests
+.PHONY: all ci microcode mutants synth lint lint-verilator lint-slang elab test model-test tools-check list-tests
 
 all: lint elab test
 
@@ -90,3 +90,13 @@ unit-ldlt_engine-full: tools-check
 	  && grep -q "TEST PASSED" $(BUILD)/unit/ldlt_engine_full/sim.log \
 	  || { tail -n 40 $(BUILD)/unit/ldlt_engine_full/sim.log; exit 1; }
 	@grep -i "cycles" $(BUILD)/unit/ldlt_engine_full/sim.log | tail -n 3
+
+# Synthesize and time every shipped build at full size, slow corner
+FLOW_HOME ?= /opt/orfs/flow
+SYN_THREADS ?= $(shell nproc)
+synth: tools-check
+	@for top in $(BUILDS); do \
+	  echo "synth: $$top"; \
+	  mkdir -p $(BUILD)/synth/$$top; \
+	  $(call SYN_RUN,$$top,rtl/$$top.f,$(BUILD)/synth/$$top) || { tail -n 30 $(BUILD)/synth/$$top/synth.log; exit 1; }; \
+	done
