@@ -294,3 +294,113 @@ Case                              Read beats   Read beats per cycle
 One engine reading (n = 1296)     18144        0.99
 Both engines reading together     18144 each   0.50 each (port limit 1.0)
 ================================  ===========  ==========================
+
+Backward substitution
+---------------------
+
+``amv_back_sub`` solves L^T x = y for one problem from the L/y records that the
+memory manager reads back in reverse column order, and writes one warp word per
+vertex, last vertex first. The core has two, one per engine, and each works on
+its engine's previous problem while the engine factorizes the next. The unit
+takes no timing from the engine. It waits only for records and for room at its
+output.
+
+=============  =====  ======  ===============================================
+Port           Dir    Width   Function
+=============  =====  ======  ===============================================
+start          in     1       Starts a problem when ``busy`` is low
+aborting       in     1       Abandons the running problem while high
+cfg_n          in     15      Vertices n, 1 to 20736
+cfg_p          in     7       Band p, 1 to 111
+busy           out    1       From start until the last warp word leaves
+done           out    1       One-cycle pulse at the end of a problem
+overflow       out    1       A scalar product overflowed
+saturated      out    1       A warp word was clipped to the 32-bit range
+in_*           in     256     Record beats, valid/ready, last column first
+out_data       out    32      Warp word, valid/ready
+out_index      out    15      Vertex of the warp word
+=============  =====  ======  ===============================================
+
+Datapath
+~~~~~~~~
+
+Every column takes one pass through a 111-lane ``amv_pcs_dot``. The record of
+column j is gathered into a register of 14 beats. The unit counts the beats
+itself, so ``rec_out_last`` of the memory manager is left open. Word 0 (y_j) is
+the addend, and lane m multiplies L(j+1+m, j), word m+1 of the record, by
+x(j+1+m), with every term negated. The x values sit in a shift register of 110
+words beside the newest result, and the newest result moves into it when a
+column issues. Lane m therefore always meets its own row, and no RAM is read.
+
+A lane mask enables lane m only when m < p and j+1+m < n. A disabled lane reads
+the format zero, so the unit ignores whatever the record holds in rows past the
+last vertex and in the words past the band.
+
+Column j-1 needs x_j, which leaves the scalar product 14 cycles after column j
+issues. The newest x bypasses the shift register, so column j-1 can issue in the
+cycle in which x_j appears. The next record streams in during the pass, and its
+first beat is taken in the cycle in which its predecessor issues. The record and
+the recurrence both take 14 cycles, so a column issues every 14 cycles while
+records arrive without gaps. Note that the record is then never complete before
+x_j, and the wait for x_j only matters if the scalar-product latency grows.
+
+Each x_j goes through ``amv_fp_to_fixed`` (f = 12, w = 32) into a four-entry
+output FIFO. Because the operators cannot stall, a column issues only when the
+FIFO has room for its result, counting the results still in flight.
+
+================================  ============================================
+Event                             Cycle
+================================  ============================================
+First record beat taken           The cycle after ``start``
+Column issues                     The cycle after its last record beat, at the
+                                  earliest
+Warp word valid                   17 cycles after its column issues
+Next column issues                14 cycles after the previous one, at the
+                                  earliest
+================================  ============================================
+
+Flags and abort
+~~~~~~~~~~~~~~~
+
+``overflow`` is set by any product term or sum of 2^40 or more, as in the
+reference model's ``back_substitute``, and it fails the solve. ``saturated``
+is set when ``to_fixed`` clips a warp word, and the clipped word is still
+written. Both hold until the next start.
+
+While ``aborting`` is high, the unit takes no record beat and offers no warp
+word. It drops the results still in flight and empties its FIFO, and ``busy``
+falls without a done pulse at most 17 cycles after ``aborting`` rises. You can
+drive it from the watchdog's ``abort_req``, because the memory manager then
+stops the record stream and takes every warp word. A solve that aborts should
+acknowledge only once ``busy`` has fallen. A reset ends a problem at once, and a
+start in the first cycle after the reset is taken.
+
+Measured rate
+~~~~~~~~~~~~~
+
+The unit test (``dv/unit/back_sub``) compares every warp word and its vertex
+index with the reference model and measures the rate without input gaps or
+output stalls. It fails when a column takes more than 16 cycles.
+
+=====  =====  ===========  =================  ======================
+p      n      Cycles       Cycles per column  Cycles between words
+=====  =====  ===========  =================  ======================
+3      80     1140         14.25              14.00
+19     144    2036         14.14              14.00
+109    324    4556         14.06              14.00
+=====  =====  ===========  =================  ======================
+
+A 192x108 problem therefore takes about 0.29 M cycles when the records arrive
+at one beat per cycle. The two units together can then take two beats per
+cycle, more than the AXI port delivers, so the end of a solve is bound by DRAM
+bandwidth rather than by the recurrence.
+
+The other problems of the test run with random input gaps and output stalls
+long enough to fill the FIFO. They cover a problem of two vertices, a reset and
+an abort part-way through a problem, and two problems of made-up records. The
+first of those spans a wide range of exponents, and the second grows until it
+overflows and saturates. Both carry nonzero words in rows past the last vertex
+and random words past the band. The bound checker
+(``dv/checkers/amv_back_sub_checker.sv``) asserts the handshakes, the order
+and count of the warp words, and that no column issues before its record and
+the x value it needs.
