@@ -26,10 +26,18 @@ module amv_window_bank #(
   reg  [      25:0] s1_value;
   reg               s1_from_s2;
   reg               s1_from_s3;
+  reg               s1_from_s4;
   reg               s2_valid;
+  reg               s2_clear;
   reg  [ADDR_W-1:0] s2_addr;
-  reg  [WORD_W-1:0] s2_word;
+  reg  [      15:0] s2_weight;
+  reg  [      25:0] s2_value;
+  reg               s2_from_s3;
+  reg  [WORD_W-1:0] s2_base;
+  reg               s3_valid;
+  reg  [ADDR_W-1:0] s3_addr;
   reg  [WORD_W-1:0] s3_word;
+  reg  [WORD_W-1:0] s4_word;
 
   wire [WORD_W-1:0] ram_word;
   wire [WORD_W-1:0] base_word;
@@ -42,9 +50,9 @@ module amv_window_bank #(
       .ADDR_W(ADDR_W)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (s2_valid),
-      .wr_addr(s2_addr),
-      .wr_data(s2_word),
+      .wr_en  (s3_valid),
+      .wr_addr(s3_addr),
+      .wr_data(s3_word),
       .rd_en  (op_valid),
       .rd_addr(op_addr),
       .rd_data(ram_word)
@@ -55,9 +63,11 @@ module amv_window_bank #(
     if (!rst_n) begin
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
     end else begin
       s1_valid <= op_valid;
       s2_valid <= s1_valid;
+      s3_valid <= s2_valid;
     end
   end
 
@@ -68,21 +78,33 @@ module amv_window_bank #(
     s1_value   <= op_value;
     s1_from_s2 <= s1_valid & (s1_addr == op_addr);
     s1_from_s3 <= s2_valid & (s2_addr == op_addr);
+    s1_from_s4 <= s3_valid & (s3_addr == op_addr);
   end
 
-  // Forward the newest sums, then add or clear
-  assign base_word = s1_from_s2 ? s2_word : (s1_from_s3 ? s3_word : ram_word);
+  // Register the stored sums, or those of the two older writes still in flight. The write just
+  // ahead is not done yet, so its sums are forwarded at the adder in the next stage.
+  always @(posedge clk) begin
+    s2_clear   <= s1_clear;
+    s2_addr    <= s1_addr;
+    s2_weight  <= s1_weight;
+    s2_value   <= s1_value;
+    s2_from_s3 <= s1_from_s2;
+    s2_base    <= s1_from_s3 ? s3_word : (s1_from_s4 ? s4_word : ram_word);
+  end
+
+  // Add or clear
+  assign base_word = s2_from_s3 ? s3_word : s2_base;
   assign base_weight = base_word[WSUM_W-1:0];
   assign base_value = base_word[WORD_W-1:WSUM_W];
 
   always @(posedge clk) begin
-    s2_addr <= s1_addr;
-    if (s1_clear) begin
-      s2_word <= {WORD_W{1'b0}};
+    s3_addr <= s2_addr;
+    if (s2_clear) begin
+      s3_word <= {WORD_W{1'b0}};
     end else begin
-      s2_word <= {base_value + {8'd0, s1_value}, base_weight + {8'd0, s1_weight}};
+      s3_word <= {base_value + {8'd0, s2_value}, base_weight + {8'd0, s2_weight}};
     end
-    s3_word <= s2_word;
+    s4_word <= s3_word;
   end
 
   // Old sums of a read-and-clear
@@ -90,7 +112,7 @@ module amv_window_bank #(
     if (!rst_n) begin
       old_valid <= 1'b0;
     end else begin
-      old_valid <= s1_valid & s1_clear;
+      old_valid <= s2_valid & s2_clear;
     end
   end
 
