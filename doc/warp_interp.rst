@@ -62,7 +62,9 @@ a u1.16 value from 0 to 65536::
    gy = y RY                  r = min(gy >> 16, GH - 2)      fy = min(gy - 65536 r, 65536)
 
 A pixel beyond the last vertex keeps the last cell with a fraction of 1, so
-the warp is held constant beyond the grid.
+the warp is held constant beyond the grid. Its Jacobian keeps the last cell's
+slope on purpose, because the slope does not depend on the clamped fraction and
+the splat footprint then matches that of its neighbours inside the grid.
 
 Bilinear upsampling and Jacobian
 --------------------------------
