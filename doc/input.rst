@@ -292,7 +292,6 @@ Port                     Dir    Width  Description
 ``x_rvalid``             in     1
 ``rd_rdata``             in     256    Read data, shared by both engines
 ``rd_rresp``             in     2
-``rd_rlast``             in     1
 ``ana_valid``            out    1      Frame stream toward ``amv_unpack``
 ``ana_ready``            in     1
 ``ana_data``             out    32

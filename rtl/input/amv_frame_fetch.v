@@ -304,11 +304,11 @@ module amv_frame_fetch (
         pix_active <= 1'b0;
       end
       if (pix_row_last) begin
-        pix_row <= pix_row + 1'b1;
-        pix_side <= 1'b0;
+        pix_row   <= pix_row + 1'b1;
+        pix_side  <= 1'b0;
         pix_index <= {SEG_PIX_W{1'b0}};
       end else if (pix_seg_last) begin
-        pix_side <= 1'b1;
+        pix_side  <= 1'b1;
         pix_index <= {SEG_PIX_W{1'b0}};
       end else begin
         pix_index <= pix_index + 1'b1;
@@ -332,7 +332,7 @@ module amv_frame_fetch (
       ff_out_data <= pix_word;
       ff_out_sof  <= (pix_row == {AMV_VIEW_Y_W{1'b0}}) & ~pix_side &
                      (pix_index == {SEG_PIX_W{1'b0}});
-      ff_out_eol  <= pix_row_last;
+      ff_out_eol <= pix_row_last;
     end
   end
 

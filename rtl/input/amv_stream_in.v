@@ -207,12 +207,12 @@ module amv_stream_in (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       si_frame_start <= 1'b0;
-      si_frame_end <= 1'b0;
-      si_truncated <= 1'b0;
+      si_frame_end   <= 1'b0;
+      si_truncated   <= 1'b0;
     end else begin
       si_frame_start <= (state == ST_WAIT) & take & vin_tuser;
-      si_frame_end <= emit & (state != ST_WAIT) & frame_end;
-      si_truncated <= truncated | long_line | short_line;
+      si_frame_end   <= emit & (state != ST_WAIT) & frame_end;
+      si_truncated   <= truncated | long_line | short_line;
     end
   end
 
