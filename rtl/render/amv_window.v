@@ -92,16 +92,26 @@ module amv_window #(
   reg                   init_sweep;
 
   wire [     ROW_W-1:0] token_min;
-  wire                  row_allowed;
+  wire [     ROW_W-1:0] retire_row_next;
+  wire                  row_allowed_next;
+  reg                   row_allowed;
   reg                   retire_issue;
   reg  [     BANKS-1:0] retire_bank_hit;
   reg  [     COL_W-1:0] retire_col      [0:BANKS-1];
 
+  reg  [     BANKS-1:0] route_valid;
+  reg  [     BANKS-1:0] route_clear;
+  reg  [    ADDR_W-1:0] route_addr      [0:BANKS-1];
+  reg  [          15:0] route_weight    [0:BANKS-1];
+  reg  [          25:0] route_value     [0:BANKS-1];
   reg  [     BANKS-1:0] op_valid;
   reg  [     BANKS-1:0] op_clear;
   reg  [    ADDR_W-1:0] op_addr         [0:BANKS-1];
   reg  [          15:0] op_weight       [0:BANKS-1];
   reg  [          25:0] op_value        [0:BANKS-1];
+  wire [     UNITS-1:0] unit_valid;
+  wire [AMV_CONTRIB_W-1:0] unit_record  [0:UNITS-1];
+  wire [    ADDR_W-1:0] unit_addr       [0:UNITS-1];
   reg  [     UNITS-1:0] unit_take;
   reg  [     UNITS-1:0] unit_late;
   reg  [     UNITS-1:0] unit_early;
@@ -133,8 +143,24 @@ module amv_window #(
                      (token_row[0] < token_row[1] ? token_row[0] : token_row[1]) :
                      (token_row[2] < token_row[3] ? token_row[2] : token_row[3]);
 
-  assign row_allowed = (retire_row < cfg_panel_h) &
-      (cfg_m2m ? ({1'b0, retire_row} + {7'd0, cfg_margin} < {1'b0, token_min}) : (granted_rows > retire_row));
+  // Decide a cycle ahead whether the next row to retire may start, so that the decision does not
+  // sit in front of the crossbar. Token rows and grants only grow within a frame, so the answer is
+  // at worst a cycle late.
+  assign retire_row_next = (retire_issue && retire_pixel == retire_last_pixel) ? retire_row + 1'b1 :
+                           retire_row;
+  assign row_allowed_next = (retire_row_next < cfg_panel_h) &
+      (cfg_m2m ? ({1'b0, retire_row_next} + {7'd0, cfg_margin} < {1'b0, token_min}) :
+                 (granted_rows > retire_row_next));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_allowed <= 1'b0;
+    end else if (win_frame_start) begin
+      row_allowed <= 1'b0;
+    end else begin
+      row_allowed <= row_allowed_next;
+    end
+  end
 
   // Choose the banks of the next retired pixel
   always @(*) begin
@@ -157,6 +183,29 @@ module amv_window #(
     end
   end
 
+  // Register each unit stream with its bank address worked out ahead
+  genvar unit_index;
+  generate
+    for (unit_index = 0; unit_index < UNITS; unit_index = unit_index + 1) begin : g_unit
+      wire [AMV_CONTRIB_W-1:0] in_record;
+
+      assign in_record = win_in_data[unit_index*AMV_CONTRIB_W+:AMV_CONTRIB_W];
+
+      amv_reg_slice #(
+          .WIDTH(ADDR_W + AMV_CONTRIB_W)
+      ) u_in_slice (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (win_in_valid[unit_index]),
+          .in_ready (win_in_ready[unit_index]),
+          .in_data  ({bank_addr(in_record[AMV_CONTRIB_ROW_LSB+:ROW_W], in_record[COL_W-1:0]), in_record}),
+          .out_valid(unit_valid[unit_index]),
+          .out_ready(unit_take[unit_index]),
+          .out_data ({unit_addr[unit_index], unit_record[unit_index]})
+      );
+    end
+  endgenerate
+
   // Route retire, sweep and unit operations to the banks
   always @(*) begin
     bank_busy = {BANKS{1'b0}};
@@ -164,48 +213,63 @@ module amv_window #(
     unit_late = {UNITS{1'b0}};
     unit_early = {UNITS{1'b0}};
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      op_valid[bank] = 1'b0;
-      op_clear[bank] = 1'b0;
-      op_addr[bank] = bank_addr(retire_row, retire_col[bank]);
-      op_weight[bank] = 16'd0;
-      op_value[bank] = 26'd0;
+      route_valid[bank] = 1'b0;
+      route_clear[bank] = 1'b0;
+      route_addr[bank] = bank_addr(retire_row, retire_col[bank]);
+      route_weight[bank] = 16'd0;
+      route_value[bank] = 26'd0;
       if (state == STATE_SWEEP) begin
-        op_valid[bank] = 1'b1;
-        op_clear[bank] = 1'b1;
-        op_addr[bank] = sweep_addr;
+        route_valid[bank] = 1'b1;
+        route_clear[bank] = 1'b1;
+        route_addr[bank] = sweep_addr;
         bank_busy[bank] = 1'b1;
       end else if (retire_issue && retire_bank_hit[bank]) begin
-        op_valid[bank] = 1'b1;
-        op_clear[bank] = 1'b1;
+        route_valid[bank] = 1'b1;
+        route_clear[bank] = 1'b1;
         bank_busy[bank] = 1'b1;
       end
     end
     for (unit = 0; unit < UNITS; unit = unit + 1) begin
-      if (win_in_valid[unit] && contributions_open) begin
-        if (win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_EOR_BIT]) begin
+      if (unit_valid[unit] && contributions_open) begin
+        if (unit_record[unit][AMV_CONTRIB_EOR_BIT]) begin
           unit_take[unit] = 1'b1;
-        end else if (!bank_busy[win_in_data[unit*AMV_CONTRIB_W+:4]]) begin
-          bank = win_in_data[unit*AMV_CONTRIB_W+:4];
+        end else if (!bank_busy[unit_record[unit][3:0]]) begin
+          bank = unit_record[unit][3:0];
           bank_busy[bank] = 1'b1;
           unit_take[unit] = 1'b1;
-          if (win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_ROW_LSB+:ROW_W] < started[bank]) begin
+          if (unit_record[unit][AMV_CONTRIB_ROW_LSB+:ROW_W] < started[bank]) begin
             unit_late[unit] = 1'b1;
-          end else if ({1'b0, win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_ROW_LSB+:ROW_W]} >=
+          end else if ({1'b0, unit_record[unit][AMV_CONTRIB_ROW_LSB+:ROW_W]} >=
                        {1'b0, done[bank]} + {1'b0, ROWS_VALUE}) begin
             unit_early[unit] = 1'b1;
           end else begin
-            op_valid[bank] = 1'b1;
-            op_addr[bank] = bank_addr(win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_ROW_LSB+:ROW_W],
-                                      win_in_data[unit*AMV_CONTRIB_W+:COL_W]);
-            op_weight[bank] = win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:16];
-            op_value[bank] = win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_VALUE_LSB+:26];
+            route_valid[bank] = 1'b1;
+            route_addr[bank] = unit_addr[unit];
+            route_weight[bank] = unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16];
+            route_value[bank] = unit_record[unit][AMV_CONTRIB_VALUE_LSB+:26];
           end
         end
       end
     end
   end
 
-  assign win_in_ready = unit_take;
+  // Register the routed operations in front of the banks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid <= {BANKS{1'b0}};
+    end else begin
+      op_valid <= route_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    op_clear <= route_clear;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      op_addr[bank]   <= route_addr[bank];
+      op_weight[bank] <= route_weight[bank];
+      op_value[bank]  <= route_value[bank];
+    end
+  end
 
   genvar bank_index;
   generate
@@ -272,8 +336,8 @@ module amv_window #(
         granted_rows <= granted_rows + 1'b1;
       end
       for (unit = 0; unit < UNITS; unit = unit + 1) begin
-        if (unit_take[unit] && win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_EOR_BIT]) begin
-          token_row[unit] <= win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_ROW_LSB+:ROW_W];
+        if (unit_take[unit] && unit_record[unit][AMV_CONTRIB_EOR_BIT]) begin
+          token_row[unit] <= unit_record[unit][AMV_CONTRIB_ROW_LSB+:ROW_W];
         end
       end
       if (retire_issue) begin
@@ -437,15 +501,15 @@ module amv_window #(
     early_count = 3'd0;
     sweep_weight = 48'd0;
     for (unit = 0; unit < UNITS; unit = unit + 1) begin
-      if (unit_take[unit] && !win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_EOR_BIT]) begin
-        taken_weight = taken_weight + win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:16];
+      if (unit_take[unit] && !unit_record[unit][AMV_CONTRIB_EOR_BIT]) begin
+        taken_weight = taken_weight + unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16];
       end
       if (unit_late[unit]) begin
-        late_weight = late_weight + win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:16];
+        late_weight = late_weight + unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16];
         late_count = late_count + 1'b1;
       end
       if (unit_early[unit]) begin
-        early_weight = early_weight + win_in_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:16];
+        early_weight = early_weight + unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16];
         early_count = early_count + 1'b1;
       end
     end
