@@ -78,6 +78,7 @@ module amv_l1_cache #(
   wire [               ENTRY_W:0] free_count;
   wire                            out_free;
   reg                             group_accept;
+  reg                             group_merge;
   reg                             evict;
   wire                            victim_hit;
   wire [              LANE_W-1:0] victim_lane;
@@ -194,6 +195,11 @@ module amv_l1_cache #(
     end
   end
 
+  // Merge without waiting on the output, which only tokens and evictions need
+  always @(*) begin
+    group_merge = group_valid & ~group_eor & (group_miss_count <= free_count) & ~full_hit;
+  end
+
   always @(*) begin
     group_accept = 1'b0;
     evict = 1'b0;
@@ -258,7 +264,7 @@ module amv_l1_cache #(
       head <= {ENTRY_W{1'b0}};
       used <= {(ENTRY_W + 1) {1'b0}};
     end else begin
-      if (group_accept && !group_eor) begin
+      if (group_merge) begin
         used <= used + group_miss_count;
         for (lane = 0; lane < LANES; lane = lane + 1) begin
           if (group_miss[lane]) begin
@@ -275,7 +281,7 @@ module amv_l1_cache #(
   end
 
   always @(posedge clk) begin
-    if (group_accept && !group_eor) begin
+    if (group_merge) begin
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
         if (group_entry_hit[entry]) begin
           entry_weight[entry] <= entry_weight[entry] + group_entry_weight[entry];
