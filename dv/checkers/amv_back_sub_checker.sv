@@ -31,6 +31,7 @@ module amv_back_sub_checker #(
   logic              counting;
   logic [   COL_W:0] issued;
   logic [   COL_W:0] results;
+  logic              halted;
   logic              out_waited;
   logic              in_waited;
   logic [COL_W+31:0] out_word_before;
@@ -66,6 +67,17 @@ module amv_back_sub_checker #(
     end
   end
 
+  // Model the abort: from the cycle after aborting until the unit is idle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted <= 1'b0;
+    end else if (!busy) begin
+      halted <= 1'b0;
+    end else if (aborting) begin
+      halted <= 1'b1;
+    end
+  end
+
   // Note a transfer that waited for ready and what it carried
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,22 +110,22 @@ module amv_back_sub_checker #(
 
   // Warp words and record beats hold until taken, except across an abort
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || aborting)
+  assert property (@(posedge clk) disable iff (!rst_n || aborting || halted)
                    out_waited |-> (out_valid && ({out_index, out_data} == out_word_before)))
   else $error("back sub: warp word dropped or changed");
 
   a_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || aborting)
+  assert property (@(posedge clk) disable iff (!rst_n || aborting || halted)
                    in_waited |-> (in_valid && (in_data == in_beat_before)))
   else $error("back sub: record beat dropped or changed by the source");
 
   // Records are taken only while a problem runs
   a_in_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> (busy && !aborting))
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> (busy && !halted))
   else $error("back sub: input ready while idle or aborting");
 
   a_out_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> (busy && !aborting))
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> (busy && !halted))
   else $error("back sub: output valid while idle or aborting");
 
   // Warp words come last vertex first, one per vertex

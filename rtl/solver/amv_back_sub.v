@@ -106,12 +106,11 @@ module amv_back_sub (
   // output FIFO has room for the result
   assign room = ({1'b0, fifo_level} + {{(OUT_ADDR_W + 2 - PENDING_W) {1'b0}}, pending})
               < OUT_DEPTH[OUT_ADDR_W+1:0];
-  assign issue = busy & ~stopping & ~aborting & (columns_left != {COL_W{1'b0}}) & record_full
+  assign issue = busy & ~stopping & (columns_left != {COL_W{1'b0}}) & record_full
                & (x_ready | dot_valid) & room;
 
   // Take the next record's first beat in the cycle its predecessor issues
-  assign in_ready = busy & ~stopping & ~aborting & (records_left != {COL_W{1'b0}})
-                  & (~record_full | issue);
+  assign in_ready = busy & ~stopping & (records_left != {COL_W{1'b0}}) & (~record_full | issue);
   assign accept = in_valid & in_ready;
 
   assign drained = (pending == {PENDING_W{1'b0}}) & (fifo_level == {(OUT_ADDR_W + 1) {1'b0}});
@@ -123,7 +122,8 @@ module amv_back_sub (
     end
   end
 
-  // Start, abort and finish a problem
+  // Start, abort and finish a problem. An abort takes effect from the next
+  // cycle, which keeps the aborting input off the handshake paths.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy <= 1'b0;
@@ -327,7 +327,7 @@ module amv_back_sub (
       .level    (fifo_level)
   );
 
-  assign out_valid = fifo_valid & ~stopping & ~aborting;
-  assign fifo_pop  = fifo_valid & (out_ready | stopping | aborting);
+  assign out_valid = fifo_valid & ~stopping;
+  assign fifo_pop  = fifo_valid & (out_ready | stopping);
 
 endmodule
