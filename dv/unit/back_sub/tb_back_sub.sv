@@ -8,6 +8,7 @@ module tb_back_sub;
   localparam int MAX_VERTICES = 4096;
   localparam int CYCLES_PER_COLUMN_LIMIT = 16;
   localparam int WATCHDOG_PER_COLUMN = 400;
+  localparam int ABORT_CYCLES_LIMIT = 18;
 
   logic                     clk = 1'b0;
   logic                     rst_n = 1'b0;
@@ -317,8 +318,8 @@ module tb_back_sub;
     finish_problem(name, "reset", expect_overflow, expect_saturated, start_cycle, errors_before);
   endtask
 
-  // Abort part-way through; the unit must go idle without a done pulse and then
-  // run the problem again
+  // Abort part-way through with a one-cycle pulse. The unit must go idle without a
+  // done pulse and then run the problem again.
   task automatic run_abort(input string name, input int expect_overflow,
                            input int expect_saturated);
     int wait_cycles;
@@ -333,18 +334,24 @@ module tb_back_sub;
     run_part_way(1'b1);
     $display("tb_back_sub: %s: abort after %0d warp words, with one waiting", name, outputs_seen);
     monitor_on = 1'b0;
-    aborting = 1'b1;
-    wait_cycles = 0;
+    aborting   = 1'b1;
+    @(negedge clk);
+    aborting = 1'b0;
+    wait_cycles = 1;
     while (busy) begin
-      @(negedge clk);
-      wait_cycles++;
       if (in_ready || out_valid) begin
         mismatches++;
-        $display("ERROR: %s: handshake offered while aborting", name);
+        $display("ERROR: %s: handshake offered after the abort", name);
       end
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (wait_cycles > ABORT_CYCLES_LIMIT) begin
+      mismatches++;
+      $display("ERROR: %s: busy for %0d cycles after the abort, limit %0d", name, wait_cycles,
+               ABORT_CYCLES_LIMIT);
     end
     repeat (2) @(negedge clk);
-    aborting = 1'b0;
     if (done_count != 0) begin
       mismatches++;
       $display("ERROR: %s: done pulse after an abort", name);
