@@ -309,7 +309,7 @@ output.
 Port           Dir    Width   Function
 =============  =====  ======  ===============================================
 start          in     1       Starts a problem when ``busy`` is low
-aborting       in     1       Abandons the running problem while high
+aborting       in     1       Abandons the running problem
 cfg_n          in     15      Vertices n, 1 to 20736
 cfg_p          in     7       Band p, 1 to 111
 busy           out    1       From start until the last warp word leaves
@@ -367,11 +367,12 @@ reference model's ``back_substitute``, and it fails the solve. ``saturated``
 is set when ``to_fixed`` clips a warp word, and the clipped word is still
 written. Both hold until the next start.
 
-While ``aborting`` is high, the unit takes no record beat and offers no warp
-word. It drops the results still in flight and empties its FIFO, and ``busy``
-falls without a done pulse at most 17 cycles after ``aborting`` rises. You can
-drive it from the watchdog's ``abort_req``, because the memory manager then
-stops the record stream and takes every warp word. A solve that aborts should
+From the cycle after ``aborting`` rises, the unit takes no record beat and
+offers no warp word until ``busy`` has fallen. It drops the results still in
+flight and empties its FIFO, and ``busy`` falls without a done pulse at most 18
+cycles after ``aborting`` rises. A one-cycle pulse is enough. You can drive it
+from the watchdog's ``abort_req``, because the memory manager also reacts from
+the cycle after the request, stops the record stream and takes every warp word. A solve that aborts should
 acknowledge only once ``busy`` has fallen. A reset ends a problem at once, and a
 start in the first cycle after the reset is taken.
 
