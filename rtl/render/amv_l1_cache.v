@@ -44,7 +44,7 @@ module amv_l1_cache #(
   reg  [             ENTRIES-1:0] next_hit          [0:LANES-1];
   reg  [               LANES-1:0] next_miss;
   reg  [               LANES-1:0] next_fresh;
-  reg  [             ENTRIES-1:0] next_hit_old      [0:LANES-1];
+  reg  [             ENTRIES-1:0] next_resident_hit      [0:LANES-1];
   reg  [                     2:0] block_count       [0:BLOCKS-1];
   reg  [                     2:0] block_below       [0:LANES-1];
   reg  [               ENTRY_W:0] block_base        [0:BLOCKS];
@@ -115,7 +115,7 @@ module amv_l1_cache #(
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       next_fresh[lane] = 1'b0;
-      next_hit[lane] = next_hit_old[lane];
+      next_hit[lane] = next_resident_hit[lane];
       for (other = 0; other < LANES; other = other + 1) begin
         if (group_valid && next_mask[lane] && group_miss[other] &&
             group_data[other*AMV_CONTRIB_W+:ADDR_W] == next_data[lane*AMV_CONTRIB_W+:ADDR_W]) begin
@@ -130,7 +130,7 @@ module amv_l1_cache #(
   // all 24 lanes
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      next_miss[lane] = next_mask[lane] & ~next_fresh[lane] & ~(|next_hit_old[lane]);
+      next_miss[lane] = next_mask[lane] & ~next_fresh[lane] & ~(|next_resident_hit[lane]);
     end
     for (block = 0; block < BLOCKS; block = block + 1) begin
       block_count[block] = 3'd0;
@@ -154,7 +154,7 @@ module amv_l1_cache #(
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        next_hit_old[lane][entry] = next_mask[lane] & entry_valid[entry] &
+        next_resident_hit[lane][entry] = next_mask[lane] & entry_valid[entry] &
             (entry_addr[entry] == next_data[lane*AMV_CONTRIB_W+:ADDR_W]);
       end
     end
