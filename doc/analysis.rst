@@ -253,6 +253,39 @@ while it is low, and the match streams back up behind them. The binner pulses
 only then may the feeder read the set. A write response other than OKAY pulses
 ``bin_error``.
 
+Scene cut
+---------
+
+The scene-cut detector ``amv_scene_cut`` compares the luma thumbnail of each
+analysed frame (see *Luma thumbnail* in the input unit's description) with the
+thumbnail of the previous analysed frame, which it keeps on chip. With N the
+number of samples the frame delivered, L and P the new and the stored luma of
+each sample, and T = ``SCENE_CUT[15:0]`` (u8.8), the frame is a scene cut when
+
+    256 x sum of abs(L - P) > T x N
+
+This is the mean absolute difference compared with T, exactly and without a
+divide. The detector keeps it as a running sum of 256 abs(L - P) - T, one term
+per sample, and reports a cut when the sum ends above zero. A threshold of
+0xFF00 or more never gives a cut, and a threshold of zero gives one whenever
+any sample has changed.
+
+A frame is compared only with a stored thumbnail of the same ``IN_SIZE``, the
+same ``GRID_SIZE`` and the same number of samples, and otherwise gives no cut.
+In every case its samples replace the stored ones, so after a change of view or
+grid size the next frame is compared with the first frame of the new size. A
+core reset empties the store, and the first frame after it gives no cut.
+
+The detector takes one sample per cycle and is always ready, except during a
+reset and in the first cycle after it. Vertex (c, r) is kept at address
+192 r + c. You pulse ``thumb_end`` (the scaler's done pulse) in or after the
+cycle in which the frame's last sample is taken, and samples taken after that
+cycle belong to the next frame. Five cycles after ``thumb_end`` the detector
+pulses ``cut_done`` for one cycle, with ``cut_flag`` set for a cut. The
+configuration inputs must stay stable from the first sample of a frame until
+its ``cut_done``, so the next frame's samples may follow the end pulse at once
+only when its configuration is the same.
+
 Ports
 -----
 
@@ -337,6 +370,29 @@ Port                     Dir    Width                 Description
 ``bin_done``             out    1                     Last response of the frame
 ``bin_dropped``          out    1                     Match dropped, window full
 ``bin_error``            out    1                     Response not OKAY
+``bin_count``            out    16                    Matches of the frame that
+                                                      were not dropped, from
+                                                      ``bin_done`` on
+=======================  =====  ====================  ===========================
+
+``amv_scene_cut``
+~~~~~~~~~~~~~~~~~
+
+=======================  =====  ====================  ===========================
+Port                     Dir    Width                 Description
+=======================  =====  ====================  ===========================
+``clk``, ``rst_n``       in     1                     Core clock and reset
+``cfg_view_w``           in     11                    ``IN_SIZE[10:0]``
+``cfg_view_h``           in     11                    ``IN_SIZE[26:16]``
+``cfg_grid_cols``        in     8                     ``GRID_SIZE[7:0]``
+``cfg_grid_rows``        in     7                     ``GRID_SIZE[22:16]``
+``cfg_threshold``        in     16                    ``SCENE_CUT[15:0]``
+``thumb_valid``          in     1                     Thumbnail record from the
+``thumb_ready``          out    1                     scaler (``sc_thumb_*``)
+``thumb_data``           in     23
+``thumb_end``            in     1                     Thumbnail complete (pulse)
+``cut_done``             out    1                     Answer for the frame (pulse)
+``cut_flag``             out    1                     Scene cut, with ``cut_done``
 =======================  =====  ====================  ===========================
 
 Storage and latency
@@ -355,6 +411,8 @@ Matcher left features  2 tile rows x 256 x 274 bits                    137 kbit
 Matcher right          4 tile rows x 256 x 274 bits                    274 kbit
 features
 Bin window (x2)        16 cell rows x 192 x 256 bits                   768 kbit
+Bin word flags (x2)    16 cell rows x 192 flags, in flops              3 kbit
+Scene-cut thumbnail    20736 x 8 bits                                  162 kbit
 =====================  ==============================================  ============
 
 The features of tile row t leave once line min(16 t + 22, H - 1) of their view
@@ -366,6 +424,13 @@ streamed right candidate, so a tile row of n left and m candidate features
 takes about (n / 16) (m + 40) cycles, well below the 16 k cycles per tile row
 of the input at 512 x 288.
 
+A binner takes one record per cycle. Each match updates its bin in the window
+by a read, a merge and a write, and the merge takes the two newer copies still
+in the pipeline, so matches of one vertex may follow each other in consecutive
+cycles. A marker holds the stream while its rows are written out, at one word
+per cycle as long as the arbiter takes them. Words leave through an 8-entry
+buffer, and ``bin_done`` follows the last response by one cycle.
+
 Resets
 ------
 
@@ -373,5 +438,7 @@ A core reset clears every unit of the path. Lines, tile lists, matcher buffers
 and bin windows are not cleared and need not be, because every frame writes
 what it reads. After the reset the features unit takes pixels again from the
 next start of frame on, and the matcher and binners start a new frame with the
-first record they receive. A frame that was in the path at the reset is lost
+first record they receive. Each window word of a binner has a flag, cleared
+by the reset and when the word is written out, so a bin never starts with
+matches of an earlier frame. A frame that was in the path at the reset is lost
 and its bins are incomplete, so the scheduler must not hand it to the solve.
