@@ -137,6 +137,16 @@ An inverse transform swaps the real and imaginary parts of each point at the
 core input and again at its output. With every stage halving, the result is
 the inverse DFT including its 1/L factor, rounded at each stage.
 
+The core is checked against NumPy's FFT. Every output part must lie within
+128 LSB of the exact transform, rounded, for a transform without halving, and
+within 32 LSB for a halving transform, with inputs up to 2^20 in magnitude
+(the 18-bit twiddles limit the accuracy, not the rounding).
+
+The core advances only when it accepts a point, so you push each last
+transform out with L + 45 further points whose ``in_keep`` is low. Such
+points never leave the core. Length, direction and halving may change only
+with ``fft_clear``, which empties the pipeline.
+
 The four runs of a stripe use the core as follows. No part overflows 22 bits
 for any input image.
 
