@@ -122,16 +122,21 @@ module amv_binner (
   wire [OFFSET_W-1:0] row_offset_s4;
   wire drop_s4;
   wire keep_s4;
-  wire [ROW_W:0] flush_limit_s4;
-  wire flush_active;
+  wire mark_s3;
+  wire last_s3;
+  wire [ROW_W:0] flush_limit_s3;
+  reg [ROW_W:0] flush_limit_s4;
+  reg flush_active;
   wire go_s4;
 
   // Flush walk over the written-out rows
   reg [ROW_W-1:0] next_row;
+  reg [ROW_W-1:0] next_row_next;
   reg [COL_W-1:0] flush_col;
   reg [VERTEX_W-1:0] flush_vertex;
   wire [WIN_ADDR_W-1:0] flush_win_addr;
   wire flush_row_end;
+  wire frame_restart;
   wire flush_issue;
   reg [OUT_ADDR_W:0] out_used;
 
@@ -267,8 +272,6 @@ module amv_binner (
   assign row_offset_s4 = {1'b0, cell_y_s4} - {1'b0, next_row};
   assign drop_s4 = row_offset_s4[OFFSET_W-1] | (row_offset_s4[OFFSET_W-2:0] >= WINDOW_ROWS[ROW_W-1:0]);
   assign keep_s4 = valid_s4 & ~mark_s4 & ~drop_s4;
-  assign flush_limit_s4 = last_s4 ? {1'b0, cfg_grid_rows} : {1'b0, cell_y_s4};
-  assign flush_active = valid_s4 & mark_s4 & ({1'b0, next_row} < flush_limit_s4);
 
   // The last marker stays until the frame is done, so the next frame waits
   assign go_s4 = ~mark_s4 | (last_s4 ? bin_done : ~flush_active);
@@ -278,23 +281,57 @@ module amv_binner (
                           {{(WIN_ADDR_W - COL_W) {1'b0}}, flush_col};
   assign flush_issue = flush_active & bin_start_allowed & (out_used < OUT_DEPTH[OUT_ADDR_W:0]);
 
+  // Walk the rows below the marker, column by column
+  assign frame_restart = bin_done & valid_s4 & mark_s4 & last_s4;
+
+  always @(*) begin
+    if (flush_issue & flush_row_end) begin
+      next_row_next = next_row + 1'b1;
+    end else if (frame_restart) begin
+      next_row_next = {ROW_W{1'b0}};
+    end else begin
+      next_row_next = next_row;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_row <= {ROW_W{1'b0}};
       flush_col <= {COL_W{1'b0}};
       flush_vertex <= {VERTEX_W{1'b0}};
-    end else if (flush_issue) begin
-      if (flush_row_end) begin
-        next_row <= next_row + 1'b1;
+    end else begin
+      next_row <= next_row_next;
+      if (flush_issue & flush_row_end) begin
         flush_col <= {COL_W{1'b0}};
-        flush_vertex <= {{(VERTEX_W - ROW_W) {1'b0}}, next_row + 1'b1};
-      end else begin
+        flush_vertex <= {{(VERTEX_W - ROW_W) {1'b0}}, next_row_next};
+      end else if (flush_issue) begin
         flush_col <= flush_col + 1'b1;
         flush_vertex <= flush_vertex + {{(VERTEX_W - ROW_W) {1'b0}}, cfg_grid_rows};
+      end else if (frame_restart) begin
+        flush_vertex <= {VERTEX_W{1'b0}};
       end
-    end else if (bin_done & valid_s4 & mark_s4 & last_s4) begin
-      next_row <= {ROW_W{1'b0}};
-      flush_vertex <= {VERTEX_W{1'b0}};
+    end
+  end
+
+  // Decide a cycle ahead whether the marker has rows left, to keep the
+  // compare off the stall path of the front stages
+  assign mark_s3 = record_s3[AMV_MATCH_MARK_BIT];
+  assign last_s3 = record_s3[AMV_MATCH_LAST_BIT];
+  assign flush_limit_s3 = last_s3 ? {1'b0, cfg_grid_rows} : {1'b0, cell_y_clamped};
+
+  always @(posedge clk) begin
+    if (front_move) begin
+      flush_limit_s4 <= flush_limit_s3;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_active <= 1'b0;
+    end else if (front_move) begin
+      flush_active <= valid_s3 & mark_s3 & ({1'b0, next_row_next} < flush_limit_s3);
+    end else begin
+      flush_active <= flush_active & ({1'b0, next_row_next} < flush_limit_s4);
     end
   end
 
