@@ -230,6 +230,13 @@ For luma L with lines and columns mirrored at the image edges,
 E is four times the alpha-max-plus-beta-min estimate with alpha = 15/16 and
 beta = 15/32 (at most 5737, 13 bits).
 
+``amv_sobel`` takes a luma stream of rows of ``sobel_width`` pixels, and you
+send the lines above and below the image (or stripe) yourself, so that the
+rows i - 2, i - 1 and i of the stream give the output row i - 1. It mirrors
+the columns itself and spends one cycle after each row on the last column,
+with ``in_ready`` low. ``sobel_clear`` restarts the row count. The unit test
+compares every value with an integer NumPy implementation of the formula.
+
 Box filter
 ----------
 

@@ -8,12 +8,23 @@ module amv_fft_checker (
     input logic        fft_halve,
     input logic        in_valid,
     input logic        in_ready,
+    input logic [44:0] in_data,
     input logic        out_valid,
     input logic        out_ready,
     input logic [43:0] out_data
 );
 
-  // Output handshake
+  // Input and output handshakes
+  amv_valid_ready_checker #(
+      .WIDTH(45)
+  ) u_in (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(in_valid && !fft_clear),
+      .ready(in_ready),
+      .data (in_data)
+  );
+
   amv_valid_ready_checker #(
       .WIDTH(44)
   ) u_out (

@@ -132,24 +132,25 @@ module tb_fft;
              cases[index][19], cases[index][18], total);
     while (received < total) begin
       if (stop_after >= 0 && sent >= stop_after) begin
+        in_valid = 1'b0;
         return;
       end
-      if ($urandom_range(99) < 80) begin
-        in_valid = 1'b1;
-        in_keep = (sent < total);
-        in_re = (sent < total) ? inputs[expect_base+sent][43:22] : '0;
-        in_im = (sent < total) ? inputs[expect_base+sent][21:0] : '0;
-      end else begin
-        in_valid = 1'b0;
+      // Hold a point once offered until it is taken
+      if (!in_valid) begin
+        in_valid = ($urandom_range(99) < 80);
       end
+      in_keep = (sent < total);
+      in_re = (sent < total) ? inputs[expect_base+sent][43:22] : '0;
+      in_im = (sent < total) ? inputs[expect_base+sent][21:0] : '0;
       #0.1;
       taken = in_valid && in_ready;
       @(negedge clk);
-      in_valid = 1'b0;
       if (taken) begin
+        in_valid = 1'b0;
         sent++;
       end
     end
+    in_valid = 1'b0;
     $display("case %0d: %0d points, largest error %0d (tolerance %0d)", index, received, worst,
              tolerance);
   endtask
