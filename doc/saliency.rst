@@ -249,6 +249,13 @@ consecutive extended rows, so that for pixel (x, y)
 the final scale. The edge value E travels with the filtered value, delayed to
 the same pixel.
 
+``amv_box_filter`` takes extended rows of ``box_width`` + 8 points, each point
+a saliency value S and the edge value of pixel mir_w(a - 4), and keeps a
+running horizontal sum, a ring of nine rows of horizontal sums and a column
+sum per pixel. It gives one output per pixel of every extended row from the
+ninth on. ``box_clear`` restarts the row count. The unit test compares every
+sum and edge with a NumPy sum over the mirrored image.
+
 Grid sampling
 -------------
 
