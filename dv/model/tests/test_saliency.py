@@ -66,7 +66,7 @@ def test_odd_patch_is_salient(shape):
     image = background(shape)
     top, left = shape[0] // 3, shape[1] // 2
     image[top:top + 12, left:left + 12] = (230.0, 40.0, 30.0)
-    smap = saliency.saliency_map(image)
+    smap = saliency.saliency_map(image, normalized=True)
     assert smap.shape == shape
     assert smap.min() >= 0.0 and np.isclose(smap.max(), 1.0)
     peak = np.unravel_index(np.argmax(smap), shape)
@@ -87,8 +87,8 @@ def test_saliency_follows_the_patch_across_a_stripe_seam():
         rows, columns = np.nonzero(mask)
         return rows.mean(), columns.mean()
 
-    first = centroid(saliency.saliency_map(image))
-    second = centroid(saliency.saliency_map(moved))
+    first = centroid(saliency.saliency_map(image, normalized=True))
+    second = centroid(saliency.saliency_map(moved, normalized=True))
     assert abs(second[1] - first[1] - 200.0) <= 2.0
     assert abs(second[0] - first[0]) <= 2.0
     assert 12 <= first[0] <= 24
@@ -111,7 +111,8 @@ def test_sobel_on_a_step():
     assert np.allclose(gy, 0.0)
     assert np.allclose(gx[:, 9:11], 400.0)
     assert np.allclose(gx[:, :9], 0.0) and np.allclose(gx[:, 11:], 0.0)
-    edges = saliency.edge_map(luma)
+    edges = saliency.edge_map(luma, normalized=True)
+    assert np.allclose(saliency.edge_map(luma)[:, 9:11], 400.0 / 1024)
     assert np.allclose(edges[:, 9:11], 1.0) and np.allclose(edges[:, :9], 0)
 
 
@@ -142,6 +143,158 @@ def test_grid_maps_and_words():
     salient, edges = saliency.grid_maps(image, luma, 32, 18, (10.0, 10.0),
                                         (1.25, 1.25))
     assert salient.shape == edges.shape == (32 * 18,)
-    assert 0.0 <= salient.min() and salient.max() <= 1.0
+    assert 0.0 <= salient.min() and 0.0 <= edges.min()
     words = saliency.map_words(np.array([0.0, 0.5, 1.0, 1.2, -0.1]))
     assert words.tolist() == [0, 32768, 65535, 65535, 0]
+
+
+# Bit-accurate path
+
+def full_config():
+    return saliency.SaliencyConfig(small=False, step_x=15360, step_y=15360,
+                                   grid_cols=192, grid_rows=108)
+
+
+def test_tables():
+    assert saliency.TWIDDLE_COS[0] == 65536 and saliency.TWIDDLE_SIN[0] == 0
+    assert saliency.TWIDDLE_COS[128] == 0 and saliency.TWIDDLE_SIN[128] == 65536
+    assert saliency.TWIDDLE_COS[64] == saliency.TWIDDLE_SIN[64] == 46341
+    table = saliency.SEED_TABLE[64:]
+    assert table[0] == 65281 and table[-1] == 32800
+    assert np.all(np.diff(table) < 0)
+    for index, value in enumerate(table.tolist(), start=64):
+        assert abs(value - 524288 / np.sqrt(index + 0.5)) <= 0.5
+
+
+@pytest.mark.parametrize("length", [512, 256, 32, 16])
+def test_fft_core_against_numpy(length):
+    print(f"{length}-point transforms against NumPy")
+    rng = np.random.default_rng(length)
+    real = rng.integers(-3000, 3000, (4, length))
+    imag = rng.integers(-3000, 3000, (4, length))
+    out_r, out_i = saliency.fft_run(real, imag)
+    reference = np.fft.fft(real + 1j * imag)
+    assert np.max(np.abs(out_r + 1j * out_i - reference)) < 0.02 * 3000 * 3
+
+    big_r, big_i = real << 8, imag << 8
+    out_r, out_i = saliency.fft_run(big_r, big_i, inverse=True, halve=True)
+    reference = np.fft.ifft(big_r + 1j * big_i)
+    assert np.max(np.abs(out_r + 1j * out_i - reference)) <= 4
+
+
+def test_fft_core_output_order_and_exact_cases():
+    impulse_r = np.zeros(32, dtype=np.int64)
+    impulse_r[0] = 1000
+    out_r, out_i = saliency.fft_core(impulse_r, np.zeros(32, dtype=np.int64))
+    assert out_r.tolist() == [1000] * 32 and not out_i.any()
+
+    # A tone at bin 3 lands at position rev5(3) = 24 of the output
+    n = np.arange(32)
+    tone = np.exp(2j * np.pi * 3 * n / 32) * 4096
+    out_r, out_i = saliency.fft_core(np.rint(tone.real), np.rint(tone.imag),
+                                     halve=True)
+    assert abs(out_r[24] - 4096) <= 3 and abs(out_i[24]) <= 3
+    others = np.delete(np.abs(out_r) + np.abs(out_i), 24)
+    assert others.max() <= 6
+
+    with pytest.raises(OverflowError):
+        saliency.fft_core(np.full(512, 1 << 20), np.zeros(512))
+
+
+def test_phase_normalize():
+    parts = saliency.phase_stimulus(3, 20000)
+    out = saliency.phase_normalize(*parts)
+    energy = sum(part.astype(float) ** 2 for part in parts)
+    magnitude = np.sqrt(sum(part.astype(float) ** 2 for part in out))
+    live = energy > 0
+    assert not any(part[~live].any() for part in out)
+    assert np.max(np.abs(magnitude[live] / 2 ** 20 - 1)) < 2e-4
+    for part, result in zip(parts, out):
+        assert np.all(np.sign(result[live]) * np.sign(part[live]) >= 0)
+        assert np.max(np.abs(result)) < 1 << 21
+
+
+def test_box_and_sobel_match_the_float_model():
+    rng = np.random.default_rng(4)
+    values = rng.integers(0, 1 << 20, (40, 60))
+    assert np.array_equal(saliency.box_fixed(values),
+                          np.rint(81 * saliency.box_filter(values)))
+    luma = rng.integers(0, 256, (40, 60))
+    estimate = saliency.edge_map(luma, (15 / 16, 15 / 32)) * 4096
+    edge = saliency.sobel_fixed(luma)
+    assert np.all((estimate - edge >= 0) & (estimate - edge < 1))
+    assert saliency.sobel_fixed(np.tile([0, 255], (5, 5))).max() <= 5737
+
+
+@pytest.mark.parametrize("make", [saliency.SaliencyConfig, full_config],
+                         ids=["256x144", "512x288"])
+def test_stripes_follow_the_float_transform(make):
+    cfg = make()
+    print(f"stripe saliency at {cfg.size[0]}x{cfg.size[1]}")
+    image = saliency.test_image(6, cfg)
+    fixed = saliency.saliency_fixed(image, cfg)
+    raw = saliency.saliency_raw(image.astype(float))
+    scaled = raw * saliency.saliency_scale(*raw.shape)
+    live = scaled < saliency.SALIENCY_MAX
+    error = np.abs(fixed - scaled)[live]
+    assert np.max(error) <= 2 + 0.01 * np.max(scaled[live])
+    assert np.median(error / np.maximum(scaled[live], 1)) < 0.005
+
+
+@pytest.mark.parametrize("make", [saliency.SaliencyConfig, full_config],
+                         ids=["256x144", "512x288"])
+def test_grid_samples_follow_the_float_model(make):
+    cfg = make()
+    image = saliency.test_image(7, cfg)
+    luma = (77 * image[..., 0] + 150 * image[..., 1] + 29 * image[..., 2]
+            + 128) >> 8
+    result = saliency.view_fixed(image, luma, cfg)
+    steps = (cfg.step_x / 4096, cfg.step_y / 4096)
+    grid = (cfg.grid_step_x / 256, cfg.grid_step_y / 256)
+    salient, edges = saliency.grid_maps(image.astype(float), luma, cfg.grid_cols,
+                                        cfg.grid_rows, grid, steps,
+                                        (15 / 16, 15 / 32))
+    got = result.map_saliency.reshape(-1)
+    want = saliency.map_words(salient)
+    print(f"saliency samples: largest difference {np.max(np.abs(got - want))}")
+    assert np.all(np.abs(got - want) <= 64 + 0.02 * want)
+    got = result.map_edge.reshape(-1)
+    want = saliency.map_words(edges)
+    assert np.mean(np.abs(got - want)) < 64
+
+
+def test_grid_positions():
+    x0, fx = saliency.grid_positions(32, 2560, 5120, 256)
+    assert (x0[0], fx[0]) == (0, 0)
+    ideal = np.maximum(np.arange(32) * 8 - 0.1, 0)
+    assert np.all(np.abs(x0 + fx / 256 - ideal) < 0.01)
+    y0, fy = saliency.grid_positions(4, 256 * 200, 4096, 144)
+    assert y0.tolist() == [0, 142, 142, 142] and fy[1:].tolist() == [256] * 3
+
+
+def test_map_writes_order():
+    cfg = saliency.SaliencyConfig(grid_cols=5, grid_rows=3)
+    image = saliency.test_image(8, cfg)
+    result = saliency.view_fixed(image, image[..., 1], cfg)
+    writes = result.writes()
+    assert [vertex for vertex, _ in writes] == [0, 3, 6, 9, 12, 1, 4, 7, 10,
+                                                13, 2, 5, 8, 11, 14]
+    words = result.words()
+    assert all(words[vertex] == word for vertex, word in writes)
+
+
+def test_saliency_writers(build_dir):
+    from amv_model import hexfile
+    saliency.write_saliency_files(build_dir, 2)
+    _, apix = hexfile.read_words(build_dir / "apix.hex")
+    _, writes = hexfile.read_words(build_dir / "writes_right.hex")
+    assert len(apix) == 2 * 256 * 144 and len(writes) == 32 * 18
+    views = saliency.apix_views(apix, saliency.SaliencyConfig())
+    assert views[1][0].shape == (144, 256, 3)
+    saliency.write_fft_files(build_dir, 1)
+    _, expected = hexfile.read_words(build_dir / "fft_expected.hex")
+    assert len(expected) == sum(length * count for length, _, _, count
+                                in saliency.FFT_CASES)
+    saliency.write_phase_files(build_dir, 1, 256)
+    _, out = hexfile.read_words(build_dir / "phase_out.hex")
+    assert len(out) == 256
