@@ -3,8 +3,12 @@
 
 import os
 import sys
+from pathlib import Path
 
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from amv_model import analysis  # noqa: E402
 
 WIDTH = 256
 HEIGHT = 144
@@ -94,6 +98,18 @@ def frame_records(views, threshold, cap):
     return records
 
 
+def cross_check(number, views, threshold, cap, records):
+    """Stop unless the reference model gives the same records."""
+    cfg = analysis.AnalysisConfig(small=True, threshold=threshold, cap=cap)
+    model = [record.encode() for record in analysis.feature_stream(views[0], views[1], cfg)]
+    if model != records:
+        first = next((index for index, (a, b) in enumerate(zip(model, records)) if a != b),
+                     min(len(model), len(records)))
+        sys.exit("frame %d: model gives %d records, this generator %d, first difference at %d" %
+                 (number, len(model), len(records), first))
+    print("frame %d: model agrees on %d records" % (number, len(records)))
+
+
 def make_views(kind, rng):
     if kind == "noise":
         left = rng.integers(0, 256, (HEIGHT, WIDTH))
@@ -155,7 +171,10 @@ def main():
     table = []
     for number, (kind, threshold, cap, reset_at) in enumerate(frames):
         views = make_views(kind, rng)
-        records = [] if reset_at >= 0 else frame_records(views, threshold, cap)
+        records = frame_records(views, threshold, cap)
+        cross_check(number, views, threshold, cap, records)
+        if reset_at >= 0:
+            records = []
         features = sum(1 for word in records if not (word >> 291) & 1)
         print("frame %d: %s, threshold %d, cap %d, %d features, %d records" %
               (number, kind, threshold, cap, features, len(records)))

@@ -3,8 +3,12 @@
 
 import os
 import sys
+from pathlib import Path
 
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from amv_model import analysis  # noqa: E402
 
 TILE_ROWS = 9
 WIDTH = 256
@@ -97,6 +101,24 @@ def stream_frame(rows):
     return words
 
 
+def cross_check(number, words, cfg, left_out, right_out):
+    """Stop unless the reference model gives the same match streams."""
+    threshold, tolerance, shift, dmin, dmax = cfg
+    model_cfg = analysis.AnalysisConfig(small=True, match_threshold=threshold, tolerance=tolerance,
+                                        conf_shift=shift, disp_min=dmin, disp_max=dmax,
+                                        step_x=STEP, step_y=STEP)
+    records = [analysis.Feature.decode(word) for word in words]
+    for name, model, ours in zip(("left", "right"), analysis.match_streams(records, model_cfg),
+                                 (left_out, right_out)):
+        model = [record.encode() for record in model]
+        if model != ours:
+            first = next((index for index, (a, b) in enumerate(zip(model, ours)) if a != b),
+                         min(len(model), len(ours)))
+            sys.exit("frame %d: model gives %d %s records, this generator %d, first difference at %d" %
+                     (number, len(model), name, len(ours), first))
+    print("frame %d: model agrees on both streams" % number)
+
+
 def write_hex(path, header, words, digits):
     with open(path, "w") as handle:
         handle.write("// %s\n" % header)
@@ -116,6 +138,7 @@ def main():
         rows = make_frame(rng, density)
         left_out, right_out, matches = match_frame(rows, cfg)
         words = stream_frame(rows)
+        cross_check(number, words, cfg, left_out, right_out)
         print("frame %d: %d records in, %d matches" % (number, len(words), matches))
         table += [len(stream), len(words), len(left_all), len(left_out)]
         stream += words
