@@ -6,6 +6,11 @@ import sys
 
 import numpy as np
 
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+from amv_model import input as model  # noqa: E402
+
 # Table words per case, in the order the testbench reads them
 CASE_FIELDS = ("view_w", "view_h", "small", "step_x", "step_y", "grid_cols", "grid_rows",
                "recip_x", "recip_y", "first_pixel", "pixels", "first_record", "records",
@@ -13,71 +18,23 @@ CASE_FIELDS = ("view_w", "view_h", "small", "step_x", "step_y", "grid_cols", "gr
                "thumb_percent", "frames")
 
 
-def positions(count, step, size):
-    """Integer pixel, 8-bit fraction and clamped neighbour of every sample"""
-    index = np.arange(count, dtype=np.int64)
-    pos = np.clip((((2 * index + 1) * step) >> 1) - 2048, 0, 4096 * (size - 1))
-    whole = pos >> 12
-    return whole, (pos >> 4) & 255, np.minimum(whole + 1, size - 1)
-
-
-def analysis_image(view, step_x, step_y, width, height):
-    """Bilinear analysis image of one view as 8-bit R, G, B and luma"""
-    rows, cols = view.shape[:2]
-    i, f, i1 = positions(width, step_x, cols)
-    j, g, j1 = positions(height, step_y, rows)
-    across = (view[:, i, :] * (256 - f)[None, :, None] + view[:, i1, :] * f[None, :, None] + 8) >> 4
-    down = across[j, :, :] * (256 - g)[:, None, None] + across[j1, :, :] * g[:, None, None]
-    rgb = np.minimum((down + 8192) >> 14, 255)
-    luma = (77 * rgb[:, :, 0] + 150 * rgb[:, :, 1] + 29 * rgb[:, :, 2] + 128) >> 8
-    return rgb, luma
-
-
-def thumbnail(luma, cfg):
-    """Vertex samples of the left luma in row-major order"""
-    height, width = luma.shape
-    kx = (cfg["step_x"] * cfg["recip_x"] + 2048) >> 12
-    ky = (cfg["step_y"] * cfg["recip_y"] + 2048) >> 12
-    records = []
-    row = 0
-    for line in range(height):
-        if not (row < cfg["grid_rows"] and 65536 * row < (line + 1) * ky):
-            continue
-        col = 0
-        for pixel in range(width):
-            if col < cfg["grid_cols"] and 65536 * col < (pixel + 1) * kx:
-                records.append(int(luma[line, pixel]) | (col << 8) | (row << 16))
-                col += 1
-        row += 1
-    return records
-
-
 def frame_records(left, right, cfg):
-    width, height = (256, 144) if cfg["small"] else (512, 288)
-    images = [analysis_image(view, cfg["step_x"], cfg["step_y"], width, height)
-              for view in (left, right)]
-    records = []
-    for line in range(height):
-        for view, (rgb, luma) in enumerate(images):
-            word = (rgb[line, :, 2] | (rgb[line, :, 1] << 8) | (rgb[line, :, 0] << 16) |
-                    (luma[line, :] << 24) | (view << 34))
-            word = word.astype(np.int64)
-            if line == 0:
-                word[0] |= 1 << 32
-            word[-1] |= 1 << 33
-            records.extend(int(value) for value in word)
-    return records, thumbnail(images[0][1], cfg)
+    """Expected analysis pixels and thumbnail records of one frame"""
+    model_cfg = model.InputConfig(view_w=cfg["view_w"], view_h=cfg["view_h"],
+                                  small=bool(cfg["small"]), step_x=cfg["step_x"],
+                                  step_y=cfg["step_y"], grid_cols=cfg["grid_cols"],
+                                  grid_rows=cfg["grid_rows"], recip_x=cfg["recip_x"],
+                                  recip_y=cfg["recip_y"])
+    records = [int(word) for word in model.analysis_stream(left, right, model_cfg)]
+    left_luma = model.analysis_image(left, right, model_cfg)[0][1]
+    thumbs = [record.encode() for record in model.thumbnail(left_luma, model_cfg)]
+    return records, thumbs
 
 
 def frame_stream(left, right):
     """Frame stream words {eol, sof, 2'b0, R, G, B}, left row then right row"""
-    height, width = left.shape[:2]
-    line = np.concatenate([left, right], axis=1)
-    words = (line[:, :, 0] << 20) | (line[:, :, 1] << 10) | line[:, :, 2]
-    words = words.astype(np.int64)
-    words[:, -1] |= 1 << 33
-    words[0, 0] |= 1 << 32
-    return [int(value) for value in words.reshape(-1)]
+    stream = model.frame_stream(model.pixel_words(left), model.pixel_words(right))
+    return [pixel.encode() for pixel in stream]
 
 
 def make_view(rng, width, height, kind):
