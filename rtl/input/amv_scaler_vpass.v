@@ -481,8 +481,8 @@ module amv_scaler_vpass (
 
   // Pick the two rows, then difference, partial products, sum, clamp and luma
   assign v1_rows  = v1_view ? ring_rd_right : ring_rd_left;
-  assign v1_above = v1_rows[v1_slot*RING_W+:RING_W];
-  assign v1_below = v1_rows[v1_slot_below*RING_W+:RING_W];
+  assign v1_above = slot_word(v1_rows, v1_slot);
+  assign v1_below = slot_word(v1_rows, v1_slot_below);
 
   always @(posedge clk) begin
     v1_view <= line_view;
@@ -586,6 +586,18 @@ module amv_scaler_vpass (
       sc_done <= sc_pix_valid & sc_pix_ready & pix_out[PIX_LAST_BIT];
     end
   end
+
+  function [RING_W-1:0] slot_word;
+    input [3*RING_W-1:0] rows;
+    input [1:0] slot;
+    begin
+      case (slot)
+        2'd0: slot_word = rows[0+:RING_W];
+        2'd1: slot_word = rows[RING_W+:RING_W];
+        default: slot_word = rows[2*RING_W+:RING_W];
+      endcase
+    end
+  endfunction
 
   // Row number modulo 3 from its base-4 digit sum
   function [1:0] mod3;
