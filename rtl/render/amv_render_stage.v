@@ -1,0 +1,493 @@
+// Memory-to-memory render stage
+module amv_render_stage (
+    clk,
+    rst_n,
+    rs_start,
+    rs_set,
+    rs_frame,
+    rs_warp_slot,
+    rs_warp_valid,
+    rs_scratch,
+    rs_busy,
+    rs_done,
+    rs_sums_load,
+    rs_sum_emitted,
+    rs_sum_retired,
+    rs_sum_late,
+    rs_sum_early,
+    rs_sum_discard,
+    rs_cnt_late_inc,
+    rs_cnt_early_inc,
+    rs_late_event,
+    wf_arvalid,
+    wf_arready,
+    wf_araddr,
+    wf_arlen,
+    wf_rvalid,
+    tex_arvalid,
+    tex_arready,
+    tex_araddr,
+    tex_arlen,
+    tex_rvalid,
+    rd_rdata,
+    rd_rresp,
+    rd_rlast,
+    fw_awvalid,
+    fw_awready,
+    fw_awaddr,
+    fw_awlen,
+    fw_wvalid,
+    fw_wready,
+    fw_wdata,
+    fw_wstrb,
+    fw_bvalid,
+    fw_bresp
+);
+
+  `include "amv_sizes.vh"
+  `include "amv_axi.vh"
+  `include "amv_regs.vh"
+  `include "amv_if.vh"
+  `include "amv_render.vh"
+
+  parameter integer PANEL_W_MAX = AMV_PANEL_W_MAX;
+  parameter integer WINDOW_ADDR_W = 16;
+
+  localparam integer UNITS = AMV_RENDER_UNITS;
+  localparam integer SUM_W = AMV_SUM_COUNTER_W;
+  localparam integer HALF_W = SUM_W / 2;
+  localparam integer COUNT_W = 32;
+  localparam integer STEP_W = 3;
+  localparam integer GROUP_W = AMV_GROUP_DATA_W;
+  localparam integer LANES = AMV_GROUP_LANES;
+
+  // Register set words
+  localparam integer WORD_SIGMA2_DISP = ({16'd0, AMV_REG_SIGMA2_DISP} - {16'd0, AMV_REG_SHADOW_FIRST}) / 4;
+  localparam integer WORD_ZERO_CODE = ({16'd0, AMV_REG_ZERO_CODE} - {16'd0, AMV_REG_SHADOW_FIRST}) / 4;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Stage control
+  input wire rs_start;
+  input wire [AMV_SET_W-1:0] rs_set;
+  // Only the descriptor of the frame record is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [AMV_FRAME_W-1:0] rs_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [AMV_WARP_SLOT_W-1:0] rs_warp_slot;
+  input wire rs_warp_valid;
+  // The scratch area is 4 KB aligned
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [AMV_AXI_ADDR_W-1:0] rs_scratch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg rs_busy;
+  output reg rs_done;
+
+  // Frame sums and drop counts toward the registers
+  output reg rs_sums_load;
+  output reg [SUM_W-1:0] rs_sum_emitted;
+  output wire [SUM_W-1:0] rs_sum_retired;
+  output wire [SUM_W-1:0] rs_sum_late;
+  output wire [SUM_W-1:0] rs_sum_early;
+  output wire [SUM_W-1:0] rs_sum_discard;
+  output wire rs_cnt_late_inc;
+  output wire rs_cnt_early_inc;
+  output reg rs_late_event;
+
+  // Warp fetch read client
+  output wire wf_arvalid;
+  input wire wf_arready;
+  output wire [AMV_AXI_ADDR_W-1:0] wf_araddr;
+  output wire [AMV_AXI_LEN_W-1:0] wf_arlen;
+  input wire wf_rvalid;
+
+  // Texture read client
+  output wire tex_arvalid;
+  input wire tex_arready;
+  output wire [AMV_AXI_ADDR_W-1:0] tex_araddr;
+  output wire [AMV_AXI_LEN_W-1:0] tex_arlen;
+  input wire tex_rvalid;
+
+  // Read data, shared by both clients
+  input wire [AMV_AXI_DATA_W-1:0] rd_rdata;
+  input wire [1:0] rd_rresp;
+  input wire rd_rlast;
+
+  // Frame writer write client
+  output wire fw_awvalid;
+  input wire fw_awready;
+  output wire [AMV_AXI_ADDR_W-1:0] fw_awaddr;
+  output wire [AMV_AXI_LEN_W-1:0] fw_awlen;
+  output wire fw_wvalid;
+  input wire fw_wready;
+  output wire [AMV_AXI_DATA_W-1:0] fw_wdata;
+  output wire [AMV_AXI_STRB_W-1:0] fw_wstrb;
+  input wire fw_bvalid;
+  input wire [1:0] fw_bresp;
+
+  // Frame fields
+  wire [AMV_VIEW_X_W-1:0] cfg_view_w;
+  wire [AMV_VIEW_Y_W-1:0] cfg_view_h;
+  wire cfg_top_bottom;
+  wire [AMV_PANEL_X_W-1:0] cfg_panel_w;
+  wire [AMV_PANEL_Y_W-1:0] cfg_panel_h;
+  wire [15:0] cfg_lattice;
+  wire [15:0] cfg_sigma2_disp;
+  wire [AMV_OUT_DELAY_FIELD_W-1:0] cfg_margin;
+  wire [AMV_CHANNEL_W-1:0] cfg_zero_code;
+  wire [AMV_AXI_ADDR_W-1:0] cfg_in_addr;
+  wire [31:0] cfg_in_stride;
+  wire [AMV_AXI_ADDR_W-1:0] cfg_out_addr;
+  wire [31:0] cfg_out_stride;
+
+  // Frame control
+  reg frame_go;
+  reg seen_warp;
+  reg seen_texture;
+  reg seen_window;
+  reg seen_writer;
+  wire all_seen;
+
+  // Unit done pulses
+  wire wi_done;
+  wire tex_done;
+  wire win_frame_done;
+  wire fw_done;
+
+  // Texture stream
+  wire tex_valid;
+  wire tex_ready;
+  wire [AMV_VID_DATA_W-1:0] tex_data;
+
+  // Splat jobs
+  wire [UNITS-1:0] splat_valid;
+  wire [UNITS-1:0] splat_ready;
+  wire [UNITS*AMV_SPLAT_W-1:0] splat_data;
+
+  // Contribution groups
+  wire [UNITS-1:0] group_valid;
+  wire [UNITS-1:0] group_ready;
+  wire [UNITS*LANES-1:0] group_mask;
+  wire [UNITS*GROUP_W-1:0] group_data;
+  wire [UNITS*SUM_W-1:0] unit_weight_sum;
+
+  // Merged contributions
+  wire [UNITS-1:0] merged_valid;
+  wire [UNITS-1:0] merged_ready;
+  wire [UNITS*AMV_CONTRIB_W-1:0] merged_data;
+
+  // Window toward the normalizer
+  wire [AMV_PANEL_Y_W-1:0] win_retire_row;
+  wire retired_valid;
+  wire retired_ready;
+  wire [AMV_RSUM_W-1:0] retired_data;
+  // The drop counts are followed through their low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] win_count_late;
+  wire [31:0] win_count_early;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Normalized pixels
+  wire pixel_valid;
+  wire pixel_ready;
+  wire [AMV_VID_DATA_W-1:0] pixel_data;
+  wire pixel_sof;
+  wire pixel_eol;
+
+  // Emitted weight adder tree
+  reg [HALF_W:0] emit_low_pair_s1[0:1];
+  reg [HALF_W-1:0] emit_high_pair_s1[0:1];
+  reg [HALF_W+1:0] emit_low_s2;
+  reg [HALF_W-1:0] emit_high_s2;
+
+  // Drop counts
+  reg [STEP_W-1:0] late_seen;
+  reg [STEP_W-1:0] early_seen;
+  reg [COUNT_W-1:0] late_pending;
+  reg [COUNT_W-1:0] early_pending;
+  wire [STEP_W-1:0] late_step;
+  wire [STEP_W-1:0] early_step;
+
+  // Error flags are visible on the AXI port and are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tex_error;
+  wire fw_error;
+  wire [AMV_SET_W-1:0] unused_set;
+  wire [SUM_W-1:0] win_sum_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  integer unit;
+
+  // Decode the frame context
+  assign cfg_view_w = rs_set[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_W_LSB+:AMV_IN_SIZE_W_W];
+  assign cfg_view_h = rs_set[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_H_LSB+:AMV_IN_SIZE_H_W];
+  assign cfg_top_bottom = rs_set[32*AMV_WORD_IN_FORMAT+AMV_FMT_TOP_BOTTOM_BIT];
+  assign cfg_panel_w = rs_set[32*AMV_WORD_PANEL_SIZE+AMV_PANEL_SIZE_W_LSB+:AMV_PANEL_SIZE_W_W];
+  assign cfg_panel_h = rs_set[32*AMV_WORD_PANEL_SIZE+AMV_PANEL_SIZE_H_LSB+:AMV_PANEL_SIZE_H_W];
+  assign cfg_lattice = rs_set[32*AMV_WORD_LATTICE+:16];
+  assign cfg_sigma2_disp = rs_set[32*WORD_SIGMA2_DISP+:16];
+  assign cfg_margin = rs_set[32*AMV_WORD_OUT_DELAY+AMV_OUT_DELAY_MARGIN_LSB+:AMV_OUT_DELAY_FIELD_W];
+  assign cfg_zero_code = rs_set[32*WORD_ZERO_CODE+:AMV_CHANNEL_W];
+  assign cfg_in_addr = rs_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_ADDR_LSB+:AMV_AXI_ADDR_W];
+  assign cfg_in_stride = rs_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_STRIDE_LSB+:32];
+  assign cfg_out_addr = rs_frame[AMV_FRAME_DESC_LSB+AMV_DESC_OUT_ADDR_LSB+:AMV_AXI_ADDR_W];
+  assign cfg_out_stride = rs_frame[AMV_FRAME_DESC_LSB+AMV_DESC_OUT_STRIDE_LSB+:32];
+  assign unused_set = rs_set;
+
+  // Start every unit a cycle after the stage start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_go <= 1'b0;
+      rs_busy <= 1'b0;
+      rs_done <= 1'b0;
+      rs_sums_load <= 1'b0;
+      seen_warp <= 1'b0;
+      seen_texture <= 1'b0;
+      seen_window <= 1'b0;
+      seen_writer <= 1'b0;
+    end else begin
+      frame_go <= rs_start & ~rs_busy;
+      rs_done <= 1'b0;
+      rs_sums_load <= 1'b0;
+      if (rs_start && !rs_busy) begin
+        rs_busy <= 1'b1;
+      end
+      if (frame_go) begin
+        seen_warp <= 1'b0;
+        seen_texture <= 1'b0;
+        seen_window <= 1'b0;
+        seen_writer <= 1'b0;
+      end else begin
+        seen_warp <= seen_warp | wi_done;
+        seen_texture <= seen_texture | tex_done;
+        seen_window <= seen_window | win_frame_done;
+        seen_writer <= seen_writer | fw_done;
+      end
+      if (rs_busy && !frame_go && all_seen) begin
+        rs_busy <= 1'b0;
+        rs_done <= 1'b1;
+        rs_sums_load <= 1'b1;
+      end
+    end
+  end
+
+  assign all_seen = seen_warp & seen_texture & seen_window & seen_writer;
+
+  // Texture rows of the rendered frame
+  amv_frame_fetch u_texture (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ff_start     (frame_go),
+      .ff_addr      (cfg_in_addr),
+      .ff_stride    (cfg_in_stride),
+      .ff_view_w    (cfg_view_w),
+      .ff_view_h    (cfg_view_h),
+      .ff_top_bottom(cfg_top_bottom),
+      .ff_done      (tex_done),
+      .ff_error     (tex_error),
+      .ff_arvalid   (tex_arvalid),
+      .ff_arready   (tex_arready),
+      .ff_araddr    (tex_araddr),
+      .ff_arlen     (tex_arlen),
+      .ff_rvalid    (tex_rvalid),
+      .ff_rdata     (rd_rdata),
+      .ff_rresp     (rd_rresp),
+      .ff_out_valid (tex_valid),
+      .ff_out_ready (tex_ready),
+      .ff_out_data  (tex_data),
+      .ff_out_sof   (),
+      .ff_out_eol   ()
+  );
+
+  // Warp fetch and interpolation
+  amv_warp_interp #(
+      .INLINE(0)
+  ) u_warp_interp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wi_start     (frame_go),
+      .wi_set       (rs_set),
+      .wi_warp_slot (rs_warp_slot),
+      .wi_warp_valid(rs_warp_valid),
+      .wi_scratch   (rs_scratch[AMV_AXI_ADDR_W-1:12]),
+      .wi_retire_row(win_retire_row),
+      .wi_done      (wi_done),
+      .tex_valid    (tex_valid),
+      .tex_ready    (tex_ready),
+      .tex_data     (tex_data),
+      .splat_valid  (splat_valid),
+      .splat_ready  (splat_ready),
+      .splat_data   (splat_data),
+      .rd_arvalid   (wf_arvalid),
+      .rd_arready   (wf_arready),
+      .rd_araddr    (wf_araddr),
+      .rd_arlen     (wf_arlen),
+      .rd_rvalid    (wf_rvalid),
+      .rd_rdata     (rd_rdata),
+      .rd_rresp     (rd_rresp),
+      .rd_rlast     (rd_rlast)
+  );
+
+  // Render units and their caches
+  genvar index;
+  generate
+    for (index = 0; index < UNITS; index = index + 1) begin : g_unit
+      amv_ewa_unit u_ewa (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .ewa_frame_start(frame_go),
+          .ewa_panel_w    (cfg_panel_w),
+          .ewa_panel_h    (cfg_panel_h),
+          .ewa_lattice    (cfg_lattice),
+          .ewa_sigma2_disp(cfg_sigma2_disp),
+          .ewa_in_valid   (splat_valid[index]),
+          .ewa_in_ready   (splat_ready[index]),
+          .ewa_in_data    (splat_data[index*AMV_SPLAT_W+:AMV_SPLAT_W]),
+          .ewa_out_valid  (group_valid[index]),
+          .ewa_out_ready  (group_ready[index]),
+          .ewa_out_mask   (group_mask[index*LANES+:LANES]),
+          .ewa_out_data   (group_data[index*GROUP_W+:GROUP_W]),
+          .ewa_weight_sum (unit_weight_sum[index*SUM_W+:SUM_W])
+      );
+
+      amv_l1_cache u_l1 (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .l1_in_valid (group_valid[index]),
+          .l1_in_ready (group_ready[index]),
+          .l1_in_mask  (group_mask[index*LANES+:LANES]),
+          .l1_in_data  (group_data[index*GROUP_W+:GROUP_W]),
+          .l1_out_valid(merged_valid[index]),
+          .l1_out_ready(merged_ready[index]),
+          .l1_out_data (merged_data[index*AMV_CONTRIB_W+:AMV_CONTRIB_W]),
+          .l1_level    ()
+      );
+    end
+  endgenerate
+
+  // Sliding window, throttled by the retire row
+  amv_window #(
+      .PANEL_W_MAX(PANEL_W_MAX),
+      .ADDR_W     (WINDOW_ADDR_W)
+  ) u_window (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_panel_w     (cfg_panel_w),
+      .cfg_panel_h     (cfg_panel_h),
+      .cfg_m2m         (1'b1),
+      .cfg_margin      (cfg_margin),
+      .win_frame_start (frame_go),
+      .win_retire_grant(1'b0),
+      .win_discard     (1'b0),
+      .win_discard_done(),
+      .win_frame_done  (win_frame_done),
+      .win_retire_row  (win_retire_row),
+      .win_in_valid    (merged_valid),
+      .win_in_ready    (merged_ready),
+      .win_in_data     (merged_data),
+      .win_out_valid   (retired_valid),
+      .win_out_ready   (retired_ready),
+      .win_out_data    (retired_data),
+      .win_sum_in      (win_sum_in),
+      .win_sum_retired (rs_sum_retired),
+      .win_sum_late    (rs_sum_late),
+      .win_sum_early   (rs_sum_early),
+      .win_sum_discard (rs_sum_discard),
+      .win_count_late  (win_count_late),
+      .win_count_early (win_count_early)
+  );
+
+  // Normalize retired pixels
+  amv_normalize u_normalize (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_zero_code (cfg_zero_code),
+      .norm_in_valid (retired_valid),
+      .norm_in_ready (retired_ready),
+      .norm_in_data  (retired_data),
+      .norm_out_valid(pixel_valid),
+      .norm_out_ready(pixel_ready),
+      .norm_out_data (pixel_data),
+      .norm_out_sof  (pixel_sof),
+      .norm_out_eol  (pixel_eol)
+  );
+
+  // Write the panel frame
+  amv_frame_writer u_writer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fw_start   (frame_go),
+      .fw_addr    (cfg_out_addr),
+      .fw_stride  (cfg_out_stride),
+      .fw_panel_w (cfg_panel_w),
+      .fw_panel_h (cfg_panel_h),
+      .fw_in_valid(pixel_valid),
+      .fw_in_ready(pixel_ready),
+      .fw_in_data (pixel_data),
+      .fw_in_sof  (pixel_sof),
+      .fw_in_eol  (pixel_eol),
+      .aw_valid   (fw_awvalid),
+      .aw_ready   (fw_awready),
+      .aw_addr    (fw_awaddr),
+      .aw_len     (fw_awlen),
+      .w_valid    (fw_wvalid),
+      .w_ready    (fw_wready),
+      .w_data     (fw_wdata),
+      .w_strb     (fw_wstrb),
+      .b_valid    (fw_bvalid),
+      .b_resp     (fw_bresp),
+      .fw_done    (fw_done),
+      .fw_error   (fw_error)
+  );
+
+  // Add the four emitted sums in 24-bit halves, the carries a stage later
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (unit = 0; unit < 2; unit = unit + 1) begin
+        emit_low_pair_s1[unit] <= {(HALF_W + 1) {1'b0}};
+        emit_high_pair_s1[unit] <= {HALF_W{1'b0}};
+      end
+      emit_low_s2 <= {(HALF_W + 2) {1'b0}};
+      emit_high_s2 <= {HALF_W{1'b0}};
+      rs_sum_emitted <= {SUM_W{1'b0}};
+    end else begin
+      for (unit = 0; unit < 2; unit = unit + 1) begin
+        emit_low_pair_s1[unit] <= {1'b0, unit_weight_sum[2*unit*SUM_W+:HALF_W]} +
+            {1'b0, unit_weight_sum[(2*unit+1)*SUM_W+:HALF_W]};
+        emit_high_pair_s1[unit] <= unit_weight_sum[2*unit*SUM_W+HALF_W+:HALF_W] +
+            unit_weight_sum[(2*unit+1)*SUM_W+HALF_W+:HALF_W];
+      end
+      emit_low_s2 <= {1'b0, emit_low_pair_s1[0]} + {1'b0, emit_low_pair_s1[1]};
+      emit_high_s2 <= emit_high_pair_s1[0] + emit_high_pair_s1[1];
+      rs_sum_emitted <= {emit_high_s2 + {{(HALF_W - 2) {1'b0}}, emit_low_s2[HALF_W+1:HALF_W]},
+                         emit_low_s2[HALF_W-1:0]};
+    end
+  end
+
+  // Pass drop counts on one at a time. The window adds at most four a cycle, so the low three bits
+  // of its count give the step exactly.
+  assign late_step = win_count_late[STEP_W-1:0] - late_seen;
+  assign early_step = win_count_early[STEP_W-1:0] - early_seen;
+  assign rs_cnt_late_inc = |late_pending;
+  assign rs_cnt_early_inc = |early_pending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_seen <= {STEP_W{1'b0}};
+      early_seen <= {STEP_W{1'b0}};
+      late_pending <= {COUNT_W{1'b0}};
+      early_pending <= {COUNT_W{1'b0}};
+      rs_late_event <= 1'b0;
+    end else begin
+      late_seen <= frame_go ? {STEP_W{1'b0}} : win_count_late[STEP_W-1:0];
+      early_seen <= frame_go ? {STEP_W{1'b0}} : win_count_early[STEP_W-1:0];
+      late_pending <= late_pending + {{(COUNT_W - STEP_W) {1'b0}}, late_step} -
+          {{(COUNT_W - 1) {1'b0}}, rs_cnt_late_inc};
+      early_pending <= early_pending + {{(COUNT_W - STEP_W) {1'b0}}, early_step} -
+          {{(COUNT_W - 1) {1'b0}}, rs_cnt_early_inc};
+      rs_late_event <= (late_step != {STEP_W{1'b0}}) | (early_step != {STEP_W{1'b0}});
+    end
+  end
+
+endmodule
