@@ -1,0 +1,32 @@
+// Render stage checker bind
+
+bind amv_render_stage amv_render_stage_checker u_render_stage_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rs_start      (rs_start),
+    .rs_busy       (rs_busy),
+    .rs_done       (rs_done),
+    .rs_sums_load  (rs_sums_load),
+    .rs_sum_emitted(rs_sum_emitted),
+    .rs_sum_retired(rs_sum_retired),
+    .rs_sum_late   (rs_sum_late),
+    .rs_sum_early  (rs_sum_early),
+    .rs_sum_discard(rs_sum_discard),
+    .win_sum_in    (win_sum_in),
+    .wf_arvalid    (wf_arvalid),
+    .tex_arvalid   (tex_arvalid),
+    .fw_awvalid    (fw_awvalid),
+    .fw_wvalid     (fw_wvalid),
+    .tex_valid     (tex_valid),
+    .tex_ready     (tex_ready),
+    .tex_data      (tex_data),
+    .retired_valid (retired_valid),
+    .retired_ready (retired_ready),
+    .retired_data  (retired_data),
+    .pixel_valid   (pixel_valid),
+    .pixel_ready   (pixel_ready),
+    .pixel_record  ({pixel_eol, pixel_sof, pixel_data}),
+    .merged_valid  (merged_valid),
+    .merged_ready  (merged_ready),
+    .merged_data   (merged_data)
+);
