@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+"""Stimulus and expected frames for the render stage test."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from amv_model import clips, render, warp_interp  # noqa: E402
+from amv_model.warp_interp import WarpConfig  # noqa: E402
+
+SEED = 11
+VIEW_W = 320
+VIEW_H = 180
+GRID_W = 32
+GRID_H = 18
+PANEL_W = 640
+PANEL_H = 360
+MARGIN = 20
+SIGMA2_DISP = 351
+ZERO_CODE = 0x155
+LATTICE = render.Lattice(a=1, b=3, c=2, n=9)
+
+SCRATCH = 0x1_0000_0000
+IN_ADDR = 0x0_2000_0000
+IN_STRIDE = 2 * VIEW_W * 4 + 128
+OUT_ADDR = 0x0_4000_0000
+OUT_STRIDE = PANEL_W * 4 + 256
+
+WORD_IN_FORMAT = 1
+WORD_ZERO_CODE = 30
+
+
+def fixed(value, frac):
+    return int(round(value * (1 << frac)))
+
+
+def config(positions, sources, baseline, slot):
+    return WarpConfig(
+        width=VIEW_W, height=VIEW_H, grid_cols=GRID_W, grid_rows=GRID_H,
+        recip_x=min(fixed((GRID_W - 1) / VIEW_W, 16), 0xFFFF),
+        recip_y=min(fixed((GRID_H - 1) / VIEW_H, 16), 0xFFFF),
+        views=len(positions), baseline=fixed(baseline, 12),
+        positions=[fixed(p, 12) for p in positions], sources=list(sources),
+        step_x=fixed(PANEL_W / VIEW_W, 12), step_y=fixed(PANEL_H / VIEW_H, 12),
+        margin=MARGIN, scratch=SCRATCH, slot=slot)
+
+
+def register_set(cfg):
+    lattice = LATTICE.a | LATTICE.b << 4 | LATTICE.c << 8 | LATTICE.n << 12
+    words = cfg.register_set({
+        "PANEL_SIZE": PANEL_W | PANEL_H << 16,
+        "LATTICE": lattice,
+        "SIGMA2_DISP": SIGMA2_DISP,
+    })
+    words[WORD_IN_FORMAT] = 0
+    words[WORD_ZERO_CODE] = ZERO_CODE
+    return words
+
+
+def random_warp(rng, spread_x, spread_y):
+    """Displacements [problem, column, row] in view pixels: a tilt plus noise."""
+    warp = np.zeros((4, GRID_W, GRID_H))
+    cols = np.linspace(-1.0, 1.0, GRID_W)[:, None]
+    rows = np.linspace(-1.0, 1.0, GRID_H)[None, :]
+    for problem in range(4):
+        spread = spread_x if problem % 2 == 0 else spread_y
+        tilt = rng.uniform(-spread, spread, size=2)
+        warp[problem] = tilt[0] * cols + tilt[1] * rows
+        warp[problem] += rng.uniform(-spread / 4, spread / 4, size=(GRID_W, GRID_H))
+    return warp
+
+
+def view_pair(source):
+    left = clips.source_frames(source, 1)[0]
+    right = clips.right_view(left, clips.Shift())
+    packed = clips.pack_frame(left, right).astype(np.int64)
+    return packed[:, :VIEW_W], packed[:, VIEW_W:], packed
+
+
+def write_hex(path, words, header, width=32):
+    digits = (width + 3) // 4
+    lines = [f"// {header}"] + [f"{int(word):0{digits}x}" for word in words]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def pixel_words(codes):
+    """{2'b0, R, G, B} words of a (rows, 3 x width) code array."""
+    codes = np.asarray(codes, dtype=np.int64).reshape(PANEL_H, PANEL_W, 3)
+    return (codes[..., 0] << 20 | codes[..., 1] << 10 | codes[..., 2]).ravel()
+
+
+def write_case(out, index, case, rng):
+    cfg = case["cfg"]
+    valid = case["valid"]
+    displacement = random_warp(rng, *case["spread"])
+    words = warp_interp.warp_words(displacement)
+    left, right, packed = view_pair(case["source"])
+
+    # Bit-accurate path
+    jobs = warp_interp.interpolate(cfg, words if valid else None, left, right, valid=valid)
+    ctx = render.RenderContext(PANEL_W, PANEL_H, LATTICE, SIGMA2_DISP, ZERO_CODE)
+    flat = [job for unit in jobs for job in unit]
+    weight, value, emitted = render.render_fixed(flat, ctx)
+    codes = render.normalize_fixed(weight, value, ZERO_CODE)
+
+    # Float64 EWA of the same warp words
+    if valid:
+        clamped = np.vectorize(warp_interp.clamp_word)(words)
+        float_disp = clamped.astype(float) / 4096.0
+    else:
+        float_disp = np.zeros_like(displacement)
+    splats = warp_interp.float_splats(cfg, float_disp, left, right)
+    float_weight, float_value = render.render_float(
+        splats, PANEL_W, PANEL_H, LATTICE, SIGMA2_DISP / 256.0)
+    float_codes = render.normalize_float(float_weight, float_value, ZERO_CODE)
+    model_share = render.compare_frames(codes, float_codes)
+
+    prefix = out / f"case{index}"
+    context = [IN_ADDR >> 32, IN_ADDR & 0xFFFF_FFFF, IN_STRIDE,
+               OUT_ADDR >> 32, OUT_ADDR & 0xFFFF_FFFF, OUT_STRIDE,
+               cfg.slot, int(valid), SCRATCH >> 32, SCRATCH & 0xFFFF_FFFF,
+               emitted >> 32, emitted & 0xFFFF_FFFF, case["reset_after"]]
+    write_hex(Path(f"{prefix}_ctx.hex"), context,
+              "input address hi lo, stride, output address hi lo, stride, warp slot, "
+              "valid, scratch hi lo, emitted weight hi lo, reset after cycles")
+    write_hex(Path(f"{prefix}_set.hex"), register_set(cfg), "shadow word 0 to 30")
+    write_hex(Path(f"{prefix}_input.hex"), packed.ravel(), "side-by-side frame, row by row")
+    for problem in range(4):
+        column_words = np.zeros((GRID_W, warp_interp.ROW_WORDS), dtype=np.int64)
+        column_words[:, :GRID_H] = words[problem]
+        write_hex(Path(f"{prefix}_warp{problem}.hex"), column_words.ravel(),
+                  f"problem {problem}, 112 words a column")
+    write_hex(Path(f"{prefix}_expected.hex"), pixel_words(codes), "bit-accurate panel frame")
+    write_hex(Path(f"{prefix}_float.hex"), pixel_words(float_codes), "float64 EWA panel frame")
+    print(f"gen: case {index} {case['name']}: {case['source']}, warp "
+          f"{'valid' if valid else 'absent'}, {[len(unit) for unit in jobs]} jobs per unit, "
+          f"emitted weight {emitted}, model within 2 codes of float64 "
+          f"{100.0 * model_share.share:.3f}%", flush=True)
+
+
+def main():
+    out = Path(sys.argv[1])
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(SEED)
+    nine = [i / 8 for i in range(9)]
+    sources = [0, 0, 0, 0, 0, 1, 1, 1, 1]
+    extrapolated = [-0.5, 0.0, 0.25, 0.5, 1.0, 0.5, 0.75, 1.0, 1.5]
+    cases = [
+        dict(name="warp", source="testsrc2", valid=True, spread=(6.0, 3.0), reset_after=0,
+             cfg=config(nine, sources, 1.0, 1)),
+        dict(name="absent", source="mandelbrot", valid=False, spread=(6.0, 3.0), reset_after=0,
+             cfg=config(nine, sources, 1.0, 0)),
+        dict(name="twice_baseline", source="smptehdbars", valid=True, spread=(6.0, 1.5),
+             reset_after=150000, cfg=config(extrapolated, sources, 2.0, 2)),
+    ]
+    for index, case in enumerate(cases):
+        write_case(out, index, case, rng)
+    (out / "cases.txt").write_text(f"{len(cases)}\n")
+    print(f"gen: {len(cases)} cases written to {out}")
+
+
+if __name__ == "__main__":
+    main()

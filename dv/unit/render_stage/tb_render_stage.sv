@@ -1,0 +1,582 @@
+// Render stage testbench
+`timescale 1ns / 1ps
+
+module tb_render_stage;
+
+  `include "amv_axi.vh"
+
+  localparam int PANEL_W = 640;
+  localparam int PANEL_H = 360;
+  localparam int VIEW_W = 320;
+  localparam int VIEW_H = 180;
+  localparam int PIXELS = PANEL_W * PANEL_H;
+  localparam int SET_WORDS = 31;
+  localparam int CONTEXT_WORDS = 13;
+  localparam int COLUMN_WORDS = 32 * 112;
+  localparam int FRAME_CYCLES_MAX = 4000000;
+  localparam int TOLERANCE = 2;
+  localparam int SHARE_TARGET_PPM = 990000;
+  localparam int LIST_MAX = 10;
+  localparam logic [31:0] SENTINEL = 32'hDEAD_BEEF;
+  localparam logic [39:0] WARP_BASE = 40'h270_0000;
+  localparam logic [39:0] SLOT_BYTES = 40'h5_4000;
+  localparam logic [39:0] PROBLEM_BYTES = 40'h1_5000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  // Stage control
+  logic start = 1'b0;
+  logic [991:0] set_words = '0;
+  logic [157:0] frame_record = '0;
+  logic [1:0] warp_slot = '0;
+  logic warp_valid = 1'b0;
+  logic [39:0] scratch = '0;
+  logic busy;
+  logic done;
+  logic sums_load;
+  logic [47:0] sum_emitted;
+  logic [47:0] sum_retired;
+  logic [47:0] sum_late;
+  logic [47:0] sum_early;
+  logic [47:0] sum_discard;
+  logic cnt_late_inc;
+  logic cnt_early_inc;
+  logic late_event;
+
+  // Read clients
+  logic wf_arvalid;
+  logic [39:0] wf_araddr;
+  logic [7:0] wf_arlen;
+  logic tex_arvalid;
+  logic [39:0] tex_araddr;
+  logic [7:0] tex_arlen;
+  logic [AMV_RD_CLIENTS-1:0] cl_arready;
+  logic [AMV_RD_CLIENTS-1:0] cl_rvalid;
+  logic [AMV_RD_CLIENTS-1:0] cl_rerror;
+  logic [255:0] cl_rdata;
+  logic [1:0] cl_rresp;
+  logic cl_rlast;
+
+  // Write client
+  logic fw_awvalid;
+  logic [39:0] fw_awaddr;
+  logic [7:0] fw_awlen;
+  logic fw_wvalid;
+  logic [255:0] fw_wdata;
+  logic [31:0] fw_wstrb;
+  logic [AMV_WR_CLIENTS-1:0] cl_awready;
+  logic [AMV_WR_CLIENTS-1:0] cl_wready;
+  logic [AMV_WR_CLIENTS-1:0] cl_bvalid;
+  logic [AMV_WR_CLIENTS-1:0] cl_werror;
+  logic [1:0] cl_bresp;
+
+  // Memory side
+  logic m_arvalid;
+  logic m_arready;
+  logic [3:0] m_arid;
+  logic [39:0] m_araddr;
+  logic [7:0] m_arlen;
+  logic m_rvalid;
+  logic m_rready;
+  logic [3:0] m_rid;
+  logic [255:0] m_rdata;
+  logic [1:0] m_rresp;
+  logic m_rlast;
+  logic m_awvalid;
+  logic m_awready;
+  logic [3:0] m_awid;
+  logic [39:0] m_awaddr;
+  logic [7:0] m_awlen;
+  logic m_wvalid;
+  logic m_wready;
+  logic [255:0] m_wdata;
+  logic [31:0] m_wstrb;
+  logic m_wlast;
+  logic m_bvalid;
+  logic m_bready;
+  logic [3:0] m_bid;
+  logic [1:0] m_bresp;
+
+  // Case data
+  logic [31:0] context_words[CONTEXT_WORDS];
+  logic [31:0] expected[$];
+  logic [31:0] reference[$];
+  logic [47:0] expected_emitted;
+  logic [39:0] out_addr;
+  logic [31:0] out_stride;
+
+  // Results
+  int cycle;
+  int frame_begin;
+  int late_base;
+  int early_base;
+  int event_base;
+  int errors;
+  int done_count;
+  int sums_count;
+  int late_pulses;
+  int early_pulses;
+  int late_events;
+  logic [47:0] got_emitted;
+  logic [47:0] got_retired;
+  logic [47:0] got_late;
+  logic [47:0] got_early;
+  logic [47:0] got_discard;
+  int frame_cycles[$];
+  string frame_names[$];
+  int share_ppm[$];
+
+  always #0.833 clk = ~clk;
+
+  amv_render_stage #(
+      .PANEL_W_MAX  (PANEL_W),
+      .WINDOW_ADDR_W(13)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rs_start        (start),
+      .rs_set          (set_words),
+      .rs_frame        (frame_record),
+      .rs_warp_slot    (warp_slot),
+      .rs_warp_valid   (warp_valid),
+      .rs_scratch      (scratch),
+      .rs_busy         (busy),
+      .rs_done         (done),
+      .rs_sums_load    (sums_load),
+      .rs_sum_emitted  (sum_emitted),
+      .rs_sum_retired  (sum_retired),
+      .rs_sum_late     (sum_late),
+      .rs_sum_early    (sum_early),
+      .rs_sum_discard  (sum_discard),
+      .rs_cnt_late_inc (cnt_late_inc),
+      .rs_cnt_early_inc(cnt_early_inc),
+      .rs_late_event   (late_event),
+      .wf_arvalid      (wf_arvalid),
+      .wf_arready      (cl_arready[AMV_RID_WARP_FETCH]),
+      .wf_araddr       (wf_araddr),
+      .wf_arlen        (wf_arlen),
+      .wf_rvalid       (cl_rvalid[AMV_RID_WARP_FETCH]),
+      .tex_arvalid     (tex_arvalid),
+      .tex_arready     (cl_arready[AMV_RID_TEXTURE]),
+      .tex_araddr      (tex_araddr),
+      .tex_arlen       (tex_arlen),
+      .tex_rvalid      (cl_rvalid[AMV_RID_TEXTURE]),
+      .rd_rdata        (cl_rdata),
+      .rd_rresp        (cl_rresp),
+      .rd_rlast        (cl_rlast),
+      .fw_awvalid      (fw_awvalid),
+      .fw_awready      (cl_awready[AMV_WID_FRAME_WRITER]),
+      .fw_awaddr       (fw_awaddr),
+      .fw_awlen        (fw_awlen),
+      .fw_wvalid       (fw_wvalid),
+      .fw_wready       (cl_wready[AMV_WID_FRAME_WRITER]),
+      .fw_wdata        (fw_wdata),
+      .fw_wstrb        (fw_wstrb),
+      .fw_bvalid       (cl_bvalid[AMV_WID_FRAME_WRITER]),
+      .fw_bresp        (cl_bresp)
+  );
+
+  amv_axi_rd_arb u_rd_arb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cl_arvalid({{(AMV_RD_CLIENTS - 2) {1'b0}}, tex_arvalid, wf_arvalid}),
+      .cl_arready(cl_arready),
+      .cl_araddr ({{(AMV_RD_CLIENTS - 2) {40'd0}}, tex_araddr, wf_araddr}),
+      .cl_arlen  ({{(AMV_RD_CLIENTS - 2) {8'd0}}, tex_arlen, wf_arlen}),
+      .cl_rvalid (cl_rvalid),
+      .cl_rdata  (cl_rdata),
+      .cl_rresp  (cl_rresp),
+      .cl_rlast  (cl_rlast),
+      .cl_error  (cl_rerror),
+      .m_arvalid (m_arvalid),
+      .m_arready (m_arready),
+      .m_arid    (m_arid),
+      .m_araddr  (m_araddr),
+      .m_arlen   (m_arlen),
+      .m_rvalid  (m_rvalid),
+      .m_rready  (m_rready),
+      .m_rid     (m_rid),
+      .m_rdata   (m_rdata),
+      .m_rresp   (m_rresp),
+      .m_rlast   (m_rlast)
+  );
+
+  amv_axi_wr_arb u_wr_arb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cl_awvalid({{(AMV_WR_CLIENTS - 1) {1'b0}}, fw_awvalid}),
+      .cl_awready(cl_awready),
+      .cl_awaddr ({{(AMV_WR_CLIENTS - 1) {40'd0}}, fw_awaddr}),
+      .cl_awlen  ({{(AMV_WR_CLIENTS - 1) {8'd0}}, fw_awlen}),
+      .cl_wvalid ({{(AMV_WR_CLIENTS - 1) {1'b0}}, fw_wvalid}),
+      .cl_wready (cl_wready),
+      .cl_wdata  ({{(AMV_WR_CLIENTS - 1) {256'd0}}, fw_wdata}),
+      .cl_wstrb  ({{(AMV_WR_CLIENTS - 1) {32'd0}}, fw_wstrb}),
+      .cl_bvalid (cl_bvalid),
+      .cl_bresp  (cl_bresp),
+      .cl_error  (cl_werror),
+      .m_awvalid (m_awvalid),
+      .m_awready (m_awready),
+      .m_awid    (m_awid),
+      .m_awaddr  (m_awaddr),
+      .m_awlen   (m_awlen),
+      .m_wvalid  (m_wvalid),
+      .m_wready  (m_wready),
+      .m_wdata   (m_wdata),
+      .m_wstrb   (m_wstrb),
+      .m_wlast   (m_wlast),
+      .m_bvalid  (m_bvalid),
+      .m_bready  (m_bready),
+      .m_bid     (m_bid),
+      .m_bresp   (m_bresp)
+  );
+
+  // The DRAM shares the stage reset and so stands in for the port guard
+  amv_axi_dram #(
+      .NAME("dram")
+  ) dram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_awid),
+      .awaddr (m_awaddr),
+      .awlen  (m_awlen),
+      .awsize (3'd5),
+      .awburst(2'd1),
+      .awcache(4'b0011),
+      .awprot (3'd0),
+      .awvalid(m_awvalid),
+      .awready(m_awready),
+      .wdata  (m_wdata),
+      .wstrb  (m_wstrb),
+      .wlast  (m_wlast),
+      .wvalid (m_wvalid),
+      .wready (m_wready),
+      .bid    (m_bid),
+      .bresp  (m_bresp),
+      .bvalid (m_bvalid),
+      .bready (m_bready),
+      .arid   (m_arid),
+      .araddr (m_araddr),
+      .arlen  (m_arlen),
+      .arsize (3'd5),
+      .arburst(2'd1),
+      .arcache(4'b0011),
+      .arprot (3'd0),
+      .arvalid(m_arvalid),
+      .arready(m_arready),
+      .rid    (m_rid),
+      .rdata  (m_rdata),
+      .rresp  (m_rresp),
+      .rlast  (m_rlast),
+      .rvalid (m_rvalid),
+      .rready (m_rready)
+  );
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - frame_begin > FRAME_CYCLES_MAX) begin
+      $fatal(1, "watchdog: frame not done after %0d cycles, %0d write beats", cycle - frame_begin,
+             dram.w_beats);
+    end
+    if ((cycle - frame_begin) % 200000 == 199999) begin
+      $display("[%0d] %0d cycles into the frame, %0d read beats and %0d write beats so far", cycle,
+               cycle - frame_begin + 1, dram.r_beats, dram.w_beats);
+    end
+  end
+
+  // Record done pulses, sums and drop counts
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (done) done_count <= done_count + 1;
+      if (cnt_late_inc) late_pulses <= late_pulses + 1;
+      if (cnt_early_inc) early_pulses <= early_pulses + 1;
+      if (late_event) late_events <= late_events + 1;
+      if (sums_load) begin
+        sums_count  <= sums_count + 1;
+        got_emitted <= sum_emitted;
+        got_retired <= sum_retired;
+        got_late    <= sum_late;
+        got_early   <= sum_early;
+        got_discard <= sum_discard;
+      end
+    end
+  end
+
+  // Read a hex file with a one-line header
+  task automatic read_hex(input string path, ref logic [31:0] words[$]);
+    int fd;
+    string header;
+    logic [31:0] value;
+    words.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    void'($fgets(header, fd));
+    while ($fscanf(fd, "%h", value) == 1) words.push_back(value);
+    $fclose(fd);
+  endtask
+
+  // Place one case in memory and on the stage inputs
+  task automatic load_case(input string dir, input int index);
+    logic [31:0] words[$];
+    logic [39:0] in_addr;
+    logic [31:0] in_stride;
+    logic [39:0] region;
+    string prefix;
+
+    prefix = $sformatf("%s/case%0d", dir, index);
+    read_hex({prefix, "_ctx.hex"}, words);
+    if (words.size() != CONTEXT_WORDS) $fatal(1, "%s_ctx.hex holds %0d words", prefix, words.size());
+    foreach (words[i]) context_words[i] = words[i];
+    in_addr = {context_words[0][7:0], context_words[1]};
+    in_stride = context_words[2];
+    out_addr = {context_words[3][7:0], context_words[4]};
+    out_stride = context_words[5];
+    warp_slot = context_words[6][1:0];
+    warp_valid = context_words[7][0];
+    scratch = {context_words[8][7:0], context_words[9]};
+    expected_emitted = {context_words[10][15:0], context_words[11]};
+
+    read_hex({prefix, "_set.hex"}, words);
+    if (words.size() != SET_WORDS) $fatal(1, "%s_set.hex holds %0d words", prefix, words.size());
+    set_words = '0;
+    foreach (words[i]) set_words[32*i+:32] = words[i];
+    frame_record = '0;
+    frame_record[39:0] = in_addr;
+    frame_record[71:40] = in_stride;
+    frame_record[111:72] = out_addr;
+    frame_record[143:112] = out_stride;
+
+    // Input frame, row by row at its stride
+    read_hex({prefix, "_input.hex"}, words);
+    if (words.size() != 2 * VIEW_W * VIEW_H) $fatal(1, "input frame holds %0d pixels", words.size());
+    for (int row = 0; row < VIEW_H; row++) begin
+      for (int x = 0; x < 2 * VIEW_W; x++) begin
+        dram.write32(in_addr + row * in_stride + 4 * x, words[row*2*VIEW_W+x]);
+      end
+    end
+
+    // Warp slot, every column padded to 112 words
+    for (int problem = 0; problem < 4; problem++) begin
+      read_hex($sformatf("%s_warp%0d.hex", prefix, problem), words);
+      if (words.size() != COLUMN_WORDS) $fatal(1, "warp problem %0d holds %0d words", problem, words.size());
+      region = scratch + WARP_BASE + SLOT_BYTES * warp_slot + PROBLEM_BYTES * problem;
+      foreach (words[i]) dram.write32(region + 4 * i, words[i]);
+    end
+
+    // Output area and the gaps between its rows
+    for (int row = 0; row < PANEL_H; row++) begin
+      for (int word = 0; word < out_stride / 4; word++) begin
+        dram.write32(out_addr + row * out_stride + 4 * word, SENTINEL);
+      end
+    end
+
+    read_hex({prefix, "_expected.hex"}, expected);
+    read_hex({prefix, "_float.hex"}, reference);
+    if (expected.size() != PIXELS || reference.size() != PIXELS) begin
+      $fatal(1, "expected frames hold %0d and %0d pixels", expected.size(), reference.size());
+    end
+  endtask
+
+  // Pulse the start in the next cycle
+  task automatic pulse_start();
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+  endtask
+
+  task automatic wait_done(input string name);
+    int done_before;
+    done_before = done_count;
+    while (done_count == done_before) @(posedge clk);
+    @(negedge clk);
+    if (busy) begin
+      $error("%s: busy after the done pulse", name);
+      errors++;
+    end
+  endtask
+
+  // Reset the stage and the DRAM ports in mid-frame, then start again in the first cycle after it
+  task automatic reset_mid_frame(input int after);
+    repeat (after) @(posedge clk);
+    $display("[%0d] reset in mid-frame after %0d cycles, %0d write beats", cycle, after,
+             dram.w_beats);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    start = 1'b1;
+    frame_begin = cycle;
+    @(negedge clk);
+    start = 1'b0;
+    if (!busy) begin
+      $error("start in the first cycle after the reset was not taken");
+      errors++;
+    end
+  endtask
+
+  // Compare the written frame with the model
+  task automatic check_frame(input string name);
+    int exact_miss;
+    int gap_miss;
+    int near_miss;
+    int subpixels;
+    int ppm;
+    logic [31:0] got;
+    logic [31:0] want;
+
+    exact_miss = 0;
+    gap_miss = 0;
+    near_miss = 0;
+    subpixels = 0;
+    for (int row = 0; row < PANEL_H; row++) begin
+      for (int x = 0; x < PANEL_W; x++) begin
+        got  = dram.read32(out_addr + row * out_stride + 4 * x);
+        want = expected[row*PANEL_W+x];
+        if (got !== want) begin
+          if (exact_miss < LIST_MAX) begin
+            $display("%s: pixel (%0d, %0d) is %08h, model %08h", name, x, row, got, want);
+          end
+          exact_miss++;
+        end
+        for (int channel = 0; channel < 3; channel++) begin
+          int code;
+          int ref_code;
+          code = int'(got[20-10*channel+:10]);
+          ref_code = int'(reference[row*PANEL_W+x][20-10*channel+:10]);
+          subpixels++;
+          if (code - ref_code > TOLERANCE || ref_code - code > TOLERANCE) begin
+            if (near_miss < LIST_MAX) begin
+              $display("%s: subpixel %0d of row %0d is %0d, float64 model %0d", name,
+                       3 * x + channel, row, code, ref_code);
+            end
+            near_miss++;
+          end
+        end
+      end
+      for (int word = PANEL_W; word < out_stride / 4; word++) begin
+        if (dram.read32(out_addr + row * out_stride + 4 * word) !== SENTINEL) gap_miss++;
+      end
+    end
+    ppm = int'((longint'(subpixels - near_miss) * 1000000) / subpixels);
+    share_ppm.push_back(ppm);
+    $display("%s: %0d pixels differ from the bit-accurate model, %0d.%04d%% of subpixels within %0d codes of the float64 model (%0d misses)",
+             name, exact_miss, ppm / 10000, ppm % 10000, TOLERANCE, near_miss);
+    if (exact_miss != 0) begin
+      $error("%s: %0d pixels differ from the bit-accurate model", name, exact_miss);
+      errors++;
+    end
+    if (gap_miss != 0) begin
+      $error("%s: %0d words written outside the frame", name, gap_miss);
+      errors++;
+    end
+    if (ppm < SHARE_TARGET_PPM) begin
+      $error("%s: share within %0d codes below 99%%", name, TOLERANCE);
+      errors++;
+    end
+  endtask
+
+  // Check the weight sums of the frame
+  task automatic check_sums(input string name);
+    $display("%s: emitted %0d, retired %0d, late %0d, early %0d, discarded %0d, model emitted %0d",
+             name, got_emitted, got_retired, got_late, got_early, got_discard, expected_emitted);
+    if (got_emitted !== expected_emitted) begin
+      $error("%s: emitted weight %0d, model %0d", name, got_emitted, expected_emitted);
+      errors++;
+    end
+    if (got_retired !== expected_emitted || got_late !== 0 || got_early !== 0 || got_discard !== 0) begin
+      $error("%s: weight not all retired", name);
+      errors++;
+    end
+    if (late_pulses != late_base || early_pulses != early_base || late_events != event_base) begin
+      $error("%s: %0d late and %0d early drops counted", name, late_pulses - late_base,
+             early_pulses - early_base);
+      errors++;
+    end
+  endtask
+
+  // One frame from start to done
+  task automatic run_case(input string dir, input int index, input int reset_after,
+                          input int ready_percent, input int latency_max);
+    string name;
+    int sums_before;
+    name = $sformatf("case %0d", index);
+    load_case(dir, index);
+    dram.aw_ready_percent = ready_percent;
+    dram.w_ready_percent = ready_percent;
+    dram.ar_ready_percent = ready_percent;
+    dram.r_valid_percent = ready_percent;
+    dram.read_latency_max = latency_max;
+    dram.write_latency_max = latency_max;
+    $display("[%0d] %s: warp slot %0d %s, DRAM ready %0d%%, latency up to %0d", cycle, name,
+             warp_slot, warp_valid ? "valid" : "absent", ready_percent, latency_max);
+    late_base = late_pulses;
+    early_base = early_pulses;
+    event_base = late_events;
+    sums_before = sums_count;
+    frame_begin = cycle;
+    pulse_start();
+    if (reset_after > 0) begin
+      reset_mid_frame(reset_after);
+      name = {name, " after reset"};
+    end
+    wait_done(name);
+    frame_cycles.push_back(cycle - frame_begin);
+    frame_names.push_back(name);
+    $display("[%0d] %s: done after %0d cycles", cycle, name, cycle - frame_begin);
+    repeat (4) @(posedge clk);
+    if (sums_count != sums_before + 1) begin
+      $error("%s: %0d sum loads", name, sums_count - sums_before);
+      errors++;
+    end
+    check_sums(name);
+    check_frame(name);
+    dram.check_idle();
+  endtask
+
+  initial begin
+    string dir;
+    int fd;
+    int cases;
+    int reset_after;
+
+    if (!$value$plusargs("build=%s", dir)) dir = "build/unit/render_stage";
+    $display("tb_render_stage: cases from %s", dir);
+    fd = $fopen({dir, "/cases.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/cases.txt", dir);
+    void'($fscanf(fd, "%d", cases));
+    $fclose(fd);
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int index = 0; index < cases; index++) begin
+      logic [31:0] words[$];
+      read_hex($sformatf("%s/case%0d_ctx.hex", dir, index), words);
+      reset_after = int'(words[12]);
+      case (index % 3)
+        0: run_case(dir, index, reset_after, 70, 40);
+        1: run_case(dir, index, reset_after, 35, 90);
+        default: run_case(dir, index, reset_after, 90, 12);
+      endcase
+    end
+
+    $display("Cycles per frame:");
+    foreach (frame_cycles[i]) begin
+      $display("  %s: %0d cycles, %0d.%04d%% within %0d codes", frame_names[i], frame_cycles[i],
+               share_ppm[i] / 10000, share_ppm[i] % 10000, TOLERANCE);
+    end
+    dram.report();
+    errors += dram.error_count;
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
