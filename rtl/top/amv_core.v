@@ -42,7 +42,27 @@ module amv_core (
     axi_bvalid,
     axi_bready,
     axi_bid,
-    axi_bresp
+    axi_bresp,
+    core_rst_sync_n,
+    vin_tdata,
+    vin_tuser,
+    vin_tlast,
+    vin_tvalid,
+    vin_tready,
+    vid_frame_start,
+    vid_line_end,
+    vid_out_delay,
+    vid_step_y,
+    vid_panel_h,
+    vid_view_h,
+    out_valid,
+    out_ready,
+    out_data,
+    out_sof,
+    out_eol,
+    out_retire_grant,
+    out_discard_inc,
+    out_underrun_inc
 );
 
   `include "amv_sizes.vh"
@@ -99,6 +119,30 @@ module amv_core (
   output wire axi_bready;
   input wire [AMV_AXI_ID_W-1:0] axi_bid;
   input wire [1:0] axi_bresp;
+
+  // Synchronized core reset, for the panel output path beside the core
+  output wire core_rst_sync_n;
+
+  // Inline video, unused in the memory-to-memory build
+  input wire [AMV_VID_DATA_W-1:0] vin_tdata;
+  input wire vin_tuser;
+  input wire vin_tlast;
+  input wire vin_tvalid;
+  output wire vin_tready;
+  output wire vid_frame_start;
+  output wire vid_line_end;
+  output wire [AMV_OUT_DELAY_FIELD_W-1:0] vid_out_delay;
+  output wire [AMV_PANEL_STEP_Y_W-1:0] vid_step_y;
+  output wire [AMV_PANEL_Y_W-1:0] vid_panel_h;
+  output wire [AMV_VIEW_Y_W-1:0] vid_view_h;
+  output wire out_valid;
+  input wire out_ready;
+  output wire [AMV_VID_DATA_W-1:0] out_data;
+  output wire out_sof;
+  output wire out_eol;
+  input wire out_retire_grant;
+  input wire out_discard_inc;
+  input wire out_underrun_inc;
 
   // Resets
   wire core_rst_n;
@@ -216,6 +260,15 @@ module amv_core (
   wire read_error;
   wire write_error;
 
+  // Frame stream of the inline build
+  wire vid_valid;
+  wire vid_ready;
+  wire [AMV_VID_DATA_W-1:0] vid_data;
+  wire vid_sof;
+  wire vid_eol;
+  wire vid_frame_allow;
+  wire vid_slot_sof;
+
   // Synchronize reset releases
   amv_reset_sync u_core_reset (
       .clk(clk),
@@ -228,6 +281,8 @@ module amv_core (
       .rst_async_n(por_n),
       .rst_sync_n(guard_rst_n)
   );
+
+  assign core_rst_sync_n = core_rst_n;
 
   // Registers
   amv_regs #(
@@ -272,8 +327,8 @@ module amv_core (
       .cnt_deadline_inc(cnt_deadline_inc),
       .cnt_solve_fail_inc(sched_event[AMV_IRQ_SOLVE_FAIL_BIT]),
       .cnt_scene_cut_inc(sched_event[AMV_IRQ_SCENE_CUT_BIT]),
-      .cnt_out_discard_inc(1'b0),
-      .cnt_underrun_inc(1'b0),
+      .cnt_out_discard_inc(out_discard_inc),
+      .cnt_underrun_inc(out_underrun_inc),
       .cnt_late_inc(1'b0),
       .cnt_early_inc(1'b0),
       .cnt_matches_load(1'b0),
@@ -300,7 +355,7 @@ module amv_core (
       .desc_valid(desc_valid),
       .desc_data(desc_data),
       .desc_pop(desc_pop),
-      .vin_sof(1'b0),
+      .vin_sof(vid_slot_sof),
       .slot_start(slot_start),
       .frame_set(frame_set),
       .ana_start(ana_start),
@@ -370,9 +425,62 @@ module amv_core (
   assign wr_wvalid = {AMV_WR_CLIENTS{1'b0}};
   assign wr_wdata = {AMV_WR_CLIENTS * AMV_AXI_DATA_W{1'b0}};
   assign wr_wstrb = {AMV_WR_CLIENTS * AMV_AXI_STRB_W{1'b0}};
+  assign vid_frame_allow = 1'b1;
+  assign vid_ready = 1'b1;
+  assign out_valid = 1'b0;
+  assign out_data = {AMV_VID_DATA_W{1'b0}};
+  assign out_sof = 1'b0;
+  assign out_eol = 1'b0;
+
+  // Inline video input, and the frame progress and settings that pace the panel output
+  generate
+    if (INLINE != 0) begin : g_inline_video
+      amv_stream_in u_stream_in (
+          .clk           (clk),
+          .rst_n         (core_rst_n),
+          .cfg_view_w    (frame_set[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_W_LSB+:AMV_IN_SIZE_W_W]),
+          .cfg_view_h    (frame_set[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_H_LSB+:AMV_IN_SIZE_H_W]),
+          .si_frame_allow(vid_frame_allow),
+          .vin_tdata     (vin_tdata),
+          .vin_tuser     (vin_tuser),
+          .vin_tlast     (vin_tlast),
+          .vin_tvalid    (vin_tvalid),
+          .vin_tready    (vin_tready),
+          .si_valid      (vid_valid),
+          .si_ready      (vid_ready),
+          .si_data       (vid_data),
+          .si_sof        (vid_sof),
+          .si_eol        (vid_eol),
+          .si_frame_start(vid_slot_sof),
+          .si_frame_end  (),
+          .si_truncated  ()
+      );
+
+      assign vid_frame_start = vid_valid & vid_ready & vid_sof;
+      assign vid_line_end = vid_valid & vid_ready & vid_eol;
+      assign vid_out_delay = render_set[32*AMV_WORD_OUT_DELAY+AMV_OUT_DELAY_LINES_LSB+:AMV_OUT_DELAY_FIELD_W];
+      assign vid_step_y = render_set[32*AMV_WORD_PANEL_STEP+AMV_PANEL_STEP_Y_LSB+:AMV_PANEL_STEP_Y_W];
+      assign vid_panel_h = render_set[32*AMV_WORD_PANEL_SIZE+AMV_PANEL_SIZE_H_LSB+:AMV_PANEL_SIZE_H_W];
+      assign vid_view_h = render_set[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_H_LSB+:AMV_IN_SIZE_H_W];
+    end else begin : g_no_video
+      assign vin_tready = 1'b0;
+      assign vid_valid = 1'b0;
+      assign vid_data = {AMV_VID_DATA_W{1'b0}};
+      assign vid_sof = 1'b0;
+      assign vid_eol = 1'b0;
+      assign vid_slot_sof = 1'b0;
+      assign vid_frame_start = 1'b0;
+      assign vid_line_end = 1'b0;
+      assign vid_out_delay = {AMV_OUT_DELAY_FIELD_W{1'b0}};
+      assign vid_step_y = {AMV_PANEL_STEP_Y_W{1'b0}};
+      assign vid_panel_h = {AMV_PANEL_Y_W{1'b0}};
+      assign vid_view_h = {AMV_VIEW_Y_W{1'b0}};
+    end
+  endgenerate
 
   // Collect events
-  assign irq_event = sched_event | wdog_event | ({{(AMV_IRQ_W - 1) {1'b0}}, axi_error_event_q} << AMV_IRQ_AXI_ERROR_BIT);
+  assign irq_event = sched_event | wdog_event | ({{(AMV_IRQ_W - 1) {1'b0}}, axi_error_event_q} << AMV_IRQ_AXI_ERROR_BIT) |
+                     ({{(AMV_IRQ_W - 1) {1'b0}}, out_underrun_inc} << AMV_IRQ_UNDERRUN_BIT);
 
   // Read arbiter
   amv_axi_rd_arb #(

@@ -51,6 +51,7 @@ module amv_m2m_top (
 
   `include "amv_axi.vh"
   `include "amv_regs.vh"
+  `include "amv_if.vh"
 
   localparam [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
   localparam [2:0] AXI_PROT_DATA = 3'b000;
@@ -163,7 +164,27 @@ module amv_m2m_top (
       .axi_bvalid(axi_bvalid),
       .axi_bready(axi_bready),
       .axi_bid(axi_bid),
-      .axi_bresp(axi_bresp)
+      .axi_bresp(axi_bresp),
+      .core_rst_sync_n(),
+      .vin_tdata({AMV_VID_DATA_W{1'b0}}),
+      .vin_tuser(1'b0),
+      .vin_tlast(1'b0),
+      .vin_tvalid(1'b0),
+      .vin_tready(),
+      .vid_frame_start(),
+      .vid_line_end(),
+      .vid_out_delay(),
+      .vid_step_y(),
+      .vid_panel_h(),
+      .vid_view_h(),
+      .out_valid(),
+      .out_ready(1'b0),
+      .out_data(),
+      .out_sof(),
+      .out_eol(),
+      .out_retire_grant(1'b0),
+      .out_discard_inc(1'b0),
+      .out_underrun_inc(1'b0)
   );
 
 endmodule
