@@ -1,0 +1,420 @@
+// Analysis stage
+module amv_analysis_stage (
+    clk,
+    rst_n,
+    ana_start,
+    ana_set,
+    ana_frame,
+    cfg_scratch,
+    bin_start_allowed,
+    ana_done,
+    ana_truncated,
+    ana_scene_cut,
+    ana_matches,
+    rd_arvalid,
+    rd_arready,
+    rd_araddr,
+    rd_arlen,
+    rd_rvalid,
+    rd_rdata,
+    rd_rresp,
+    binl_aw_valid,
+    binl_aw_ready,
+    binl_aw_addr,
+    binl_aw_len,
+    binl_w_valid,
+    binl_w_ready,
+    binl_w_data,
+    binl_w_strb,
+    binl_b_valid,
+    binl_b_resp,
+    binr_aw_valid,
+    binr_aw_ready,
+    binr_aw_addr,
+    binr_aw_len,
+    binr_w_valid,
+    binr_w_ready,
+    binr_w_data,
+    binr_w_strb,
+    binr_b_valid,
+    binr_b_resp
+);
+
+  `include "amv_sizes.vh"
+  `include "amv_axi.vh"
+  `include "amv_if.vh"
+  `include "amv_regs.vh"
+
+  localparam integer UP_W = AMV_PIXEL_W + AMV_VIEW_X_W + AMV_VIEW_Y_W + 2;
+  localparam integer THUMB_W = AMV_LUMA_W + AMV_GRID_X_W + AMV_GRID_Y_W;
+  localparam integer COUNT_W = 32;
+
+  // Shadow words of the register set
+  localparam integer W_IN_SIZE = ({16'd0, AMV_REG_IN_SIZE} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
+  localparam integer W_IN_FORMAT = ({16'd0, AMV_REG_IN_FORMAT} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
+  localparam integer W_ANA_STEP = ({16'd0, AMV_REG_ANA_STEP} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
+  localparam integer W_GRID_SIZE = ({16'd0, AMV_REG_GRID_SIZE} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
+  localparam integer W_GRID_RECIP = ({16'd0, AMV_REG_GRID_RECIP} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
+  localparam integer W_FEAT_CFG = ({16'd0, AMV_REG_FEAT_CFG} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
+  localparam integer W_MATCH_CFG = ({16'd0, AMV_REG_MATCH_CFG} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
+  localparam integer W_MATCH_RANGE = ({16'd0, AMV_REG_MATCH_RANGE} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
+  localparam integer W_SCENE_CUT = ({16'd0, AMV_REG_SCENE_CUT} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
+
+  // Units that report the end of a frame: fetch, scaler, scene cut, two binners
+  localparam integer ENDS = 5;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Stage control
+  input wire ana_start;
+  // Only the analysis fields of the set and record are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [AMV_SET_W-1:0] ana_set;
+  input wire [AMV_FRAME_W-1:0] ana_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [AMV_AXI_ADDR_W-1:0] cfg_scratch;
+  input wire bin_start_allowed;
+  output reg ana_done;
+  output reg ana_truncated;
+  output reg ana_scene_cut;
+  output reg [COUNT_W-1:0] ana_matches;
+
+  // Read client
+  output wire rd_arvalid;
+  input wire rd_arready;
+  output wire [AMV_AXI_ADDR_W-1:0] rd_araddr;
+  output wire [AMV_AXI_LEN_W-1:0] rd_arlen;
+  input wire rd_rvalid;
+  input wire [AMV_AXI_DATA_W-1:0] rd_rdata;
+  input wire [1:0] rd_rresp;
+
+  // Write clients of the two binners
+  output wire binl_aw_valid;
+  input wire binl_aw_ready;
+  output wire [AMV_AXI_ADDR_W-1:0] binl_aw_addr;
+  output wire [AMV_AXI_LEN_W-1:0] binl_aw_len;
+  output wire binl_w_valid;
+  input wire binl_w_ready;
+  output wire [AMV_AXI_DATA_W-1:0] binl_w_data;
+  output wire [AMV_AXI_STRB_W-1:0] binl_w_strb;
+  input wire binl_b_valid;
+  input wire [1:0] binl_b_resp;
+  output wire binr_aw_valid;
+  input wire binr_aw_ready;
+  output wire [AMV_AXI_ADDR_W-1:0] binr_aw_addr;
+  output wire [AMV_AXI_LEN_W-1:0] binr_aw_len;
+  output wire binr_w_valid;
+  input wire binr_w_ready;
+  output wire [AMV_AXI_DATA_W-1:0] binr_w_data;
+  output wire [AMV_AXI_STRB_W-1:0] binr_w_strb;
+  input wire binr_b_valid;
+  input wire [1:0] binr_b_resp;
+
+  reg busy;
+  reg start_q;
+  reg [ENDS-1:0] ended;
+  reg error_seen;
+  reg cut_seen;
+  reg [COUNT_W-1:0] match_total;
+
+  // Whole register words, of which only the fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] in_size;
+  wire [31:0] in_format;
+  wire [31:0] ana_step;
+  wire [31:0] grid_size;
+  wire [31:0] grid_recip;
+  wire [31:0] feat_cfg;
+  wire [31:0] match_cfg;
+  wire [31:0] match_range;
+  wire [31:0] scene_cut_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [AMV_AXI_ADDR_W-1:0] in_addr;
+  wire [31:0] in_stride;
+  wire bin_set;
+
+  wire fetch_done;
+  wire fetch_error;
+  wire fr_valid;
+  wire fr_ready;
+  wire [AMV_VID_DATA_W-1:0] fr_data;
+  wire fr_sof;
+  wire fr_eol;
+  wire up_valid;
+  wire up_ready;
+  wire [UP_W-1:0] up_data;
+  wire pix_valid;
+  wire pix_ready;
+  wire [AMV_APIX_W-1:0] pix_data;
+  wire thumb_valid;
+  wire thumb_ready;
+  wire [THUMB_W-1:0] thumb_data;
+  wire scaler_done;
+  wire feat_valid;
+  wire feat_ready;
+  wire [AMV_FEAT_W-1:0] feat_data;
+  wire left_valid;
+  wire left_ready;
+  wire [AMV_MATCH_REC_W-1:0] left_data;
+  wire right_valid;
+  wire right_ready;
+  wire [AMV_MATCH_REC_W-1:0] right_data;
+  wire match_count_inc;
+  wire cut_done;
+  wire cut_flag;
+  wire binl_done;
+  wire binl_error;
+  wire binr_done;
+  wire binr_error;
+  wire [ENDS-1:0] end_pulse;
+  wire [ENDS-1:0] ended_now;
+
+  // Unused binner outputs, left open on purpose
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire binl_dropped;
+  wire binr_dropped;
+  wire [15:0] binl_count;
+  wire [15:0] binr_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pick the frame's fields
+  assign in_size = ana_set[32*W_IN_SIZE+:32];
+  assign in_format = ana_set[32*W_IN_FORMAT+:32];
+  assign ana_step = ana_set[32*W_ANA_STEP+:32];
+  assign grid_size = ana_set[32*W_GRID_SIZE+:32];
+  assign grid_recip = ana_set[32*W_GRID_RECIP+:32];
+  assign feat_cfg = ana_set[32*W_FEAT_CFG+:32];
+  assign match_cfg = ana_set[32*W_MATCH_CFG+:32];
+  assign match_range = ana_set[32*W_MATCH_RANGE+:32];
+  assign scene_cut_cfg = ana_set[32*W_SCENE_CUT+:32];
+  assign in_addr = ana_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_ADDR_LSB+:AMV_AXI_ADDR_W];
+  assign in_stride = ana_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_STRIDE_LSB+:32];
+  assign bin_set = ana_frame[AMV_FRAME_BIN_SET_BIT];
+
+  // Start the read a cycle after the stage, so that the units see a settled set
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= ana_start & ~busy;
+    end
+  end
+
+  amv_frame_fetch u_fetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ff_start     (start_q),
+      .ff_addr      (in_addr),
+      .ff_stride    (in_stride),
+      .ff_view_w    (in_size[AMV_VIEW_X_W-1:0]),
+      .ff_view_h    (in_size[16+:AMV_VIEW_Y_W]),
+      .ff_top_bottom(in_format[AMV_FMT_TOP_BOTTOM_BIT]),
+      .ff_done      (fetch_done),
+      .ff_error     (fetch_error),
+      .ff_arvalid   (rd_arvalid),
+      .ff_arready   (rd_arready),
+      .ff_araddr    (rd_araddr),
+      .ff_arlen     (rd_arlen),
+      .ff_rvalid    (rd_rvalid),
+      .ff_rdata     (rd_rdata),
+      .ff_rresp     (rd_rresp),
+      .ff_out_valid (fr_valid),
+      .ff_out_ready (fr_ready),
+      .ff_out_data  (fr_data),
+      .ff_out_sof   (fr_sof),
+      .ff_out_eol   (fr_eol)
+  );
+
+  amv_unpack u_unpack (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_view_w  (in_size[AMV_VIEW_X_W-1:0]),
+      .up_in_valid (fr_valid),
+      .up_in_ready (fr_ready),
+      .up_in_data  (fr_data),
+      .up_in_sof   (fr_sof),
+      .up_in_eol   (fr_eol),
+      .up_out_valid(up_valid),
+      .up_out_ready(up_ready),
+      .up_out_data (up_data)
+  );
+
+  amv_scaler u_scaler (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_view_w    (in_size[AMV_VIEW_X_W-1:0]),
+      .cfg_view_h    (in_size[16+:AMV_VIEW_Y_W]),
+      .cfg_small     (in_format[AMV_FMT_SMALL_ANA_BIT]),
+      .cfg_step_x    (ana_step[15:0]),
+      .cfg_step_y    (ana_step[31:16]),
+      .cfg_grid_cols (grid_size[AMV_GRID_X_W-1:0]),
+      .cfg_grid_rows (grid_size[16+:AMV_GRID_Y_W]),
+      .cfg_recip_x   (grid_recip[15:0]),
+      .cfg_recip_y   (grid_recip[31:16]),
+      .sc_in_valid   (up_valid),
+      .sc_in_ready   (up_ready),
+      .sc_in_data    (up_data),
+      .sc_pix_valid  (pix_valid),
+      .sc_pix_ready  (pix_ready),
+      .sc_pix_data   (pix_data),
+      .sc_thumb_valid(thumb_valid),
+      .sc_thumb_ready(thumb_ready),
+      .sc_thumb_data (thumb_data),
+      .sc_done       (scaler_done)
+  );
+
+  amv_features u_features (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_small    (in_format[AMV_FMT_SMALL_ANA_BIT]),
+      .cfg_threshold(feat_cfg[15:0]),
+      .cfg_cap      (feat_cfg[19:16]),
+      .pix_valid    (pix_valid),
+      .pix_ready    (pix_ready),
+      .pix_data     (pix_data),
+      .feat_valid   (feat_valid),
+      .feat_ready   (feat_ready),
+      .feat_data    (feat_data)
+  );
+
+  amv_matcher u_matcher (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_threshold  (match_cfg[8:0]),
+      .cfg_tolerance  (match_cfg[20:16]),
+      .cfg_conf_shift (match_cfg[27:24]),
+      .cfg_disp_min   (match_range[9:0]),
+      .cfg_disp_max   (match_range[25:16]),
+      .cfg_step_x     (ana_step[15:0]),
+      .cfg_step_y     (ana_step[31:16]),
+      .feat_valid     (feat_valid),
+      .feat_ready     (feat_ready),
+      .feat_data      (feat_data),
+      .left_valid     (left_valid),
+      .left_ready     (left_ready),
+      .left_data      (left_data),
+      .right_valid    (right_valid),
+      .right_ready    (right_ready),
+      .right_data     (right_data),
+      .match_count_inc(match_count_inc)
+  );
+
+  amv_binner #(
+      .VIEW(0)
+  ) u_binner_left (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_scratch      (cfg_scratch),
+      .cfg_bin_set      (bin_set),
+      .cfg_grid_cols    (grid_size[AMV_GRID_X_W-1:0]),
+      .cfg_grid_rows    (grid_size[16+:AMV_GRID_Y_W]),
+      .cfg_recip_x      (grid_recip[15:0]),
+      .cfg_recip_y      (grid_recip[31:16]),
+      .bin_start_allowed(bin_start_allowed),
+      .match_valid      (left_valid),
+      .match_ready      (left_ready),
+      .match_data       (left_data),
+      .aw_valid         (binl_aw_valid),
+      .aw_ready         (binl_aw_ready),
+      .aw_addr          (binl_aw_addr),
+      .aw_len           (binl_aw_len),
+      .w_valid          (binl_w_valid),
+      .w_ready          (binl_w_ready),
+      .w_data           (binl_w_data),
+      .w_strb           (binl_w_strb),
+      .b_valid          (binl_b_valid),
+      .b_resp           (binl_b_resp),
+      .bin_done         (binl_done),
+      .bin_dropped      (binl_dropped),
+      .bin_error        (binl_error),
+      .bin_count        (binl_count)
+  );
+
+  amv_binner #(
+      .VIEW(1)
+  ) u_binner_right (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_scratch      (cfg_scratch),
+      .cfg_bin_set      (bin_set),
+      .cfg_grid_cols    (grid_size[AMV_GRID_X_W-1:0]),
+      .cfg_grid_rows    (grid_size[16+:AMV_GRID_Y_W]),
+      .cfg_recip_x      (grid_recip[15:0]),
+      .cfg_recip_y      (grid_recip[31:16]),
+      .bin_start_allowed(bin_start_allowed),
+      .match_valid      (right_valid),
+      .match_ready      (right_ready),
+      .match_data       (right_data),
+      .aw_valid         (binr_aw_valid),
+      .aw_ready         (binr_aw_ready),
+      .aw_addr          (binr_aw_addr),
+      .aw_len           (binr_aw_len),
+      .w_valid          (binr_w_valid),
+      .w_ready          (binr_w_ready),
+      .w_data           (binr_w_data),
+      .w_strb           (binr_w_strb),
+      .b_valid          (binr_b_valid),
+      .b_resp           (binr_b_resp),
+      .bin_done         (binr_done),
+      .bin_dropped      (binr_dropped),
+      .bin_error        (binr_error),
+      .bin_count        (binr_count)
+  );
+
+  amv_scene_cut u_scene_cut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_view_w   (in_size[AMV_VIEW_X_W-1:0]),
+      .cfg_view_h   (in_size[16+:AMV_VIEW_Y_W]),
+      .cfg_grid_cols(grid_size[AMV_GRID_X_W-1:0]),
+      .cfg_grid_rows(grid_size[16+:AMV_GRID_Y_W]),
+      .cfg_threshold(scene_cut_cfg[15:0]),
+      .thumb_valid  (thumb_valid),
+      .thumb_ready  (thumb_ready),
+      .thumb_data   (thumb_data),
+      .thumb_end    (scaler_done),
+      .cut_done     (cut_done),
+      .cut_flag     (cut_flag)
+  );
+
+  // Finish once every unit has reported the end of the frame
+  assign end_pulse = {binr_done, binl_done, cut_done, scaler_done, fetch_done};
+  assign ended_now = ended | end_pulse;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      ended <= {ENDS{1'b0}};
+      error_seen <= 1'b0;
+      cut_seen <= 1'b0;
+      match_total <= {COUNT_W{1'b0}};
+      ana_done <= 1'b0;
+      ana_truncated <= 1'b0;
+      ana_scene_cut <= 1'b0;
+      ana_matches <= {COUNT_W{1'b0}};
+    end else begin
+      ana_done <= 1'b0;
+      if (ana_start & ~busy) begin
+        busy <= 1'b1;
+        ended <= {ENDS{1'b0}};
+        error_seen <= 1'b0;
+        cut_seen <= 1'b0;
+        match_total <= {COUNT_W{1'b0}};
+      end else if (busy) begin
+        ended <= ended_now;
+        error_seen <= error_seen | (fetch_done & fetch_error) | binl_error | binr_error;
+        cut_seen <= cut_seen | (cut_done & cut_flag);
+        match_total <= match_total + {{(COUNT_W - 1) {1'b0}}, match_count_inc};
+        if (&ended_now) begin
+          busy <= 1'b0;
+          ana_done <= 1'b1;
+          ana_truncated <= error_seen | (fetch_done & fetch_error) | binl_error | binr_error;
+          ana_scene_cut <= cut_seen | (cut_done & cut_flag);
+          ana_matches <= match_total + {{(COUNT_W - 1) {1'b0}}, match_count_inc};
+        end
+      end
+    end
+  end
+
+endmodule
