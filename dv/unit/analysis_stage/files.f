@@ -1,0 +1,41 @@
++incdir+rtl/include
+rtl/common/amv_ram_1r1w.v
+rtl/common/amv_ram_1rw.v
+rtl/common/amv_sync_fifo.v
+rtl/common/amv_reg_slice.v
+rtl/input/amv_frame_fetch.v
+rtl/input/amv_unpack.v
+rtl/input/amv_scaler_hpass.v
+rtl/input/amv_scaler_vpass.v
+rtl/input/amv_scaler.v
+rtl/features/amv_feat_mul.v
+rtl/features/amv_corner.v
+rtl/features/amv_nms.v
+rtl/features/amv_wh_desc.v
+rtl/features/amv_tile_cap.v
+rtl/features/amv_features.v
+rtl/features/amv_matcher.v
+rtl/features/amv_binner.v
+rtl/saliency/amv_scene_cut.v
+rtl/input/amv_analysis_stage.v
+rtl/axi/amv_axi_wr_arb.v
+dv/checkers/amv_valid_ready_checker.sv
+dv/checkers/amv_fifo_checker.sv
+dv/checkers/amv_sync_fifo_bind.sv
+dv/checkers/amv_axi_rules.sv
+dv/checkers/amv_frame_fetch_checker.sv
+dv/checkers/amv_frame_fetch_bind.sv
+dv/checkers/amv_scaler_checker.sv
+dv/checkers/amv_scaler_bind.sv
+dv/checkers/amv_features_checker.sv
+dv/checkers/amv_features_bind.sv
+dv/checkers/amv_matcher_checker.sv
+dv/checkers/amv_matcher_bind.sv
+dv/checkers/amv_binner_checker.sv
+dv/checkers/amv_binner_bind.sv
+dv/checkers/amv_scene_cut_checker.sv
+dv/checkers/amv_scene_cut_bind.sv
+dv/checkers/amv_axi_wr_arb_checker.sv
+dv/checkers/amv_axi_wr_arb_bind.sv
+dv/bfm/amv_axi_dram.sv
+dv/unit/analysis_stage/tb_analysis_stage.sv

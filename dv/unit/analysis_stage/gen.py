@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Clip frames, register set and expected bins for the analysis stage test"""
+
+import os
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+from amv_model import analysis, clips  # noqa: E402
+from amv_model import input as scaler  # noqa: E402
+
+FRAMES = 3
+SOURCE = "testsrc2"
+FRAME_ADDRESS = 0x10_0000
+FRAME_SPACING = 0x10_0000
+SCRATCH = 0x400_0000
+# No previous frame, any changed sample, never a cut
+SCENE_THRESHOLDS = (0x0400, 0, 0xFF00)
+GRID_COLS = 33
+GRID_ROWS = 19
+RECIP = 6554
+
+# Shadow word index of each register the stage reads
+WORDS = {"IN_SIZE": 0, "IN_FORMAT": 1, "ANA_STEP": 2, "GRID_SIZE": 3, "GRID_RECIP": 5,
+         "FEAT_CFG": 6, "MATCH_CFG": 7, "MATCH_RANGE": 8, "SCENE_CUT": 14}
+
+
+def write_plain(path, words, digits):
+    with open(path, "w") as handle:
+        for word in words:
+            handle.write("%0*x\n" % (digits, int(word)))
+
+
+def scene_cut(previous, current, threshold):
+    """Mean absolute thumbnail difference above the threshold, without a divide"""
+    if previous is None or len(previous) != len(current):
+        return 0
+    total = sum(256 * abs((a & 255) - (b & 255)) for a, b in zip(current, previous))
+    return int(total > threshold * len(current))
+
+
+def main():
+    out = sys.argv[1]
+    os.makedirs(out, exist_ok=True)
+    width, height = clips.VIEW_WIDTH, clips.VIEW_HEIGHT
+    in_cfg = scaler.InputConfig(view_w=width, view_h=height, small=True, step_x=5120,
+                                step_y=5120, grid_cols=GRID_COLS, grid_rows=GRID_ROWS,
+                                recip_x=RECIP, recip_y=RECIP, stride=8 * width)
+    lefts = clips.source_frames(SOURCE, FRAMES)
+    shift = clips.Shift()
+    table = []
+    previous_thumbs = None
+    for index, left in enumerate(lefts):
+        right = clips.right_view(left, shift)
+        words = clips.pack_frame(left, right)
+        write_plain(os.path.join(out, "frame%d.hex" % index), words.ravel(), 8)
+
+        # Analysis image and thumbnail of the unpacked views
+        views = clips.unpack_frame(words)
+        left10, right10 = views[:, :width], views[:, width:]
+        (_, left_luma), (_, right_luma) = scaler.analysis_image(left10, right10, in_cfg)
+        thumbs = [record.encode() for record in scaler.thumbnail(left_luma, in_cfg)]
+        cut = scene_cut(previous_thumbs, thumbs, SCENE_THRESHOLDS[index])
+        previous_thumbs = thumbs
+
+        # Features, matches and bins
+        ana_cfg = analysis.AnalysisConfig(small=True, threshold=20, cap=6, match_threshold=64,
+                                          tolerance=3, conf_shift=2, disp_min=-8, disp_max=32,
+                                          step_x=5120, step_y=5120, grid_cols=GRID_COLS,
+                                          grid_rows=GRID_ROWS, recip_x=RECIP, recip_y=RECIP,
+                                          scratch=SCRATCH, bin_set=index % 2)
+        _, streams, bins = analysis.analyse_frame(left_luma, right_luma, ana_cfg)
+        matches = sum(1 for record in streams[0] if not record.mark)
+        for view in (0, 1):
+            write_plain(os.path.join(out, "bins%d_%d.hex" % (index, view)), bins[view].words, 64)
+        regs = dict(in_cfg.registers())
+        regs.update(ana_cfg.registers())
+        regs["IN_FORMAT"] = 1 << 2
+        regs["SCENE_CUT"] = SCENE_THRESHOLDS[index]
+        set_words = [0] * 31
+        for name, word in WORDS.items():
+            set_words[word] = regs[name]
+        stored = sum(1 for word in bins[0].words if word)
+        print("frame %d: %d matches, %d dropped, %d left bins in use, %d thumbnail samples, "
+              "scene cut %d" % (index, matches, bins[0].dropped + bins[1].dropped, stored,
+                                len(thumbs), cut))
+        table += set_words + [FRAME_ADDRESS + index * FRAME_SPACING, 8 * width, index % 2,
+                              matches, cut, len(bins[0].words)]
+    write_plain(os.path.join(out, "table.hex"), [FRAMES, SCRATCH, analysis.BIN_BLOCK] + table, 8)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,340 @@
+// Analysis stage testbench
+`timescale 1ns / 1ps
+
+module tb_analysis_stage;
+
+  `include "amv_axi.vh"
+  `include "amv_regs.vh"
+
+  localparam int SET_WORDS = 31;
+  localparam int ROW_WORDS = SET_WORDS + 6;
+  localparam int MAX_VERTICES = 1024;
+  localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int CLIENTS = AMV_WR_CLIENTS;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic ana_start;
+  logic [AMV_SET_W-1:0] ana_set;
+  logic [AMV_FRAME_W-1:0] ana_frame;
+  logic [39:0] scratch;
+  logic bin_start_allowed;
+  logic ana_done;
+  logic ana_truncated;
+  logic ana_scene_cut;
+  logic [31:0] ana_matches;
+
+  // Read channel of the analysis client
+  logic rd_arvalid;
+  logic rd_arready;
+  logic [39:0] rd_araddr;
+  logic [7:0] rd_arlen;
+  logic [3:0] m_rid;
+  logic [255:0] m_rdata;
+  logic [1:0] m_rresp;
+  logic m_rlast;
+  logic m_rvalid;
+
+  // Write clients and the arbiter's master side
+  logic [CLIENTS-1:0] cl_awvalid;
+  logic [CLIENTS-1:0] cl_awready;
+  logic [CLIENTS*40-1:0] cl_awaddr;
+  logic [CLIENTS*8-1:0] cl_awlen;
+  logic [CLIENTS-1:0] cl_wvalid;
+  logic [CLIENTS-1:0] cl_wready;
+  logic [CLIENTS*256-1:0] cl_wdata;
+  logic [CLIENTS*32-1:0] cl_wstrb;
+  logic [CLIENTS-1:0] cl_bvalid;
+  logic [1:0] cl_bresp;
+  logic [CLIENTS-1:0] cl_error;
+  logic m_awvalid;
+  logic m_awready;
+  logic [3:0] m_awid;
+  logic [39:0] m_awaddr;
+  logic [7:0] m_awlen;
+  logic m_wvalid;
+  logic m_wready;
+  logic [255:0] m_wdata;
+  logic [31:0] m_wstrb;
+  logic m_wlast;
+  logic m_bvalid;
+  logic m_bready;
+  logic [3:0] m_bid;
+  logic [1:0] m_bresp;
+
+  logic binl_aw_valid;
+  logic [39:0] binl_aw_addr;
+  logic [7:0] binl_aw_len;
+  logic binl_w_valid;
+  logic [255:0] binl_w_data;
+  logic [31:0] binl_w_strb;
+  logic binr_aw_valid;
+  logic [39:0] binr_aw_addr;
+  logic [7:0] binr_aw_len;
+  logic binr_w_valid;
+  logic [255:0] binr_w_data;
+  logic [31:0] binr_w_strb;
+
+  logic [31:0] table_words[1024];
+  logic [255:0] expected[MAX_VERTICES];
+
+  string build;
+  int cycle;
+  int mismatches;
+  int done_count;
+  int hold_cycles;
+
+  always #0.833 clk = ~clk;
+
+  amv_analysis_stage dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ana_start        (ana_start),
+      .ana_set          (ana_set),
+      .ana_frame        (ana_frame),
+      .cfg_scratch      (scratch),
+      .bin_start_allowed(bin_start_allowed),
+      .ana_done         (ana_done),
+      .ana_truncated    (ana_truncated),
+      .ana_scene_cut    (ana_scene_cut),
+      .ana_matches      (ana_matches),
+      .rd_arvalid       (rd_arvalid),
+      .rd_arready       (rd_arready),
+      .rd_araddr        (rd_araddr),
+      .rd_arlen         (rd_arlen),
+      .rd_rvalid        (m_rvalid && m_rid == AMV_RID_ANALYSIS),
+      .rd_rdata         (m_rdata),
+      .rd_rresp         (m_rresp),
+      .binl_aw_valid    (binl_aw_valid),
+      .binl_aw_ready    (cl_awready[AMV_WID_BINNER_L]),
+      .binl_aw_addr     (binl_aw_addr),
+      .binl_aw_len      (binl_aw_len),
+      .binl_w_valid     (binl_w_valid),
+      .binl_w_ready     (cl_wready[AMV_WID_BINNER_L]),
+      .binl_w_data      (binl_w_data),
+      .binl_w_strb      (binl_w_strb),
+      .binl_b_valid     (cl_bvalid[AMV_WID_BINNER_L]),
+      .binl_b_resp      (cl_bresp),
+      .binr_aw_valid    (binr_aw_valid),
+      .binr_aw_ready    (cl_awready[AMV_WID_BINNER_R]),
+      .binr_aw_addr     (binr_aw_addr),
+      .binr_aw_len      (binr_aw_len),
+      .binr_w_valid     (binr_w_valid),
+      .binr_w_ready     (cl_wready[AMV_WID_BINNER_R]),
+      .binr_w_data      (binr_w_data),
+      .binr_w_strb      (binr_w_strb),
+      .binr_b_valid     (cl_bvalid[AMV_WID_BINNER_R]),
+      .binr_b_resp      (cl_bresp)
+  );
+
+  // Place the two binners on their arbiter ports
+  always_comb begin
+    cl_awvalid = '0;
+    cl_awaddr = '0;
+    cl_awlen = '0;
+    cl_wvalid = '0;
+    cl_wdata = '0;
+    cl_wstrb = '0;
+    cl_awvalid[AMV_WID_BINNER_L] = binl_aw_valid;
+    cl_awaddr[AMV_WID_BINNER_L*40+:40] = binl_aw_addr;
+    cl_awlen[AMV_WID_BINNER_L*8+:8] = binl_aw_len;
+    cl_wvalid[AMV_WID_BINNER_L] = binl_w_valid;
+    cl_wdata[AMV_WID_BINNER_L*256+:256] = binl_w_data;
+    cl_wstrb[AMV_WID_BINNER_L*32+:32] = binl_w_strb;
+    cl_awvalid[AMV_WID_BINNER_R] = binr_aw_valid;
+    cl_awaddr[AMV_WID_BINNER_R*40+:40] = binr_aw_addr;
+    cl_awlen[AMV_WID_BINNER_R*8+:8] = binr_aw_len;
+    cl_wvalid[AMV_WID_BINNER_R] = binr_w_valid;
+    cl_wdata[AMV_WID_BINNER_R*256+:256] = binr_w_data;
+    cl_wstrb[AMV_WID_BINNER_R*32+:32] = binr_w_strb;
+  end
+
+  amv_axi_wr_arb u_wr_arb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cl_awvalid(cl_awvalid),
+      .cl_awready(cl_awready),
+      .cl_awaddr (cl_awaddr),
+      .cl_awlen  (cl_awlen),
+      .cl_wvalid (cl_wvalid),
+      .cl_wready (cl_wready),
+      .cl_wdata  (cl_wdata),
+      .cl_wstrb  (cl_wstrb),
+      .cl_bvalid (cl_bvalid),
+      .cl_bresp  (cl_bresp),
+      .cl_error  (cl_error),
+      .m_awvalid (m_awvalid),
+      .m_awready (m_awready),
+      .m_awid    (m_awid),
+      .m_awaddr  (m_awaddr),
+      .m_awlen   (m_awlen),
+      .m_wvalid  (m_wvalid),
+      .m_wready  (m_wready),
+      .m_wdata   (m_wdata),
+      .m_wstrb   (m_wstrb),
+      .m_wlast   (m_wlast),
+      .m_bvalid  (m_bvalid),
+      .m_bready  (m_bready),
+      .m_bid     (m_bid),
+      .m_bresp   (m_bresp)
+  );
+
+  // The analysis client is the only reader, so its ID goes straight to the DRAM
+  amv_axi_dram #(
+      .NAME("dram")
+  ) dram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_awid),
+      .awaddr (m_awaddr),
+      .awlen  (m_awlen),
+      .awsize (3'd5),
+      .awburst(2'd1),
+      .awcache(4'b0011),
+      .awprot (3'd0),
+      .awvalid(m_awvalid),
+      .awready(m_awready),
+      .wdata  (m_wdata),
+      .wstrb  (m_wstrb),
+      .wlast  (m_wlast),
+      .wvalid (m_wvalid),
+      .wready (m_wready),
+      .bid    (m_bid),
+      .bresp  (m_bresp),
+      .bvalid (m_bvalid),
+      .bready (m_bready),
+      .arid   (AMV_RID_ANALYSIS),
+      .araddr (rd_araddr),
+      .arlen  (rd_arlen),
+      .arsize (3'd5),
+      .arburst(2'd1),
+      .arcache(4'b0011),
+      .arprot (3'd0),
+      .arvalid(rd_arvalid),
+      .arready(rd_arready),
+      .rid    (m_rid),
+      .rdata  (m_rdata),
+      .rresp  (m_rresp),
+      .rlast  (m_rlast),
+      .rvalid (m_rvalid),
+      .rready (1'b1)
+  );
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: %0d done pulses after %0d cycles", done_count, cycle);
+    end
+  end
+
+  // Hold the binners' writes back for a while, as a solve of the set would
+  always @(posedge clk) begin
+    bin_start_allowed <= (hold_cycles == 0);
+    if (hold_cycles > 0) begin
+      hold_cycles <= hold_cycles - 1;
+    end
+    if (rst_n && ana_done) begin
+      done_count++;
+    end
+  end
+
+  function automatic int row_word(input int frame, input int index);
+    return table_words[3+frame*ROW_WORDS+index];
+  endfunction
+
+  // Start one frame and check its flags, match count and both bin blocks
+  task automatic run_frame(input int frame);
+    int start_cycle;
+    int vertices;
+    int bin_set;
+    logic [39:0] base;
+    for (int word = 0; word < SET_WORDS; word++) begin
+      ana_set[32*word+:32] = row_word(frame, word);
+    end
+    ana_frame = '0;
+    ana_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_ADDR_LSB+:40] = row_word(frame, SET_WORDS);
+    ana_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_STRIDE_LSB+:32] = row_word(frame, SET_WORDS + 1);
+    bin_set = row_word(frame, SET_WORDS + 2);
+    ana_frame[AMV_FRAME_BIN_SET_BIT] = bin_set[0];
+    vertices = row_word(frame, SET_WORDS + 5);
+    void'(dram.load_file32($sformatf("%s/frame%0d.hex", build, frame), row_word(frame, SET_WORDS)));
+    @(negedge clk);
+    ana_start = 1'b1;
+    @(negedge clk);
+    ana_start   = 1'b0;
+    start_cycle = cycle;
+    $display("frame %0d: started, bin set %0d, binner writes held for %0d cycles", frame, bin_set,
+             hold_cycles);
+    wait (ana_done);
+    @(negedge clk);
+    $display("frame %0d: done after %0d cycles, %0d matches, scene cut %0d, truncated %0d", frame,
+             cycle - start_cycle, ana_matches, ana_scene_cut, ana_truncated);
+    if (ana_matches !== row_word(frame, SET_WORDS + 3)) begin
+      mismatches++;
+      $error("frame %0d: %0d matches, expected %0d", frame, ana_matches, row_word(frame,
+                                                                                  SET_WORDS + 3));
+    end
+    if (ana_scene_cut !== row_word(frame, SET_WORDS + 4) || ana_truncated !== 1'b0) begin
+      mismatches++;
+      $error("frame %0d: scene cut %0d truncated %0d, expected %0d and 0", frame, ana_scene_cut,
+             ana_truncated, row_word(frame, SET_WORDS + 4));
+    end
+    for (int view = 0; view < 2; view++) begin
+      int wrong = 0;
+      $readmemh($sformatf("%s/bins%0d_%0d.hex", build, frame, view), expected);
+      base = scratch + table_words[2] * (2 * bin_set + view);
+      for (int vertex = 0; vertex < vertices; vertex++) begin
+        logic [255:0] got;
+        got = dram.read_word(base + 32 * vertex);
+        if (!dram.written(base + 32 * vertex) || got !== expected[vertex]) begin
+          wrong++;
+          if (wrong <= 5) begin
+            $error("frame %0d view %0d vertex %0d: got %064h, expected %064h", frame, view, vertex,
+                   got, expected[vertex]);
+          end
+        end
+      end
+      $display("frame %0d view %0d: %0d bin words compared, %0d wrong", frame, view, vertices,
+               wrong);
+      mismatches += wrong;
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    ana_start = 1'b0;
+    ana_set = '0;
+    ana_frame = '0;
+    if (!$value$plusargs("build=%s", build)) begin
+      $fatal(1, "missing +build=<dir>");
+    end
+    $readmemh({build, "/table.hex"}, table_words);
+    scratch = table_words[1];
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    for (int frame = 0; frame < table_words[0]; frame++) begin
+      hold_cycles = (frame == 1) ? 150000 : 0;
+      run_frame(frame);
+    end
+
+    repeat (4) @(posedge clk);
+    if (done_count != table_words[0]) begin
+      mismatches++;
+      $error("%0d done pulses for %0d frames", done_count, table_words[0]);
+    end
+    if (dram.error_count != 0) begin
+      mismatches++;
+      $error("the DRAM model reported %0d protocol errors", dram.error_count);
+    end
+    $display("analysis_stage: %0d frames, %0d mismatches", table_words[0], mismatches);
+    if (mismatches != 0) begin
+      $fatal(1, "TEST FAILED: %0d mismatches", mismatches);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
