@@ -17,7 +17,7 @@ SOURCE = "testsrc2"
 FRAME_ADDRESS = 0x10_0000
 FRAME_SPACING = 0x10_0000
 SCRATCH = 0x400_0000
-# No previous frame, any changed sample, never a cut
+# No previous frame, any changed sample, and never a cut (the last frame also follows a reset)
 SCENE_THRESHOLDS = (0x0400, 0, 0xFF00)
 GRID_COLS = 33
 GRID_ROWS = 19

@@ -243,6 +243,41 @@ module tb_analysis_stage;
     return table_words[3+frame*ROW_WORDS+index];
   endfunction
 
+  // Start a frame and reset every unit part-way; no done pulse may follow
+  task automatic abort_frame(input int frame, input int cycles);
+    int done_before;
+    for (int word = 0; word < SET_WORDS; word++) begin
+      ana_set[32*word+:32] = row_word(frame, word);
+    end
+    ana_frame = '0;
+    ana_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_ADDR_LSB+:40] = row_word(frame, SET_WORDS);
+    ana_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_STRIDE_LSB+:32] = row_word(frame, SET_WORDS + 1);
+    ana_frame[AMV_FRAME_BIN_SET_BIT] = row_word(frame, SET_WORDS + 2);
+    void'(dram.load_file32($sformatf("%s/frame%0d.hex", build, frame), row_word(frame, SET_WORDS)));
+    repeat (2) @(negedge clk);
+    done_before = done_count;
+    @(negedge clk);
+    ana_start = 1'b1;
+    @(negedge clk);
+    ana_start = 1'b0;
+    repeat (cycles) @(negedge clk);
+    $display("frame %0d: reset after %0d cycles", frame, cycles);
+    rst_n = 1'b0;
+    repeat (4) begin
+      @(negedge clk);
+      if (rd_arvalid !== 1'b0 || binl_aw_valid !== 1'b0 || binr_aw_valid !== 1'b0 ||
+          binl_w_valid !== 1'b0 || binr_w_valid !== 1'b0 || ana_done !== 1'b0) begin
+        mismatches++;
+        $error("request or done during reset");
+      end
+    end
+    rst_n = 1'b1;
+    if (done_count != done_before) begin
+      mismatches++;
+      $error("done pulse from the frame cut by the reset");
+    end
+  endtask
+
   // Start one frame and check its flags, match count and both bin blocks
   task automatic run_frame(input int frame);
     int start_cycle;
@@ -317,6 +352,9 @@ module tb_analysis_stage;
 
     for (int frame = 0; frame < table_words[0]; frame++) begin
       hold_cycles = (frame == 1) ? 150000 : 0;
+      if (frame == 2) begin
+        abort_frame(frame, 70000);
+      end
       run_frame(frame);
     end
 
