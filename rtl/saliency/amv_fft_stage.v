@@ -195,8 +195,8 @@ module amv_fft_stage #(
       wire signed [       39:0] im_sin;
       wire signed [       39:0] im_cos;
       wire signed [       39:0] re_sin;
-      reg signed  [ROUND_W+5:0] re_low_s4;
-      reg signed  [ROUND_W+5:0] im_low_s4;
+      reg signed  [ROUND_W+6:0] re_low_s4;
+      reg signed  [ROUND_W+6:0] im_low_s4;
       reg signed  [       20:0] re_high_s4;
       reg signed  [       20:0] im_high_s4;
       reg signed  [ DATA_W-1:0] re_s5;
@@ -246,11 +246,12 @@ module amv_fft_stage #(
           .product(re_sin)
       );
 
-      // Sum the low 20 bits with the rounding constant, then the high parts with their carry
+      // Sum the low 20 bits with the rounding constant, then the high parts with their carry.
+      // The low sum reaches 2^21 + 2^15, so it needs 23 bits with its sign.
       always @(posedge clk) begin
         if (step) begin
-          re_low_s4 <= $signed({2'b00, re_cos[19:0]}) + $signed({2'b00, im_sin[19:0]}) + 22'sd32768;
-          im_low_s4 <= $signed({2'b00, im_cos[19:0]}) - $signed({2'b00, re_sin[19:0]}) + 22'sd32768;
+          re_low_s4 <= $signed({3'b000, re_cos[19:0]}) + $signed({3'b000, im_sin[19:0]}) + 23'sd32768;
+          im_low_s4 <= $signed({3'b000, im_cos[19:0]}) - $signed({3'b000, re_sin[19:0]}) + 23'sd32768;
           re_high_s4 <= re_cos[39:20] + im_sin[39:20];
           im_high_s4 <= im_cos[39:20] - re_sin[39:20];
         end
@@ -259,12 +260,12 @@ module amv_fft_stage #(
       assign re_full = ($signed(
           {re_high_s4, 4'd0}
       )) + ($signed(
-          {{3{re_low_s4[ROUND_W+5]}}, re_low_s4}
+          {{2{re_low_s4[ROUND_W+6]}}, re_low_s4}
       ) >>> ROUND_W);
       assign im_full = ($signed(
           {im_high_s4, 4'd0}
       )) + ($signed(
-          {{3{im_low_s4[ROUND_W+5]}}, im_low_s4}
+          {{2{im_low_s4[ROUND_W+6]}}, im_low_s4}
       ) >>> ROUND_W);
 
       always @(posedge clk) begin
