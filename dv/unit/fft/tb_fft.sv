@@ -27,6 +27,7 @@ module tb_fft;
 
   logic        [43:0] inputs [MAX_POINTS];
   logic        [43:0] expected [MAX_POINTS];
+  logic        [43:0] numpy_ref [MAX_POINTS];
   logic        [23:0] cases [MAX_CASES];
   int                 case_start [MAX_CASES];
 
@@ -37,6 +38,8 @@ module tb_fft;
   int expect_base;
   int expect_count;
   int worst;
+  int worst_numpy;
+  int exact_errors;
   int tolerance;
   int case_count;
   int ready_percent;
@@ -75,26 +78,44 @@ module tb_fft;
     return diff < 0 ? -diff : diff;
   endfunction
 
-  // Take outputs with random backpressure and compare against NumPy
+  function automatic int point_error(logic signed [21:0] got_re, logic signed [21:0] got_im,
+                                     logic [43:0] want);
+    int err_re;
+    int err_im;
+    err_re = part_error(got_re, want[43:22]);
+    err_im = part_error(got_im, want[21:0]);
+    return err_re > err_im ? err_re : err_im;
+  endfunction
+
+  // Take outputs with random backpressure; compare exactly with the model and within bounds with NumPy
   always @(posedge clk) begin
     out_ready <= ($urandom_range(99) < ready_percent);
     if (rst_n && out_valid && out_ready) begin
       int err;
+      int err_numpy;
       if (received >= expect_count) begin
         mismatches++;
         $error("extra output point %0d", received);
       end else begin
-        err = part_error(out_re, expected[expect_base+received][43:22]);
-        if (part_error(out_im, expected[expect_base+received][21:0]) > err) begin
-          err = part_error(out_im, expected[expect_base+received][21:0]);
-        end
+        err = point_error(out_re, out_im, expected[expect_base+received]);
+        err_numpy = point_error(out_re, out_im, numpy_ref[expect_base+received]);
         if (err > worst) worst = err;
-        if (err > tolerance) begin
+        if (err_numpy > worst_numpy) worst_numpy = err_numpy;
+        if (err != 0) begin
           mismatches++;
+          exact_errors++;
           if (mismatches < 10) begin
-            $error("point %0d: got (%0d, %0d) expected (%0d, %0d)", received, out_re, out_im,
+            $error("point %0d: got (%0d, %0d) model (%0d, %0d)", received, out_re, out_im,
                    $signed(expected[expect_base+received][43:22]),
                    $signed(expected[expect_base+received][21:0]));
+          end
+        end
+        if (err_numpy > tolerance) begin
+          mismatches++;
+          if (mismatches < 10) begin
+            $error("point %0d: got (%0d, %0d) NumPy (%0d, %0d), tolerance %0d", received, out_re,
+                   out_im, $signed(numpy_ref[expect_base+received][43:22]),
+                   $signed(numpy_ref[expect_base+received][21:0]), tolerance);
           end
         end
       end
@@ -126,6 +147,7 @@ module tb_fft;
     expect_count = total;
     received = 0;
     worst = 0;
+    worst_numpy = 0;
     tolerance = cases[index][18] ? TOL_HALVED : TOL_PLAIN;
     sent = 0;
     $display("case %0d: length %0d, inverse %0d, halve %0d, %0d points", index, length,
@@ -151,8 +173,8 @@ module tb_fft;
       end
     end
     in_valid = 1'b0;
-    $display("case %0d: %0d points, largest error %0d (tolerance %0d)", index, received, worst,
-             tolerance);
+    $display("case %0d: %0d points, model error %0d, NumPy error %0d (tolerance %0d)", index,
+             received, worst, worst_numpy, tolerance);
   endtask
 
   initial begin
@@ -162,6 +184,7 @@ module tb_fft;
     end
     $readmemh({build, "/fft_in.hex"}, inputs);
     $readmemh({build, "/fft_expected.hex"}, expected);
+    $readmemh({build, "/fft_numpy.hex"}, numpy_ref);
     for (int i = 0; i < MAX_CASES; i++) cases[i] = '0;
     $readmemh({build, "/fft_cases.hex"}, cases);
     point = 0;
@@ -222,7 +245,7 @@ module tb_fft;
     if (mismatches == 0) begin
       $display("TEST PASSED");
     end else begin
-      $fatal(1, "TEST FAILED: %0d mismatches", mismatches);
+      $fatal(1, "TEST FAILED: %0d mismatches, %0d against the model", mismatches, exact_errors);
     end
     $finish;
   end
