@@ -405,3 +405,139 @@ and random words past the band. The bound checker
 (``dv/checkers/amv_back_sub_checker.sv``) asserts the handshakes, the order
 and count of the warp words, and that no column issues before its record and
 the x value it needs.
+
+Solve stage
+-----------
+
+``amv_solve_stage`` is the whole solve stage of the core in one module. It
+contains the feeder, the map store, both assembly cores, both engines, both
+backward substitution units and the memory manager, and it reaches the AXI
+arbiters through four read and four write clients. Core 0, engine 0 and
+backward substitution 0 take problems 0 and 1 of the left view, and core 1,
+engine 1 and backward substitution 1 take problems 2 and 3 of the right view.
+
+Operation
+~~~~~~~~~
+
+When you pulse ``solve_start`` with the frame context, the stage takes the grid
+size from the register set, starts the feeder and clears the completion count of
+the memory manager. Two cycles later each engine starts its first problem, and
+the stage offers ``factor_start`` for buffer 0. An engine starts its second
+problem as soon as it has sent the last record of the first one. Backward
+substitution of the first problem starts from buffer 0 at the same time, so it
+overlaps the second factorization. Records of the second problem wait in the
+engine until the memory manager takes ``factor_start`` for buffer 1, which it
+does once every record write of the first problem has its response. The second
+backward substitution starts when the first one has finished. The memory
+manager's ``warp_done`` follows the last write response of all four problems,
+and the stage answers it with ``solve_done`` in the next cycle.
+
+``solve_failed`` is valid with ``solve_done`` and holds until the next start.
+It is set by any of these:
+
+* a pivot that is not positive, or an overflow, in either engine;
+* an overflow in either assembly core;
+* an overflow in either backward substitution unit (a saturated warp word does
+  not fail the solve);
+* an error response to any of the stage's eight clients.
+
+A failed solve still runs to its end, so no transaction is open when
+``solve_done`` pulses, and the scheduler leaves the warp slot incomplete.
+
+``solve_cycles`` counts the cycles from the start pulse to the memory manager's
+``warp_done``, and ``solve_cycles_load`` pulses with ``solve_done`` to load it
+into ``CNT_SOLVE_CYCLES``. In the memory-to-memory build the start pulse comes
+after the last binned feature, so this is the solve time of the requirement.
+
+Abort
+~~~~~
+
+When ``solve_abort_req`` is high during a solve, the stage aborts the feeder,
+the memory manager and backward substitution. The assembly cores and the engines
+have no abort of their own, and after an abort they still hold words that the
+feeder had delivered. The stage therefore waits until the memory manager has
+acknowledged its abort and the feeder is idle, when no AXI transaction of the
+stage is open, and then puts the cores, the engines and the backward
+substitution units into reset through ``amv_reset_sync``. This empties their
+FIFOs, scoreboards and pipelines at once. The program RAMs and lane memories
+are not reset, so the microcode stays loaded. ``solve_abort_ack`` pulses five
+cycles after the reset is asserted, when the units have left it, and the stage
+is then idle. When ``warp_done`` arrives in the cycle the request rises, the solve ends
+with ``solve_done`` and is not acknowledged.
+
+Ports
+~~~~~
+
+Read clients are packed in arbiter order from ``AMV_RID_SOLVER0``: solver 0,
+solver 1, feeder bins and feeder warp, so they connect to read slots 2 to 5.
+Write clients are packed as the memory manager packs them and connect to write
+slots 1 to 4.
+
+=========================  =====  =====  ==============================================
+Port                       Dir    Width  Description
+=========================  =====  =====  ==============================================
+``scratch_base``           in     40     Scratch base, sampled at the start
+``solve_start``            in     1      Start a solve (pulse, while idle)
+``solve_set``              in     992    Register set, held until the end
+``solve_frame``            in     158    Frame record (scene cut, bin set), held
+``solve_warp_slot``        in     2      Warp slot to write
+``solve_prev_slot``        in     2      Warp slot of the previous warp
+``solve_prev_valid``       in     1      Previous warp present and of the same size
+``solve_done``             out    1      Solve ended (pulse)
+``solve_failed``           out    1      Failure, valid with ``solve_done``
+``solve_busy``             out    1      From the start until done or acknowledgement
+``solve_abort_req``        in     1      Abort, held until ``solve_abort_ack``
+``solve_abort_ack``        out    1      Abort drained and units cleared (pulse)
+``solve_cycles``           out    32     Cycles of the last solve, saturating
+``solve_cycles_load``      out    1      Load ``CNT_SOLVE_CYCLES`` (pulse)
+``bin_set_busy``           in     2      Set read by a running solve, one bit a set
+``prog_wr_*``              in     \-     Program RAM write of both cores
+``map_wr_*``               \-     \-     Map store write port
+``rd_ar*``, ``rd_r*``      \-     4      Read clients, arbiter slots 2 to 5
+``wr_aw*``, ``wr_w*``,     \-     4      Write clients, arbiter slots 1 to 4
+``wr_b*``
+=========================  =====  =====  ==============================================
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+The unit test (``dv/unit/solve_stage``) runs the stage behind the real
+arbiters against the DRAM model with random latency (reads 4 to 120 cycles,
+write responses 2 to 150), random ready and valid on every channel, and reads
+returned out of order across IDs. Every warp word of the slot is compared with
+the assembly core simulator followed by the bit-accurate LDLT model, and the
+padding rows must keep the noise written there beforehand. Each vertex is also
+compared with a float64 ``solveh_banded`` of the same assembled words. The
+test also covers a pivot failure (negative saliency weight), an abort with
+reads and writes in flight followed by a clean solve, a reset in mid-solve
+followed by a start in the first cycle after it, and a map write held off the
+set being solved.
+
+==========================  ======  ===  ==========  ========  ===============
+Case                        Grid    p    Previous    Cycles    Within 0.5 px
+==========================  ======  ===  ==========  ========  ===============
+Random bins, 0 to 4         32x18   19   present     100436    100%
+Random bins, 0 to 4         8x6     7    absent      14259     100%
+No correspondences          32x18   19   absent      86923     100%
+Scene cut, 2 to 4 matches   16x12   13   present     41292     100%
+Pivot failure               8x6     7    present     13076     failed
+==========================  ======  ===  ==========  ========  ===============
+
+The full-size measurement runs the same testbench at 192x108 (p = 109) with
+every cell at the four-point cap and a previous warp, against the DRAM model
+with reads of 80 to 160 cycles, write responses of 20 to 100 cycles and 90%
+ready and valid on every channel. The bit-accurate models take too long at this
+size, so the result is checked against a float64 solve of the float64
+assembly of the same inputs, and the padding rows are compared exactly.
+
+==================================  =======================================
+Result                              Value
+==================================  =======================================
+Solve start to last warp response   5345959 cycles (target 7.0 M)
+Vertices within 0.5 pixel           82944 of 82944 (100%)
+AXI traffic                         1296384 read beats, 1171968 written
+==================================  =======================================
+
+You run the regular test with ``make unit-solve_stage`` and the full-size
+measurement with ``make unit-solve_stage-full``. The full-size vectors take
+about 2.5 minutes to generate and the simulation about 6 minutes.
