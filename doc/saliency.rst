@@ -198,10 +198,12 @@ Squared magnitude
 Run 4 gives x0 and x1, the inverse transforms of both channels, with parts
 scaled by 2^20. The saliency of an own-row pixel is
 
-   S = min((x0r^2 + x0i^2 + x1r^2 + x1i^2) >> (n + 4), 2^20 - 1)
+   S = min((x0r^2 + x0i^2 + x1r^2 + x1i^2) >> (32 - n), 2^20 - 1)
 
-which is 256 times the saliency relative to the stripe mean (by Parseval the
-raw saliency of a stripe sums to one, so its mean is 1/N).
+which is 256 times the saliency relative to the stripe mean at both image
+sizes. By Parseval the raw saliency of a stripe sums to one, so its mean is
+1/N, and the parts carry 2^40 in the sum of squares. The shift is 18 bits at
+512x288 and 20 bits at 256x144.
 
 Readout and edge rows
 ---------------------
