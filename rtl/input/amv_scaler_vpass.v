@@ -156,7 +156,9 @@ module amv_scaler_vpass (
   reg [AMV_GRID_Y_W-1:0] cur_vertex_row;
 
   // Line walk
-  reg out_busy;
+  reg reading;
+  reg frame_open;
+  reg frame_tail;
   reg line_view;
   reg [AMV_ANA_X_W-1:0] line_col;
   reg [KACC_W-1:0] col_acc;
@@ -374,7 +376,7 @@ module amv_scaler_vpass (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_busy <= 1'b0;
+      reading <= 1'b0;
       nx_valid <= 1'b0;
       cur_valid <= 1'b0;
       line_view <= 1'b0;
@@ -382,7 +384,7 @@ module amv_scaler_vpass (
       col_acc <= {KACC_W{1'b0}};
       vertex_col <= {AMV_GRID_X_W{1'b0}};
     end else if (frame_start) begin
-      out_busy <= 1'b1;
+      reading <= 1'b1;
       nx_valid <= 1'b0;
       cur_valid <= 1'b0;
       line_view <= 1'b0;
@@ -401,7 +403,7 @@ module amv_scaler_vpass (
         cur_valid <= 1'b0;
       end
       if (issue & pair_end & cur_last) begin
-        out_busy <= 1'b0;
+        reading <= 1'b0;
       end
       if (issue) begin
         if (line_end) begin
@@ -437,8 +439,8 @@ module amv_scaler_vpass (
   assign need_left_known = (cur_valid & ~line_view) | nx_valid;
   assign need_right = cur_valid ? cur_row : nx_row;
   assign need_right_known = cur_valid | nx_valid;
-  assign gate_free = {~out_busy, ~out_busy | left_done};
-  assign out_idle = ~out_busy;
+  assign gate_free = {~reading, ~reading | left_done};
+  assign out_idle = ~frame_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -578,12 +580,26 @@ module amv_scaler_vpass (
 
   assign sc_pix_data = pix_out[AMV_APIX_W-1:0];
 
-  // Pulse done after the frame's last analysis pixel is taken
+  // Pulse done once the frame's last pixel and its last thumbnail record are taken.
+  // The next frame waits for the pulse, so that the scene cut never counts one of
+  // its samples in this frame.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      frame_open <= 1'b0;
+      frame_tail <= 1'b0;
       sc_done <= 1'b0;
     end else begin
-      sc_done <= sc_pix_valid & sc_pix_ready & pix_out[PIX_LAST_BIT];
+      sc_done <= 1'b0;
+      if (frame_start) begin
+        frame_open <= 1'b1;
+      end
+      if (sc_pix_valid & sc_pix_ready & pix_out[PIX_LAST_BIT]) begin
+        frame_tail <= 1'b1;
+      end else if (frame_tail & (thumb_level == {(OUT_ADDR_W + 1) {1'b0}})) begin
+        frame_tail <= 1'b0;
+        frame_open <= 1'b0;
+        sc_done <= 1'b1;
+      end
     end
   end
 

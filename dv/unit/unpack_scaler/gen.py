@@ -15,7 +15,7 @@ from amv_model import input as model  # noqa: E402
 CASE_FIELDS = ("view_w", "view_h", "small", "step_x", "step_y", "grid_cols", "grid_rows",
                "recip_x", "recip_y", "first_pixel", "pixels", "first_record", "records",
                "first_thumb", "thumbs", "reset_at", "valid_percent", "ready_percent",
-               "thumb_percent", "frames")
+               "thumb_percent", "frames", "tail_stall")
 
 
 def frame_records(left, right, cfg):
@@ -61,12 +61,12 @@ def grid_for(width, height, cell):
 
 
 def case(name, view_w, view_h, small, step_x, step_y, grid, frames=1, kinds=("blocks",),
-         reset_at=-1, valid=100, ready=100, thumb=100):
+         reset_at=-1, valid=100, ready=100, thumb=100, tail_stall=0):
     cols, rows, recip_x, recip_y = grid
     return dict(name=name, view_w=view_w, view_h=view_h, small=small, step_x=step_x,
                 step_y=step_y, grid_cols=cols, grid_rows=rows, recip_x=recip_x, recip_y=recip_y,
                 frames=frames, kinds=kinds, reset_at=reset_at, valid_percent=valid,
-                ready_percent=ready, thumb_percent=thumb)
+                ready_percent=ready, thumb_percent=thumb, tail_stall=tail_stall)
 
 
 def step(view, analysis):
@@ -100,6 +100,9 @@ def cases(rng):
              int(rng.integers(100, 30000)),
              (int(rng.integers(2, 40)), int(rng.integers(2, 40)), int(rng.integers(1000, 65536)),
               int(rng.integers(1000, 65536))), kinds=("noise",), ready=90),
+        # Analysis consumer nearly stopped at the end of each frame, the next frame waiting
+        case("tail stall 256x16", 256, 16, 1, 4096, step(16, 144), grid_for(256, 16, 8),
+             frames=2, kinds=("noise", "blocks"), tail_stall=1),
         case("2x2 frame", 2, 2, 1, 37, 5000, (2, 2, 40000, 30000), frames=2,
              kinds=("noise", "blocks"), valid=50, ready=50),
     ]

@@ -34,6 +34,8 @@ module tb_unpack_scaler;
   localparam int F_READY = 17;
   localparam int F_THUMB_READY = 18;
   localparam int F_FRAMES = 19;
+  localparam int F_TAIL_STALL = 20;
+  localparam int TAIL_RECORDS = 32;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -78,6 +80,11 @@ module tb_unpack_scaler;
   int next_thumb;
   int thumb_limit;
   int done_count;
+  int first_record;
+  int first_thumb;
+  int frame_records;
+  int frame_thumbs;
+  bit tail_stall;
   int valid_percent = 100;
   int ready_percent = 100;
   int thumb_percent = 100;
@@ -163,7 +170,12 @@ module tb_unpack_scaler;
 
   // Analysis stream sink, compared in order
   always @(posedge clk) begin
-    pix_ready <= ($urandom_range(1, 100) <= ready_percent);
+    if (tail_stall && frame_records > 0 &&
+        (next_record - first_record) % frame_records >= frame_records - TAIL_RECORDS) begin
+      pix_ready <= ($urandom_range(1, 100) == 1);
+    end else begin
+      pix_ready <= ($urandom_range(1, 100) <= ready_percent);
+    end
     if (rst_n && pix_valid && pix_ready) begin
       if (next_record >= record_limit) begin
         mismatches++;
@@ -202,10 +214,17 @@ module tb_unpack_scaler;
     end
   end
 
-  // Done pulses follow the last pixel of a frame
+  // Each done pulse closes exactly one frame on both outputs
   always @(posedge clk) begin
     if (rst_n && done) begin
       done_count++;
+      if (next_record - first_record != done_count * frame_records ||
+          next_thumb - first_thumb != done_count * frame_thumbs) begin
+        mismatches++;
+        $error("done pulse %0d after %0d records and %0d samples, expected %0d and %0d",
+               done_count, next_record - first_record, next_thumb - first_thumb,
+               done_count * frame_records, done_count * frame_thumbs);
+      end
     end
   end
 
@@ -238,6 +257,11 @@ module tb_unpack_scaler;
     end
     done_count = 0;
     first_take_cycle = -1;
+    first_record = field(index, F_FIRST_RECORD);
+    first_thumb = field(index, F_FIRST_THUMB);
+    frame_records = field(index, F_RECORDS) / field(index, F_FRAMES);
+    frame_thumbs = field(index, F_THUMBS) / field(index, F_FRAMES);
+    tail_stall = field(index, F_TAIL_STALL);
   endtask
 
   // Reset both units; nothing may be taken or offered meanwhile
