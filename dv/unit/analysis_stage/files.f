@@ -37,5 +37,7 @@ dv/checkers/amv_scene_cut_checker.sv
 dv/checkers/amv_scene_cut_bind.sv
 dv/checkers/amv_axi_wr_arb_checker.sv
 dv/checkers/amv_axi_wr_arb_bind.sv
+dv/checkers/amv_analysis_stage_checker.sv
+dv/checkers/amv_analysis_stage_bind.sv
 dv/bfm/amv_axi_dram.sv
 dv/unit/analysis_stage/tb_analysis_stage.sv
