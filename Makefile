@@ -100,3 +100,10 @@ synth: tools-check
 	  mkdir -p $(BUILD)/synth/$$top; \
 	  $(call SYN_RUN,$$top,rtl/$$top.f,$(BUILD)/synth/$$top) || { tail -n 30 $(BUILD)/synth/$$top/synth.log; exit 1; }; \
 	done
+
+# One top-level test of the inline build
+inline-%: tools-check
+	@rm -rf $(BUILD)/inline/$* && mkdir -p $(BUILD)/inline/$*
+	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/$*,$(SEED),+test=$*) \
+	  && grep -q "TEST PASSED" $(BUILD)/inline/$*/sim.log \
+	  || { tail -n 40 $(BUILD)/inline/$*/sim.log; exit 1; }

@@ -37,6 +37,9 @@ def collect_tests():
     top_list = os.path.join(ROOT, "dv", "tb", "tests.txt")
     for name in read_list(top_list):
         tests.append("top-" + name)
+    inline_list = os.path.join(ROOT, "dv", "tb", "tests_inline.txt")
+    for name in read_list(inline_list):
+        tests.append("inline-" + name)
     return tests
 
 
