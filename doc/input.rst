@@ -212,6 +212,11 @@ smaller view, or backpressure on the analysis stream, holds the input at
 times. Each view keeps its last three rows of horizontal values (3 x 512 x 42
 bits), so the input runs one row ahead of the output.
 
+The first pixel of a frame is taken only once the previous frame's done pulse
+has been given, so between frames the input waits while the last line pair
+drains from the output buffers. Because of this, the scene-cut detector never
+receives a sample of the next frame before the done pulse of the current one.
+
 Luma thumbnail
 --------------
 
@@ -350,8 +355,9 @@ Port                     Dir    Width  Description
                                        ``amv_scaler`` (``sc_in_*``)
 ``sc_pix_*``             \-     35     ``AMV_APIX`` stream
 ``sc_thumb_*``           \-     23     Thumbnail stream
-``sc_done``              out    1      Pulse when the last analysis pixel of
-                                       the frame has been taken
+``sc_done``              out    1      Pulse two cycles after the later of
+                                       the frame's last analysis pixel and
+                                       its last thumbnail record was taken
 =======================  =====  =====  ==========================================
 
 The configuration inputs must be stable from four cycles before the first

@@ -14,6 +14,7 @@ bind amv_scaler amv_scaler_checker u_scaler_checker (
     .thumb_ready     (sc_thumb_ready),
     .thumb_data      (sc_thumb_data),
     .done            (sc_done),
+    .thumb_empty     (u_vpass.thumb_level == 5'd0),
     .frame_end       (u_hpass.frame_end),
     .row_end         (u_hpass.row_end),
     .cur_x           (u_hpass.cur_x),

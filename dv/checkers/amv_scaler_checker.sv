@@ -17,6 +17,7 @@ module amv_scaler_checker #(
     input logic               thumb_ready,
     input logic [THUMB_W-1:0] thumb_data,
     input logic               done,
+    input logic               thumb_empty,
     // Input counters of the horizontal pass
     input logic               frame_end,
     input logic               row_end,
@@ -173,6 +174,17 @@ module amv_scaler_checker #(
         out_col,
         out_view
     );
+
+  // Done follows the later of the two streams' last transfers by two cycles
+  a_done_after_both :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !pix_valid && thumb_empty)
+  else $error("%m: done pulse with records of the frame still waiting");
+
+  a_done_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pix_take && out_view && out_col == last_col && out_line == last_line && thumb_empty |=>
+      ##1 done)
+  else $error("%m: no done pulse two cycles after the frame's last pixel");
 
   a_done_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)
