@@ -87,6 +87,52 @@ A binner or the map sampler may write its set only while the scheduler's
 high while the solve that reads that set runs, until it ends or its abort has
 drained.
 
+Analysis stage
+~~~~~~~~~~~~~~
+
+``amv_analysis_stage`` runs one frame through the analysis engine of the
+frame reader (``amv_frame_fetch``), ``amv_unpack``, ``amv_scaler``,
+``amv_features``, ``amv_matcher``, the two binners and ``amv_scene_cut``,
+which takes the scaler's thumbnail. The fetch starts the cycle after the start
+pulse, and the other units follow the stream. A start pulse while the stage is
+busy is ignored. The stage pulses ``ana_done`` one cycle after the last of
+five events: the fetch's done, the scaler's done, the scene cut's
+``cut_done`` and both binners' ``bin_done``, which come after the last write
+response of their bin words.
+
+``ana_truncated`` is set when the fetch met an error response or a binner got
+a write response other than OKAY. ``ana_scene_cut`` is the detector's flag for
+the frame, and ``ana_matches`` counts the matcher's ``match_count_inc`` pulses
+for ``CNT_MATCHES``. All three hold from the done pulse until the next one.
+The saliency, Sobel and grid sampling units are not in the stage yet, so the
+stage has no map store write port.
+
+=======================  =====  ====================  ===========================
+Port                     Dir    Width                 Description
+=======================  =====  ====================  ===========================
+``clk``, ``rst_n``       in     1                     Core clock and reset
+``ana_start``            in     1                     Start pulse
+``ana_set``              in     ``AMV_SET_W``         The frame's register set
+``ana_frame``            in     ``AMV_FRAME_W``       The frame record (input
+                                                      address, stride, bin set)
+``cfg_scratch``          in     40                    Scratch base
+``bin_start_allowed``    in     1                     From the scheduler
+``ana_done``             out    1                     Done pulse
+``ana_truncated``        out    1                     Frame not to be solved
+``ana_scene_cut``        out    1                     Scene cut
+``ana_matches``          out    32                    Matches of the frame
+``rd_ar*``, ``rd_r*``    \-     \-                    Read client
+                                                      ``AMV_RID_ANALYSIS``
+                                                      (``arvalid``, ``arready``,
+                                                      ``araddr``, ``arlen``,
+                                                      ``rvalid``, ``rdata``,
+                                                      ``rresp``)
+``binl_*``, ``binr_*``   \-     \-                    Write clients
+                                                      ``AMV_WID_BINNER_L`` and
+                                                      ``AMV_WID_BINNER_R``, as
+                                                      the binner's ports
+=======================  =====  ====================  ===========================
+
 Solve abort
 ~~~~~~~~~~~
 
