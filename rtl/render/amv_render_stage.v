@@ -272,7 +272,9 @@ module amv_render_stage (
     end
   end
 
-  assign all_seen = seen_warp & seen_texture & seen_window & seen_writer;
+  // Hold the done pulse until every drop has reached the counters
+  assign all_seen = seen_warp & seen_texture & seen_window & seen_writer & ~rs_cnt_late_inc &
+      ~rs_cnt_early_inc;
 
   // Texture rows of the rendered frame
   amv_frame_fetch u_texture (
