@@ -37,7 +37,7 @@ def fixed(value, frac):
     return int(round(value * (1 << frac)))
 
 
-def config(positions, sources, baseline, slot):
+def config(positions, sources, baseline, slot, margin=MARGIN):
     return WarpConfig(
         width=VIEW_W, height=VIEW_H, grid_cols=GRID_W, grid_rows=GRID_H,
         recip_x=min(fixed((GRID_W - 1) / VIEW_W, 16), 0xFFFF),
@@ -45,7 +45,7 @@ def config(positions, sources, baseline, slot):
         views=len(positions), baseline=fixed(baseline, 12),
         positions=[fixed(p, 12) for p in positions], sources=list(sources),
         step_x=fixed(PANEL_W / VIEW_W, 12), step_y=fixed(PANEL_H / VIEW_H, 12),
-        margin=MARGIN, scratch=SCRATCH, slot=slot)
+        margin=margin, scratch=SCRATCH, slot=slot)
 
 
 def register_set(cfg):
@@ -60,7 +60,7 @@ def register_set(cfg):
     return words
 
 
-def random_warp(rng, spread_x, spread_y):
+def random_warp(rng, spread_x, spread_y, shift_y=0.0):
     """Displacements [problem, column, row] in view pixels: a tilt plus noise."""
     warp = np.zeros((4, GRID_W, GRID_H))
     cols = np.linspace(-1.0, 1.0, GRID_W)[:, None]
@@ -70,6 +70,8 @@ def random_warp(rng, spread_x, spread_y):
         tilt = rng.uniform(-spread, spread, size=2)
         warp[problem] = tilt[0] * cols + tilt[1] * rows
         warp[problem] += rng.uniform(-spread / 4, spread / 4, size=(GRID_W, GRID_H))
+        if problem % 2 == 1:
+            warp[problem] += shift_y
     return warp
 
 
@@ -95,7 +97,8 @@ def pixel_words(codes):
 def write_case(out, index, case, rng):
     cfg = case["cfg"]
     valid = case["valid"]
-    displacement = random_warp(rng, *case["spread"])
+    drops = case.get("drops", False)
+    displacement = random_warp(rng, *case["spread"], case.get("shift_y", 0.0))
     words = warp_interp.warp_words(displacement)
     left, right, packed = view_pair(case["source"])
 
@@ -107,25 +110,31 @@ def write_case(out, index, case, rng):
     codes = render.normalize_fixed(weight, value, ZERO_CODE)
 
     # Float64 EWA of the same warp words
-    if valid:
+    if drops:
+        float_disp = None
+    elif valid:
         clamped = np.vectorize(warp_interp.clamp_word)(words)
         float_disp = clamped.astype(float) / 4096.0
     else:
         float_disp = np.zeros_like(displacement)
-    splats = warp_interp.float_splats(cfg, float_disp, left, right)
-    float_weight, float_value = render.render_float(
-        splats, PANEL_W, PANEL_H, LATTICE, SIGMA2_DISP / 256.0)
-    float_codes = render.normalize_float(float_weight, float_value, ZERO_CODE)
-    model_share = render.compare_frames(codes, float_codes)
+    if float_disp is not None:
+        splats = warp_interp.float_splats(cfg, float_disp, left, right)
+        float_weight, float_value = render.render_float(
+            splats, PANEL_W, PANEL_H, LATTICE, SIGMA2_DISP / 256.0)
+        float_codes = render.normalize_float(float_weight, float_value, ZERO_CODE)
+        share = f"{100.0 * render.compare_frames(codes, float_codes).share:.3f}%"
+    else:
+        float_codes = codes
+        share = "not compared, since the window drops contributions"
 
     prefix = out / f"case{index}"
     context = [IN_ADDR >> 32, IN_ADDR & 0xFFFF_FFFF, IN_STRIDE,
                OUT_ADDR >> 32, OUT_ADDR & 0xFFFF_FFFF, OUT_STRIDE,
                cfg.slot, int(valid), SCRATCH >> 32, SCRATCH & 0xFFFF_FFFF,
-               emitted >> 32, emitted & 0xFFFF_FFFF, case["reset_after"]]
+               emitted >> 32, emitted & 0xFFFF_FFFF, case["reset_after"], int(drops)]
     write_hex(Path(f"{prefix}_ctx.hex"), context,
               "input address hi lo, stride, output address hi lo, stride, warp slot, "
-              "valid, scratch hi lo, emitted weight hi lo, reset after cycles")
+              "valid, scratch hi lo, emitted weight hi lo, reset after cycles, drops expected")
     write_hex(Path(f"{prefix}_set.hex"), register_set(cfg), "shadow word 0 to 30")
     write_hex(Path(f"{prefix}_input.hex"), packed.ravel(), "side-by-side frame, row by row")
     for problem in range(4):
@@ -137,8 +146,7 @@ def write_case(out, index, case, rng):
     write_hex(Path(f"{prefix}_float.hex"), pixel_words(float_codes), "float64 EWA panel frame")
     print(f"gen: case {index} {case['name']}: {case['source']}, warp "
           f"{'valid' if valid else 'absent'}, {[len(unit) for unit in jobs]} jobs per unit, "
-          f"emitted weight {emitted}, model within 2 codes of float64 "
-          f"{100.0 * model_share.share:.3f}%", flush=True)
+          f"emitted weight {emitted}, model within 2 codes of float64 {share}", flush=True)
 
 
 def main():
@@ -155,6 +163,8 @@ def main():
              cfg=config(nine, sources, 1.0, 0)),
         dict(name="twice_baseline", source="smptehdbars", valid=True, spread=(6.0, 1.5),
              reset_after=150000, cfg=config(extrapolated, sources, 2.0, 2)),
+        dict(name="drops", source="testsrc2", valid=True, spread=(6.0, 2.0), shift_y=8.0,
+             drops=True, reset_after=0, cfg=config(extrapolated, sources, 2.0, 0, margin=0)),
     ]
     for index, case in enumerate(cases):
         write_case(out, index, case, rng)

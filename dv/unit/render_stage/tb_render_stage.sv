@@ -11,7 +11,7 @@ module tb_render_stage;
   localparam int VIEW_H = 180;
   localparam int PIXELS = PANEL_W * PANEL_H;
   localparam int SET_WORDS = 31;
-  localparam int CONTEXT_WORDS = 13;
+  localparam int CONTEXT_WORDS = 14;
   localparam int COLUMN_WORDS = 32 * 112;
   localparam int FRAME_CYCLES_MAX = 4000000;
   localparam int TOLERANCE = 2;
@@ -105,6 +105,7 @@ module tb_render_stage;
   logic [47:0] expected_emitted;
   logic [39:0] out_addr;
   logic [31:0] out_stride;
+  bit drops;
 
   // Results
   int cycle;
@@ -337,6 +338,7 @@ module tb_render_stage;
     warp_valid = context_words[7][0];
     scratch = {context_words[8][7:0], context_words[9]};
     expected_emitted = {context_words[10][15:0], context_words[11]};
+    drops = context_words[13][0];
 
     read_hex({prefix, "_set.hex"}, words);
     if (words.size() != SET_WORDS) $fatal(1, "%s_set.hex holds %0d words", prefix, words.size());
@@ -372,6 +374,7 @@ module tb_render_stage;
       end
     end
 
+    if (drops) return;
     read_hex({prefix, "_expected.hex"}, expected);
     read_hex({prefix, "_float.hex"}, reference);
     if (expected.size() != PIXELS || reference.size() != PIXELS) begin
@@ -486,14 +489,33 @@ module tb_render_stage;
       $error("%s: emitted weight %0d, model %0d", name, got_emitted, expected_emitted);
       errors++;
     end
-    if (got_retired !== expected_emitted || got_late !== 0 || got_early !== 0 || got_discard !== 0) begin
-      $error("%s: weight not all retired", name);
+    if (got_retired + got_late + got_early + got_discard !== expected_emitted) begin
+      $error("%s: retired, late, early and discarded weight do not add up to the emitted weight", name);
       errors++;
     end
-    if (late_pulses != late_base || early_pulses != early_base || late_events != event_base) begin
-      $error("%s: %0d late and %0d early drops counted", name, late_pulses - late_base,
-             early_pulses - early_base);
-      errors++;
+    if (drops) begin
+      $display("%s: %0d late and %0d early drops counted, %0d late events", name,
+               late_pulses - late_base, early_pulses - early_base, late_events - event_base);
+      if (got_late == 0 || got_early == 0 || got_discard !== 0 || late_events == event_base) begin
+        $error("%s: expected late and early drops and no discard", name);
+        errors++;
+      end
+      if (late_pulses - late_base != int'(dut.win_count_late) ||
+          early_pulses - early_base != int'(dut.win_count_early)) begin
+        $error("%s: counter pulses differ from the window counts %0d and %0d", name,
+               dut.win_count_late, dut.win_count_early);
+        errors++;
+      end
+    end else begin
+      if (got_retired !== expected_emitted || got_discard !== 0) begin
+        $error("%s: weight not all retired", name);
+        errors++;
+      end
+      if (late_pulses != late_base || early_pulses != early_base || late_events != event_base) begin
+        $error("%s: %0d late and %0d early drops counted", name, late_pulses - late_base,
+               early_pulses - early_base);
+        errors++;
+      end
     end
   endtask
 
@@ -532,7 +554,11 @@ module tb_render_stage;
       errors++;
     end
     check_sums(name);
-    check_frame(name);
+    if (drops) begin
+      share_ppm.push_back(-1);
+    end else begin
+      check_frame(name);
+    end
     dram.check_idle();
   endtask
 
@@ -565,8 +591,12 @@ module tb_render_stage;
 
     $display("Cycles per frame:");
     foreach (frame_cycles[i]) begin
-      $display("  %s: %0d cycles, %0d.%04d%% within %0d codes", frame_names[i], frame_cycles[i],
-               share_ppm[i] / 10000, share_ppm[i] % 10000, TOLERANCE);
+      if (share_ppm[i] < 0) begin
+        $display("  %s: %0d cycles, frame not compared", frame_names[i], frame_cycles[i]);
+      end else begin
+        $display("  %s: %0d cycles, %0d.%04d%% within %0d codes", frame_names[i], frame_cycles[i],
+                 share_ppm[i] / 10000, share_ppm[i] % 10000, TOLERANCE);
+      end
     end
     dram.report();
     errors += dram.error_count;
