@@ -18,17 +18,17 @@ follows it exactly. In the formulas ``>>`` is an arithmetic shift to the right
 Modules
 -------
 
-==================  ==================================================================
-Module              Job
-==================  ==================================================================
-``amv_saliency``    Unit top: analysis row ring, frame control, map store writes
-``amv_qft_stripe``  Stripe sequencer, quaternion channels, phase normalization,
-                    stripe buffer and readout
-``amv_fft``         Pipelined radix-2 single-path delay feedback FFT core
-``amv_sobel``       3x3 Sobel magnitude on a luma row stream
-``amv_box_filter``  9-tap separable box filter on an extended row stream (one a view)
-``amv_grid_sample`` Bilinear sampling at the grid vertices (one a view)
-==================  ==================================================================
+===================  ==================================================================
+Module               Job
+===================  ==================================================================
+``amv_saliency``     Unit top: analysis row ring, frame control, map store writes
+``amv_qft_stripe``   Stripe sequencer, quaternion channels, phase normalization,
+                     stripe buffer and readout
+``amv_fft``          Pipelined radix-2 single-path delay feedback FFT core
+``amv_sobel``        3x3 Sobel magnitude on a luma row stream
+``amv_box_filter``   9-tap separable box filter on an extended row stream (one a view)
+``amv_grid_sample``  Bilinear sampling at the grid vertices (one a view)
+===================  ==================================================================
 
 Frame inputs
 ------------
@@ -87,12 +87,12 @@ with motion M = 0, and is split into two complex channels, q = f0 + f1 mu2
 with f0 = M + RG i and f1 = BY + I i. Each term is scaled by 6 so that it is
 an integer:
 
-=========  ===========================  ==================================
-Channel    Real part                    Imaginary part
-=========  ===========================  ==================================
-0          0                            9 (R - G)
-1          12 B - 6 R - 6 G + 3 |R - G|  2 (R + G + B)
-=========  ===========================  ==================================
+=========  ===============================  ==================================
+Channel    Real part                        Imaginary part
+=========  ===============================  ==================================
+0          0                                9 (R - G)
+1          12 B - 6 R - 6 G + 3 abs(R - G)  2 (R + G + B)
+=========  ===============================  ==================================
 
 Both parts fit 13 bits signed. The phase spectrum does not depend on the
 common factor 6.
@@ -178,13 +178,13 @@ leading one of m and e = h >> 1 (so m = 4^e f with 1 <= f < 4):
 ====  =====================================================================
 Step  Value
 ====  =====================================================================
-1     g = m << (16 - 2e) when 2e <= 16, else m >> (2e - 16)   (u2.16, 17 to
+1     g = m << (16 - 2e) when 2e <= 16, else m >> (2e - 16) (u2.16, 17 to
       18 bits)
 2     y0 = T(g >> 10), where T(i) = floor(2^16 / sqrt((i + 1/2) / 64) + 1/2)
       for i = 64 to 255 (the seed table, u1.16)
 3     q = (y0 y0) >> 16
 4     t = (q g) >> 16
-5     y1 = (y0 (3 x 2^16 - t)) >> 17          (u1.16, about 2^16 / sqrt(f))
+5     y1 = (y0 (3 x 2^16 - t)) >> 17 (u1.16, about 2^16 / sqrt(f))
 6     P(c) = c y1 << (4 - e) when e <= 4, else rnd(c y1, e - 4), for each
       part c of a0, b0, a1, b1
 ====  =====================================================================
@@ -223,7 +223,7 @@ stripe (2 x 18 x 512 x 13 bits) and sent with the readout.
 Sobel magnitude
 ---------------
 
-For luma L with lines and columns mirrored at the image edges,
+For luma L with lines and columns mirrored at the image edges::
 
    gx = L(x+1, y-1) + 2 L(x+1, y) + L(x+1, y+1) - L(x-1, y-1) - 2 L(x-1, y) - L(x-1, y+1)
    gy = L(x-1, y+1) + 2 L(x, y+1) + L(x+1, y+1) - L(x-1, y-1) - 2 L(x, y-1) - L(x+1, y-1)
@@ -243,7 +243,7 @@ Box filter
 ----------
 
 ``amv_box_filter`` sums 9 consecutive points of each extended row and then 9
-consecutive extended rows, so that for pixel (x, y)
+consecutive extended rows, so that for pixel (x, y)::
 
    B(x, y) = sum over |dx| <= 4, |dy| <= 4 of S(mir_w(x + dx), mir(y + dy))
 

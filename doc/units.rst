@@ -198,27 +198,27 @@ bursts return, and discards everything it holds, including words not yet taken
 by the cores. It then pulses ``feed_abort_ack`` and is idle. An abort does not
 reach the cores, so you must reset them before their next problem.
 
-========================  =====  ==================================================
-Port                      Dir    Description
-========================  =====  ==================================================
-``feed_start``            in     Start a solve's assembly (pulse, while idle)
-``feed_set``              in     Register set of the frame, held until the end
-``feed_frame``            in     Frame record (scene cut, bin set)
-``feed_prev_slot``        in     Warp slot of the previous warp
-``feed_prev_valid``       in     Previous warp present and of the same size
-``feed_scratch_base``     in     Scratch base address
-``feed_abort``            in     Stop and drain (level)
-``feed_abort_ack``        out    Drained after an abort (pulse)
-``feed_done``             out    Both cores have finished both problems (pulse)
-``feed_busy``             out    A solve or a drain is in progress
-``bin_ar*``, ``bin_r*``   \-     Read client ``AMV_RID_FEED_BINS``
-``warp_ar*``, ``warp_r*`` \-     Read client ``AMV_RID_FEED_WARP``
-``map_rd_*``              \-     Map store read port, one vertex per view
-``asm_start``             out    Program start per core (pulse)
-``asm_grid_rows``         out    h
-``asm_done``              in     Program end per core (pulse)
-``cfg_*``, ``data_*``     \-     Configuration and data FIFO streams per core
-========================  =====  ==================================================
+============================  =====  ==================================================
+Port                          Dir    Description
+============================  =====  ==================================================
+``feed_start``                in     Start a solve's assembly (pulse, while idle)
+``feed_set``                  in     Register set of the frame, held until the end
+``feed_frame``                in     Frame record (scene cut, bin set)
+``feed_prev_slot``            in     Warp slot of the previous warp
+``feed_prev_valid``           in     Previous warp present and of the same size
+``feed_scratch_base``         in     Scratch base address
+``feed_abort``                in     Stop and drain (level)
+``feed_abort_ack``            out    Drained after an abort (pulse)
+``feed_done``                 out    Both cores have finished both problems (pulse)
+``feed_busy``                 out    A solve or a drain is in progress
+``bin_ar*``, ``bin_r*``       \-     Read client ``AMV_RID_FEED_BINS``
+``warp_ar*``, ``warp_r*``     \-     Read client ``AMV_RID_FEED_WARP``
+``map_rd_*``                  \-     Map store read port, one vertex per view
+``asm_start``                 out    Program start per core (pulse)
+``asm_grid_rows``             out    h
+``asm_done``                  in     Program end per core (pulse)
+``cfg_*``, ``data_*``         \-     Configuration and data FIFO streams per core
+============================  =====  ==================================================
 
 Map store
 ---------
