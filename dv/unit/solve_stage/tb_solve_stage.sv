@@ -570,6 +570,28 @@ module tb_solve_stage;
     if (!expect_failed) check_slot(name);
   endtask
 
+  // One error response to a client fails the solve, which still runs to its end
+  task automatic run_error(string name, logic [3:0] id, bit on_write);
+    int saved = expect_failed;
+    u_dram.arm_error_id(id, on_write ? AMV_AXI_RESP_DECERR : AMV_AXI_RESP_SLVERR, !on_write,
+                        on_write, 1);
+    $display("[%0d] one error response armed for %s ID %0d", cycle, on_write ? "write" : "read", id);
+    load_case(name);
+    expect_failed = 1;
+    pulse_start();
+    begin
+      bit acked;
+      wait_end(acked);
+      if (acked || !solve_failed) begin
+        $error("%s: an error response to ID %0d did not fail the solve", name, id);
+        errors++;
+      end
+    end
+    $display("[%0d] %s: done with failed %0d after the error response", cycle, name, solve_failed);
+    u_dram.clear_errors();
+    expect_failed = saved;
+  endtask
+
   // True when none of the stage's clients has a burst open anywhere
   function automatic bit stage_quiet();
     if (u_dram.outstanding() != 0) return 1'b0;
@@ -704,6 +726,9 @@ module tb_solve_stage;
       run_case("small");
       run_case("empty");
       run_case("pivot");
+      run_error("small", AMV_RID_FEED_BINS, 1'b0);
+      run_error("small", AMV_RID_SOLVER1, 1'b0);
+      run_error("small", AMV_WID_WARP0, 1'b1);
 
       // Abort in mid-traffic, then a clean solve
       run_abort("grid", 3000);
