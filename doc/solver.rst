@@ -508,7 +508,8 @@ returned out of order across IDs. Every warp word of the slot is compared with
 the assembly core simulator followed by the bit-accurate LDLT model, and the
 padding rows must keep the noise written there beforehand. Each vertex is also
 compared with a float64 ``solveh_banded`` of the same assembled words. The
-test also covers a pivot failure (negative saliency weight), an abort with
+test also covers a pivot failure (negative saliency weight), one error
+response each on the bin reads, a record prefetch and a warp write, an abort with
 reads and writes in flight followed by a clean solve, a reset in mid-solve
 followed by a start in the first cycle after it, and a map write held off the
 set being solved.
