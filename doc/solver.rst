@@ -512,16 +512,16 @@ test also covers a pivot failure (negative saliency weight), one error
 response each on the bin reads, a record prefetch and a warp write, an abort with
 reads and writes in flight followed by a clean solve, a reset in mid-solve
 followed by a start in the first cycle after it, and a map write held off the
-set being solved.
+set being solved. The cycles below are those of ``solve_cycles`` with seed 1.
 
 ==========================  ======  ===  ==========  ========  ===============
 Case                        Grid    p    Previous    Cycles    Within 0.5 px
 ==========================  ======  ===  ==========  ========  ===============
-Random bins, 0 to 4         32x18   19   present     100436    100%
-Random bins, 0 to 4         8x6     7    absent      14259     100%
-No correspondences          32x18   19   absent      86923     100%
-Scene cut, 2 to 4 matches   16x12   13   present     41292     100%
-Pivot failure               8x6     7    present     13076     failed
+Random bins, 0 to 4         32x18   19   present     100241    100%
+Random bins, 0 to 4         8x6     7    absent      14082     100%
+No correspondences          32x18   19   absent      86642     100%
+Scene cut, 2 to 4 matches   16x12   13   present     41230     100%
+Pivot failure               8x6     7    present     13003     failed
 ==========================  ======  ===  ==========  ========  ===============
 
 The full-size measurement runs the same testbench at 192x108 (p = 109) with
