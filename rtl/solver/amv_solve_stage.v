@@ -83,7 +83,7 @@ module amv_solve_stage (
 
   // Stage control
   input wire solve_start;
-  // Only the grid size is read here; the feeder reads its own fields
+  // The feeder reads the weights, only the grid size is taken here
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [AMV_SET_W-1:0] solve_set;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -288,7 +288,7 @@ module amv_solve_stage (
     end
   end
 
-  // Collect failures: pivots and overflows at each unit's end, and error responses
+  // Collect pivot failures, overflows and error responses
   assign feed_read_error = ((rd_rvalid[RD_BINS] | rd_rvalid[RD_WARP]) & rd_rresp[1]);
   assign fail_event = (|(eng_done & (eng_fail_pivot | eng_fail_overflow)))
                     | (|(asm_done & asm_overflow))
@@ -482,9 +482,8 @@ module amv_solve_stage (
           .col_data     (col_data[e*AMV_ASM_COL_W+:AMV_ASM_COL_W])
       );
 
-      // Start each factorization once the engine has sent its last record.
-      // The memory manager takes the buffer handshake on its own terms, and
-      // records wait in the engine until it does.
+      // Start the second factorization as soon as the engine is free. Its
+      // records wait in the engine until the memory manager takes buffer 1.
       assign eng_start[e] = running && (engine_starts != 2'd2) && !eng_busy[e];
       assign factor_valid[e] = running && (factor_sent != 2'd2);
       assign factor_buffer[e] = factor_sent[0];
