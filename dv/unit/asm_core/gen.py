@@ -17,6 +17,7 @@ IMAGE = os.path.join(ROOT, "sw", "microcode", "assembly.hex")
 SOURCE = os.path.join(ROOT, "sw", "microcode", "assembly.asm")
 ASSEMBLER = os.path.join(ROOT, "sw", "microcode", "amv_asm.py")
 END_TAG = 4
+OVERFLOW_SCALE = 1 << 22
 SEED = 1
 
 
@@ -47,35 +48,35 @@ def random_fraction(rng, low, high):
     return Fraction(rng.randint(int(low * 4096), int(high * 4096)), 4096)
 
 
-def vertex_words(rng, column, row, columns, rows, records, edge_on_rows):
+def vertex_words(rng, column, row, columns, rows, records, edge_on_rows, scale=1):
     inside = row < rows - 1 and column < columns - 1
-    sal = random_fraction(rng, 0, 1) ** 2
-    edge = random_fraction(rng, 0, 1) ** 2
+    sal = random_fraction(rng, 0, 1) ** 2 * scale
+    edge = random_fraction(rng, 0, 1) ** 2 * scale
     edge_present = row < rows - 1 if edge_on_rows else column < columns - 1
     header = [
         word(sal) if row < rows - 1 else fpformat.ZERO,
         word(sal) if column < columns - 1 else fpformat.ZERO,
         word(edge) if edge_present else fpformat.ZERO,
-        word(random_fraction(rng, -6, 6)),
+        word(random_fraction(rng, -6, 6) * scale),
     ]
     body = []
     count = records if inside else 0
     for _ in range(count):
-        body += [word(random_fraction(rng, 0, 1)) for _ in range(4)]
-        body.append(word(random_fraction(rng, -8, 8)))
+        body += [word(random_fraction(rng, 0, 1) * scale) for _ in range(4)]
+        body.append(word(random_fraction(rng, -8, 8) * scale))
     if not body:
         body = [fpformat.ZERO] * 5
     tag = len(body) // 5 - 1
     return [(value, tag) for value in header + body], count
 
 
-def problem(rng, columns, rows, scene_cut, edge_on_rows, records_of):
+def problem(rng, columns, rows, scene_cut, edge_on_rows, records_of, scale=1):
     data = []
     npts = 0
     for column in range(columns):
         for row in range(rows):
             words, count = vertex_words(rng, column, row, columns, rows,
-                                        records_of(column, row), edge_on_rows)
+                                        records_of(column, row), edge_on_rows, scale)
             data += words
             npts += count
     data.append((fpformat.ZERO, END_TAG))
@@ -103,7 +104,8 @@ def write_case(folder, name, rows, image, config, data):
             handle.write(f"{packed:048x}\n")
     with open(os.path.join(folder, f"{name}.meta"), "w") as handle:
         handle.write(f"{rows} {len(config)} {len(data)} {len(records)} {int(overflow)}\n")
-    print(f"case {name}: {len(records)} records, {len(data)} data words")
+    print(f"case {name}: {len(records)} records, {len(data)} data words, overflow {int(overflow)}")
+    return overflow
 
 
 def main():
@@ -139,6 +141,12 @@ def main():
     data.append((fpformat.ZERO, END_TAG))
     config = config_words(False, True, 4 * columns * rows, columns * rows)
     write_case(folder, "cap", rows, image, config, data)
+
+    # Scale every input by 2^22 so that products and sums pass 2^40
+    config, data = problem(rng, 4, 5, False, True, lambda c, r: rng.randint(1, 3), OVERFLOW_SCALE)
+    overflow = write_case(folder, "overflow", 5, image, config, data)
+    if not overflow:
+        sys.exit("case overflow: the model sets no overflow flag")
 
 
 if __name__ == "__main__":

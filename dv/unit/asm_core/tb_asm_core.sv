@@ -247,6 +247,13 @@ module tb_asm_core;
     run_case("random_y", 40, 20);
     run_case("scene_cut", 70, 5);
     run_case("no_match", 20, 50);
+
+    // Raise the overflow flag, then see the next problem clear it
+    run_case("overflow", 20, 10);
+    if (!asm_overflow) begin
+      $error("overflow: flag not raised");
+      errors = errors + 1;
+    end
     run_case("tall", 10, 10);
 
     // Program RAM keeps its contents across a core reset
