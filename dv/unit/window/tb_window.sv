@@ -9,6 +9,7 @@ module tb_window;
   localparam int PANEL_H = 40;
   localparam int COLUMNS = 3 * PANEL_W;
   localparam int MARGIN = 5;
+  localparam int EARLY_GRANTS = 6;
   localparam int WATCHDOG_CYCLES = 2000000;
 
   logic                      clk = 1'b0;
@@ -40,6 +41,10 @@ module tb_window;
   int out_pixel;
   bit exact;
   longint sent_weight;
+  longint dropped_early_weight;
+  longint dropped_late_weight;
+  int dropped_early;
+  int dropped_late;
   int seed = 1;
 
   always #0.833 clk = ~clk;
@@ -145,6 +150,26 @@ module tb_window;
     expected_weight[row][column] += weight;
     expected_value[row][column] += value;
     sent_weight += weight;
+    return {1'b0, value, 16'(weight), 12'(row), 14'(column)};
+  endfunction
+
+  // Classify by the rows already retired: late below it, early from 48 rows past it
+  function automatic logic [RECORD_W-1:0] classified(int row, int column, int retired_rows);
+    int weight;
+    int code;
+    logic [25:0] value;
+    if (row >= retired_rows && row < retired_rows + 48) return contribution(row, column);
+    weight = $urandom_range(1, 65535);
+    code = $urandom_range(0, 1023);
+    value = 26'(longint'(weight) * code % (1 << 26));
+    sent_weight += weight;
+    if (row < retired_rows) begin
+      dropped_late_weight += weight;
+      dropped_late++;
+    end else begin
+      dropped_early_weight += weight;
+      dropped_early++;
+    end
     return {1'b0, value, 16'(weight), 12'(row), 14'(column)};
   endfunction
 
@@ -263,6 +288,57 @@ module tb_window;
     if (count_late == 0) begin
       mismatches++;
       $display("window: no late contribution counted");
+    end
+
+    // Inline frame with early and late contributions after EARLY_GRANTS rows are retired
+    exact = 1'b1;
+    pixels = 0;
+    clear_expected();
+    dropped_early_weight = 0;
+    dropped_late_weight = 0;
+    dropped_early = 0;
+    dropped_late = 0;
+    pulse(0);
+    for (int row = 0; row < EARLY_GRANTS; row++) pulse(1);
+    wait (pixels == EARLY_GRANTS * PANEL_W);
+    repeat (20) @(posedge clk);
+    if (retire_row != EARLY_GRANTS) begin
+      mismatches++;
+      $display("window: retire row %0d after %0d grants", retire_row, EARLY_GRANTS);
+    end
+    $display("window: %0d rows retired, sending early and late contributions", retire_row);
+    for (int unit = 0; unit < UNITS; unit++) begin
+      queue[unit].push_back(classified(EARLY_GRANTS + 48, $urandom_range(0, COLUMNS - 1), EARLY_GRANTS));
+      repeat (30) begin
+        int pick;
+        int row;
+        pick = $urandom_range(0, 3);
+        row = pick == 0 ? $urandom_range(0, EARLY_GRANTS - 1) :
+              pick == 1 ? $urandom_range(EARLY_GRANTS, PANEL_H - 1) :
+              $urandom_range(EARLY_GRANTS + 48, 4095);
+        queue[unit].push_back(classified(row, $urandom_range(0, COLUMNS - 1), EARLY_GRANTS));
+      end
+    end
+    wait (queue[0].size() == 0 && queue[1].size() == 0 && queue[2].size() == 0 && queue[3].size() == 0);
+    repeat (20) @(posedge clk);
+    $display("window: early %0d weight %0d, late %0d weight %0d, expected %0d/%0d and %0d/%0d", count_early,
+             sum_early, count_late, sum_late, dropped_early, dropped_early_weight, dropped_late,
+             dropped_late_weight);
+    if (sum_early != dropped_early_weight || count_early != dropped_early) begin
+      mismatches++;
+      $display("window: early sum or count wrong");
+    end
+    if (sum_late != dropped_late_weight || count_late != dropped_late) begin
+      mismatches++;
+      $display("window: late sum or count wrong");
+    end
+    for (int row = EARLY_GRANTS; row < PANEL_H; row++) pulse(1);
+    @(posedge frame_done);
+    repeat (10) @(posedge clk);
+    check_sums("inline frame with early contributions", 1'b0);
+    if (pixels != PANEL_W * PANEL_H) begin
+      mismatches++;
+      $display("window: %0d pixels out", pixels);
     end
 
     $display("window: %0d pixels checked, %0d mismatches", pixels, mismatches);
