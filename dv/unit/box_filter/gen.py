@@ -1,10 +1,16 @@
 #!/usr/bin/env python3
-"""Extended rows and 9x9 box sums for the box filter test, from NumPy."""
+"""Extended rows and 9x9 box sums for the box filter test, from the saliency model and a local NumPy check"""
 
+import os
 import sys
 from pathlib import Path
 
 import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+from amv_model import saliency  # noqa: E402
 
 IMAGES = [(64, 20), (512, 10)]
 PAD = 4
@@ -25,6 +31,11 @@ def main():
         for dy in range(2 * PAD + 1):
             for dx in range(2 * PAD + 1):
                 sums += padded[dy:dy + height, dx:dx + width]
+        # Take the model's sums, and stop if the local sums disagree with them
+        model = saliency.box_fixed(values)
+        if not np.array_equal(model, sums):
+            sys.exit(f"gen: {width}x{height}: the saliency model and the local box sums differ")
+        sums = model
         print(f"gen: {width}x{height}, largest sum {sums.max()}")
         for y in range(height + 2 * PAD):
             for x in range(width + 2 * PAD):

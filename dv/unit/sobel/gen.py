@@ -1,10 +1,16 @@
 #!/usr/bin/env python3
-"""Luma rows and Sobel magnitudes for the Sobel test, from an integer NumPy implementation."""
+"""Luma rows and Sobel magnitudes for the Sobel test, from the saliency model and a local NumPy check"""
 
+import os
 import sys
 from pathlib import Path
 
 import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+from amv_model import saliency  # noqa: E402
 
 # width, height of each image
 IMAGES = [(512, 12), (256, 9), (64, 5)]
@@ -39,7 +45,10 @@ def main():
         if index == 0:
             luma[:3, :8] = 255
             luma[3:6, :8] = 0
-        expected = edge_map(luma)
+        # Take the model's values, and stop if the local formula disagrees with them
+        expected = saliency.sobel_fixed(luma)
+        if not np.array_equal(expected, edge_map(luma)):
+            sys.exit(f"gen: image {index}: the saliency model and the local Sobel differ")
         print(f"gen: image {index}: {width}x{height}, largest edge {expected.max()}")
         # Send the mirrored line above and below the image
         for line in [0] + list(range(height)) + [height - 1]:
