@@ -22,12 +22,14 @@ Modules
 Module               Job
 ===================  ==================================================================
 ``amv_saliency``     Unit top: analysis row ring, frame control, map store writes
-``amv_qft_stripe``   Stripe sequencer, quaternion channels, phase normalization,
-                     stripe buffer and readout
+``amv_qft_stripe``   Stripe sequencer, quaternion channels, stripe buffers, squared
+                     magnitude, edge stripe and readout
+``amv_phase_norm``   Phase normalization pipeline (18 cycles)
 ``amv_fft``          Pipelined radix-2 single-path delay feedback FFT core
 ``amv_sobel``        3x3 Sobel magnitude on a luma row stream
 ``amv_box_filter``   9-tap separable box filter on an extended row stream (one a view)
 ``amv_grid_sample``  Bilinear sampling at the grid vertices (one a view)
+``amv_sal_mul``      Two-stage multiplier used by the modules above
 ===================  ==================================================================
 
 Frame inputs
@@ -189,8 +191,13 @@ Step  Value
       part c of a0, b0, a1, b1
 ====  =====================================================================
 
-P is the phase spectrum with its parts scaled by 2^20. The seed table is part
-of ``amv_qft_stripe`` and the formula above is its definition.
+P is the phase spectrum with its parts scaled by 2^20. The seed table is the
+generated file ``rtl/saliency/amv_phase_seed.v`` written by
+``rtl/saliency/gen_phase_seed.py``, and the formula above is its definition.
+``amv_phase_norm`` reads both channel words of a point in the same cycle and
+recomputes P for channel 1, so run 3 needs no pass of its own. Run 3 reads a
+column of both buffers ahead of the core's writes to it, because the core
+delays every point by more than SL + 45 accepted points.
 
 Squared magnitude
 -----------------
@@ -208,8 +215,12 @@ sizes. By Parseval the raw saliency of a stripe sums to one, so its mean is
 Readout and edge rows
 ---------------------
 
-Once run 4 of a stripe has ended, the stripe's own rows are read out, in
-parallel with run 1 of the next stripe. Each row is sent as an extended row of
+Run 4 keeps channel 0 of each row in a 512-word row buffer until channel 1 of
+the same bin leaves the core, and writes S into a saliency buffer of the own
+rows (18 x 512 x 20 bits). Once run 4 of a stripe has ended, the stripe's own
+rows are read out from that buffer, in parallel with the next stripe's runs.
+The saliency buffer is single, so run 4 of the next stripe waits until the
+readout has ended. Each row is sent as an extended row of
 AW + 8 points, pixels mir_w(a - 4) for a = 0 to AW + 7, where mir_w mirrors at
 both ends of the row as mir does for lines. The row sequence of a view is
 extended the same way: stripe 0 first sends image lines 3, 2, 1, 0, and
@@ -263,7 +274,8 @@ Grid sampling
 
 Vertex (c, r) lies at view position (c GSX / 256, r GSY / 256). Its analysis
 position follows from the reciprocals RX = floor(2^28 / SX) and RY =
-floor(2^28 / SY), which the sampler forms once per frame by a serial division:
+floor(2^28 / SY), which the sampler forms once per frame by a serial division (a step below 1024, a quarter pixel, saturates the
+reciprocal at 2^18 - 1, which no view size needs):
 
    Tc = ((c GSX + 128) RX) >> 16
    pc = min(max(Tc - 128, 0), 256 (AW - 1))
@@ -327,4 +339,14 @@ Rate
 At 512 x 288 a stripe of one view takes AW (O + 2M) x 2 + AW x 2 SL x 2 +
 AW O x 2 = 108,544 core steps plus one pipeline flush per run, about 110 k
 cycles. A frame of 32 stripes takes about 3.5 M cycles, inside the 4.2 M
-budget. The measured figures are in the unit test's log.
+budget. The unit test measures these figures:
+
+==========  ================  =================
+Image       Cycles a stripe   Cycles a frame
+==========  ================  =================
+512 x 288   109,852           3,549,776
+256 x 144   28,412            918,394
+==========  ================  =================
+
+The frame figures include the last readout, box filter and sampler, with the
+analysis stream and the map store never stalling.
