@@ -297,3 +297,148 @@ flags. For each subpixel with weight sum W and value sum V::
    code = min((V r + 2^(15 + e)) >> (16 + e), 1023)        otherwise
 
 where e = msb(W) and r = interp(RECIP) of W, as above.
+
+Render stage
+------------
+
+``amv_render_stage`` is the render stage of the memory-to-memory build as one
+module for ``amv_core``. It reads the texture and the warp of the rendered
+frame from DRAM, renders it into the panel lattice and writes the panel frame
+back. Inside it, the texture engine (``amv_frame_fetch``, the texture side of
+the frame reader) feeds the warp interpolation, which hands splat jobs to the
+four EWA units by view number modulo 4. Each unit feeds its own L1 cache, the
+four caches feed the window, and the window hands retired rows through the
+normalizer to the frame writer.
+
+Frame flow
+~~~~~~~~~~
+
+You start a frame with a one-cycle ``rs_start`` while ``rs_busy`` is low, and
+every unit starts in the next cycle. A start while the stage is busy is
+ignored. The register set, frame record, warp slot, warp validity and scratch
+base must hold until ``rs_done``. The stage takes these fields from them:
+
+=====================================  ===========================================
+Source                                 Use
+=====================================  ===========================================
+Descriptor input address and stride    Texture rows of the rendered frame (frame
+                                       n-2 in the slot)
+``IN_SIZE``, ``IN_FORMAT[0]``          View size and packing of the texture
+Warp slot, validity, scratch base      Warp read, identity warp when not valid
+``PANEL_SIZE``, ``LATTICE``,           Render units, window and frame writer
+``SIGMA2_DISP``
+``OUT_DELAY[21:16]``                   Window margin of the retire throttle
+``ZERO_CODE``                          Normalizer
+Descriptor output address and stride   Panel frame
+=====================================  ===========================================
+
+The window runs its memory-to-memory throttle, so a row is retired only
+behind the end-of-row tokens of all four units and a unit starts a source row
+only when its reach fits in the window. The stage pulses ``rs_done`` once the
+warp interpolation, the texture engine, the window and the frame writer have
+all reported the end of the frame, which is after the write response of the
+last burst. The discard sweep is not used, because a frame read from memory
+never ends early.
+
+Weight sums and drop counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rs_sums_load`` pulses with ``rs_done`` and carries the five 48-bit sums of the
+frame for ``SUM_EMITTED`` to ``SUM_DISCARD``. The emitted sum is the total of
+the four units' emitted weight, and the others are the window's own sums. For
+every frame the emitted sum equals the retired, late, early and discarded sums
+together, and the bound checker asserts this at each ``rs_sums_load``.
+
+The window can drop up to four contributions a cycle, while ``CNT_LATE`` and
+``CNT_EARLY`` count one a cycle. The stage therefore keeps the drops it has not
+yet passed on and raises ``rs_cnt_late_inc`` or ``rs_cnt_early_inc`` once for
+each of them. ``rs_done`` waits until both are low, so the counters are
+complete when the frame is reported done. ``rs_late_event`` pulses in every
+cycle in which the window counted a drop, for the ``LATE`` interrupt bit.
+
+Reset
+~~~~~
+
+A core reset in mid-frame drops the frame. After it the window clears every
+bank address, which takes 48 x 3 ``PANEL_W_MAX`` / 16 cycles, and takes no
+contribution until it has finished. A start in the first cycle after the reset
+is taken, and the frame waits for the window.
+
+Ports and parameters
+~~~~~~~~~~~~~~~~~~~~
+
+=========================  =====  =====  =============================================
+Port                       Dir    Width  Description
+=========================  =====  =====  =============================================
+``clk``, ``rst_n``         in     1      Core clock and reset
+``rs_start``               in     1      Start pulse
+``rs_set``                 in     992    Register set of the frame
+``rs_frame``               in     158    Frame record, descriptor in bits 144:0
+``rs_warp_slot``           in     2      Warp slot to read
+``rs_warp_valid``          in     1      Warp present and of the frame's size
+``rs_scratch``             in     40     Scratch base
+``rs_busy``                out    1      From the start until the done pulse
+``rs_done``                out    1      End of the frame
+``rs_sums_load``           out    1      Sums valid, with ``rs_done``
+``rs_sum_*``               out    48     Emitted, retired, late, early and
+                                         discarded weight of the frame
+``rs_cnt_late_inc``        out    1      One late contribution
+``rs_cnt_early_inc``       out    1      One early contribution
+``rs_late_event``          out    1      A drop in the window this cycle
+``wf_*``                   \-     \-     Read client ``AMV_RID_WARP_FETCH``
+                                         (``arvalid``, ``arready``, ``araddr``,
+                                         ``arlen``, ``rvalid``)
+``tex_*``                  \-     \-     Read client ``AMV_RID_TEXTURE``, as above
+``rd_*``                   in     \-     Read data shared by both read clients
+                                         (``rdata``, ``rresp``, ``rlast``)
+``fw_*``                   \-     \-     Write client ``AMV_WID_FRAME_WRITER``
+                                         (``awvalid``, ``awready``, ``awaddr``,
+                                         ``awlen``, ``wvalid``, ``wready``,
+                                         ``wdata``, ``wstrb``, ``bvalid``,
+                                         ``bresp``)
+=========================  =====  =====  =============================================
+
+=================  ========  ================================================
+Parameter          Default   Use
+=================  ========  ================================================
+``PANEL_W_MAX``    3840      Widest panel, sets the depth of the window banks
+``WINDOW_ADDR_W``  16        Window bank address width, enough for
+                             48 x 3 ``PANEL_W_MAX`` / 16 words
+=================  ========  ================================================
+
+A test with a 640x360 panel sets 640 and 13.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+``make unit-render_stage`` renders four frames of 320x180 side-by-side view
+pairs from ffmpeg test sources into a 640x360 panel with nine views, through
+the real read and write arbiters and the DRAM model with random ready, latency
+and gaps between read beats. The warps are 32x18 with random displacements.
+The written frame is compared pixel by pixel with the bit-accurate render
+model fed by the bit-accurate warp interpolation model, and subpixel by
+subpixel with the float64 EWA model of the same warp words. Every frame also
+checks its emitted weight against the model and how the window split it into
+retired, late, early and discarded weight.
+
+Unit 0 renders three of the nine views (172,980 splats a frame at this size),
+the other units two. The third frame is reset 150,000 cycles after its start,
+while its output is being written, and started again in the first cycle after
+the reset. A fourth frame runs with a margin of zero and a vertical warp of
+8 view pixels, so that the window drops contributions as late and as early. It
+is not compared with the model, which does not follow the drops, but its
+emitted weight is, together with the sums and the counter pulses.
+
+=====================  =================  ===========  ================  ========
+Frame                  Warp               Cycles       Within 2 codes    Misses
+=====================  =================  ===========  ================  ========
+testsrc2               Random             1,095,210    99.958%           288
+mandelbrot             Absent             1,118,427    100.000%          0
+smptehdbars, reset     Twice baseline     1,077,869    99.956%           305
+testsrc2, zero margin  Vertical 8 pixels  971,780      not compared      \-
+=====================  =================  ===========  ================  ========
+
+Every compared frame matches the bit-accurate model in every pixel, and every
+weight emitted is retired. The drop frame counts 727,935 late and 243,073
+early contributions. Cycles run from the start pulse to ``rs_done``, so unit 0
+renders about 0.16 splats a cycle at this size.
