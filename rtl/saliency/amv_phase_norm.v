@@ -115,14 +115,16 @@ module amv_phase_norm (
   reg [EXP_W-1:0] exp_s6;
   reg zero_s6;
   wire [EXP_W:0] exp_twice;
+  wire [MAG_W-1:0] mag_down;
 
   assign exp_twice = {exp_s5, 1'b0};
+  assign mag_down  = mag_s5 >> (exp_twice - 6'd16);
 
   always @(posedge clk) begin
     if (exp_twice <= 6'd16) begin
       g_s6 <= mag_s5[G_W-1:0] << (6'd16 - exp_twice);
     end else begin
-      g_s6 <= mag_s5 >> (exp_twice - 6'd16);
+      g_s6 <= mag_down[G_W-1:0];
     end
     exp_s6  <= exp_s5;
     zero_s6 <= zero_s5;
@@ -281,5 +283,10 @@ module amv_phase_norm (
     out_a1 <= zero_s17 ? {DATA_W{1'b0}} : shifted[2][DATA_W-1:0];
     out_b1 <= zero_s17 ? {DATA_W{1'b0}} : shifted[3][DATA_W-1:0];
   end
+
+  wire unused_products;
+  assign unused_products = ^{mag_down[MAG_W-1:G_W], seed_square[2*SEED_W+1:SEED_W+16],
+                             seed_square[15:0], q_times_g[SEED_W+G_W+1:G_W+16], q_times_g[15:0],
+                             seed_times_w[SEED_W+G_W+1:SEED_W+17], seed_times_w[16:0]};
 
 endmodule

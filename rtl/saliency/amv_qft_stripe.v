@@ -26,8 +26,8 @@ module amv_qft_stripe (
   localparam integer SAL_W = 20;
   localparam integer EDGE_W = 13;
   localparam integer OWN_DEPTH = 18 * 512;
-  localparam integer FLUSH_EXTRA = 45;
-  localparam integer STRIPES = 32;
+  localparam [10:0] FLUSH_EXTRA = 11'd45;
+  localparam [5:0] STRIPE_LAST = 6'd31;
   localparam integer S_LATENCY = 6;
   localparam integer PN_LATENCY = 18;
 
@@ -170,12 +170,11 @@ module amv_qft_stripe (
         RS_DRAIN: begin
           if (run_done && s_idle) begin
             if (run == RUN_ROWS && stripe_view) begin
-              ring_first_line <= (stripe_own_first + own_rows > margin) ?
-                  stripe_own_first + own_rows - margin : {COL_W{1'b0}};
+              ring_first_line <= stripe_own_first + {4'd0, own_rows} - {4'd0, margin};
             end
             if (run == RUN_ROWS_INV) begin
               stripe   <= stripe + 1'b1;
-              rs_state <= (stripe == STRIPES - 1) ? RS_END : RS_WAIT;
+              rs_state <= (stripe == STRIPE_LAST) ? RS_END : RS_WAIT;
             end else if (run == RUN_COLS_INV) begin
               run      <= RUN_ROWS_INV;
               rs_state <= RS_HOLD;
@@ -254,6 +253,7 @@ module amv_qft_stripe (
   wire        [ COL_W-1:0] feed_col;
   wire signed [ COL_W+1:0] line_raw;
   wire        [ COL_W-1:0] line_mirror;
+  wire        [   COL_W:0] line_mirror_high;
   wire                     feed_zero_row;
   wire                     feed_sobel;
   wire        [ADDR_W-1:0] sb_rd_addr;
@@ -271,9 +271,10 @@ module amv_qft_stripe (
   ) + $signed(
       {6'd0, feed_index[ROW_W-1:0]}
   );
+  assign line_mirror_high = {image_h, 1'b0} - line_raw[COL_W:0] - 10'd1;
   assign line_mirror = (line_raw < 0) ? (-line_raw[COL_W-1:0] - 9'd1) : (line_raw >= $signed(
       {2'b00, image_h}
-  )) ? ({image_h, 1'b0} - line_raw[COL_W:0] - 10'd1) : line_raw[COL_W-1:0];
+  )) ? line_mirror_high[COL_W-1:0] : line_raw[COL_W-1:0];
   assign feed_zero_row = (run == RUN_COLS) && (feed_point[ROW_W-1:0] >= filled_rows);
   assign feed_sobel = (run == RUN_ROWS) && !feed_channel &&
       ({1'b0, feed_index[ROW_W-1:0]} + 6'd1 >= {1'b0, margin}) &&
@@ -733,7 +734,7 @@ module amv_qft_stripe (
       ((readout_k == 4'd15) ? 5'd4 : 5'd0);
   assign ro_own_step = (readout_k == 4'd0) ? ro_step - 5'd4 : ro_step;
   assign ro_row = (readout_k == 4'd0 && ro_step < 5'd4) ? 5'd3 - ro_step :
-      (ro_own_step >= own_rows) ? {own_rows, 1'b0} - ro_own_step - 5'd1 : ro_own_step;
+      (ro_own_step >= own_rows) ? own_rows + own_rows - ro_own_step - 5'd1 : ro_own_step;
   assign ro_point_last = {1'b0, width_last} + 10'd8;
   assign ro_col = (ro_point < 10'd4) ? 9'd3 - ro_point[COL_W-1:0] :
       (ro_point > {1'b0, width_last} + 10'd4) ?
@@ -800,6 +801,7 @@ module amv_qft_stripe (
   assign out_edge  = ro_fifo_out[EDGE_W-1:0];
 
   wire unused_qft;
-  assign unused_qft = ^{fft_in_ready, sobel_in_ready, ro_fifo_ready};
+  assign unused_qft = ^{fft_in_ready, sobel_in_ready, ro_fifo_ready, line_mirror[COL_W-1:ROW_W],
+                       line_mirror_high[COL_W]};
 
 endmodule

@@ -28,7 +28,7 @@ module amv_saliency (
   `include "amv_if.vh"
 
   localparam integer COL_W = 9;
-  localparam integer RING_LINES = 32;
+  localparam [9:0] RING_LINES = 10'd32;
   localparam integer RING_ADDR_W = 15;
   localparam integer PIXEL_W = 32;
   localparam integer VIEWS = 2;
