@@ -105,9 +105,9 @@ def normalize(image):
 
 
 def saliency_scale(height, width, stripes=STRIPES, margin=None):
-    """Factor from squared magnitude to the unit's saliency S, 2^36 / N."""
+    """Factor from squared magnitude to the unit's saliency S, 256 N."""
     length = stripe_layout(height, stripes, margin)[2]
-    return 2.0 ** 36 / (width * length)
+    return 256.0 * (width * length)
 
 
 def saliency_map(rgb, stripes=STRIPES, margin=None, normalized=False):
@@ -448,7 +448,7 @@ def stripe_fixed(channels, stripe, cfg):
         rows = slice(margin, margin + own)
         real, imag = fft_run(real[rows], imag[rows], inverse=True, halve=True)
         total += real * real + imag * imag
-    return np.minimum(total >> (bits + 4), SALIENCY_MAX)
+    return np.minimum(total >> (32 - bits), SALIENCY_MAX)
 
 
 def saliency_fixed(rgb8, cfg):
