@@ -107,3 +107,13 @@ inline-%: tools-check
 	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/$*,$(SEED),+test=$*) \
 	  && grep -q "TEST PASSED" $(BUILD)/inline/$*/sim.log \
 	  || { tail -n 40 $(BUILD)/inline/$*/sim.log; exit 1; }
+
+# Full-size solve at 192x108 with every cell at the four-point cap; reports the cycles of the four solves
+unit-solve_stage-full: tools-check
+	@rm -rf $(BUILD)/unit/solve_stage_full && mkdir -p $(BUILD)/unit/solve_stage_full
+	@$(PYTHON) dv/unit/solve_stage/gen.py $(BUILD)/unit/solve_stage_full --full > $(BUILD)/unit/solve_stage_full/gen.log 2>&1 \
+	  || { cat $(BUILD)/unit/solve_stage_full/gen.log; exit 1; }
+	@$(call SIM_RUN,dv/unit/solve_stage/files.f,tb_solve_stage,$(BUILD)/unit/solve_stage_full,$(SEED),+full) \
+	  && grep -q "TEST PASSED" $(BUILD)/unit/solve_stage_full/sim.log \
+	  || { tail -n 40 $(BUILD)/unit/solve_stage_full/sim.log; exit 1; }
+	@grep "full:" $(BUILD)/unit/solve_stage_full/sim.log
