@@ -72,6 +72,18 @@ module amv_core (
 
   parameter integer INLINE = 0;
 
+  // Client numbers as integers for port slices
+  localparam integer RD_WARP_FETCH = {28'd0, AMV_RID_WARP_FETCH};
+  localparam integer RD_TEXTURE = {28'd0, AMV_RID_TEXTURE};
+  localparam integer RD_SOLVER0 = {28'd0, AMV_RID_SOLVER0};
+  localparam integer RD_FEED_WARP = {28'd0, AMV_RID_FEED_WARP};
+  localparam integer RD_ANALYSIS = {28'd0, AMV_RID_ANALYSIS};
+  localparam integer WR_FRAME_WRITER = {28'd0, AMV_WID_FRAME_WRITER};
+  localparam integer WR_SOLVER0 = {28'd0, AMV_WID_SOLVER0};
+  localparam integer WR_WARP1 = {28'd0, AMV_WID_WARP1};
+  localparam integer WR_BINNER_L = {28'd0, AMV_WID_BINNER_L};
+  localparam integer WR_BINNER_R = {28'd0, AMV_WID_BINNER_R};
+
   input wire clk;
   input wire rst_n;
   input wire por_n;
@@ -196,6 +208,12 @@ module amv_core (
   wire [AMV_WARP_SLOT_W-1:0] render_warp_slot;
   wire render_warp_valid;
   wire render_done;
+
+  // Stage results
+  wire [31:0] ana_matches;
+  wire solve_stage_busy;
+  wire [31:0] solve_cycles;
+  wire solve_cycles_load;
 
   // Watchdog
   wire solve_abort_req;
@@ -331,10 +349,10 @@ module amv_core (
       .cnt_underrun_inc(out_underrun_inc),
       .cnt_late_inc(1'b0),
       .cnt_early_inc(1'b0),
-      .cnt_matches_load(1'b0),
-      .cnt_matches_value(32'd0),
-      .cnt_solve_cycles_load(1'b0),
-      .cnt_solve_cycles_value(32'd0),
+      .cnt_matches_load(ana_done),
+      .cnt_matches_value(ana_matches),
+      .cnt_solve_cycles_load(solve_cycles_load),
+      .cnt_solve_cycles_value(solve_cycles),
       .sums_load(1'b0),
       .sum_emitted({AMV_SUM_COUNTER_W{1'b0}}),
       .sum_retired({AMV_SUM_COUNTER_W{1'b0}}),
@@ -407,24 +425,126 @@ module amv_core (
       .wdog_event(wdog_event)
   );
 
-  // Stage units not yet integrated: no stage is started into a unit, so no
-  // stage reports done and no AXI client requests.
-  assign ana_done = 1'b0;
-  assign ana_truncated = 1'b0;
-  assign ana_scene_cut = 1'b0;
-  assign solve_done = 1'b0;
-  assign solve_failed = 1'b0;
-  assign solve_abort_ack = 1'b0;
+  // Analysis stage (memory-to-memory build); the inline build's analysis path is not integrated yet
+  generate
+    if (INLINE == 0) begin : g_analysis
+      amv_analysis_stage u_analysis (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .ana_start(ana_start),
+          .ana_set(ana_set),
+          .ana_frame(ana_frame),
+          .cfg_scratch(scratch_base),
+          .bin_start_allowed(bin_start_allowed),
+          .ana_done(ana_done),
+          .ana_truncated(ana_truncated),
+          .ana_scene_cut(ana_scene_cut),
+          .ana_matches(ana_matches),
+          .rd_arvalid(rd_arvalid[RD_ANALYSIS]),
+          .rd_arready(rd_arready[RD_ANALYSIS]),
+          .rd_araddr(rd_araddr[RD_ANALYSIS*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
+          .rd_arlen(rd_arlen[RD_ANALYSIS*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
+          .rd_rvalid(rd_rvalid[RD_ANALYSIS]),
+          .rd_rdata(rd_rdata),
+          .rd_rresp(rd_rresp),
+          .binl_aw_valid(wr_awvalid[WR_BINNER_L]),
+          .binl_aw_ready(wr_awready[WR_BINNER_L]),
+          .binl_aw_addr(wr_awaddr[WR_BINNER_L*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
+          .binl_aw_len(wr_awlen[WR_BINNER_L*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
+          .binl_w_valid(wr_wvalid[WR_BINNER_L]),
+          .binl_w_ready(wr_wready[WR_BINNER_L]),
+          .binl_w_data(wr_wdata[WR_BINNER_L*AMV_AXI_DATA_W+:AMV_AXI_DATA_W]),
+          .binl_w_strb(wr_wstrb[WR_BINNER_L*AMV_AXI_STRB_W+:AMV_AXI_STRB_W]),
+          .binl_b_valid(wr_bvalid[WR_BINNER_L]),
+          .binl_b_resp(wr_bresp),
+          .binr_aw_valid(wr_awvalid[WR_BINNER_R]),
+          .binr_aw_ready(wr_awready[WR_BINNER_R]),
+          .binr_aw_addr(wr_awaddr[WR_BINNER_R*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
+          .binr_aw_len(wr_awlen[WR_BINNER_R*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
+          .binr_w_valid(wr_wvalid[WR_BINNER_R]),
+          .binr_w_ready(wr_wready[WR_BINNER_R]),
+          .binr_w_data(wr_wdata[WR_BINNER_R*AMV_AXI_DATA_W+:AMV_AXI_DATA_W]),
+          .binr_w_strb(wr_wstrb[WR_BINNER_R*AMV_AXI_STRB_W+:AMV_AXI_STRB_W]),
+          .binr_b_valid(wr_bvalid[WR_BINNER_R]),
+          .binr_b_resp(wr_bresp)
+      );
+    end else begin : g_no_analysis
+      assign ana_done = 1'b0;
+      assign ana_truncated = 1'b0;
+      assign ana_scene_cut = 1'b0;
+      assign ana_matches = 32'd0;
+      assign rd_arvalid[RD_ANALYSIS] = 1'b0;
+      assign rd_araddr[RD_ANALYSIS*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W] = {AMV_AXI_ADDR_W{1'b0}};
+      assign rd_arlen[RD_ANALYSIS*AMV_AXI_LEN_W+:AMV_AXI_LEN_W] = {AMV_AXI_LEN_W{1'b0}};
+      assign wr_awvalid[WR_BINNER_R:WR_BINNER_L] = 2'b00;
+      assign wr_awaddr[WR_BINNER_L*AMV_AXI_ADDR_W+:2*AMV_AXI_ADDR_W] = {2 * AMV_AXI_ADDR_W{1'b0}};
+      assign wr_awlen[WR_BINNER_L*AMV_AXI_LEN_W+:2*AMV_AXI_LEN_W] = {2 * AMV_AXI_LEN_W{1'b0}};
+      assign wr_wvalid[WR_BINNER_R:WR_BINNER_L] = 2'b00;
+      assign wr_wdata[WR_BINNER_L*AMV_AXI_DATA_W+:2*AMV_AXI_DATA_W] = {2 * AMV_AXI_DATA_W{1'b0}};
+      assign wr_wstrb[WR_BINNER_L*AMV_AXI_STRB_W+:2*AMV_AXI_STRB_W] = {2 * AMV_AXI_STRB_W{1'b0}};
+    end
+  endgenerate
+
+  // Solve stage: read clients 2 to 5, write clients 1 to 4
+  amv_solve_stage u_solve (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .scratch_base(scratch_base),
+      .solve_start(solve_start),
+      .solve_set(solve_set),
+      .solve_frame(solve_frame),
+      .solve_warp_slot(solve_warp_slot),
+      .solve_prev_slot(solve_prev_slot),
+      .solve_prev_valid(solve_prev_valid),
+      .solve_done(solve_done),
+      .solve_failed(solve_failed),
+      .solve_busy(solve_stage_busy),
+      .solve_abort_req(solve_abort_req),
+      .solve_abort_ack(solve_abort_ack),
+      .solve_cycles(solve_cycles),
+      .solve_cycles_load(solve_cycles_load),
+      .bin_set_busy(bin_set_busy),
+      .prog_wr_en(prog_wr_en),
+      .prog_wr_addr(prog_wr_addr),
+      .prog_wr_data(prog_wr_data),
+      .map_wr_valid(1'b0),
+      .map_wr_ready(),
+      .map_wr_set(1'b0),
+      .map_wr_view(1'b0),
+      .map_wr_vertex({AMV_VERTEX_W{1'b0}}),
+      .map_wr_saliency({AMV_MAP_W{1'b0}}),
+      .map_wr_edge({AMV_MAP_W{1'b0}}),
+      .rd_arvalid(rd_arvalid[RD_FEED_WARP:RD_SOLVER0]),
+      .rd_arready(rd_arready[RD_FEED_WARP:RD_SOLVER0]),
+      .rd_araddr(rd_araddr[RD_SOLVER0*AMV_AXI_ADDR_W+:4*AMV_AXI_ADDR_W]),
+      .rd_arlen(rd_arlen[RD_SOLVER0*AMV_AXI_LEN_W+:4*AMV_AXI_LEN_W]),
+      .rd_rvalid(rd_rvalid[RD_FEED_WARP:RD_SOLVER0]),
+      .rd_rdata(rd_rdata),
+      .rd_rresp(rd_rresp),
+      .rd_rlast(rd_rlast),
+      .wr_awvalid(wr_awvalid[WR_WARP1:WR_SOLVER0]),
+      .wr_awready(wr_awready[WR_WARP1:WR_SOLVER0]),
+      .wr_awaddr(wr_awaddr[WR_SOLVER0*AMV_AXI_ADDR_W+:4*AMV_AXI_ADDR_W]),
+      .wr_awlen(wr_awlen[WR_SOLVER0*AMV_AXI_LEN_W+:4*AMV_AXI_LEN_W]),
+      .wr_wvalid(wr_wvalid[WR_WARP1:WR_SOLVER0]),
+      .wr_wready(wr_wready[WR_WARP1:WR_SOLVER0]),
+      .wr_wdata(wr_wdata[WR_SOLVER0*AMV_AXI_DATA_W+:4*AMV_AXI_DATA_W]),
+      .wr_wstrb(wr_wstrb[WR_SOLVER0*AMV_AXI_STRB_W+:4*AMV_AXI_STRB_W]),
+      .wr_bvalid(wr_bvalid[WR_WARP1:WR_SOLVER0]),
+      .wr_bresp(wr_bresp)
+  );
+
+  // Render stage not integrated yet: it is never started into a unit, and its AXI clients stay quiet
   assign render_done = 1'b0;
-  assign rd_arvalid = {AMV_RD_CLIENTS{1'b0}};
-  assign rd_araddr = {AMV_RD_CLIENTS * AMV_AXI_ADDR_W{1'b0}};
-  assign rd_arlen = {AMV_RD_CLIENTS * AMV_AXI_LEN_W{1'b0}};
-  assign wr_awvalid = {AMV_WR_CLIENTS{1'b0}};
-  assign wr_awaddr = {AMV_WR_CLIENTS * AMV_AXI_ADDR_W{1'b0}};
-  assign wr_awlen = {AMV_WR_CLIENTS * AMV_AXI_LEN_W{1'b0}};
-  assign wr_wvalid = {AMV_WR_CLIENTS{1'b0}};
-  assign wr_wdata = {AMV_WR_CLIENTS * AMV_AXI_DATA_W{1'b0}};
-  assign wr_wstrb = {AMV_WR_CLIENTS * AMV_AXI_STRB_W{1'b0}};
+  assign rd_arvalid[RD_TEXTURE:RD_WARP_FETCH] = 2'b00;
+  assign rd_araddr[0+:2*AMV_AXI_ADDR_W] = {2 * AMV_AXI_ADDR_W{1'b0}};
+  assign rd_arlen[0+:2*AMV_AXI_LEN_W] = {2 * AMV_AXI_LEN_W{1'b0}};
+  assign wr_awvalid[WR_FRAME_WRITER] = 1'b0;
+  assign wr_awaddr[0+:AMV_AXI_ADDR_W] = {AMV_AXI_ADDR_W{1'b0}};
+  assign wr_awlen[0+:AMV_AXI_LEN_W] = {AMV_AXI_LEN_W{1'b0}};
+  assign wr_wvalid[WR_FRAME_WRITER] = 1'b0;
+  assign wr_wdata[0+:AMV_AXI_DATA_W] = {AMV_AXI_DATA_W{1'b0}};
+  assign wr_wstrb[0+:AMV_AXI_STRB_W] = {AMV_AXI_STRB_W{1'b0}};
   assign vid_frame_allow = 1'b1;
   assign vid_ready = 1'b1;
   assign out_valid = 1'b0;
