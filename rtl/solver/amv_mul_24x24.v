@@ -14,7 +14,7 @@ module amv_mul_24x24 (
   reg  [OPERAND_W-1:0] high_low_s1;
   reg  [OPERAND_W-1:0] high_high_s1;
   reg  [OPERAND_W+1:0] low_sum_s2;
-  reg  [  OPERAND_W:0] high_sum_s2;
+  reg  [OPERAND_W-1:0] high_sum_s2;
   reg  [OPERAND_W-1:0] upper_s3;
   reg  [OPERAND_W-1:0] lower_s3;
 
@@ -36,19 +36,20 @@ module amv_mul_24x24 (
     high_high_s1 <= a_high * b_high;
   end
 
-  // Sum the lower and upper halves apart, keeping the lower carries
+  // Sum the lower and upper halves apart, keeping the lower carries. The upper
+  // sum never reaches 2^24 and needs no carry bit.
   always @(posedge clk) begin
     low_sum_s2 <= {2'b00, low_low_s1}
                 + {2'b00, low_high_s1[HALF_W-1:0], {HALF_W{1'b0}}}
                 + {2'b00, high_low_s1[HALF_W-1:0], {HALF_W{1'b0}}};
-    high_sum_s2 <= {1'b0, high_high_s1}
-                 + {{(HALF_W+1){1'b0}}, low_high_s1[OPERAND_W-1:HALF_W]}
-                 + {{(HALF_W+1){1'b0}}, high_low_s1[OPERAND_W-1:HALF_W]};
+    high_sum_s2 <= high_high_s1
+                 + {{HALF_W{1'b0}}, low_high_s1[OPERAND_W-1:HALF_W]}
+                 + {{HALF_W{1'b0}}, high_low_s1[OPERAND_W-1:HALF_W]};
   end
 
   // Add the lower carries into the upper half
   always @(posedge clk) begin
-    upper_s3 <= high_sum_s2[OPERAND_W-1:0]
+    upper_s3 <= high_sum_s2
               + {{(OPERAND_W-2){1'b0}}, low_sum_s2[OPERAND_W+1:OPERAND_W]};
     lower_s3 <= low_sum_s2[OPERAND_W-1:0];
   end
