@@ -29,6 +29,7 @@ module amv_fp_pack #(
   localparam integer EXP_CALC_W = 12;
   localparam integer EXP_TOP = IN_W - 1 - FRAC + AMV_FP_EXP_BIAS;
   localparam integer WINDOW_W = AMV_FP_MAN_W + GROUP_W - 1;
+  localparam integer EXT_W = PAD_W + WINDOW_W - GROUP_W;
 
   reg                    valid_s1;
   reg                    sign_s1;
@@ -39,21 +40,21 @@ module amv_fp_pack #(
   reg                    valid_s2;
   reg                    sign_s2;
   reg                    all_zero_s2;
-  reg  [   PAD_W-1:0]    coarse_s2;
+  reg  [WINDOW_W-1:0]    window_s2;
   reg  [GROUP_IDX_W-1:0] group_s2;
   reg                    overflow_s2;
   reg  [    TAG_W-1:0]   tag_s2;
 
-  reg  [   PAD_W-1:0]    coarse;
+  reg  [WINDOW_W-1:0]    window;
   reg  [GROUP_IDX_W-1:0] group_count;
   reg                    found;
   reg  [  FINE_W-1:0]    fine;
-  reg  [  WINDOW_W-1:0]  window_norm;
+  reg  [AMV_FP_MAN_W-1:0] mantissa;
   reg  [  31:0]          packed_word;
   reg                    saturate;
 
   wire [   PAD_W-1:0]    padded;
-  wire [  WINDOW_W-1:0]  window;
+  wire [   EXT_W-1:0]    extended;
   wire [EXP_CALC_W-1:0]  exponent;
 
   integer group;
@@ -84,13 +85,15 @@ module amv_fp_pack #(
     end
   endgenerate
 
+  assign extended = {padded, {(EXT_W - PAD_W) {1'b0}}};
+
   always @(*) begin
-    coarse = {PAD_W{1'b0}};
+    window = {WINDOW_W{1'b0}};
     group_count = {GROUP_IDX_W{1'b0}};
     found = 1'b0;
     for (group = 0; group < GROUPS; group = group + 1) begin
       if (!found && (|padded[PAD_W-1-group*GROUP_W-:GROUP_W])) begin
-        coarse = padded << (group * GROUP_W);
+        window = extended[EXT_W-1-group*GROUP_W-:WINDOW_W];
         group_count = group[GROUP_IDX_W-1:0];
       end
       found = found | (|padded[PAD_W-1-group*GROUP_W-:GROUP_W]);
@@ -108,23 +111,22 @@ module amv_fp_pack #(
   always @(posedge clk) begin
     sign_s2 <= sign_s1;
     all_zero_s2 <= ~found;
-    coarse_s2 <= coarse;
+    window_s2 <= window;
     group_s2 <= group_count;
     overflow_s2 <= overflow_s1;
     tag_s2 <= tag_s1;
   end
 
   // Shift out the leading zero bits of the top byte
-  assign window = coarse_s2[PAD_W-1-:WINDOW_W];
-
   always @(*) begin
     fine = {FINE_W{1'b0}};
+    mantissa = window_s2[WINDOW_W-1-:AMV_FP_MAN_W];
     for (bit_index = GROUP_W - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-      if (window[WINDOW_W-1-bit_index]) begin
+      if (window_s2[WINDOW_W-1-bit_index]) begin
         fine = bit_index[FINE_W-1:0];
+        mantissa = window_s2[WINDOW_W-1-bit_index-:AMV_FP_MAN_W];
       end
     end
-    window_norm = window << fine;
   end
 
   assign exponent = EXP_TOP[EXP_CALC_W-1:0]
@@ -136,12 +138,11 @@ module amv_fp_pack #(
     saturate = 1'b0;
     if (all_zero_s2 || exponent[EXP_CALC_W-1]) begin
       packed_word = AMV_FP_ZERO;
-    end else if (exponent > AMV_FP_EXP_MAX) begin
+    end else if (exponent > AMV_FP_EXP_MAX[EXP_CALC_W-1:0]) begin
       packed_word = {sign_s2, AMV_FP_MAX[30:0]};
       saturate = 1'b1;
     end else begin
-      packed_word = {sign_s2, 1'b0, exponent[AMV_FP_EXP_W-1:0],
-                     window_norm[WINDOW_W-1-:AMV_FP_MAN_W]};
+      packed_word = {sign_s2, 1'b0, exponent[AMV_FP_EXP_W-1:0], mantissa};
     end
   end
 
