@@ -15,10 +15,14 @@ module amv_fp_prod_pack (
   wire                  top_bit;
   wire [AMV_FP_MAN_W-1:0] man;
   wire [EXP_CALC_W-1:0] exp_biased;
+  wire                  unused_product_low;
 
   // Take the significand below the leading one, at bit 47 or 46
   assign top_bit = product[47];
   assign man = top_bit ? product[47:24] : product[46:23];
+
+  // The low product bits fall below the truncated significand
+  assign unused_product_low = ^product[22:0];
 
   // Exponent is exp_sum - 24, plus one when the product reaches bit 47
   assign exp_biased = {1'b0, exp_sum} + {{(EXP_CALC_W - 1) {1'b0}}, top_bit} - 8'd24;
@@ -29,7 +33,7 @@ module amv_fp_prod_pack (
     if (!zero) begin
       if (exp_biased[EXP_CALC_W-1]) begin
         word = AMV_FP_ZERO;
-      end else if (exp_biased > AMV_FP_EXP_MAX) begin
+      end else if (exp_biased > AMV_FP_EXP_MAX[EXP_CALC_W-1:0]) begin
         word = {sign, AMV_FP_MAX[30:0]};
         overflow = 1'b1;
       end else begin

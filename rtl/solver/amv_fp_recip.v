@@ -60,6 +60,7 @@ module amv_fp_recip #(
   wire               exact_power;
   wire [  MAN_W-1:0] final_quotient;
   wire [EXP_CALC_W-1:0] result_exp;
+  wire               unused_window_bits;
 
   integer stage;
 
@@ -178,6 +179,13 @@ module amv_fp_recip #(
     quotient_up_s21 <= quotient_pipe[20] + 1'b1;
     quotient_down_s21 <= quotient_pipe[20] - 1'b1;
   end
+
+  // Each step reads only its window of a product. The bits above it are zero or
+  // follow from the estimate being close to the reciprocal, and those below it
+  // are truncated.
+  assign unused_window_bits = ^{product_a[47:36], product_a[34:27], product_b[47:36], product_b[19:0],
+                                product_c[46:30], product_d[47:46], product_d[30:0], product_e[47:26],
+                                error0_low[2:0], error1_low[7:0], estimate2[7:0]};
 
   // Correct q0 by one step and pack
   assign {final_tag, final_exp, final_sign, final_zero} = side_pipe[LAST_SIDE];

@@ -38,13 +38,17 @@ module amv_fp_to_fixed #(
   wire [ WIDE_W-1:0] shifted;
   wire [OUT_W-1:0]   most_positive;
   wire [OUT_W-1:0]   most_negative;
+  wire               unused_shifted_high;
 
   // Align the significand to the fixed-point grid, truncating
   assign right = SHIFT_BASE[SHIFT_W-1:0]
                - {{(SHIFT_W - AMV_FP_EXP_W) {1'b0}}, in_word[AMV_FP_EXP_MSB:AMV_FP_EXP_LSB]};
-  assign big = right[SHIFT_W-1] || (right <= BIG_LIMIT);
+  assign big = right[SHIFT_W-1] || (right <= BIG_LIMIT[SHIFT_W-1:0]);
   assign wide = {in_word[AMV_FP_MAN_W-1:0], {OUT_W{1'b0}}};
   assign shifted = wide >> right;
+
+  // Bits above the output can only be set when big saturates the result
+  assign unused_shifted_high = ^shifted[WIDE_W-1:OUT_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -27,6 +27,9 @@ module amv_pcs_add #(
 
       if (segment + 1 < SEGS) begin : g_save
         assign carry[2*(segment+1)+:2] = total[SEG_W+1:SEG_W];
+      end else begin : g_wrap
+        wire unused_carry_out;
+        assign unused_carry_out = ^total[SEG_W+1:SEG_W];
       end
     end
   endgenerate

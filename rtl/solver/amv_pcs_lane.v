@@ -47,6 +47,7 @@ module amv_pcs_lane #(
   wire                  term_active;
   wire [          31:0] product_word;
   wire                  product_overflow;
+  wire                  unused_aligned_high;
 
   // Register the operands
   always @(posedge clk) begin
@@ -82,6 +83,9 @@ module amv_pcs_lane #(
   assign shift_right = SHIFT_BASE[SHIFT_W-1:0] - {1'b0, exp_sum_s3};
   assign aligned = {product_s3, {TERM_LIMIT{1'b0}}} >> shift_right;
   assign magnitude = aligned[MAG_W-1:0];
+
+  // Bits above the magnitude are set only by a term that overflows
+  assign unused_aligned_high = ^aligned[WIDE_W-1:MAG_W];
   assign magnitude_ext = {{(TREE_W - MAG_W) {1'b0}}, magnitude};
 
   assign term_overflow = !zero_s3 && ((exp_sum_s3 > TERM_LIMIT[EXP_SUM_W-1:0])
