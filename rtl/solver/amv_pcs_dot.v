@@ -56,10 +56,11 @@ module amv_pcs_dot #(
   localparam integer LEVELS_PER_STAGE = 2;
   localparam integer TREE_STAGES = (LEVELS + LEVELS_PER_STAGE - 1) / LEVELS_PER_STAGE;
   localparam integer FRONT_STAGES = 5;
+  localparam integer TERM_EN_STAGE = 3;
   localparam integer ADDEND_SHIFT_W = 7;
 
   reg  [FRONT_STAGES-1:0] front_valid;
-  reg  [FRONT_STAGES-1:0] front_terms_en;
+  reg  [ TERM_EN_STAGE:0] front_terms_en;
   reg  [       TAG_W-1:0] front_tag         [0:FRONT_STAGES-1];
   reg  [            31:0] addend_pipe       [0:3];
   reg  [      TREE_W-1:0] addend_leaf_s4;
@@ -110,7 +111,7 @@ module amv_pcs_dot #(
   end
 
   always @(posedge clk) begin
-    front_terms_en <= {front_terms_en[FRONT_STAGES-2:0], in_terms_en};
+    front_terms_en <= {front_terms_en[TERM_EN_STAGE-1:0], in_terms_en};
     front_tag[0] <= in_tag;
     addend_pipe[0] <= in_addend;
     for (stage = 1; stage < FRONT_STAGES; stage = stage + 1) begin
@@ -131,7 +132,7 @@ module amv_pcs_dot #(
           .in_a               (in_a[lane*32+:32]),
           .in_b               (in_b[lane*32+:32]),
           .in_negate          (in_negate[lane]),
-          .term_en_s3         (front_terms_en[3]),
+          .term_en_s3         (front_terms_en[TERM_EN_STAGE]),
           .leaf_sum_s4        (lane_sum[lane*TREE_W+:TREE_W]),
           .leaf_carry_s4      (lane_carry[lane]),
           .term_overflow_s4   (lane_overflow[lane]),
