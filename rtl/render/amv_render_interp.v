@@ -14,13 +14,14 @@ module amv_render_interp #(
   localparam integer MANT_W = 16;
   localparam integer FRAC_W = 9;
   localparam integer LATENCY = 6;
+  localparam integer MANT_TOP = MANT_W - 1;
 
   reg  [VALUE_W-1:0] value_s1;
   reg                rsqrt_s1;
   reg  [  MSB_W-1:0] msb_s1;
   reg  [ MANT_W-1:0] mant_s2;
   reg                rsqrt_s2;
-  reg  [  MSB_W-1:0] msb_s2;
+  reg                msb_odd_s2;
   reg  [       16:0] lo_s3;
   reg  [       16:0] hi_s3;
   reg  [ FRAC_W-1:0] frac_s3;
@@ -34,9 +35,11 @@ module amv_render_interp #(
   reg  [  MSB_W-1:0] msb_find;
   wire [  MSB_W-1:0] shift_left;
   wire [  MSB_W-1:0] shift_right;
+  wire [VALUE_W-1:0] value_down;
   wire [        1:0] table_sel;
   wire [       16:0] table_lo;
   wire [       16:0] table_hi;
+  wire               unused_bits;
 
   integer bit_index;
   integer stage_index;
@@ -60,23 +63,24 @@ module amv_render_interp #(
   end
 
   // Normalize to 16 bits with the leading one on top
-  assign shift_left  = 6'd15 - msb_s1;
-  assign shift_right = msb_s1 - 6'd15;
+  assign shift_left  = MANT_TOP[MSB_W-1:0] - msb_s1;
+  assign shift_right = msb_s1 - MANT_TOP[MSB_W-1:0];
+  assign value_down  = value_s1 >> shift_right;
 
   always @(posedge clk) begin
     if (en) begin
-      if (msb_s1 <= 15) begin
+      if (msb_s1 <= MANT_TOP[MSB_W-1:0]) begin
         mant_s2 <= value_s1[MANT_W-1:0] << shift_left;
       end else begin
-        mant_s2 <= value_s1 >> shift_right;
+        mant_s2 <= value_down[MANT_W-1:0];
       end
-      rsqrt_s2 <= rsqrt_s1;
-      msb_s2   <= msb_s1;
+      rsqrt_s2   <= rsqrt_s1;
+      msb_odd_s2 <= msb_s1[0];
     end
   end
 
   // Look up both neighbours
-  assign table_sel = rsqrt_s2 ? (msb_s2[0] ? 2'd2 : 2'd1) : 2'd0;
+  assign table_sel = rsqrt_s2 ? (msb_odd_s2 ? 2'd2 : 2'd1) : 2'd0;
 
   amv_interp_table u_table (
       .table_sel(table_sel),
@@ -116,5 +120,10 @@ module amv_render_interp #(
   end
 
   assign msb_out = msb_pipe[LATENCY];
+
+  // After normalization the leading one sits on bit 15 with zeros above it. The
+  // step between neighbours fits in 16 bits and the low slope bits are truncated.
+  assign unused_bits = ^{value_down[VALUE_W-1:MANT_W], mant_s2[MANT_TOP], hi_s3[16],
+                         slope_s5[FRAC_W-1:0]};
 
 endmodule
