@@ -182,6 +182,7 @@ module amv_render_stage (
   wire retired_valid;
   wire retired_ready;
   wire [AMV_RSUM_W-1:0] retired_data;
+
   // The drop counts are followed through their low bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] win_count_late;
@@ -213,7 +214,10 @@ module amv_render_stage (
   /* verilator lint_off UNUSEDSIGNAL */
   wire tex_error;
   wire fw_error;
-  wire [AMV_SET_W-1:0] unused_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The window's own sum of taken weight is read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SUM_W-1:0] win_sum_in;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -233,7 +237,6 @@ module amv_render_stage (
   assign cfg_in_stride = rs_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_STRIDE_LSB+:32];
   assign cfg_out_addr = rs_frame[AMV_FRAME_DESC_LSB+AMV_DESC_OUT_ADDR_LSB+:AMV_AXI_ADDR_W];
   assign cfg_out_stride = rs_frame[AMV_FRAME_DESC_LSB+AMV_DESC_OUT_STRIDE_LSB+:32];
-  assign unused_set = rs_set;
 
   // Start every unit a cycle after the stage start
   always @(posedge clk or negedge rst_n) begin
@@ -447,7 +450,7 @@ module amv_render_stage (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (unit = 0; unit < 2; unit = unit + 1) begin
-        emit_low_pair_s1[unit] <= {(HALF_W + 1) {1'b0}};
+        emit_low_pair_s1[unit]  <= {(HALF_W + 1) {1'b0}};
         emit_high_pair_s1[unit] <= {HALF_W{1'b0}};
       end
       emit_low_s2 <= {(HALF_W + 2) {1'b0}};
@@ -462,8 +465,10 @@ module amv_render_stage (
       end
       emit_low_s2 <= {1'b0, emit_low_pair_s1[0]} + {1'b0, emit_low_pair_s1[1]};
       emit_high_s2 <= emit_high_pair_s1[0] + emit_high_pair_s1[1];
-      rs_sum_emitted <= {emit_high_s2 + {{(HALF_W - 2) {1'b0}}, emit_low_s2[HALF_W+1:HALF_W]},
-                         emit_low_s2[HALF_W-1:0]};
+      rs_sum_emitted <= {
+        emit_high_s2 + {{(HALF_W - 2) {1'b0}}, emit_low_s2[HALF_W+1:HALF_W]},
+        emit_low_s2[HALF_W-1:0]
+      };
     end
   end
 
