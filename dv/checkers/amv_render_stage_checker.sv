@@ -34,8 +34,15 @@ module amv_render_stage_checker (
   a_weight_invariant :
   assert property (@(posedge clk) disable iff (!rst_n)
       rs_sums_load |-> rs_sum_emitted == rs_sum_retired + rs_sum_late + rs_sum_early + rs_sum_discard)
-  else $error("%m: emitted %0d, retired %0d, late %0d, early %0d, discarded %0d", rs_sum_emitted,
-              rs_sum_retired, rs_sum_late, rs_sum_early, rs_sum_discard);
+  else
+    $error(
+        "%m: emitted %0d, retired %0d, late %0d, early %0d, discarded %0d",
+        rs_sum_emitted,
+        rs_sum_retired,
+        rs_sum_late,
+        rs_sum_early,
+        rs_sum_discard
+    );
 
   a_window_takes_all :
   assert property (@(posedge clk) disable iff (!rst_n) rs_sums_load |-> win_sum_in == rs_sum_emitted)
@@ -60,7 +67,9 @@ module amv_render_stage_checker (
 
   // No AXI request from the second edge of a reset on
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !wf_arvalid && !tex_arvalid && !fw_awvalid && !fw_wvalid)
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !wf_arvalid && !tex_arvalid && !fw_awvalid && !fw_wvalid)
   else $error("%m: AXI request during reset");
 
   // Streams between the units

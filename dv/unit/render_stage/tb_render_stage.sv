@@ -328,7 +328,8 @@ module tb_render_stage;
 
     prefix = $sformatf("%s/case%0d", dir, index);
     read_hex({prefix, "_ctx.hex"}, words);
-    if (words.size() != CONTEXT_WORDS) $fatal(1, "%s_ctx.hex holds %0d words", prefix, words.size());
+    if (words.size() != CONTEXT_WORDS)
+      $fatal(1, "%s_ctx.hex holds %0d words", prefix, words.size());
     foreach (words[i]) context_words[i] = words[i];
     in_addr = {context_words[0][7:0], context_words[1]};
     in_stride = context_words[2];
@@ -352,7 +353,8 @@ module tb_render_stage;
 
     // Input frame, row by row at its stride
     read_hex({prefix, "_input.hex"}, words);
-    if (words.size() != 2 * VIEW_W * VIEW_H) $fatal(1, "input frame holds %0d pixels", words.size());
+    if (words.size() != 2 * VIEW_W * VIEW_H)
+      $fatal(1, "input frame holds %0d pixels", words.size());
     for (int row = 0; row < VIEW_H; row++) begin
       for (int x = 0; x < 2 * VIEW_W; x++) begin
         dram.write32(in_addr + row * in_stride + 4 * x, words[row*2*VIEW_W+x]);
@@ -362,7 +364,8 @@ module tb_render_stage;
     // Warp slot, every column padded to 112 words
     for (int problem = 0; problem < 4; problem++) begin
       read_hex($sformatf("%s_warp%0d.hex", prefix, problem), words);
-      if (words.size() != COLUMN_WORDS) $fatal(1, "warp problem %0d holds %0d words", problem, words.size());
+      if (words.size() != COLUMN_WORDS)
+        $fatal(1, "warp problem %0d holds %0d words", problem, words.size());
       region = scratch + WARP_BASE + SLOT_BYTES * warp_slot + PROBLEM_BYTES * problem;
       foreach (words[i]) dram.write32(region + 4 * i, words[i]);
     end
@@ -431,9 +434,9 @@ module tb_render_stage;
     logic [31:0] want;
 
     exact_miss = 0;
-    gap_miss = 0;
-    near_miss = 0;
-    subpixels = 0;
+    gap_miss   = 0;
+    near_miss  = 0;
+    subpixels  = 0;
     for (int row = 0; row < PANEL_H; row++) begin
       for (int x = 0; x < PANEL_W; x++) begin
         got  = dram.read32(out_addr + row * out_stride + 4 * x);
@@ -465,8 +468,9 @@ module tb_render_stage;
     end
     ppm = int'((longint'(subpixels - near_miss) * 1000000) / subpixels);
     share_ppm.push_back(ppm);
-    $display("%s: %0d pixels differ from the bit-accurate model, %0d.%04d%% of subpixels within %0d codes of the float64 model (%0d misses)",
-             name, exact_miss, ppm / 10000, ppm % 10000, TOLERANCE, near_miss);
+    $display(
+        "%s: %0d pixels differ from the bit-accurate model, %0d.%04d%% of subpixels within %0d codes of the float64 model (%0d misses)",
+        name, exact_miss, ppm / 10000, ppm % 10000, TOLERANCE, near_miss);
     if (exact_miss != 0) begin
       $error("%s: %0d pixels differ from the bit-accurate model", name, exact_miss);
       errors++;
@@ -490,7 +494,8 @@ module tb_render_stage;
       errors++;
     end
     if (got_retired + got_late + got_early + got_discard !== expected_emitted) begin
-      $error("%s: retired, late, early and discarded weight do not add up to the emitted weight", name);
+      $error("%s: retired, late, early and discarded weight do not add up to the emitted weight",
+             name);
       errors++;
     end
     if (drops) begin
@@ -523,6 +528,7 @@ module tb_render_stage;
   task automatic run_case(input string dir, input int index, input int reset_after,
                           input int ready_percent, input int latency_max);
     string name;
+    string warp;
     int sums_before;
     name = $sformatf("case %0d", index);
     load_case(dir, index);
@@ -532,11 +538,13 @@ module tb_render_stage;
     dram.r_valid_percent = ready_percent;
     dram.read_latency_max = latency_max;
     dram.write_latency_max = latency_max;
+    warp = "absent";
+    if (warp_valid) warp = "valid";
     $display("[%0d] %s: warp slot %0d %s, DRAM ready %0d%%, latency up to %0d", cycle, name,
-             warp_slot, warp_valid ? "valid" : "absent", ready_percent, latency_max);
-    late_base = late_pulses;
-    early_base = early_pulses;
-    event_base = late_events;
+             warp_slot, warp, ready_percent, latency_max);
+    late_base   = late_pulses;
+    early_base  = early_pulses;
+    event_base  = late_events;
     sums_before = sums_count;
     frame_begin = cycle;
     pulse_start();
