@@ -16,7 +16,7 @@ module amv_clock_gate (
 `else
   reg enable_latched;
 
-  // Latch the enable while the clock is low
+  // Model the latch of the gate cell, which holds the enable while the clock is low
   /* verilator lint_off LATCH */
   always @(*) begin
     if (!clk) begin
