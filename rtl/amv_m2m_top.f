@@ -34,7 +34,40 @@ rtl/input/amv_scaler.v
 rtl/input/amv_scaler_hpass.v
 rtl/input/amv_scaler_vpass.v
 rtl/input/amv_unpack.v
+rtl/render/amv_ewa_lane.v
+rtl/render/amv_ewa_lattice.v
+rtl/render/amv_ewa_mul.v
+rtl/render/amv_ewa_raster.v
+rtl/render/amv_ewa_setup.v
+rtl/render/amv_ewa_unit.v
+rtl/render/amv_exp_table.v
+rtl/render/amv_frame_writer.v
+rtl/render/amv_interp_table.v
+rtl/render/amv_l1_cache.v
+rtl/render/amv_normalize.v
+rtl/render/amv_render_delay.v
+rtl/render/amv_render_interp.v
+rtl/render/amv_render_stage.v
+rtl/render/amv_warp_axis.v
+rtl/render/amv_warp_fetch.v
+rtl/render/amv_warp_interp.v
+rtl/render/amv_warp_view.v
+rtl/render/amv_window.v
+rtl/render/amv_window_bank.v
+rtl/saliency/amv_box_filter.v
+rtl/saliency/amv_fft.v
+rtl/saliency/amv_fft_delay.v
+rtl/saliency/amv_fft_mul.v
+rtl/saliency/amv_fft_stage.v
+rtl/saliency/amv_fft_twiddle.v
+rtl/saliency/amv_grid_sample.v
+rtl/saliency/amv_phase_norm.v
+rtl/saliency/amv_phase_seed.v
+rtl/saliency/amv_qft_stripe.v
+rtl/saliency/amv_sal_mul.v
+rtl/saliency/amv_saliency.v
 rtl/saliency/amv_scene_cut.v
+rtl/saliency/amv_sobel.v
 rtl/solver/amv_back_sub.v
 rtl/solver/amv_fp_from_fixed.v
 rtl/solver/amv_fp_mul.v

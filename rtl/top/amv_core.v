@@ -214,6 +214,23 @@ module amv_core (
   wire solve_stage_busy;
   wire [31:0] solve_cycles;
   wire solve_cycles_load;
+  wire render_busy;
+  wire map_wr_valid;
+  wire map_wr_ready;
+  wire map_wr_set;
+  wire map_wr_view;
+  wire [AMV_VERTEX_W-1:0] map_wr_vertex;
+  wire [AMV_MAP_W-1:0] map_wr_saliency;
+  wire [AMV_MAP_W-1:0] map_wr_edge;
+  wire render_sums_load;
+  wire [AMV_SUM_COUNTER_W-1:0] render_sum_emitted;
+  wire [AMV_SUM_COUNTER_W-1:0] render_sum_retired;
+  wire [AMV_SUM_COUNTER_W-1:0] render_sum_late;
+  wire [AMV_SUM_COUNTER_W-1:0] render_sum_early;
+  wire [AMV_SUM_COUNTER_W-1:0] render_sum_discard;
+  wire render_late_inc;
+  wire render_early_inc;
+  wire render_late_event;
 
   // Watchdog
   wire solve_abort_req;
@@ -347,18 +364,18 @@ module amv_core (
       .cnt_scene_cut_inc(sched_event[AMV_IRQ_SCENE_CUT_BIT]),
       .cnt_out_discard_inc(out_discard_inc),
       .cnt_underrun_inc(out_underrun_inc),
-      .cnt_late_inc(1'b0),
-      .cnt_early_inc(1'b0),
+      .cnt_late_inc(render_late_inc),
+      .cnt_early_inc(render_early_inc),
       .cnt_matches_load(ana_done),
       .cnt_matches_value(ana_matches),
       .cnt_solve_cycles_load(solve_cycles_load),
       .cnt_solve_cycles_value(solve_cycles),
-      .sums_load(1'b0),
-      .sum_emitted({AMV_SUM_COUNTER_W{1'b0}}),
-      .sum_retired({AMV_SUM_COUNTER_W{1'b0}}),
-      .sum_late({AMV_SUM_COUNTER_W{1'b0}}),
-      .sum_early({AMV_SUM_COUNTER_W{1'b0}}),
-      .sum_discard({AMV_SUM_COUNTER_W{1'b0}})
+      .sums_load(render_sums_load),
+      .sum_emitted(render_sum_emitted),
+      .sum_retired(render_sum_retired),
+      .sum_late(render_sum_late),
+      .sum_early(render_sum_early),
+      .sum_discard(render_sum_discard)
   );
 
   // Frame scheduler
@@ -466,13 +483,26 @@ module amv_core (
           .binr_w_data(wr_wdata[WR_BINNER_R*AMV_AXI_DATA_W+:AMV_AXI_DATA_W]),
           .binr_w_strb(wr_wstrb[WR_BINNER_R*AMV_AXI_STRB_W+:AMV_AXI_STRB_W]),
           .binr_b_valid(wr_bvalid[WR_BINNER_R]),
-          .binr_b_resp(wr_bresp)
+          .binr_b_resp(wr_bresp),
+          .map_wr_valid(map_wr_valid),
+          .map_wr_ready(map_wr_ready),
+          .map_wr_set(map_wr_set),
+          .map_wr_view(map_wr_view),
+          .map_wr_vertex(map_wr_vertex),
+          .map_wr_saliency(map_wr_saliency),
+          .map_wr_edge(map_wr_edge)
       );
     end else begin : g_no_analysis
       assign ana_done = 1'b0;
       assign ana_truncated = 1'b0;
       assign ana_scene_cut = 1'b0;
       assign ana_matches = 32'd0;
+      assign map_wr_valid = 1'b0;
+      assign map_wr_set = 1'b0;
+      assign map_wr_view = 1'b0;
+      assign map_wr_vertex = {AMV_VERTEX_W{1'b0}};
+      assign map_wr_saliency = {AMV_MAP_W{1'b0}};
+      assign map_wr_edge = {AMV_MAP_W{1'b0}};
       assign rd_arvalid[RD_ANALYSIS] = 1'b0;
       assign rd_araddr[RD_ANALYSIS*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W] = {AMV_AXI_ADDR_W{1'b0}};
       assign rd_arlen[RD_ANALYSIS*AMV_AXI_LEN_W+:AMV_AXI_LEN_W] = {AMV_AXI_LEN_W{1'b0}};
@@ -507,13 +537,13 @@ module amv_core (
       .prog_wr_en(prog_wr_en),
       .prog_wr_addr(prog_wr_addr),
       .prog_wr_data(prog_wr_data),
-      .map_wr_valid(1'b0),
-      .map_wr_ready(),
-      .map_wr_set(1'b0),
-      .map_wr_view(1'b0),
-      .map_wr_vertex({AMV_VERTEX_W{1'b0}}),
-      .map_wr_saliency({AMV_MAP_W{1'b0}}),
-      .map_wr_edge({AMV_MAP_W{1'b0}}),
+      .map_wr_valid(map_wr_valid),
+      .map_wr_ready(map_wr_ready),
+      .map_wr_set(map_wr_set),
+      .map_wr_view(map_wr_view),
+      .map_wr_vertex(map_wr_vertex),
+      .map_wr_saliency(map_wr_saliency),
+      .map_wr_edge(map_wr_edge),
       .rd_arvalid(rd_arvalid[RD_FEED_WARP:RD_SOLVER0]),
       .rd_arready(rd_arready[RD_FEED_WARP:RD_SOLVER0]),
       .rd_araddr(rd_araddr[RD_SOLVER0*AMV_AXI_ADDR_W+:4*AMV_AXI_ADDR_W]),
@@ -534,17 +564,77 @@ module amv_core (
       .wr_bresp(wr_bresp)
   );
 
-  // Render stage not integrated yet: it is never started into a unit, and its AXI clients stay quiet
-  assign render_done = 1'b0;
-  assign rd_arvalid[RD_TEXTURE:RD_WARP_FETCH] = 2'b00;
-  assign rd_araddr[0+:2*AMV_AXI_ADDR_W] = {2 * AMV_AXI_ADDR_W{1'b0}};
-  assign rd_arlen[0+:2*AMV_AXI_LEN_W] = {2 * AMV_AXI_LEN_W{1'b0}};
-  assign wr_awvalid[WR_FRAME_WRITER] = 1'b0;
-  assign wr_awaddr[0+:AMV_AXI_ADDR_W] = {AMV_AXI_ADDR_W{1'b0}};
-  assign wr_awlen[0+:AMV_AXI_LEN_W] = {AMV_AXI_LEN_W{1'b0}};
-  assign wr_wvalid[WR_FRAME_WRITER] = 1'b0;
-  assign wr_wdata[0+:AMV_AXI_DATA_W] = {AMV_AXI_DATA_W{1'b0}};
-  assign wr_wstrb[0+:AMV_AXI_STRB_W] = {AMV_AXI_STRB_W{1'b0}};
+  // Render stage (memory-to-memory build); the inline build's render path is not integrated yet
+  generate
+    if (INLINE == 0) begin : g_render
+      amv_render_stage u_render (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .rs_start(render_start),
+          .rs_set(render_set),
+          .rs_frame(render_frame),
+          .rs_warp_slot(render_warp_slot),
+          .rs_warp_valid(render_warp_valid),
+          .rs_scratch(scratch_base),
+          .rs_busy(render_busy),
+          .rs_done(render_done),
+          .rs_sums_load(render_sums_load),
+          .rs_sum_emitted(render_sum_emitted),
+          .rs_sum_retired(render_sum_retired),
+          .rs_sum_late(render_sum_late),
+          .rs_sum_early(render_sum_early),
+          .rs_sum_discard(render_sum_discard),
+          .rs_cnt_late_inc(render_late_inc),
+          .rs_cnt_early_inc(render_early_inc),
+          .rs_late_event(render_late_event),
+          .wf_arvalid(rd_arvalid[RD_WARP_FETCH]),
+          .wf_arready(rd_arready[RD_WARP_FETCH]),
+          .wf_araddr(rd_araddr[RD_WARP_FETCH*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
+          .wf_arlen(rd_arlen[RD_WARP_FETCH*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
+          .wf_rvalid(rd_rvalid[RD_WARP_FETCH]),
+          .tex_arvalid(rd_arvalid[RD_TEXTURE]),
+          .tex_arready(rd_arready[RD_TEXTURE]),
+          .tex_araddr(rd_araddr[RD_TEXTURE*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
+          .tex_arlen(rd_arlen[RD_TEXTURE*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
+          .tex_rvalid(rd_rvalid[RD_TEXTURE]),
+          .rd_rdata(rd_rdata),
+          .rd_rresp(rd_rresp),
+          .rd_rlast(rd_rlast),
+          .fw_awvalid(wr_awvalid[WR_FRAME_WRITER]),
+          .fw_awready(wr_awready[WR_FRAME_WRITER]),
+          .fw_awaddr(wr_awaddr[WR_FRAME_WRITER*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
+          .fw_awlen(wr_awlen[WR_FRAME_WRITER*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
+          .fw_wvalid(wr_wvalid[WR_FRAME_WRITER]),
+          .fw_wready(wr_wready[WR_FRAME_WRITER]),
+          .fw_wdata(wr_wdata[WR_FRAME_WRITER*AMV_AXI_DATA_W+:AMV_AXI_DATA_W]),
+          .fw_wstrb(wr_wstrb[WR_FRAME_WRITER*AMV_AXI_STRB_W+:AMV_AXI_STRB_W]),
+          .fw_bvalid(wr_bvalid[WR_FRAME_WRITER]),
+          .fw_bresp(wr_bresp)
+      );
+    end else begin : g_no_render
+      assign render_busy = 1'b0;
+      assign render_done = 1'b0;
+      assign render_sums_load = 1'b0;
+      assign render_sum_emitted = {AMV_SUM_COUNTER_W{1'b0}};
+      assign render_sum_retired = {AMV_SUM_COUNTER_W{1'b0}};
+      assign render_sum_late = {AMV_SUM_COUNTER_W{1'b0}};
+      assign render_sum_early = {AMV_SUM_COUNTER_W{1'b0}};
+      assign render_sum_discard = {AMV_SUM_COUNTER_W{1'b0}};
+      assign render_late_inc = 1'b0;
+      assign render_early_inc = 1'b0;
+      assign render_late_event = 1'b0;
+      assign rd_arvalid[RD_TEXTURE:RD_WARP_FETCH] = 2'b00;
+      assign rd_araddr[0+:2*AMV_AXI_ADDR_W] = {2 * AMV_AXI_ADDR_W{1'b0}};
+      assign rd_arlen[0+:2*AMV_AXI_LEN_W] = {2 * AMV_AXI_LEN_W{1'b0}};
+      assign wr_awvalid[WR_FRAME_WRITER] = 1'b0;
+      assign wr_awaddr[0+:AMV_AXI_ADDR_W] = {AMV_AXI_ADDR_W{1'b0}};
+      assign wr_awlen[0+:AMV_AXI_LEN_W] = {AMV_AXI_LEN_W{1'b0}};
+      assign wr_wvalid[WR_FRAME_WRITER] = 1'b0;
+      assign wr_wdata[0+:AMV_AXI_DATA_W] = {AMV_AXI_DATA_W{1'b0}};
+      assign wr_wstrb[0+:AMV_AXI_STRB_W] = {AMV_AXI_STRB_W{1'b0}};
+    end
+  endgenerate
+
   assign vid_frame_allow = 1'b1;
   assign vid_ready = 1'b1;
   assign out_valid = 1'b0;
@@ -600,7 +690,8 @@ module amv_core (
 
   // Collect events
   assign irq_event = sched_event | wdog_event | ({{(AMV_IRQ_W - 1) {1'b0}}, axi_error_event_q} << AMV_IRQ_AXI_ERROR_BIT) |
-                     ({{(AMV_IRQ_W - 1) {1'b0}}, out_underrun_inc} << AMV_IRQ_UNDERRUN_BIT);
+                     ({{(AMV_IRQ_W - 1) {1'b0}}, out_underrun_inc} << AMV_IRQ_UNDERRUN_BIT) |
+                     ({{(AMV_IRQ_W - 1) {1'b0}}, render_late_event} << AMV_IRQ_LATE_BIT);
 
   // Read arbiter
   amv_axi_rd_arb #(
