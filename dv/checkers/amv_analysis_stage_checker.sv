@@ -12,8 +12,73 @@ module amv_analysis_stage_checker (
     input logic scaler_done,
     input logic cut_done,
     input logic binl_done,
-    input logic binr_done
+    input logic binr_done,
+    input logic sal_done,
+    input logic pix_valid,
+    input logic pix_ready,
+    input logic pix_feat_in_valid,
+    input logic pix_feat_in_ready,
+    input logic pix_feat_taken,
+    input logic pix_sal_in_valid,
+    input logic pix_sal_in_ready,
+    input logic pix_sal_taken,
+    input logic bin_set,
+    input logic map_wr_valid,
+    input logic map_wr_ready,
+    input logic map_wr_set,
+    input logic map_wr_view,
+    input logic [14:0] map_wr_vertex,
+    input logic [15:0] map_wr_saliency,
+    input logic [15:0] map_wr_edge
 );
+
+  amv_valid_ready_checker #(
+      .WIDTH(49)
+  ) u_map_wr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(map_wr_valid),
+      .ready(map_wr_ready),
+      .data ({map_wr_set, map_wr_view, map_wr_vertex, map_wr_edge, map_wr_saliency})
+  );
+
+
+  // Count the pixels that leave the scaler and enter each branch
+  int unsigned pix_count;
+  int unsigned feat_count;
+  int unsigned sal_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pix_count  <= 0;
+      feat_count <= 0;
+      sal_count  <= 0;
+    end else begin
+      pix_count  <= pix_count + (pix_valid && pix_ready);
+      feat_count <= feat_count + (pix_feat_in_valid && pix_feat_in_ready);
+      sal_count  <= sal_count + (pix_sal_in_valid && pix_sal_in_ready);
+    end
+  end
+
+  // Every pixel reaches each branch exactly once
+  a_branch_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      feat_count == pix_count + pix_feat_taken && sal_count == pix_count + pix_sal_taken)
+  else
+    $error(
+        "%m: %0d pixels out, %0d to features, %0d to saliency", pix_count, feat_count, sal_count
+    );
+
+  a_taken_not_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pix_feat_taken && pix_feat_in_valid) && !(pix_sal_taken && pix_sal_in_valid))
+  else $error("%m: pixel offered again to a branch that has it");
+
+  c_features_first :
+  cover property (@(posedge clk) disable iff (!rst_n) pix_feat_taken);
+
+  c_saliency_first :
+  cover property (@(posedge clk) disable iff (!rst_n) pix_sal_taken);
 
   // One done pulse per accepted start, none without one
   a_done_ends_busy :
@@ -33,11 +98,22 @@ module amv_analysis_stage_checker (
   assert property (@(posedge clk) disable iff (!rst_n) binl_aw_valid || binr_aw_valid |-> busy)
   else $error("%m: bin write outside a frame");
 
+  a_map_write_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) map_wr_valid |-> busy)
+  else $error("%m: map write outside a frame");
+
+  a_map_write_set :
+  assert property (@(posedge clk) disable iff (!rst_n) map_wr_valid |-> map_wr_set == bin_set)
+  else $error("%m: map write to set %0d in a frame of bin set %0d", map_wr_set, bin_set);
+
   // Every unit ends the frame only while it runs
   a_unit_ends_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_done || scaler_done || cut_done || binl_done || binr_done |-> busy)
+      fetch_done || scaler_done || cut_done || binl_done || binr_done || sal_done |-> busy)
   else $error("%m: a unit ended a frame outside the stage's frame");
+
+  c_map_write_held :
+  cover property (@(posedge clk) disable iff (!rst_n) map_wr_valid && !map_wr_ready);
 
   c_start_while_busy :
   cover property (@(posedge clk) disable iff (!rst_n) ana_start && busy);

@@ -37,7 +37,14 @@ module amv_analysis_stage (
     binr_w_data,
     binr_w_strb,
     binr_b_valid,
-    binr_b_resp
+    binr_b_resp,
+    map_wr_valid,
+    map_wr_ready,
+    map_wr_set,
+    map_wr_view,
+    map_wr_vertex,
+    map_wr_saliency,
+    map_wr_edge
 );
 
   `include "amv_sizes.vh"
@@ -54,14 +61,15 @@ module amv_analysis_stage (
   localparam integer W_IN_FORMAT = ({16'd0, AMV_REG_IN_FORMAT} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
   localparam integer W_ANA_STEP = ({16'd0, AMV_REG_ANA_STEP} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
   localparam integer W_GRID_SIZE = ({16'd0, AMV_REG_GRID_SIZE} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
+  localparam integer W_GRID_STEP = ({16'd0, AMV_REG_GRID_STEP} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
   localparam integer W_GRID_RECIP = ({16'd0, AMV_REG_GRID_RECIP} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
   localparam integer W_FEAT_CFG = ({16'd0, AMV_REG_FEAT_CFG} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
   localparam integer W_MATCH_CFG = ({16'd0, AMV_REG_MATCH_CFG} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
   localparam integer W_MATCH_RANGE = ({16'd0, AMV_REG_MATCH_RANGE} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
   localparam integer W_SCENE_CUT = ({16'd0, AMV_REG_SCENE_CUT} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
 
-  // Units that report the end of a frame: fetch, scaler, scene cut, two binners
-  localparam integer ENDS = 5;
+  // Units that report the end of a frame: fetch, scaler, scene cut, two binners, saliency
+  localparam integer ENDS = 6;
 
   input wire clk;
   input wire rst_n;
@@ -111,6 +119,15 @@ module amv_analysis_stage (
   input wire binr_b_valid;
   input wire [1:0] binr_b_resp;
 
+  // Map store writes of the saliency unit
+  output wire map_wr_valid;
+  input wire map_wr_ready;
+  output wire map_wr_set;
+  output wire map_wr_view;
+  output wire [AMV_VERTEX_W-1:0] map_wr_vertex;
+  output wire [AMV_MAP_W-1:0] map_wr_saliency;
+  output wire [AMV_MAP_W-1:0] map_wr_edge;
+
   reg busy;
   reg start_q;
   reg [ENDS-1:0] ended;
@@ -124,6 +141,7 @@ module amv_analysis_stage (
   wire [31:0] in_format;
   wire [31:0] ana_step;
   wire [31:0] grid_size;
+  wire [31:0] grid_step;
   wire [31:0] grid_recip;
   wire [31:0] feat_cfg;
   wire [31:0] match_cfg;
@@ -147,6 +165,18 @@ module amv_analysis_stage (
   wire pix_valid;
   wire pix_ready;
   wire [AMV_APIX_W-1:0] pix_data;
+  reg pix_feat_taken;
+  reg pix_sal_taken;
+  wire pix_feat_in_valid;
+  wire pix_feat_in_ready;
+  wire pix_sal_in_valid;
+  wire pix_sal_in_ready;
+  wire feat_pix_valid;
+  wire feat_pix_ready;
+  wire [AMV_APIX_W-1:0] feat_pix_data;
+  wire sal_pix_valid;
+  wire sal_pix_ready;
+  wire [AMV_APIX_W-1:0] sal_pix_data;
   wire thumb_valid;
   wire thumb_ready;
   wire [THUMB_W-1:0] thumb_data;
@@ -167,6 +197,7 @@ module amv_analysis_stage (
   wire binl_error;
   wire binr_done;
   wire binr_error;
+  wire sal_done;
   wire [ENDS-1:0] end_pulse;
   wire [ENDS-1:0] ended_now;
 
@@ -183,6 +214,7 @@ module amv_analysis_stage (
   assign in_format = ana_set[32*W_IN_FORMAT+:32];
   assign ana_step = ana_set[32*W_ANA_STEP+:32];
   assign grid_size = ana_set[32*W_GRID_SIZE+:32];
+  assign grid_step = ana_set[32*W_GRID_STEP+:32];
   assign grid_recip = ana_set[32*W_GRID_RECIP+:32];
   assign feat_cfg = ana_set[32*W_FEAT_CFG+:32];
   assign match_cfg = ana_set[32*W_MATCH_CFG+:32];
@@ -264,15 +296,58 @@ module amv_analysis_stage (
       .sc_done       (scaler_done)
   );
 
+  // Broadcast the analysis stream to features and saliency
+  assign pix_feat_in_valid = pix_valid & ~pix_feat_taken;
+  assign pix_sal_in_valid = pix_valid & ~pix_sal_taken;
+  assign pix_ready = (pix_feat_in_ready | pix_feat_taken) & (pix_sal_in_ready | pix_sal_taken);
+
+  // Remember a branch that took the pixel while the other one stalls
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pix_feat_taken <= 1'b0;
+      pix_sal_taken  <= 1'b0;
+    end else begin
+      pix_feat_taken <= pix_valid & ~pix_ready & (pix_feat_taken | pix_feat_in_ready);
+      pix_sal_taken  <= pix_valid & ~pix_ready & (pix_sal_taken | pix_sal_in_ready);
+    end
+  end
+
+  // A slice on each branch keeps both units' ready paths away from the scaler
+  amv_reg_slice #(
+      .WIDTH(AMV_APIX_W)
+  ) u_feat_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pix_feat_in_valid),
+      .in_ready (pix_feat_in_ready),
+      .in_data  (pix_data),
+      .out_valid(feat_pix_valid),
+      .out_ready(feat_pix_ready),
+      .out_data (feat_pix_data)
+  );
+
+  amv_reg_slice #(
+      .WIDTH(AMV_APIX_W)
+  ) u_sal_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pix_sal_in_valid),
+      .in_ready (pix_sal_in_ready),
+      .in_data  (pix_data),
+      .out_valid(sal_pix_valid),
+      .out_ready(sal_pix_ready),
+      .out_data (sal_pix_data)
+  );
+
   amv_features u_features (
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg_small    (in_format[AMV_FMT_SMALL_ANA_BIT]),
       .cfg_threshold(feat_cfg[15:0]),
       .cfg_cap      (feat_cfg[19:16]),
-      .pix_valid    (pix_valid),
-      .pix_ready    (pix_ready),
-      .pix_data     (pix_data),
+      .pix_valid    (feat_pix_valid),
+      .pix_ready    (feat_pix_ready),
+      .pix_data     (feat_pix_data),
       .feat_valid   (feat_valid),
       .feat_ready   (feat_ready),
       .feat_data    (feat_data)
@@ -378,8 +453,35 @@ module amv_analysis_stage (
       .cut_flag     (cut_flag)
   );
 
+  // Maps follow the bins' set
+  amv_saliency u_saliency (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sal_start      (start_q),
+      .sal_small      (in_format[AMV_FMT_SMALL_ANA_BIT]),
+      .sal_step_x     (ana_step[15:0]),
+      .sal_step_y     (ana_step[31:16]),
+      .sal_grid_cols  (grid_size[AMV_GRID_X_W-1:0]),
+      .sal_grid_rows  (grid_size[16+:AMV_GRID_Y_W]),
+      .sal_grid_step_x(grid_step[15:0]),
+      .sal_grid_step_y(grid_step[31:16]),
+      .sal_set        (bin_set),
+      .sal_done       (sal_done),
+      .sal_busy       (),
+      .apix_valid     (sal_pix_valid),
+      .apix_ready     (sal_pix_ready),
+      .apix_data      (sal_pix_data),
+      .map_wr_valid   (map_wr_valid),
+      .map_wr_ready   (map_wr_ready),
+      .map_wr_set     (map_wr_set),
+      .map_wr_view    (map_wr_view),
+      .map_wr_vertex  (map_wr_vertex),
+      .map_wr_saliency(map_wr_saliency),
+      .map_wr_edge    (map_wr_edge)
+  );
+
   // Finish once every unit has reported the end of the frame
-  assign end_pulse = {binr_done, binl_done, cut_done, scaler_done, fetch_done};
+  assign end_pulse = {sal_done, binr_done, binl_done, cut_done, scaler_done, fetch_done};
   assign ended_now = ended | end_pulse;
 
   always @(posedge clk or negedge rst_n) begin

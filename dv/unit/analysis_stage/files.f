@@ -17,6 +17,19 @@ rtl/features/amv_features.v
 rtl/features/amv_matcher.v
 rtl/features/amv_binner.v
 rtl/saliency/amv_scene_cut.v
+rtl/saliency/amv_fft_twiddle.v
+rtl/saliency/amv_fft_delay.v
+rtl/saliency/amv_fft_mul.v
+rtl/saliency/amv_fft_stage.v
+rtl/saliency/amv_fft.v
+rtl/saliency/amv_sal_mul.v
+rtl/saliency/amv_phase_seed.v
+rtl/saliency/amv_phase_norm.v
+rtl/saliency/amv_sobel.v
+rtl/saliency/amv_box_filter.v
+rtl/saliency/amv_grid_sample.v
+rtl/saliency/amv_qft_stripe.v
+rtl/saliency/amv_saliency.v
 rtl/input/amv_analysis_stage.v
 rtl/axi/amv_axi_wr_arb.v
 dv/checkers/amv_valid_ready_checker.sv
@@ -35,6 +48,19 @@ dv/checkers/amv_binner_checker.sv
 dv/checkers/amv_binner_bind.sv
 dv/checkers/amv_scene_cut_checker.sv
 dv/checkers/amv_scene_cut_bind.sv
+dv/checkers/amv_reg_slice_bind.sv
+dv/checkers/amv_fft_checker.sv
+dv/checkers/amv_fft_bind.sv
+dv/checkers/amv_sobel_checker.sv
+dv/checkers/amv_sobel_bind.sv
+dv/checkers/amv_box_filter_checker.sv
+dv/checkers/amv_box_filter_bind.sv
+dv/checkers/amv_grid_sample_checker.sv
+dv/checkers/amv_grid_sample_bind.sv
+dv/checkers/amv_qft_stripe_checker.sv
+dv/checkers/amv_qft_stripe_bind.sv
+dv/checkers/amv_saliency_checker.sv
+dv/checkers/amv_saliency_bind.sv
 dv/checkers/amv_axi_wr_arb_checker.sv
 dv/checkers/amv_axi_wr_arb_bind.sv
 dv/checkers/amv_analysis_stage_checker.sv

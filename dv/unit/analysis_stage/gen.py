@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Clip frames, register set and expected bins for the analysis stage test"""
+"""Clip frames, register set, expected bins and map writes for the analysis stage test"""
 
 import os
 import sys
@@ -9,7 +9,7 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from amv_model import analysis, clips  # noqa: E402
+from amv_model import analysis, clips, hexfile, saliency  # noqa: E402
 from amv_model import input as scaler  # noqa: E402
 
 FRAMES = 3
@@ -22,10 +22,11 @@ SCENE_THRESHOLDS = (0x0400, 0, 0xFF00)
 GRID_COLS = 33
 GRID_ROWS = 19
 RECIP = 6554
+GRID_STEP = 2560
 
 # Shadow word index of each register the stage reads
-WORDS = {"IN_SIZE": 0, "IN_FORMAT": 1, "ANA_STEP": 2, "GRID_SIZE": 3, "GRID_RECIP": 5,
-         "FEAT_CFG": 6, "MATCH_CFG": 7, "MATCH_RANGE": 8, "SCENE_CUT": 14}
+WORDS = {"IN_SIZE": 0, "IN_FORMAT": 1, "ANA_STEP": 2, "GRID_SIZE": 3, "GRID_STEP": 4,
+         "GRID_RECIP": 5, "FEAT_CFG": 6, "MATCH_CFG": 7, "MATCH_RANGE": 8, "SCENE_CUT": 14}
 
 
 def write_plain(path, words, digits):
@@ -61,7 +62,8 @@ def main():
         # Analysis image and thumbnail of the unpacked views
         views = clips.unpack_frame(words)
         left10, right10 = views[:, :width], views[:, width:]
-        (_, left_luma), (_, right_luma) = scaler.analysis_image(left10, right10, in_cfg)
+        images = scaler.analysis_image(left10, right10, in_cfg)
+        (_, left_luma), (_, right_luma) = images
         thumbs = [record.encode() for record in scaler.thumbnail(left_luma, in_cfg)]
         cut = scene_cut(previous_thumbs, thumbs, SCENE_THRESHOLDS[index])
         previous_thumbs = thumbs
@@ -76,8 +78,23 @@ def main():
         matches = sum(1 for record in streams[0] if not record.mark)
         for view in (0, 1):
             write_plain(os.path.join(out, "bins%d_%d.hex" % (index, view)), bins[view].words, 64)
+
+        # Saliency and edge samples of both views, in the order each sampler writes them
+        sal_cfg = saliency.SaliencyConfig(small=True, step_x=5120, step_y=5120,
+                                          grid_cols=GRID_COLS, grid_rows=GRID_ROWS,
+                                          grid_step_x=GRID_STEP, grid_step_y=GRID_STEP)
+        peaks = []
+        for view, (rgb8, luma8) in enumerate(images):
+            result = saliency.view_fixed(rgb8, luma8, sal_cfg)
+            hexfile.write_words(os.path.join(out, "maps%d_%d.hex" % (index, view)),
+                                [vertex << saliency.MAP_VERTEX_LSB | word
+                                 for vertex, word in result.writes()],
+                                "vertex[14:0] edge[15:0] saliency[15:0]", saliency.MAP_WRITE_W)
+            peaks.append(int(result.map_saliency.max()))
+
         regs = dict(in_cfg.registers())
         regs.update(ana_cfg.registers())
+        regs.update(sal_cfg.registers())
         regs["IN_FORMAT"] = 1 << 2
         regs["SCENE_CUT"] = SCENE_THRESHOLDS[index]
         set_words = [0] * 31
@@ -85,8 +102,9 @@ def main():
             set_words[word] = regs[name]
         stored = sum(1 for word in bins[0].words if word)
         print("frame %d: %d matches, %d dropped, %d left bins in use, %d thumbnail samples, "
-              "scene cut %d" % (index, matches, bins[0].dropped + bins[1].dropped, stored,
-                                len(thumbs), cut))
+              "scene cut %d, saliency peaks %d and %d" % (index, matches,
+                                                         bins[0].dropped + bins[1].dropped, stored,
+                                                         len(thumbs), cut, peaks[0], peaks[1]))
         table += set_words + [FRAME_ADDRESS + index * FRAME_SPACING, 8 * width, index % 2,
                               matches, cut, len(bins[0].words)]
     write_plain(os.path.join(out, "table.hex"), [FRAMES, SCRATCH, analysis.BIN_BLOCK] + table, 8)

@@ -9,7 +9,8 @@ module tb_analysis_stage;
   localparam int SET_WORDS = 31;
   localparam int ROW_WORDS = SET_WORDS + 6;
   localparam int MAX_VERTICES = 1024;
-  localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int WATCHDOG_CYCLES = 6000000;
+  localparam int MAP_WRITE_W = 47;
   localparam int CLIENTS = AMV_WR_CLIENTS;
 
   logic clk = 1'b0;
@@ -77,6 +78,23 @@ module tb_analysis_stage;
 
   logic [31:0] table_words[1024];
   logic [255:0] expected[MAX_VERTICES];
+  logic [MAP_WRITE_W-1:0] expected_maps[MAX_VERTICES];
+
+  // Map store port and the writes it took, one queue a view
+  logic map_wr_valid;
+  logic map_wr_ready;
+  logic map_wr_set;
+  logic map_wr_view;
+  logic [14:0] map_wr_vertex;
+  logic [15:0] map_wr_saliency;
+  logic [15:0] map_wr_edge;
+  logic map_run;
+  logic [MAP_WRITE_W-1:0] map_writes[2][$];
+  logic map_set_seen[2][$];
+  int map_hold_cycles;
+  int map_stall_percent;
+  int feat_stall_cycles;
+  int sal_stall_cycles;
 
   string build;
   int cycle;
@@ -124,7 +142,14 @@ module tb_analysis_stage;
       .binr_w_data      (binr_w_data),
       .binr_w_strb      (binr_w_strb),
       .binr_b_valid     (cl_bvalid[AMV_WID_BINNER_R]),
-      .binr_b_resp      (cl_bresp)
+      .binr_b_resp      (cl_bresp),
+      .map_wr_valid     (map_wr_valid),
+      .map_wr_ready     (map_wr_ready),
+      .map_wr_set       (map_wr_set),
+      .map_wr_view      (map_wr_view),
+      .map_wr_vertex    (map_wr_vertex),
+      .map_wr_saliency  (map_wr_saliency),
+      .map_wr_edge      (map_wr_edge)
   );
 
   // Place the two binners on their arbiter ports
@@ -239,11 +264,43 @@ module tb_analysis_stage;
     end
   end
 
+  // Take map writes as the store would: never in reset or the cycle after it, held off while a
+  // solve reads the set, and with random stalls
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_run <= 1'b0;
+      map_wr_ready <= 1'b0;
+    end else begin
+      map_run <= 1'b1;
+      map_wr_ready <= map_run && map_hold_cycles == 0 && $urandom_range(99) >= map_stall_percent;
+      if (map_hold_cycles > 0) begin
+        map_hold_cycles <= map_hold_cycles - 1;
+      end
+      if (map_wr_valid && map_wr_ready) begin
+        map_writes[map_wr_view].push_back({map_wr_vertex, map_wr_edge, map_wr_saliency});
+        map_set_seen[map_wr_view].push_back(map_wr_set);
+      end
+    end
+  end
+
+  // Count the cycles in which one branch of the analysis stream holds the other back
+  always @(posedge clk) begin
+    if (rst_n && dut.pix_valid && !dut.pix_ready) begin
+      if (!dut.pix_feat_in_ready && !dut.pix_feat_taken) begin
+        feat_stall_cycles++;
+      end
+      if (!dut.pix_sal_in_ready && !dut.pix_sal_taken) begin
+        sal_stall_cycles++;
+      end
+    end
+  end
+
   function automatic int row_word(input int frame, input int index);
     return table_words[3+frame*ROW_WORDS+index];
   endfunction
 
-  // Start a frame and reset every unit part-way; no done pulse may follow
+  // Start a frame and reset every unit part-way, leaving the reset asserted; no done pulse may
+  // follow
   task automatic abort_frame(input int frame, input int cycles);
     int done_before;
     for (int word = 0; word < SET_WORDS; word++) begin
@@ -256,6 +313,10 @@ module tb_analysis_stage;
     void'(dram.load_file32($sformatf("%s/frame%0d.hex", build, frame), row_word(frame, SET_WORDS)));
     repeat (2) @(negedge clk);
     done_before = done_count;
+    for (int view = 0; view < 2; view++) begin
+      map_writes[view].delete();
+      map_set_seen[view].delete();
+    end
     @(negedge clk);
     ana_start = 1'b1;
     @(negedge clk);
@@ -266,21 +327,25 @@ module tb_analysis_stage;
     repeat (4) begin
       @(negedge clk);
       if (rd_arvalid !== 1'b0 || binl_aw_valid !== 1'b0 || binr_aw_valid !== 1'b0 ||
-          binl_w_valid !== 1'b0 || binr_w_valid !== 1'b0 || ana_done !== 1'b0) begin
+          binl_w_valid !== 1'b0 || binr_w_valid !== 1'b0 || map_wr_valid !== 1'b0 ||
+          ana_done !== 1'b0) begin
         mismatches++;
         $error("request or done during reset");
       end
     end
-    rst_n = 1'b1;
+    $display("frame %0d: %0d and %0d map writes taken before the reset", frame,
+             map_writes[0].size(), map_writes[1].size());
     if (done_count != done_before) begin
       mismatches++;
       $error("done pulse from the frame cut by the reset");
     end
   endtask
 
-  // Start one frame and check its flags, match count and both bin blocks
-  task automatic run_frame(input int frame);
+  // Start one frame and check its flags, match count, both bin blocks and the map writes of both
+  // views. After an abort the reset ends and the start comes in the same cycle.
+  task automatic run_frame(input int frame, input bit after_reset);
     int start_cycle;
+    int bin_hold;
     int vertices;
     int bin_set;
     logic [39:0] base;
@@ -294,17 +359,39 @@ module tb_analysis_stage;
     ana_frame[AMV_FRAME_BIN_SET_BIT] = bin_set[0];
     vertices = row_word(frame, SET_WORDS + 5);
     void'(dram.load_file32($sformatf("%s/frame%0d.hex", build, frame), row_word(frame, SET_WORDS)));
-    @(negedge clk);
+    for (int view = 0; view < 2; view++) begin
+      map_writes[view].delete();
+      map_set_seen[view].delete();
+    end
+    feat_stall_cycles = 0;
+    sal_stall_cycles = 0;
+    bin_hold = hold_cycles;
+    if (after_reset) begin
+      rst_n = 1'b1;
+    end else begin
+      @(negedge clk);
+    end
     ana_start = 1'b1;
     @(negedge clk);
     ana_start   = 1'b0;
     start_cycle = cycle;
-    $display("frame %0d: started, bin set %0d, binner writes held for %0d cycles", frame, bin_set,
-             hold_cycles);
+    if (after_reset && (rd_arvalid !== 1'b0 || map_wr_valid !== 1'b0 || ana_done !== 1'b0)) begin
+      mismatches++;
+      $error("request or done in the first cycle after reset");
+    end
+    $display(
+        "frame %0d: started, bin set %0d, binner writes held for %0d cycles, map writes for %0d",
+        frame, bin_set, hold_cycles, map_hold_cycles);
     wait (ana_done);
     @(negedge clk);
     $display("frame %0d: done after %0d cycles, %0d matches, scene cut %0d, truncated %0d", frame,
              cycle - start_cycle, ana_matches, ana_scene_cut, ana_truncated);
+    $display("frame %0d: analysis stream held %0d cycles by features, %0d by saliency", frame,
+             feat_stall_cycles, sal_stall_cycles);
+    if (bin_hold > 0 && feat_stall_cycles == 0) begin
+      mismatches++;
+      $error("frame %0d: held bin writes never backed the features up to the stream", frame);
+    end
     if (ana_matches !== row_word(frame, SET_WORDS + 3)) begin
       mismatches++;
       $error("frame %0d: %0d matches, expected %0d", frame, ana_matches, row_word(frame,
@@ -334,6 +421,29 @@ module tb_analysis_stage;
                wrong);
       mismatches += wrong;
     end
+    for (int view = 0; view < 2; view++) begin
+      int wrong = 0;
+      $readmemh($sformatf("%s/maps%0d_%0d.hex", build, frame, view), expected_maps);
+      if (map_writes[view].size() != vertices) begin
+        wrong++;
+        $error("frame %0d view %0d: %0d map writes before done, expected %0d", frame, view,
+               map_writes[view].size(), vertices);
+      end
+      for (int index = 0; index < map_writes[view].size() && index < vertices; index++) begin
+        if (map_writes[view][index] !== expected_maps[index] ||
+            map_set_seen[view][index] !== bin_set[0]) begin
+          wrong++;
+          if (wrong <= 5) begin
+            $error("frame %0d view %0d map write %0d: set %0d, %012h, expected set %0d, %012h",
+                   frame, view, index, map_set_seen[view][index], map_writes[view][index], bin_set,
+                   expected_maps[index]);
+          end
+        end
+      end
+      $display("frame %0d view %0d: %0d map writes compared, %0d wrong", frame, view,
+               map_writes[view].size(), wrong);
+      mismatches += wrong;
+    end
   endtask
 
   initial begin
@@ -341,6 +451,8 @@ module tb_analysis_stage;
     ana_start = 1'b0;
     ana_set = '0;
     ana_frame = '0;
+    map_hold_cycles = 0;
+    map_stall_percent = 0;
     if (!$value$plusargs("build=%s", build)) begin
       $fatal(1, "missing +build=<dir>");
     end
@@ -351,11 +463,13 @@ module tb_analysis_stage;
     repeat (4) @(negedge clk);
 
     for (int frame = 0; frame < table_words[0]; frame++) begin
-      hold_cycles = (frame == 1) ? 150000 : 0;
+      hold_cycles = (frame == 1) ? 600000 : 0;
+      map_stall_percent = (frame == 0) ? 0 : 40;
       if (frame == 2) begin
-        abort_frame(frame, 70000);
+        abort_frame(frame, 150000);
+        map_hold_cycles = 300000;
       end
-      run_frame(frame);
+      run_frame(frame, frame == 2);
     end
 
     repeat (4) @(posedge clk);
