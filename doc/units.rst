@@ -92,20 +92,38 @@ Analysis stage
 
 ``amv_analysis_stage`` runs one frame through the analysis engine of the
 frame reader (``amv_frame_fetch``), ``amv_unpack``, ``amv_scaler``,
-``amv_features``, ``amv_matcher``, the two binners and ``amv_scene_cut``,
-which takes the scaler's thumbnail. The fetch starts the cycle after the start
-pulse, and the other units follow the stream. A start pulse while the stage is
-busy is ignored. The stage pulses ``ana_done`` one cycle after the last of
-five events: the fetch's done, the scaler's done, the scene cut's
-``cut_done`` and both binners' ``bin_done``, which come after the last write
-response of their bin words.
+``amv_features``, ``amv_matcher``, the two binners, ``amv_scene_cut``,
+which takes the scaler's thumbnail, and ``amv_saliency``. The fetch and the
+saliency unit start the cycle after the start pulse, and the other units
+follow the stream. A start pulse while the stage is busy is ignored. The stage
+pulses ``ana_done`` one cycle after the last of six events: the fetch's done,
+the scaler's done, the scene cut's ``cut_done``, both binners' ``bin_done``,
+which come after the last write response of their bin words, and the saliency
+unit's ``sal_done``, which comes after its last map store write has been
+taken.
+
+The scaler's analysis stream is broadcast to the features unit and the
+saliency unit, and a pixel leaves the scaler once both have taken it. Each
+branch has a two-entry register slice, and a branch that has taken a pixel
+while the other stalls is not offered it again. The saliency unit holds its
+input back whenever its row ring is full and therefore paces the whole stream,
+to about 0.92 M cycles per frame at 256x144 and 3.5 M at 512x288 (see
+*Saliency and edges*). Neither branch waits for the other's output. Held bin
+writes or held map writes can only slow the frame down, and the features
+path, which needs far fewer cycles than the saliency unit, catches up once its
+bin writes are released.
+
+The saliency unit writes the maps of both views into the map set that equals
+the frame's bin set (``AMV_FRAME_BIN_SET_BIT`` of the frame record). The
+stage passes its ``map_wr_*`` port straight out, and the map store holds the
+writes off while a solve reads that set.
 
 ``ana_truncated`` is set when the fetch met an error response or a binner got
 a write response other than OKAY. ``ana_scene_cut`` is the detector's flag for
 the frame, and ``ana_matches`` counts the matcher's ``match_count_inc`` pulses
 for ``CNT_MATCHES``. All three hold from the done pulse until the next one.
-The saliency, Sobel and grid sampling units are not in the stage yet, so the
-stage has no map store write port.
+A reset in mid-frame drops the frame without a done pulse, and
+``map_wr_valid`` is low during the reset and in the first cycle after it.
 
 =======================  =====  ====================  ===========================
 Port                     Dir    Width                 Description
@@ -131,6 +149,13 @@ Port                     Dir    Width                 Description
                                                       ``AMV_WID_BINNER_L`` and
                                                       ``AMV_WID_BINNER_R``, as
                                                       the binner's ports
+``map_wr_valid``         out    1                     Map store write
+``map_wr_ready``         in     1                     Write taken
+``map_wr_set``           out    1                     The frame's bin set
+``map_wr_view``          out    1                     View, 0 for left
+``map_wr_vertex``        out    ``AMV_VERTEX_W``      Vertex c h + r
+``map_wr_saliency``      out    ``AMV_MAP_W``         Saliency sample, u0.16
+``map_wr_edge``          out    ``AMV_MAP_W``         Edge sample, u0.16
 =======================  =====  ====================  ===========================
 
 Solve abort
