@@ -1010,13 +1010,603 @@ module tb_m2m;
   endtask
 
   //----------------------------------------------------------------------------
+  // End-to-end tests, with expected files from dv/tb/gen_e2e.py in the build folder
+
+  localparam logic [31:0] FRAME_DONE = 32'h1 << AMV_IRQ_FRAME_DONE_BIT;
+  localparam logic [31:0] SOLVE_FAIL = 32'h1 << AMV_IRQ_SOLVE_FAIL_BIT;
+  localparam logic [31:0] TRUNCATED = 32'h1 << AMV_IRQ_TRUNCATED_BIT;
+  localparam logic [31:0] AXI_ERROR = 32'h1 << AMV_IRQ_AXI_ERROR_BIT;
+  localparam logic [31:0] SCENE_CUT_BIT = 32'h1 << AMV_IRQ_SCENE_CUT_BIT;
+  localparam logic [31:0] WARP_VALID = 32'h1 << AMV_STATUS_WARP_VALID_BIT;
+  localparam logic [31:0] ENABLE = 32'h1 << AMV_CTRL_ENABLE_BIT;
+  localparam logic [31:0] ANALYSIS_ERRORS = TRUNCATED | AXI_ERROR | CONFIG_ERROR;
+  localparam logic [31:0] ERRORS = ANALYSIS_ERRORS | SOLVE_FAIL | (32'h1 << AMV_IRQ_DEADLINE_BIT)
+      | (32'h1 << AMV_IRQ_LATE_BIT);
+  localparam longint SLOT_CYCLES = 2_000_000;
+  localparam longint RENDER_SLOT_CYCLES = 4_000_000;
+  localparam longint RENDER_START_CYCLES = 200_000;
+  localparam longint E2E_TIMEOUT = 14_000_000;
+  localparam int WARP_ROWS = AMV_WARP_ROWS_PADDED;
+  localparam int HALF_PIXEL = 1 << (AMV_WARP_FRAC - 1);
+
+  typedef struct {
+    bit flush;
+    logic [39:0] in_addr;
+    logic [31:0] in_stride;
+    logic [39:0] out_addr;
+    logic [31:0] out_stride;
+    bit top_bottom;
+  } e2e_slot_t;
+
+  bit timeout_given = 1'b0;
+  longint e2e_meta[string];
+  e2e_slot_t e2e_slots[$];
+  logic [39:0] e2e_scratch;
+  logic [31:0] e2e_format;
+  int e2e_cols;
+  int e2e_rows;
+  int reads_by_id[16];
+
+  // Count the read bursts of each client
+  always @(posedge clk) begin
+    if (axi_arvalid === 1'b1 && axi_arready === 1'b1) reads_by_id[axi_arid]++;
+  end
+
+  function automatic int e2e_open(input string name);
+    int fd = $fopen({build_dir, "/", name}, "r");
+    if (fd == 0) fail($sformatf("cannot open %s/%s, which dv/tb/gen_e2e.py %s %s writes", build_dir,
+                                name, build_dir, test_name));
+    return fd;
+  endfunction
+
+  // Next line that is neither empty nor a comment
+  function automatic bit e2e_line(input int fd, output string line);
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() > 1 && line.substr(0, 1) != "//") return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void e2e_read_words(input string name, ref logic [255:0] words[$]);
+    int fd;
+    string line;
+    logic [255:0] value;
+    words.delete();
+    fd = e2e_open(name);
+    if (fd == 0) return;
+    while (e2e_line(fd, line)) if ($sscanf(line, "%h", value) == 1) words.push_back(value);
+    $fclose(fd);
+  endfunction
+
+  function automatic void e2e_read_words32(input string name, ref logic [31:0] words[$]);
+    int fd;
+    string line;
+    logic [31:0] value;
+    words.delete();
+    fd = e2e_open(name);
+    if (fd == 0) return;
+    while (e2e_line(fd, line)) if ($sscanf(line, "%h", value) == 1) words.push_back(value);
+    $fclose(fd);
+  endfunction
+
+  function automatic longint meta(input string key);
+    if (!e2e_meta.exists(key)) begin
+      fail($sformatf("meta.txt has no %s", key));
+      return 0;
+    end
+    return e2e_meta[key];
+  endfunction
+
+  // Read the expected files' summary, the descriptors and the DRAM preload
+  function automatic void e2e_load();
+    int fd;
+    string key;
+    string line;
+    longint value;
+    logic [39:0] address;
+    logic [255:0] beat;
+    int beats = 0;
+    e2e_slot_t entry;
+
+    fd = e2e_open("meta.txt");
+    if (fd != 0) begin
+      while ($fscanf(fd, "%s %d", key, value) == 2) e2e_meta[key] = value;
+      $fclose(fd);
+    end
+    e2e_scratch = 40'(meta("scratch"));
+    e2e_cols = int'(meta("grid_cols"));
+    e2e_rows = int'(meta("grid_rows"));
+
+    fd = e2e_open("slots.txt");
+    if (fd != 0) begin
+      while (e2e_line(fd, line)) begin
+        if ($sscanf(line, "%h %h %h %h %h %h", entry.flush, entry.in_addr, entry.in_stride,
+                    entry.out_addr, entry.out_stride, entry.top_bottom) == 6) begin
+          e2e_slots.push_back(entry);
+        end
+      end
+      $fclose(fd);
+    end
+
+    fd = e2e_open("dram.txt");
+    if (fd != 0) begin
+      while (e2e_line(fd, line)) begin
+        if ($sscanf(line, "%h %h", address, beat) == 2) begin
+          dram.write_word(address, beat);
+          beats++;
+        end
+      end
+      $fclose(fd);
+    end
+    $display("e2e: %0d descriptors, %0d beats preloaded, scratch at 0x%h", e2e_slots.size(), beats,
+             e2e_scratch);
+  endfunction
+
+  // Random ready on every channel and long, varying latencies
+  function automatic void e2e_slow_dram();
+    dram.aw_ready_percent = 60;
+    dram.w_ready_percent = 60;
+    dram.ar_ready_percent = 60;
+    dram.r_valid_percent = 70;
+    dram.read_latency_min = 8;
+    dram.read_latency_max = 120;
+    dram.write_latency_min = 4;
+    dram.write_latency_max = 100;
+  endfunction
+
+  // Scratch base, microcode, shadow set and commit, then enable
+  task automatic e2e_configure();
+    logic [255:0] program_words[$];
+    int fd;
+    string line;
+    logic [15:0] offset;
+    logic [31:0] value;
+
+    reg_write(AMV_REG_SCRATCH_LO, e2e_scratch[31:0]);
+    reg_write(AMV_REG_SCRATCH_HI, {24'd0, e2e_scratch[39:32]});
+    e2e_read_words("program.hex", program_words);
+    foreach (program_words[i]) begin
+      reg_write(AMV_PROG_BASE + 16'(8 * i), program_words[i][31:0]);
+      reg_write(AMV_PROG_BASE + 16'(8 * i + 4), program_words[i][63:32]);
+    end
+
+    fd = e2e_open("registers.txt");
+    if (fd != 0) begin
+      while (e2e_line(fd, line)) begin
+        if ($sscanf(line, "%h %h", offset, value) == 2) begin
+          reg_write(offset, value);
+          if (offset == AMV_REG_IN_FORMAT) e2e_format = value;
+        end
+      end
+      $fclose(fd);
+    end
+    reg_write(AMV_REG_COMMIT, PENDING);
+    reg_write(AMV_REG_IRQ_STATUS, 32'h3FF);
+    reg_write(AMV_REG_CTRL, ENABLE);
+    $display("e2e: %0d instructions and the shadow set written, block enabled",
+             program_words.size());
+  endtask
+
+  task automatic e2e_setup();
+    if (!timeout_given) timeout_cycles = E2E_TIMEOUT;
+    e2e_slow_dram();
+    e2e_load();
+    e2e_configure();
+  endtask
+
+  // Queue one descriptor, changing the packing first where it differs
+  task automatic e2e_push(input int slot);
+    e2e_slot_t entry = e2e_slots[slot];
+    if (!entry.flush && entry.top_bottom != e2e_format[AMV_FMT_TOP_BOTTOM_BIT]) begin
+      e2e_format[AMV_FMT_TOP_BOTTOM_BIT] = entry.top_bottom;
+      reg_write(AMV_REG_IN_FORMAT, e2e_format);
+      reg_write(AMV_REG_COMMIT, PENDING);
+    end
+    reg_write(AMV_REG_DESC_IN_LO, entry.in_addr[31:0]);
+    reg_write(AMV_REG_DESC_IN_HI, {24'd0, entry.in_addr[39:32]});
+    reg_write(AMV_REG_DESC_IN_STRIDE, entry.in_stride);
+    reg_write(AMV_REG_DESC_OUT_LO, entry.out_addr[31:0]);
+    reg_write(AMV_REG_DESC_OUT_HI, {24'd0, entry.out_addr[39:32]});
+    reg_write(AMV_REG_DESC_OUT_STRIDE, entry.out_stride);
+    reg_write(AMV_REG_DESC_PUSH, entry.flush ? 32'h1 << AMV_DESC_FLUSH_BIT : 32'h0);
+    if (entry.flush) $display("e2e: slot %0d queued, flush", slot);
+    else begin
+      $display("e2e: slot %0d queued, input 0x%h, %s", slot, entry.in_addr,
+               entry.top_bottom ? "top/bottom" : "side-by-side");
+    end
+  endtask
+
+  // Wait for FRAME_DONE and clear it
+  task automatic e2e_wait_slot(input int slot, input longint max_cycles, output bit done);
+    longint start = cycle;
+    logic [31:0] status;
+    done = 1'b0;
+    while (cycle - start < max_cycles) begin
+      idle_cycles(200);
+      reg_read(AMV_REG_IRQ_STATUS, status);
+      if (status & FRAME_DONE) begin
+        done = 1'b1;
+        break;
+      end
+    end
+    if (done) begin
+      reg_write(AMV_REG_IRQ_STATUS, FRAME_DONE);
+      $display("e2e: slot %0d finished after %0d cycles", slot, cycle - start);
+    end else begin
+      fail($sformatf("slot %0d did not finish within %0d cycles", slot, max_cycles));
+    end
+  endtask
+
+  // Wait until CNT_SOLVE_CYCLES leaves its old value, which it does at the end of a solve
+  task automatic e2e_wait_solve(input logic [31:0] previous, input longint max_cycles,
+                                output logic [31:0] solve_cycles);
+    longint start = cycle;
+    solve_cycles = previous;
+    while (solve_cycles == previous && cycle - start < max_cycles) begin
+      idle_cycles(200);
+      reg_read(AMV_REG_CNT_SOLVE_CYCLES, solve_cycles);
+    end
+    if (solve_cycles == previous) fail($sformatf("no solve ended within %0d cycles", max_cycles));
+    else $display("e2e: solve ended, CNT_SOLVE_CYCLES %0d", solve_cycles);
+  endtask
+
+  task automatic e2e_expect_no_errors(input string what, input logic [31:0] mask);
+    logic [31:0] status;
+    reg_read(AMV_REG_IRQ_STATUS, status);
+    if (status & mask) fail($sformatf("%s: IRQ_STATUS 0x%h has error bits", what, status));
+  endtask
+
+  // Fail at once when the render stage has not read any texture soon after its slot start
+  task automatic e2e_wait_render(input int slot, output bit started);
+    longint start = cycle;
+    int reads_before = reads_by_id[AMV_RID_TEXTURE];
+    while (reads_by_id[AMV_RID_TEXTURE] == reads_before && cycle - start < RENDER_START_CYCLES) begin
+      idle_cycles(100);
+    end
+    started = reads_by_id[AMV_RID_TEXTURE] != reads_before;
+    if (started) $display("e2e: slot %0d read its first texture burst after %0d cycles", slot, cycle - start);
+    else fail($sformatf("slot %0d read no texture within %0d cycles, so no frame is rendered", slot, RENDER_START_CYCLES));
+  endtask
+
+  // Both views' bin words of one frame, and its match count
+  task automatic e2e_check_bins(input string name);
+    logic [255:0] expected[$];
+    int set_index = int'(meta({"bins_", name, "_set"}));
+    for (int view = 0; view < 2; view++) begin
+      logic [39:0] base = e2e_scratch + AMV_SCR_BIN_BLOCK * 40'(2 * set_index + view);
+      int wrong = 0;
+      int used = 0;
+      e2e_read_words($sformatf("bins_%s_v%0d.hex", name, view), expected);
+      if (expected.size() != e2e_cols * e2e_rows) begin
+        fail($sformatf("bins_%s_v%0d.hex holds %0d words", name, view, expected.size()));
+      end
+      foreach (expected[k]) begin
+        logic [255:0] got = dram.read_word(base + 40'(AMV_BIN_BYTES * k));
+        if (expected[k] != 0) used++;
+        if (got !== expected[k]) begin
+          if (wrong < 4) begin
+            $display("e2e: %s view %0d vertex %0d (column %0d, row %0d) at 0x%h:\n  got      %h\n  expected %h",
+                     name, view, k, k / e2e_rows, k % e2e_rows, base + 40'(AMV_BIN_BYTES * k), got,
+                     expected[k]);
+          end
+          wrong++;
+        end
+      end
+      $display("e2e: frame %s view %0d, bin set %0d: %0d words, %0d in use, %0d wrong", name, view,
+               set_index, expected.size(), used, wrong);
+      if (wrong != 0) fail($sformatf("%0d bin words of frame %s view %0d differ", wrong, name, view));
+    end
+    reg_expect(AMV_REG_CNT_MATCHES, 32'(meta({"bins_", name, "_matches"})), ALL);
+  endtask
+
+  // Every word of the warp slot bit for bit, and each vertex against the float64 solve
+  task automatic e2e_check_warp(input string name, input bit near_grid);
+    logic [31:0] expected[$];
+    logic [31:0] reference[$];
+    int slot = int'(meta({"warp_", name, "_slot"}));
+    int wrong = 0;
+    int vertices = e2e_cols * e2e_rows;
+    int misses = 0;
+    int far = 0;
+    real share;
+    e2e_read_words32({"warp_", name, ".hex"}, expected);
+    e2e_read_words32({"ref_", name, ".hex"}, reference);
+    if (expected.size() != AMV_PROBLEMS * e2e_cols * WARP_ROWS || reference.size() != AMV_PROBLEMS * vertices) begin
+      fail($sformatf("warp files of %s hold %0d and %0d words", name, expected.size(), reference.size()));
+      return;
+    end
+    for (int problem = 0; problem < AMV_PROBLEMS; problem++) begin
+      logic [39:0] base = e2e_scratch + AMV_SCR_WARP + AMV_SCR_WARP_SLOT * 40'(slot)
+          + AMV_SCR_WARP_PROBLEM * 40'(problem);
+      for (int column = 0; column < e2e_cols; column++) begin
+        for (int row = 0; row < WARP_ROWS; row++) begin
+          logic [39:0] address = base + 40'(4 * (WARP_ROWS * column + row));
+          logic [31:0] got = dram.read32(address);
+          if (got !== expected[(problem * e2e_cols + column) * WARP_ROWS + row]) begin
+            if (wrong < 8) begin
+              $display("e2e: warp %s problem %0d column %0d row %0d at 0x%h is 0x%h, expected 0x%h",
+                       name, problem, column, row, address, got,
+                       expected[(problem * e2e_cols + column) * WARP_ROWS + row]);
+            end
+            wrong++;
+          end
+          if (row < e2e_rows) begin
+            longint error = longint'($signed(got)) - longint'($signed(reference[problem * vertices + column * e2e_rows + row]));
+            if (error > HALF_PIXEL || error < -HALF_PIXEL) begin
+              if (misses < 20) begin
+                $display("e2e: miss, warp %s problem %0d vertex (%0d, %0d): %.4f pixels, float64 %.4f",
+                         name, problem, column, row, real'($signed(got)) / 4096.0,
+                         real'($signed(reference[problem * vertices + column * e2e_rows + row])) / 4096.0);
+              end
+              misses++;
+            end
+            if ($signed(got) > HALF_PIXEL || $signed(got) < -HALF_PIXEL) far++;
+          end
+        end
+      end
+    end
+    share = 100.0 * real'(AMV_PROBLEMS * vertices - misses) / real'(AMV_PROBLEMS * vertices);
+    $display("e2e: warp %s in slot %0d: %0d words, %0d wrong, %0d of %0d vertices within 0.5 pixel of float64 (%.2f%%, target 99.9%%)",
+             name, slot, expected.size(), wrong, AMV_PROBLEMS * vertices - misses,
+             AMV_PROBLEMS * vertices, share);
+    if (wrong != 0) fail($sformatf("%0d words of warp slot %0d differ from the model", wrong, slot));
+    if (share < 99.9) fail($sformatf("warp %s: %.2f%% of vertices within 0.5 pixel", name, share));
+    if (near_grid) begin
+      $display("e2e: warp %s: %0d vertices more than 0.5 pixel off the regular grid", name, far);
+      if (far != 0) fail($sformatf("warp %s: %0d vertices off the regular grid", name, far));
+    end
+  endtask
+
+  task automatic read_sum(input logic [15:0] addr, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(addr, low);
+    reg_read(addr + 16'h4, high);
+    value = longint'({high[15:0], low});
+  endtask
+
+  // Output frame against the bit-accurate model, subpixels against float64, weight sums
+  task automatic e2e_check_output(input string name);
+    logic [31:0] expected[$];
+    logic [31:0] reference[$];
+    logic [39:0] base = 40'(meta({"out_", name, "_address"}));
+    int width = int'(meta("panel_w"));
+    int height = int'(meta("panel_h"));
+    int stride = int'(meta("output_stride"));
+    int wrong = 0;
+    int near = 0;
+    real share;
+    longint emitted;
+    longint retired;
+    longint late;
+    longint early;
+    longint discarded;
+
+    e2e_read_words32({"out_", name, ".hex"}, expected);
+    e2e_read_words32({"float_", name, ".hex"}, reference);
+    if (expected.size() != width * height || reference.size() != width * height) begin
+      fail($sformatf("output files of %s hold %0d and %0d pixels", name, expected.size(), reference.size()));
+      return;
+    end
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        logic [39:0] address = base + 40'(y * stride + 4 * x);
+        logic [31:0] got = dram.read32(address);
+        int index = y * width + x;
+        if (got !== expected[index]) begin
+          if (wrong < 8) begin
+            $display("e2e: output %s pixel (%0d, %0d) at 0x%h is 0x%h, expected 0x%h", name, x, y,
+                     address, got, expected[index]);
+          end
+          wrong++;
+        end
+        for (int channel = 0; channel < 3; channel++) begin
+          int code = int'(got[10*channel+:10]);
+          int model = int'(reference[index][10*channel+:10]);
+          if (code - model <= 2 && model - code <= 2) near++;
+        end
+      end
+    end
+    share = 100.0 * real'(near) / real'(3 * width * height);
+    $display("e2e: output %s at 0x%h: %0d pixels, %0d wrong, %.3f%% of subpixels within 2 codes of float64 (target 99%%)",
+             name, base, width * height, wrong, share);
+    if (wrong != 0) fail($sformatf("%0d pixels of output frame %s differ from the model", wrong, name));
+    if (share < 99.0) fail($sformatf("output %s: %.3f%% of subpixels within 2 codes", name, share));
+
+    read_sum(AMV_REG_SUM_EMITTED_LO, emitted);
+    read_sum(AMV_REG_SUM_RETIRED_LO, retired);
+    read_sum(AMV_REG_SUM_LATE_LO, late);
+    read_sum(AMV_REG_SUM_EARLY_LO, early);
+    read_sum(AMV_REG_SUM_DISCARD_LO, discarded);
+    $display("e2e: output %s weight: emitted %0d, retired %0d, late %0d, early %0d, discarded %0d",
+             name, emitted, retired, late, early, discarded);
+    if (emitted != meta({"out_", name, "_emitted"})) begin
+      fail($sformatf("output %s: emitted weight %0d, model %0d", name, emitted,
+                     meta({"out_", name, "_emitted"})));
+    end
+    if (emitted != retired + late + early + discarded) fail($sformatf("output %s: weight sums do not add up", name));
+  endtask
+
+  task automatic test_e2e_bins();
+    bit done;
+    e2e_setup();
+    for (int slot = 0; slot < 2; slot++) begin
+      e2e_push(slot);
+      e2e_wait_slot(slot, SLOT_CYCLES, done);
+      if (!done) return;
+      e2e_check_bins($sformatf("f%0d", slot));
+      e2e_expect_no_errors($sformatf("slot %0d", slot), ANALYSIS_ERRORS);
+    end
+    reg_expect(AMV_REG_CNT_FRAMES_IN, 32'd2, ALL);
+    reg_expect(AMV_REG_CNT_SCENE_CUT, 32'(meta("cuts")), ALL);
+  endtask
+
+  task automatic test_e2e_warp();
+    bit done;
+    logic [31:0] solve_cycles;
+    e2e_setup();
+
+    $display("e2e_warp: frame 0, analysis only");
+    e2e_push(0);
+    e2e_wait_slot(0, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f0");
+    e2e_expect_no_errors("slot 0", ERRORS);
+    reg_expect(AMV_REG_CNT_SOLVE_CYCLES, 32'h0, ALL);
+    reg_expect(AMV_REG_STATUS, 32'h0, WARP_VALID);
+
+    $display("e2e_warp: frame 1, and the solve of frame 0 without a previous warp");
+    e2e_push(1);
+    e2e_wait_slot(1, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f1");
+    reg_read(AMV_REG_CNT_SOLVE_CYCLES, solve_cycles);
+    $display("e2e_warp: CNT_SOLVE_CYCLES %0d for frame 0", solve_cycles);
+    if (solve_cycles == 0) fail("CNT_SOLVE_CYCLES is zero after the first solve");
+    e2e_check_warp("f0", 1'b0);
+    e2e_expect_no_errors("slot 1", ERRORS);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0, ALL);
+    reg_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID);
+
+    // The slot also starts the render of frame 0, so the solve's end is taken from the counter
+    $display("e2e_warp: frame 2, and the solve of frame 1 toward the warp of frame 0");
+    e2e_push(2);
+    e2e_wait_solve(solve_cycles, SLOT_CYCLES, solve_cycles);
+    $display("e2e_warp: CNT_SOLVE_CYCLES %0d for frame 1", solve_cycles);
+    e2e_check_warp("f1", 1'b0);
+    e2e_check_warp("f0", 1'b0);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0, ALL);
+    reg_expect(AMV_REG_CNT_SCENE_CUT, 32'(meta("cuts")), ALL);
+    e2e_expect_no_errors("after the second solve", ERRORS);
+  endtask
+
+  task automatic test_e2e_nomatch();
+    bit done;
+    logic [31:0] solve_cycles;
+    e2e_setup();
+
+    $display("e2e_nomatch: frame 0 from the clip");
+    e2e_push(0);
+    e2e_wait_slot(0, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f0");
+    e2e_expect_no_errors("slot 0", ERRORS);
+
+    $display("e2e_nomatch: a flat frame without features");
+    e2e_push(1);
+    e2e_wait_slot(1, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f1");
+    e2e_check_warp("f0", 1'b0);
+    e2e_expect_no_errors("slot 1", ERRORS);
+    reg_expect(AMV_REG_CNT_SCENE_CUT, 32'(meta("cuts")), ALL);
+    reg_expect(AMV_REG_IRQ_STATUS, meta("cuts") != 0 ? SCENE_CUT_BIT : 32'h0, SCENE_CUT_BIT);
+    reg_read(AMV_REG_CNT_SOLVE_CYCLES, solve_cycles);
+
+    $display("e2e_nomatch: flush, solving the flat frame");
+    e2e_push(2);
+    e2e_wait_solve(solve_cycles, SLOT_CYCLES, solve_cycles);
+    e2e_check_warp("f1", 1'b1);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0, ALL);
+    e2e_expect_no_errors("after the solve", ERRORS);
+  endtask
+
+  task automatic test_e2e_frames();
+    bit done;
+    logic [31:0] solve_cycles;
+    e2e_setup();
+
+    for (int slot = 0; slot < 2; slot++) begin
+      e2e_push(slot);
+      e2e_wait_slot(slot, SLOT_CYCLES, done);
+      if (!done) return;
+      e2e_check_bins($sformatf("f%0d", slot));
+    end
+    e2e_check_warp("f0", 1'b0);
+    e2e_expect_no_errors("slot 1", ERRORS);
+    reg_read(AMV_REG_CNT_SOLVE_CYCLES, solve_cycles);
+
+    $display("e2e_frames: flush, solving frame 1 and rendering frame 0");
+    e2e_push(2);
+    e2e_wait_solve(solve_cycles, SLOT_CYCLES, solve_cycles);
+    e2e_check_warp("f1", 1'b0);
+    e2e_wait_render(2, done);
+    if (!done) return;
+    e2e_wait_slot(2, RENDER_SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_output("f0");
+
+    $display("e2e_frames: flush, rendering frame 1");
+    e2e_push(3);
+    e2e_wait_slot(3, RENDER_SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_output("f1");
+    reg_expect(AMV_REG_CNT_FRAMES_OUT, 32'd2, ALL);
+    reg_expect(AMV_REG_DESC_STATUS, 32'h0004_0200, 32'h00FF_FF07);
+    e2e_expect_no_errors("after both output frames", ERRORS);
+  endtask
+
+  task automatic test_e2e_axi_error();
+    bit done;
+    logic [31:0] expected_info;
+
+    e2e_setup();
+    $display("e2e_axi_error: frame 0, then a flush whose first bin read returns DECERR");
+    e2e_push(0);
+    e2e_wait_slot(0, SLOT_CYCLES, done);
+    if (!done) return;
+    dram.arm_error_id(AMV_RID_FEED_BINS, AMV_AXI_RESP_DECERR, 1'b1, 1'b0, 1);
+    reg_write(AMV_REG_IRQ_ENABLE, SOLVE_FAIL);
+    e2e_push(1);
+    e2e_wait_slot(1, SLOT_CYCLES, done);
+    if (!done) return;
+    expected_info = {25'd0, AMV_AXI_RESP_DECERR, 1'b0, AMV_RID_FEED_BINS};
+    reg_expect(AMV_REG_IRQ_STATUS, SOLVE_FAIL | AXI_ERROR, SOLVE_FAIL | AXI_ERROR | TRUNCATED);
+    reg_expect(AMV_REG_ERROR_INFO, expected_info, 32'h0000_FF7F);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'd1, ALL);
+    reg_expect(AMV_REG_STATUS, 32'h0, WARP_VALID);
+    check_irq(1'b1, "SOLVE_FAIL enabled");
+
+    $display("e2e_axi_error: stop, core reset and a frame whose first read returns SLVERR");
+    reg_write(AMV_REG_CTRL, ENABLE | (32'h1 << AMV_CTRL_STOP_BIT));
+    reg_poll(AMV_REG_STATUS, 32'h1, 32'h1, 1000, "idle after the stop");
+    @(posedge clk);
+    core_reset(8);
+    dram.clear_errors();
+    e2e_configure();
+    dram.arm_error_id(AMV_RID_ANALYSIS, AMV_AXI_RESP_SLVERR, 1'b1, 1'b0, 1);
+    e2e_push(2);
+    e2e_wait_slot(2, SLOT_CYCLES, done);
+    if (!done) return;
+    expected_info = {25'd0, AMV_AXI_RESP_SLVERR, 1'b0, AMV_RID_ANALYSIS};
+    reg_expect(AMV_REG_IRQ_STATUS, TRUNCATED | AXI_ERROR, SOLVE_FAIL | AXI_ERROR | TRUNCATED);
+    reg_expect(AMV_REG_ERROR_INFO, expected_info, 32'h0000_FF7F);
+    reg_expect(AMV_REG_CNT_TRUNCATED, 32'd1, ALL);
+    reg_write(AMV_REG_IRQ_STATUS, 32'h3FF);
+
+    // The truncated frame is not solved, and the next frame takes its bin set again
+    $display("e2e_axi_error: frame 1 after the truncated frame");
+    e2e_push(3);
+    e2e_wait_slot(3, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f1");
+    reg_expect(AMV_REG_CNT_SOLVE_CYCLES, 32'h0, ALL);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0, ALL);
+    reg_expect(AMV_REG_CNT_FRAMES_IN, 32'd2, ALL);
+    e2e_expect_no_errors("after the frame behind the truncated one", ERRORS);
+  endtask
+
+  //----------------------------------------------------------------------------
   // Run
 
   initial begin
     longint value;
     if (!$value$plusargs("test=%s", test_name)) test_name = "reg_reset";
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/tb";
-    if ($value$plusargs("timeout=%d", value)) timeout_cycles = value;
+    if ($value$plusargs("timeout=%d", value)) begin
+      timeout_cycles = value;
+      timeout_given = 1'b1;
+    end
     if ($test$plusargs("apb_verbose")) apb.verbose = 1'b1;
     if ($test$plusargs("dram_verbose")) dram.verbose = 1'b1;
     dram.check_w_after_aw = 1'b1;
@@ -1037,6 +1627,11 @@ module tb_m2m;
       "desc_queue": test_desc_queue();
       "core_reset": test_core_reset();
       "por": test_por();
+      "e2e_bins": test_e2e_bins();
+      "e2e_warp": test_e2e_warp();
+      "e2e_nomatch": test_e2e_nomatch();
+      "e2e_frames": test_e2e_frames();
+      "e2e_axi_error": test_e2e_axi_error();
       default: $fatal(1, "tb: unknown test %s", test_name);
     endcase
 
