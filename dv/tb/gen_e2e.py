@@ -168,10 +168,9 @@ class SceneCut:
 
 
 def map_samples(frame, words, with_maps):
-    """Saliency and edge samples per view and vertex.
+    """Saliency and edge samples per view and vertex, from the bit-accurate saliency model.
 
-    The core does not feed the map store yet, so the solve reads zero samples, and
-    the energy then gives the saliency, edge and data terms zero weight.
+    Zero samples give the saliency, edge and data terms zero weight, so every warp is zero.
     """
     vertices = GRID_COLS * GRID_ROWS
     if not with_maps:
@@ -484,8 +483,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder")
     parser.add_argument("test", choices=TESTS)
-    parser.add_argument("--maps", action="store_true",
-                        help="feed the saliency model's map samples to the solve")
+    parser.add_argument("--zero-maps", action="store_true",
+                        help="solve with zero map samples, as a core without map writes does")
     parser.add_argument("--jobs", type=int, default=min(2, os.cpu_count() or 1))
     args = parser.parse_args()
     os.makedirs(args.folder, exist_ok=True)
@@ -495,17 +494,17 @@ def main():
     vectors = Vectors(args.folder, words)
     vectors.preload_scratch()
     print(f"gen: {args.test} from {SOURCE}, {VIEW_W}x{VIEW_H} views, {GRID_COLS}x{GRID_ROWS} grid, "
-          f"{PANEL_W}x{PANEL_H} panel, maps {'from the model' if args.maps else 'zero'}", flush=True)
+          f"{PANEL_W}x{PANEL_H} panel, maps {'zero' if args.zero_maps else 'from the model'}", flush=True)
     if args.test == "e2e_bins":
-        gen_bins(vectors, words, args.maps)
+        gen_bins(vectors, words, not args.zero_maps)
     elif args.test == "e2e_warp":
-        gen_warp(vectors, words, args.maps)
+        gen_warp(vectors, words, not args.zero_maps)
     elif args.test == "e2e_nomatch":
-        gen_nomatch(vectors, words, args.maps)
+        gen_nomatch(vectors, words, not args.zero_maps)
     elif args.test == "e2e_frames":
-        gen_frames(vectors, words, args.maps, args.jobs)
+        gen_frames(vectors, words, not args.zero_maps, args.jobs)
     else:
-        gen_axi_error(vectors, words, args.maps)
+        gen_axi_error(vectors, words, not args.zero_maps)
     vectors.write(args.test)
     print(f"gen: {len(vectors.slots)} descriptors, {len(vectors.dram)} beats preloaded, "
           f"{time.time() - start:.1f} s", flush=True)
