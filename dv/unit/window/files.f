@@ -4,4 +4,8 @@ rtl/common/amv_reg_slice.v
 rtl/common/amv_sync_fifo.v
 rtl/render/amv_window_bank.v
 rtl/render/amv_window.v
+dv/checkers/amv_window_bank_checker.sv
+dv/checkers/amv_window_bank_bind.sv
+dv/checkers/amv_window_checker.sv
+dv/checkers/amv_window_bind.sv
 dv/unit/window/tb_window.sv
