@@ -5,7 +5,9 @@ bind amv_async_fifo amv_async_fifo_checker #(
 ) u_async_fifo_checker (
     .wr_clk  (wr_clk),
     .wr_rst_n(wr_rst_n),
+    .wr_valid(wr_valid),
     .wr_ready(wr_ready),
+    .wr_data (wr_data),
     .rd_clk  (rd_clk),
     .rd_rst_n(rd_rst_n),
     .rd_valid(rd_valid),

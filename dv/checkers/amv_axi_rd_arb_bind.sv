@@ -17,5 +17,7 @@ bind amv_axi_rd_arb amv_axi_rd_arb_checker #(
     .m_arready (m_arready),
     .m_arid    (m_arid),
     .m_araddr  (m_araddr),
-    .m_arlen   (m_arlen)
+    .m_arlen   (m_arlen),
+    .m_rvalid  (m_rvalid),
+    .m_rid     (m_rid)
 );

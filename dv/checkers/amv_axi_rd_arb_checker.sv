@@ -16,7 +16,9 @@ module amv_axi_rd_arb_checker #(
     input logic                      m_arready,
     input logic [          ID_W-1:0] m_arid,
     input logic [        ADDR_W-1:0] m_araddr,
-    input logic [         LEN_W-1:0] m_arlen
+    input logic [         LEN_W-1:0] m_arlen,
+    input logic                      m_rvalid,
+    input logic [          ID_W-1:0] m_rid
 );
 
   logic [CLIENTS-1:0] legal;
@@ -74,5 +76,19 @@ module amv_axi_rd_arb_checker #(
       .ready(m_arready),
       .data ({m_arid, m_araddr, m_arlen})
   );
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_route
+    // Read beats reach the client of their ID in the next cycle
+    a_r_route :
+    assert property (@(posedge clk) disable iff (!rst_n) cl_rvalid[c] == $past(m_rvalid && m_rid == c))
+    else $error("%m: read beat of client %0d misrouted", c);
+
+    // A legal request with no lower one is granted once the output is free
+    a_grant_when_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && cl_arvalid[c] && legal[c] && (cl_arvalid & legal & ((1 << c) - 1)) == 0 &&
+        (!m_arvalid || m_arready) |-> cl_arready[c])
+    else $error("%m: client %0d waits with the output free", c);
+  end
 
 endmodule

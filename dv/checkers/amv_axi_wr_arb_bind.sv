@@ -26,5 +26,7 @@ bind amv_axi_wr_arb amv_axi_wr_arb_checker #(
     .m_wready  (m_wready),
     .m_wdata   (m_wdata),
     .m_wstrb   (m_wstrb),
-    .m_wlast   (m_wlast)
+    .m_wlast   (m_wlast),
+    .m_bvalid  (m_bvalid),
+    .m_bid     (m_bid)
 );

@@ -25,7 +25,9 @@ module amv_axi_wr_arb_checker #(
     input logic                      m_wready,
     input logic [        DATA_W-1:0] m_wdata,
     input logic [        STRB_W-1:0] m_wstrb,
-    input logic                      m_wlast
+    input logic                      m_wlast,
+    input logic                      m_bvalid,
+    input logic [          ID_W-1:0] m_bid
 );
 
   logic [CLIENTS-1:0] legal;
@@ -97,5 +99,74 @@ module amv_axi_wr_arb_checker #(
       .ready(m_wready),
       .data ({m_wdata, m_wstrb, m_wlast})
   );
+
+  // Granted bursts in order, read once by the client data and once by the port data
+  int unsigned client_id [$];
+  int unsigned client_len[$];
+  int unsigned port_len  [$];
+  int unsigned client_beat;
+  int unsigned port_beat;
+  logic        order_error;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      client_id.delete();
+      client_len.delete();
+      port_len.delete();
+      client_beat = 0;
+      port_beat = 0;
+      order_error = 1'b0;
+    end else begin
+      order_error = 1'b0;
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (cl_wvalid[c] && cl_wready[c]) begin
+          if (client_id.size() == 0 || client_id[0] != c) begin
+            order_error = 1'b1;
+          end else if (client_beat == client_len[0]) begin
+            void'(client_id.pop_front());
+            void'(client_len.pop_front());
+            client_beat = 0;
+          end else begin
+            client_beat++;
+          end
+        end
+      end
+      if (m_wvalid && m_wready) begin
+        if (port_len.size() == 0 || m_wlast != (port_beat == port_len[0])) order_error = 1'b1;
+        if (m_wlast) begin
+          if (port_len.size() != 0) void'(port_len.pop_front());
+          port_beat = 0;
+        end else begin
+          port_beat++;
+        end
+      end
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (cl_awvalid[c] && cl_awready[c]) begin
+          client_id.push_back(c);
+          client_len.push_back(int'(cl_awlen[c*LEN_W+:4]));
+          port_len.push_back(int'(cl_awlen[c*LEN_W+:4]));
+        end
+      end
+    end
+  end
+
+  // Data of one burst at a time, in address order, with WLAST on its last beat
+  a_w_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_error)
+  else $error("%m: write data out of address order or WLAST misplaced");
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_route
+    // Responses reach the client of their ID in the next cycle
+    a_b_route :
+    assert property (@(posedge clk) disable iff (!rst_n) cl_bvalid[c] == $past(m_bvalid && m_bid == c))
+    else $error("%m: write response of client %0d misrouted", c);
+
+    // A legal request with no lower one is granted once the output and the order queue are free
+    a_grant_when_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && cl_awvalid[c] && legal[c] && (cl_awvalid & legal & ((1 << c) - 1)) == 0 &&
+        (!m_awvalid || m_awready) && client_id.size() < 4 |-> cl_awready[c])
+    else $error("%m: client %0d waits with the output free", c);
+  end
 
 endmodule

@@ -113,4 +113,25 @@ module amv_l1_cache_checker #(
   ))
   else $error("L1 input dropped or changed before it was taken");
 
+  // A token leaves only once every entry is out, and eviction takes the oldest entry
+  logic [25:0] evicted_addr;
+  logic [15:0] evicted_weight;
+
+  always_ff @(posedge clk) begin
+    if (evict) begin
+      evicted_addr   <= entry_addr[head];
+      evicted_weight <= entry_weight[head];
+    end
+  end
+
+  a_token_flushes :
+  assert property (@(posedge clk) disable iff (!rst_n) group_accept && group_eor |-> used == 0)
+  else $error("L1 passed a token with %0d entries held", used);
+
+  a_evict_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict |-> entry_valid[head] ##1 l1_out_valid && !l1_out_data[68] &&
+      l1_out_data[25:0] == evicted_addr && l1_out_data[41:26] == evicted_weight)
+  else $error("L1 evicted other than its oldest entry");
+
 endmodule
