@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -13,6 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 COPIED = ["Makefile", "rtl", "dv", "sw", "tools"]
 TIME_LIMIT_S = 900
+EQUIV_PREFIX = "equiv-"
 
 
 def read_table():
@@ -26,8 +28,10 @@ def read_table():
     return rows
 
 
-def rtl_files(copy, test):
-    if test.startswith("top-"):
+def rtl_files(copy, test, unit):
+    if test.startswith(EQUIV_PREFIX):
+        listing = os.path.join(copy, "dv", "unit", unit, "files.f")
+    elif test.startswith("top-"):
         listing = os.path.join(copy, "rtl", "amv_m2m_top.f")
     else:
         listing = os.path.join(copy, "dv", "unit", test[len("unit-"):], "files.f")
@@ -71,10 +75,13 @@ def run_one(row, build):
     # Refuse a fault that does not build
     start = time.time()
     check = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                            "-Irtl/include"] + rtl_files(copy, row["test"]),
+                            "-Irtl/include"] + rtl_files(copy, row["test"], row["unit"]),
                            cwd=copy, capture_output=True, text=True)
     if check.returncode != 0:
         return row, "NO BUILD", time.time() - start
+
+    if row["test"].startswith(EQUIV_PREFIX):
+        return row, prove(row, copy), time.time() - start
 
     # Run its test
     try:
@@ -84,6 +91,45 @@ def run_one(row, build):
     except subprocess.TimeoutExpired:
         state = "TIMEOUT"
     return row, state, time.time() - start
+
+
+def prove(row, copy):
+    name = row["test"][len(EQUIV_PREFIX):]
+    harness = os.path.join(ROOT, "dv", "mutants", "equiv", name)
+    script = os.path.join(harness, name + ".sby")
+    if not os.path.isfile(script):
+        return "NOT PROVED"
+
+    # Keep an unmutated tree beside the copy for the original module
+    gold = os.path.join(copy, "gold")
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(gold, "rtl"))
+
+    # Rename the mutated module so that both can be read together
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    with open(os.path.join(copy, row["file"])) as handle:
+        text = handle.read()
+    renamed, count = re.subn(r"^module\s+%s\b" % re.escape(module), "module %s_mutant" % module, text,
+                             flags=re.MULTILINE)
+    if count != 1:
+        return "NOT PROVED"
+    mutant = os.path.join(copy, module + "_mutant.v")
+    with open(mutant, "w") as handle:
+        handle.write(renamed)
+
+    # Run the proof from its own folder
+    environment = dict(os.environ, AMV_GOLD_RTL=os.path.join(gold, "rtl"), AMV_MUTANT=mutant)
+    work = os.path.join(copy, "proof")
+    try:
+        result = subprocess.run(["sby", "-f", "-d", work, script], cwd=harness, env=environment,
+                                capture_output=True, text=True, timeout=TIME_LIMIT_S)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT"
+    with open(os.path.join(copy, "proof.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    # Count only a finished proof, not a failed base case, an undecided induction or an error
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        return "EQUIVALENT"
+    return "NOT PROVED"
 
 
 def main():
@@ -104,9 +150,9 @@ def main():
             if state == "SURVIVED" and row["waiver"]:
                 state = "WAIVED"
             counts[state] = counts.get(state, 0) + 1
-            if state not in ("KILLED", "WAIVED"):
+            if state not in ("KILLED", "WAIVED", "EQUIVALENT"):
                 bad += 1
-            print("%-9s %s %s:%s by %s %.0fs" % (state, row["id"], row["file"], row["line"], row["test"], seconds),
+            print("%-10s %s %s:%s by %s %.0fs" % (state, row["id"], row["file"], row["line"], row["test"], seconds),
                   flush=True)
     print("mutants: " + ", ".join("%d %s" % (count, state.lower()) for state, count in sorted(counts.items())))
     return 1 if bad else 0
