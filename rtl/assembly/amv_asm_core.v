@@ -40,8 +40,7 @@ module amv_asm_core (
   localparam integer COL_FIFO_DEPTH = 4;
   localparam integer COL_FIFO_ADDR_W = 2;
 
-  // Control operations
-  localparam [2:0] CTL_NONE = 3'd0;
+  // Control operations, zero for none
   localparam [2:0] CTL_JMP = 3'd1;
   localparam [2:0] CTL_BEQ = 3'd2;
   localparam [2:0] CTL_BLT = 3'd3;
@@ -287,12 +286,13 @@ module amv_asm_core (
       pending <= {REGS{1'b0}};
     end else begin
       for (index = 0; index < REGS; index = index + 1) begin
-        if ((load_valid_s1 && !load_to_acc_s1 && (load_reg_s1 == index))
-            || (mul_wb_valid && (mul_wb_reg == index))
-            || (pack_wb_valid && (pack_wb_reg == index))) begin
+        if ((load_valid_s1 && !load_to_acc_s1 && (load_reg_s1 == index[REG_W-1:0]))
+            || (mul_wb_valid && (mul_wb_reg == index[REG_W-1:0]))
+            || (pack_wb_valid && (pack_wb_reg == index[REG_W-1:0]))) begin
           pending[index] <= 1'b0;
         end
-        if (issue && ((writes_dst && (dst == index)) || (loads_reg && (mem_reg == index)))) begin
+        if (issue && ((writes_dst && (dst == index[REG_W-1:0]))
+                      || (loads_reg && (mem_reg == index[REG_W-1:0])))) begin
           pending[index] <= 1'b1;
         end
       end
@@ -302,13 +302,13 @@ module amv_asm_core (
   // Register file writes
   always @(posedge clk) begin
     for (index = 0; index < REGS; index = index + 1) begin
-      if (load_valid_s1 && !load_to_acc_s1 && (load_reg_s1 == index)) begin
+      if (load_valid_s1 && !load_to_acc_s1 && (load_reg_s1 == index[REG_W-1:0])) begin
         regfile[index] <= load_word_s1;
       end
-      if (mul_wb_valid && (mul_wb_reg == index)) begin
+      if (mul_wb_valid && (mul_wb_reg == index[REG_W-1:0])) begin
         regfile[index] <= mul_wb_data;
       end
-      if (pack_wb_valid && (pack_wb_reg == index)) begin
+      if (pack_wb_valid && (pack_wb_reg == index[REG_W-1:0])) begin
         regfile[index] <= pack_wb_data;
       end
     end
@@ -471,5 +471,9 @@ module amv_asm_core (
 
   assign drained = !mac_busy && !load_valid_s1 && (pending == {REGS{1'b0}})
                 && (col_level == {(COL_FIFO_ADDR_W + 1) {1'b0}});
+
+  // Instruction bits 8:0 are unused, and the record FIFO is never pushed while full
+  wire unused_core;
+  assign unused_core = ^{instr[8:0], col_push_ready};
 
 endmodule

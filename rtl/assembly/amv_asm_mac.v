@@ -37,8 +37,8 @@ module amv_asm_mac (
   localparam integer RESOLVE_W = 32;
   localparam integer ADDEND_W = 4 + AMV_ACC_W + 1;
 
-  // Control beside the lane: {valid, mac, pack, mul, negate, acc, dst}
-  localparam integer SIDE_W = 15;
+  // Control beside the lane: {mac, pack, mul, negate, acc, dst}
+  localparam integer SIDE_W = 14;
 
   reg  [       SIDE_W-1:0] side_pipe       [0:FRONT_STAGES-1];
   reg  [FRONT_STAGES-1:0] front_valid;
@@ -100,14 +100,14 @@ module amv_asm_mac (
   reg  [   AMV_ACC_W-1:0] resolve_carry_s6;
   reg                     resolve_valid_s7;
   reg  [             5:0] resolve_dst_s7;
-  reg  [   AMV_ACC_W-1:0] resolve_sum_s7;
-  reg  [   AMV_ACC_W-1:0] resolve_carry_s7;
+  reg  [AMV_ACC_W-1:RESOLVE_W] resolve_sum_s7;
+  reg  [AMV_ACC_W-1:RESOLVE_W] resolve_carry_s7;
   reg  [RESOLVE_W-1:0]    resolve_low_s7;
   reg                     resolve_c1_s7;
   reg                     resolve_valid_s8;
   reg  [             5:0] resolve_dst_s8;
-  reg  [   AMV_ACC_W-1:0] resolve_sum_s8;
-  reg  [   AMV_ACC_W-1:0] resolve_carry_s8;
+  reg  [AMV_ACC_W-1:2*RESOLVE_W] resolve_sum_s8;
+  reg  [AMV_ACC_W-1:2*RESOLVE_W] resolve_carry_s8;
   reg  [2*RESOLVE_W-1:0]  resolve_low_s8;
   reg                     resolve_c2_s8;
   reg                     resolve_valid_s9;
@@ -137,8 +137,7 @@ module amv_asm_mac (
   end
 
   always @(posedge clk) begin
-    side_pipe[0] <= {op_valid,
-                     (op_code == AOP_MAC) || (op_code == AOP_MACP),
+    side_pipe[0] <= {(op_code == AOP_MAC) || (op_code == AOP_MACP),
                      op_code == AOP_MACP,
                      op_code == AOP_MUL,
                      op_negate,
@@ -359,13 +358,13 @@ module amv_asm_mac (
     resolve_sum_s6 <= port0_new_sum;
     resolve_carry_s6 <= carry_vector;
     resolve_dst_s7 <= resolve_dst_s6;
-    resolve_sum_s7 <= resolve_sum_s6;
-    resolve_carry_s7 <= resolve_carry_s6;
+    resolve_sum_s7 <= resolve_sum_s6[AMV_ACC_W-1:RESOLVE_W];
+    resolve_carry_s7 <= resolve_carry_s6[AMV_ACC_W-1:RESOLVE_W];
     resolve_low_s7 <= low_total[RESOLVE_W-1:0];
     resolve_c1_s7 <= low_total[RESOLVE_W];
     resolve_dst_s8 <= resolve_dst_s7;
-    resolve_sum_s8 <= resolve_sum_s7;
-    resolve_carry_s8 <= resolve_carry_s7;
+    resolve_sum_s8 <= resolve_sum_s7[AMV_ACC_W-1:2*RESOLVE_W];
+    resolve_carry_s8 <= resolve_carry_s7[AMV_ACC_W-1:2*RESOLVE_W];
     resolve_low_s8 <= {mid_total[RESOLVE_W-1:0], resolve_low_s7};
     resolve_c2_s8 <= mid_total[RESOLVE_W];
     resolve_dst_s9 <= resolve_dst_s8;

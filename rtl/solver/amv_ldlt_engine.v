@@ -54,7 +54,8 @@ module amv_ldlt_engine (
   localparam integer ADDR_W = 7;
   localparam integer COL_W = AMV_VERTEX_W;
   localparam integer LIMIT_W = ADDR_W + 1;
-  localparam [ADDR_W-1:0] LAST_ROW = LANES - 1;
+  localparam [ADDR_W-1:0] LAST_ROW = LANES[ADDR_W-1:0] - 1'b1;
+  localparam [ADDR_W:0] HISTORY_FULL = LANES[ADDR_W:0];
   // Reciprocal latency; an op may issue this long after its column's pivot
   // because the reciprocal is only needed at the multiply behind the sum
   localparam integer RECIP_LAT = 22;
@@ -153,7 +154,9 @@ module amv_ldlt_engine (
   wire [    LIMIT_W-1:0] limit_l;
   wire [   AMV_BAND_W:0] band_left;
   wire [      COL_W-1:0] remaining_next;
-  wire [   AMV_BAND_W:0] fill_next;
+  wire [ AMV_BAND_W-1:0] fill_next;
+  wire [   AMV_BAND_W:0] offset_h;
+  wire [   AMV_BAND_W:0] offset_hm1;
   reg  [             31:0] l_addend;
 
   // Datapath outputs
@@ -263,7 +266,7 @@ module amv_ldlt_engine (
   assign remaining_next = remaining - 1'b1;
   assign band_left = (remaining_next >= {{(COL_W - AMV_BAND_W) {1'b0}}, band}) ? band_ext
                    : {1'b0, remaining_next[AMV_BAND_W-1:0]};
-  assign fill_next = band_left;
+  assign fill_next = band_left[AMV_BAND_W-1:0];
 
   // Stalls count only cycles lost to the scoreboard
   assign wait_scoreboard = busy && !issue_finished && !issue_any
@@ -276,15 +279,18 @@ module amv_ldlt_engine (
 
   // Band entry of row c + o: offsets 1, h-1, h and h+1 = p; at h = 2 the
   // first two meet and only the non-zero one applies
+  assign offset_h = band_ext - 1'b1;
+  assign offset_hm1 = offset_h - 1'b1;
+
   always @(*) begin
     l_addend = AMV_FP_ZERO;
     if ((l_offset == 1) && !cur_off1[AMV_FP_ZERO_BIT]) begin
       l_addend = cur_off1;
-    end else if (l_offset == band_ext - 2'd2) begin
+    end else if (l_offset == offset_hm1) begin
       l_addend = cur_offhm1;
     end else if (l_offset == 1) begin
       l_addend = cur_off1;
-    end else if (l_offset == band_ext - 1'b1) begin
+    end else if (l_offset == offset_h) begin
       l_addend = cur_offh;
     end
   end
@@ -379,7 +385,7 @@ module amv_ldlt_engine (
           l_row <= wrap_inc(column_mod_next);
           band_row <= wrap_inc(band_row);
           history <= first ? {(ADDR_W + 1) {1'b0}}
-                   : (history == LANES) ? history : history + 1'b1;
+                   : (history == HISTORY_FULL) ? history : history + 1'b1;
           l_offset <= {{AMV_BAND_W{1'b0}}, 1'b1};
           l_last <= (band_left == band_ext) ? band_ext - 1'b1 : band_left;
           out_left <= band_left + 1'b1;
@@ -624,7 +630,7 @@ module amv_ldlt_engine (
       .clear     (start && !busy),
       .band      (band),
       .alloc     (advance),
-      .alloc_fill(fill_next[AMV_BAND_W-1:0]),
+      .alloc_fill(fill_next),
       .slot_free (slot_free),
       .wr_en     (mul_valid),
       .wr_slot   (mul_column[1:0]),
@@ -688,5 +694,9 @@ module amv_ldlt_engine (
       end
     end
   end
+
+  // The product and reciprocal paths steer by column, parity and kind alone
+  wire unused_tags;
+  assign unused_tags = ^{prod_tag[TAG_W-COL_W-1:4], prod_tag[2], recip_tag[TAG_W-COL_W-1:0]};
 
 endmodule

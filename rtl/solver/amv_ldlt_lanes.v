@@ -37,6 +37,7 @@ module amv_ldlt_lanes #(
   localparam [1:0] KIND_Z = 2'd1;
   localparam [1:0] KIND_L = 2'd2;
   localparam [1:0] KIND_W = 2'd3;
+  localparam [ADDR_W-1:0] LANES_MOD = LANES[ADDR_W-1:0];
 
   reg  [      1:0] kind_s1;
   reg              parity_s1;
@@ -56,13 +57,13 @@ module amv_ldlt_lanes #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       localparam [ADDR_W-1:0] LANE_INDEX = lane;
-      localparam [ADDR_W-1:0] LANE_WRAP = LANES - lane;
 
       reg  [31:0] d_word;
       reg  [31:0] z_word;
       reg  [31:0] w_word_even;
       reg  [31:0] w_word_odd;
       wire [31:0] bank_word;
+      wire [ADDR_W:0] difference;
       wire [ADDR_W-1:0] distance;
       reg  [31:0] b_word;
       reg         active_s1;
@@ -82,8 +83,10 @@ module amv_ldlt_lanes #(
           .rd_data(bank_word)
       );
 
-      // Columns back from the newest one this lane may hold
-      assign distance = (rd_base >= LANE_INDEX) ? (rd_base - LANE_INDEX) : (rd_base + LANE_WRAP);
+      // Columns back from the newest one this lane may hold, wrapped at LANES on a borrow
+      assign difference = {1'b0, rd_base} - {1'b0, LANE_INDEX};
+      assign distance = difference[ADDR_W] ? (difference[ADDR_W-1:0] + LANES_MOD)
+                      : difference[ADDR_W-1:0];
 
       always @(posedge clk) begin
         if (rd_en) begin
@@ -114,9 +117,9 @@ module amv_ldlt_lanes #(
 
       always @(*) begin
         case (kind_s1)
-          KIND_W:  b_word = d_word;
-          KIND_Z:  b_word = z_word;
-          default: b_word = parity_s1 ? w_word_odd : w_word_even;
+          KIND_W:         b_word = d_word;
+          KIND_Z:         b_word = z_word;
+          KIND_D, KIND_L: b_word = parity_s1 ? w_word_odd : w_word_even;
         endcase
       end
 

@@ -34,7 +34,9 @@ module amv_ldlt_record #(
   localparam integer BEAT_W = 4;
   localparam integer FIFO_DEPTH = 4;
   localparam integer FIFO_ADDR_W = 2;
-  localparam [BEAT_W-1:0] LAST_BEAT = BEATS - 1;
+  localparam [BEAT_W-1:0] LAST_BEAT = BEATS[BEAT_W-1:0] - 1'b1;
+  localparam [FIFO_ADDR_W+1:0] FIFO_ROOM = FIFO_DEPTH[FIFO_ADDR_W+1:0];
+  localparam [2:0] SLOT_COUNT = SLOTS[2:0];
 
   reg  [          2:0] used;
   reg  [          1:0] alloc_slot;
@@ -90,9 +92,10 @@ module amv_ldlt_record #(
 
   // Read a beat when the record is complete and the FIFO has room for it
   assign read_issue = ready[read_slot]
-                    && (({1'b0, fifo_level} + {2'b00, read_valid_s1}) < FIFO_DEPTH);
+                    && (({1'b0, fifo_level} + {{(FIFO_ADDR_W + 1) {1'b0}}, read_valid_s1})
+                        < FIFO_ROOM);
   assign read_done = read_issue && (read_beat == LAST_BEAT);
-  assign slot_free = (used < SLOTS);
+  assign slot_free = (used < SLOT_COUNT);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,5 +161,9 @@ module amv_ldlt_record #(
 
   assign out_valid = fifo_out_valid;
   assign idle = (used == 3'd0) && !read_valid_s1 && (fifo_level == {(FIFO_ADDR_W + 1) {1'b0}});
+
+  // Reads are issued only with room in the FIFO, so its in_ready is never needed
+  wire unused_record;
+  assign unused_record = fifo_in_ready;
 
 endmodule
