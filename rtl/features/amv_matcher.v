@@ -142,7 +142,7 @@ module amv_matcher (
   wire                              job_last;
   wire        [          ROW_W-1:0] right_ahead;
   wire                              job_ready;
-  wire        [                2:0] pick_row_ok;
+  wire        [                3:0] pick_row_ok;
   wire        [                1:0] pick_slot;
   // Rows hold at most 256 features, so the top bit of the sum is never set
   /* verilator lint_off UNUSEDSIGNAL */
@@ -271,8 +271,8 @@ module amv_matcher (
   assign job_ready = left_busy[job_row[0]] &&
                      ((right_ahead >= 8'd2) || ((right_ahead == 8'd1) && job_last));
 
-  // Candidate rows: above, same, below
-  assign pick_row_ok = {~job_last, 1'b1, ~job_first};
+  // Candidate rows: above, same, below, and none once the stream is done
+  assign pick_row_ok = {1'b0, ~job_last, 1'b1, ~job_first};
   assign pick_slot = job_row[1:0] + stream_pick - 2'd1;
   assign pick_count = pick_row_ok[stream_pick] ? right_count[pick_slot] : {INDEX_W{1'b0}};
   assign load_sum = job_base + {4'd0, load_index};
@@ -416,7 +416,8 @@ module amv_matcher (
       for (part = 0; part < PARTS; part = part + 1) begin
         part_count[lane][part] = popcount32(difference[32*part+:32]);
       end
-      window_next[lane] = in_window(bank_x[lane], bank_y[lane], cand_x, cand_y);
+      window_next[lane] = in_window(bank_x[lane], bank_y[lane], cand_x, cand_y, tolerance, cfg_disp_min,
+                                    cfg_disp_max);
       part_sum[lane] = {DIST_W{1'b0}};
       for (part = 0; part < PARTS; part = part + 1) begin
         part_sum[lane] = part_sum[lane] + {3'd0, part_c2[lane][part]};
@@ -481,14 +482,17 @@ module amv_matcher (
     input [8:0] left_y;
     input [8:0] right_x;
     input [8:0] right_y;
+    input signed [10:0] rise_limit;
+    input [9:0] disparity_min;
+    input [9:0] disparity_max;
     reg signed [10:0] rise;
     reg signed [10:0] disparity;
     begin
       rise = $signed({2'b00, right_y}) - $signed({2'b00, left_y});
       disparity = $signed({2'b00, left_x}) - $signed({2'b00, right_x});
-      in_window = (rise <= tolerance) && (rise >= -tolerance) &&
-          (disparity >= $signed({cfg_disp_min[9], cfg_disp_min})) &&
-          (disparity <= $signed({cfg_disp_max[9], cfg_disp_max}));
+      in_window = (rise <= rise_limit) && (rise >= -rise_limit) &&
+          (disparity >= $signed({disparity_min[9], disparity_min})) &&
+          (disparity <= $signed({disparity_max[9], disparity_max}));
     end
   endfunction
 
