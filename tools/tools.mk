@@ -18,9 +18,13 @@ define SIM_RUN
 $(SIM_EXE) sim -f $(1) --top $(2) --seed $(4) +build=$(3) $(5) > $(3)/sim.log 2>&1
 endef
 
+# Simulation models of the memory macros, read as trusted cells by the elaboration check
+MACRO_MODELS = $(sort $(wildcard dv/macros/*.v))
+
 # Elaborate one build and refuse latches, loops, undriven and multiply driven nets
 define ELAB_RUN
-$(SYN_EXE) lint --top $(1) --rules chip --no-latches --blackbox amv_clock_gate -f $(2) > $(3)/elab.log 2>&1
+$(SYN_EXE) lint --top $(1) --rules chip --no-latches --blackbox amv_clock_gate \
+  $(foreach model,$(MACRO_MODELS),--ours $(model)) -f $(2) > $(3)/elab.log 2>&1
 endef
 
 # ASAP7 slow-corner libraries of the stock flow, sequential cells first because the first library sets the units
@@ -31,10 +35,12 @@ ASAP7_SS_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
 	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 
+# Memory macros that the RAM wrappers place, one corner only; they go last because their time unit is ns
+ASAP7_MACRO_LIBS = $(foreach macro,fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+	fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39,$(ASAP7_LIB_DIR)/$(macro).lib)
+
 # Synthesize and time one build at the slow corner: $(1) top, $(2) file list, $(3) build folder
 define SYN_RUN
-$(SYN_EXE) --top $(1) $(foreach lib,$(ASAP7_SS_LIBS),--lib $(lib)) --threads $(SYN_THREADS) \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' \
-  --sdc syn/constraints.sdc --same-polarity --stat $(3)/cells.txt -o $(3)/$(1).v -f $(2) > $(3)/synth.log 2>&1 \
-  && grep -E 'FLOW-04[0-6]' $(3)/synth.log
+$(SYN_EXE) tools/synth.tcl $(1) $(2) $(3) $(SYN_THREADS) $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS) > $(3)/synth.log 2>&1 \
+  && grep -E 'FLOW-04[0-6]' $(3)/synth.log && cat $(3)/summary.txt
 endef
