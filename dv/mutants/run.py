@@ -28,10 +28,12 @@ def read_table():
     return rows
 
 
-def rtl_files(copy, test, unit):
+def rtl_files(copy, row):
+    test = row["test"]
     if test.startswith(EQUIV_PREFIX):
-        listing = os.path.join(copy, "dv", "unit", unit, "files.f")
-    elif test.startswith("top-"):
+        folders = sorted(entry.name for entry in os.scandir(os.path.join(copy, "rtl")) if entry.is_dir())
+        return sum([["-y", "rtl/" + folder] for folder in folders], []) + [row["file"]]
+    if test.startswith("top-"):
         listing = os.path.join(copy, "rtl", "amv_m2m_top.f")
     else:
         listing = os.path.join(copy, "dv", "unit", test[len("unit-"):], "files.f")
@@ -60,13 +62,14 @@ def run_one(row, build):
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    # Follow the line if edits above it have moved it
+    # Follow the line if edits above it have moved it, to the nearest copy of its text
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        places = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(places) != 1:
+        places = sorted((abs(index - number), index) for index, text in enumerate(lines)
+                        if text.strip() == row["old"])
+        if not places or (len(places) > 1 and places[0][0] == places[1][0]):
             return row, "LINE GONE", 0.0
-        number = places[0]
+        number = places[0][1]
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     with open(path, "w") as handle:
@@ -75,7 +78,7 @@ def run_one(row, build):
     # Refuse a fault that does not build
     start = time.time()
     check = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                            "-Irtl/include"] + rtl_files(copy, row["test"], row["unit"]),
+                            "-Irtl/include"] + rtl_files(copy, row),
                            cwd=copy, capture_output=True, text=True)
     if check.returncode != 0:
         return row, "NO BUILD", time.time() - start
