@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Clip frames, register set, expected bins and map writes for the analysis stage test"""
 
+import argparse
 import os
 import sys
+import time
 
 import numpy as np
 
@@ -12,17 +14,23 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 from amv_model import analysis, clips, hexfile, saliency  # noqa: E402
 from amv_model import input as scaler  # noqa: E402
 
-FRAMES = 3
 SOURCE = "testsrc2"
 FRAME_ADDRESS = 0x10_0000
 FRAME_SPACING = 0x10_0000
 SCRATCH = 0x400_0000
 # No previous frame, any changed sample, and never a cut (the last frame also follows a reset)
 SCENE_THRESHOLDS = (0x0400, 0, 0xFF00)
-GRID_COLS = 33
-GRID_ROWS = 19
 RECIP = 6554
 GRID_STEP = 2560
+
+# Small clips at 256x144 analysis, or one 1080p frame at 512x288 on the full grid
+SETUPS = {
+    "small": {"frames": 3, "width": clips.VIEW_WIDTH, "height": clips.VIEW_HEIGHT,
+              "source_size": clips.SOURCE_SIZE, "small": True, "step": 5120,
+              "grid_cols": 33, "grid_rows": 19},
+    "full": {"frames": 1, "width": 1920, "height": 1080, "source_size": "1920x1080",
+             "small": False, "step": 15360, "grid_cols": 192, "grid_rows": 108},
+}
 
 # Shadow word index of each register the stage reads
 WORDS = {"IN_SIZE": 0, "IN_FORMAT": 1, "ANA_STEP": 2, "GRID_SIZE": 3, "GRID_STEP": 4,
@@ -44,14 +52,29 @@ def scene_cut(previous, current, threshold):
 
 
 def main():
-    out = sys.argv[1]
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folder")
+    parser.add_argument("--full", action="store_true",
+                        help="one 1080p frame at 512x288 analysis on a 192x108 grid")
+    args = parser.parse_args()
+    out = args.folder
     os.makedirs(out, exist_ok=True)
-    width, height = clips.VIEW_WIDTH, clips.VIEW_HEIGHT
-    in_cfg = scaler.InputConfig(view_w=width, view_h=height, small=True, step_x=5120,
-                                step_y=5120, grid_cols=GRID_COLS, grid_rows=GRID_ROWS,
+    setup = SETUPS["full" if args.full else "small"]
+    frames = setup["frames"]
+    width, height = setup["width"], setup["height"]
+    step = setup["step"]
+    grid_cols, grid_rows = setup["grid_cols"], setup["grid_rows"]
+    started = time.time()
+
+    in_cfg = scaler.InputConfig(view_w=width, view_h=height, small=setup["small"], step_x=step,
+                                step_y=step, grid_cols=grid_cols, grid_rows=grid_rows,
                                 recip_x=RECIP, recip_y=RECIP, stride=8 * width)
-    lefts = clips.source_frames(SOURCE, FRAMES)
-    shift = clips.Shift()
+    lefts = clips.source_frames(SOURCE, frames, width, height, setup["source_size"])
+    # Keep the disparity and keystone the same share of the view at every size
+    scale = height / clips.VIEW_HEIGHT
+    default = clips.Shift()
+    shift = clips.Shift(near=default.near * scale, far=default.far * scale,
+                        keystone=default.keystone * scale)
     table = []
     previous_thumbs = None
     for index, left in enumerate(lefts):
@@ -69,19 +92,20 @@ def main():
         previous_thumbs = thumbs
 
         # Features, matches and bins
-        ana_cfg = analysis.AnalysisConfig(small=True, threshold=20, cap=6, match_threshold=64,
-                                          tolerance=3, conf_shift=2, disp_min=-8, disp_max=32,
-                                          step_x=5120, step_y=5120, grid_cols=GRID_COLS,
-                                          grid_rows=GRID_ROWS, recip_x=RECIP, recip_y=RECIP,
-                                          scratch=SCRATCH, bin_set=index % 2)
+        ana_cfg = analysis.AnalysisConfig(small=setup["small"], threshold=20, cap=6,
+                                          match_threshold=64, tolerance=3, conf_shift=2,
+                                          disp_min=-8, disp_max=32, step_x=step, step_y=step,
+                                          grid_cols=grid_cols, grid_rows=grid_rows,
+                                          recip_x=RECIP, recip_y=RECIP, scratch=SCRATCH,
+                                          bin_set=index % 2)
         _, streams, bins = analysis.analyse_frame(left_luma, right_luma, ana_cfg)
         matches = sum(1 for record in streams[0] if not record.mark)
         for view in (0, 1):
             write_plain(os.path.join(out, "bins%d_%d.hex" % (index, view)), bins[view].words, 64)
 
         # Saliency and edge samples of both views, in the order each sampler writes them
-        sal_cfg = saliency.SaliencyConfig(small=True, step_x=5120, step_y=5120,
-                                          grid_cols=GRID_COLS, grid_rows=GRID_ROWS,
+        sal_cfg = saliency.SaliencyConfig(small=setup["small"], step_x=step, step_y=step,
+                                          grid_cols=grid_cols, grid_rows=grid_rows,
                                           grid_step_x=GRID_STEP, grid_step_y=GRID_STEP)
         peaks = []
         for view, (rgb8, luma8) in enumerate(images):
@@ -95,7 +119,7 @@ def main():
         regs = dict(in_cfg.registers())
         regs.update(ana_cfg.registers())
         regs.update(sal_cfg.registers())
-        regs["IN_FORMAT"] = 1 << 2
+        regs["IN_FORMAT"] = int(setup["small"]) << 2
         regs["SCENE_CUT"] = SCENE_THRESHOLDS[index]
         set_words = [0] * 31
         for name, word in WORDS.items():
@@ -104,10 +128,13 @@ def main():
         print("frame %d: %d matches, %d dropped, %d left bins in use, %d thumbnail samples, "
               "scene cut %d, saliency peaks %d and %d" % (index, matches,
                                                          bins[0].dropped + bins[1].dropped, stored,
-                                                         len(thumbs), cut, peaks[0], peaks[1]))
+                                                         len(thumbs), cut, peaks[0], peaks[1]),
+              flush=True)
         table += set_words + [FRAME_ADDRESS + index * FRAME_SPACING, 8 * width, index % 2,
                               matches, cut, len(bins[0].words)]
-    write_plain(os.path.join(out, "table.hex"), [FRAMES, SCRATCH, analysis.BIN_BLOCK] + table, 8)
+    write_plain(os.path.join(out, "table.hex"), [frames, SCRATCH, analysis.BIN_BLOCK] + table, 8)
+    print("%d frames of %dx%d per view written in %.1f s" % (frames, width, height,
+                                                              time.time() - started))
 
 
 if __name__ == "__main__":

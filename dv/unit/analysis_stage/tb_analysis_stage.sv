@@ -8,8 +8,10 @@ module tb_analysis_stage;
 
   localparam int SET_WORDS = 31;
   localparam int ROW_WORDS = SET_WORDS + 6;
-  localparam int MAX_VERTICES = 1024;
+  localparam int MAX_VERTICES = 192 * 108;
   localparam int WATCHDOG_CYCLES = 6000000;
+  localparam int FULL_WATCHDOG_CYCLES = 40000000;
+  localparam int FRAME_PERIOD = 10000000;
   localparam int MAP_WRITE_W = 47;
   localparam int CLIENTS = AMV_WR_CLIENTS;
 
@@ -95,6 +97,44 @@ module tb_analysis_stage;
   int map_stall_percent;
   int feat_stall_cycles;
   int sal_stall_cycles;
+
+  // Links of the analysis path that the full-size run measures
+  localparam int LINKS = 13;
+  localparam string LINK_NAMES[LINKS] = '{
+      "DRAM read beats",
+      "frame fetch to unpack",
+      "unpack to scaler",
+      "scaler analysis pixels",
+      "features input",
+      "saliency input",
+      "features to matcher",
+      "left matches",
+      "right matches",
+      "left bin writes",
+      "right bin writes",
+      "map writes",
+      "thumbnail samples"
+  };
+  localparam int ENDS = 6;
+  localparam string END_NAMES[ENDS] = '{
+      "frame fetch",
+      "scaler",
+      "scene cut",
+      "left binner",
+      "right binner",
+      "saliency"
+  };
+  logic [LINKS-1:0] link_valid;
+  logic [LINKS-1:0] link_ready;
+  logic [ENDS-1:0] end_seen;
+  int link_count[LINKS];
+  int link_first[LINKS];
+  int link_last[LINKS];
+  int link_held[LINKS];
+  int end_cycle[ENDS];
+  int frame_start;
+  bit full;
+  int watchdog_cycles;
 
   string build;
   int cycle;
@@ -248,7 +288,7 @@ module tb_analysis_stage;
   // Watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > watchdog_cycles) begin
       $fatal(1, "watchdog: %0d done pulses after %0d cycles", done_count, cycle);
     end
   end
@@ -294,6 +334,107 @@ module tb_analysis_stage;
       end
     end
   end
+
+  // Probe links and end pulses, last index first
+  always_comb begin
+    link_valid = {
+      dut.thumb_valid,
+      map_wr_valid,
+      binr_w_valid,
+      binl_w_valid,
+      dut.right_valid,
+      dut.left_valid,
+      dut.feat_valid,
+      dut.sal_pix_valid,
+      dut.feat_pix_valid,
+      dut.pix_valid,
+      dut.up_valid,
+      dut.fr_valid,
+      m_rvalid && m_rid == AMV_RID_ANALYSIS
+    };
+    link_ready = {
+      dut.thumb_ready,
+      map_wr_ready,
+      cl_wready[AMV_WID_BINNER_R],
+      cl_wready[AMV_WID_BINNER_L],
+      dut.right_ready,
+      dut.left_ready,
+      dut.feat_ready,
+      dut.sal_pix_ready,
+      dut.feat_pix_ready,
+      dut.pix_ready,
+      dut.up_ready,
+      dut.fr_ready,
+      1'b1
+    };
+    end_seen = {
+      dut.sal_done, dut.binr_done, dut.binl_done, dut.cut_done, dut.scaler_done, dut.fetch_done
+    };
+  end
+
+  // Count transfers and held cycles of each link since the frame started
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int link = 0; link < LINKS; link++) begin
+        if (link_valid[link] && link_ready[link]) begin
+          if (link_count[link] == 0) begin
+            link_first[link] = cycle - frame_start;
+          end
+          link_last[link] = cycle - frame_start;
+          link_count[link]++;
+        end
+        if (link_valid[link] && !link_ready[link]) begin
+          link_held[link]++;
+        end
+      end
+      for (int index = 0; index < ENDS; index++) begin
+        if (end_seen[index]) begin
+          end_cycle[index] = cycle - frame_start;
+        end
+      end
+    end
+  end
+
+  task automatic clear_links();
+    for (int link = 0; link < LINKS; link++) begin
+      link_count[link] = 0;
+      link_first[link] = 0;
+      link_last[link]  = 0;
+      link_held[link]  = 0;
+    end
+    for (int index = 0; index < ENDS; index++) begin
+      end_cycle[index] = -1;
+    end
+  endtask
+
+  // Print when each unit ended and how fast each link ran
+  task automatic report_links();
+    $display("full: %-24s %10s", "unit", "end cycle");
+    for (int index = 0; index < ENDS; index++) begin
+      $display("full: %-24s %10d", END_NAMES[index], end_cycle[index]);
+    end
+    $display("full: %-24s %9s %9s %9s %9s %11s", "link", "transfers", "first", "last", "held",
+             "cycles each");
+    for (int link = 0; link < LINKS; link++) begin
+      real spacing;
+      spacing = (link_count[link] > 1) ?
+          real'(link_last[link] - link_first[link]) / real'(link_count[link] - 1) : 0.0;
+      $display("full: %-24s %9d %9d %9d %9d %11.2f", LINK_NAMES[link], link_count[link],
+               link_first[link], link_last[link], link_held[link], spacing);
+    end
+  endtask
+
+  // DRAM with read and write latency but no backpressure, as seen by a lone client
+  task automatic memory_measure();
+    dram.aw_ready_percent  = 100;
+    dram.w_ready_percent   = 100;
+    dram.ar_ready_percent  = 100;
+    dram.r_valid_percent   = 100;
+    dram.read_latency_min  = 80;
+    dram.read_latency_max  = 160;
+    dram.write_latency_min = 20;
+    dram.write_latency_max = 100;
+  endtask
 
   function automatic int row_word(input int frame, input int index);
     return table_words[3+frame*ROW_WORDS+index];
@@ -371,7 +512,9 @@ module tb_analysis_stage;
     end else begin
       @(negedge clk);
     end
-    ana_start = 1'b1;
+    clear_links();
+    frame_start = cycle;
+    ana_start   = 1'b1;
     @(negedge clk);
     ana_start   = 1'b0;
     start_cycle = cycle;
@@ -384,6 +527,16 @@ module tb_analysis_stage;
         frame, bin_set, hold_cycles, map_hold_cycles);
     wait (ana_done);
     @(negedge clk);
+    if (full) begin
+      report_links();
+      $display("full: %0d cycles from ana_start to ana_done, frame period %0d",
+               cycle - start_cycle, FRAME_PERIOD);
+      if (cycle - start_cycle > FRAME_PERIOD) begin
+        mismatches++;
+        $error("full: the analysis path misses the frame period by %0d cycles",
+               cycle - start_cycle - FRAME_PERIOD);
+      end
+    end
     $display("frame %0d: done after %0d cycles, %0d matches, scene cut %0d, truncated %0d", frame,
              cycle - start_cycle, ana_matches, ana_scene_cut, ana_truncated);
     $display("frame %0d: analysis stream held %0d cycles by features, %0d by saliency", frame,
@@ -453,8 +606,13 @@ module tb_analysis_stage;
     ana_frame = '0;
     map_hold_cycles = 0;
     map_stall_percent = 0;
+    full = $test$plusargs("full");
+    watchdog_cycles = full ? FULL_WATCHDOG_CYCLES : WATCHDOG_CYCLES;
     if (!$value$plusargs("build=%s", build)) begin
       $fatal(1, "missing +build=<dir>");
+    end
+    if (full) begin
+      memory_measure();
     end
     $readmemh({build, "/table.hex"}, table_words);
     scratch = table_words[1];
@@ -462,7 +620,12 @@ module tb_analysis_stage;
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
 
-    for (int frame = 0; frame < table_words[0]; frame++) begin
+    for (int frame = 0; full && frame < table_words[0]; frame++) begin
+      hold_cycles = 0;
+      run_frame(frame, 1'b0);
+    end
+
+    for (int frame = 0; !full && frame < table_words[0]; frame++) begin
       hold_cycles = (frame == 1) ? 600000 : 0;
       map_stall_percent = (frame == 0) ? 0 : 40;
       if (frame == 2) begin
