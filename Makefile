@@ -126,3 +126,13 @@ unit-solve_stage-full: tools-check
 	  && grep -q "TEST PASSED" $(BUILD)/unit/solve_stage_full/sim.log \
 	  || { tail -n 40 $(BUILD)/unit/solve_stage_full/sim.log; exit 1; }
 	@grep "full:" $(BUILD)/unit/solve_stage_full/sim.log
+
+# Full-size analysis of one 1080p side-by-side frame at 512x288 on a 192x108 grid; reports the cycles of the frame
+unit-analysis_stage-full: tools-check
+	@rm -rf $(BUILD)/unit/analysis_stage_full && mkdir -p $(BUILD)/unit/analysis_stage_full
+	@$(PYTHON) dv/unit/analysis_stage/gen.py $(BUILD)/unit/analysis_stage_full --full > $(BUILD)/unit/analysis_stage_full/gen.log 2>&1 \
+	  || { cat $(BUILD)/unit/analysis_stage_full/gen.log; exit 1; }
+	@$(call SIM_RUN,dv/unit/analysis_stage/files.f,tb_analysis_stage,$(BUILD)/unit/analysis_stage_full,$(SEED),+full) \
+	  && grep -q "TEST PASSED" $(BUILD)/unit/analysis_stage_full/sim.log \
+	  || { tail -n 40 $(BUILD)/unit/analysis_stage_full/sim.log; exit 1; }
+	@grep "full:" $(BUILD)/unit/analysis_stage_full/sim.log
