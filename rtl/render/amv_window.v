@@ -44,7 +44,9 @@ module amv_window #(
   localparam integer ROW_W = AMV_PANEL_Y_W;
   localparam integer COL_W = AMV_SUBPIX_X_W;
   localparam integer SUB_W = AMV_RSUM_SUB_W;
-  localparam [ROW_W-1:0] ROWS_VALUE = ROWS;
+  localparam [ROW_W-1:0] ROWS_VALUE = ROWS[ROW_W-1:0];
+  localparam [QUEUE_ADDR_W:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_ADDR_W:0];
+  localparam integer SWEEP_LAST = DEPTH - 1;
 
   localparam [1:0] STATE_RUN = 2'd0;
   localparam [1:0] STATE_DRAIN = 2'd1;
@@ -71,9 +73,9 @@ module amv_window #(
 
   function automatic [ADDR_W-1:0] bank_addr;
     input [ROW_W-1:0] row;
-    input [COL_W-1:0] col;
+    input [COL_W-5:0] col_group;
     begin
-      bank_addr = row_slot(row) * COLS_PER_BANK[ADDR_W-1:0] + {{(ADDR_W - COL_W + 4) {1'b0}}, col[COL_W-1:4]};
+      bank_addr = row_slot(row) * COLS_PER_BANK[ADDR_W-1:0] + {{(ADDR_W - COL_W + 4) {1'b0}}, col_group};
     end
   endfunction
 
@@ -98,6 +100,7 @@ module amv_window #(
   reg                   retire_issue;
   reg  [     BANKS-1:0] retire_bank_hit;
   reg  [     COL_W-1:0] retire_col      [0:BANKS-1];
+  wire [     COL_W-1:0] retire_subpix;
 
   reg  [     BANKS-1:0] route_valid;
   reg  [     BANKS-1:0] route_clear;
@@ -115,6 +118,7 @@ module amv_window #(
   reg  [     UNITS-1:0] unit_take;
   reg  [     UNITS-1:0] unit_late;
   reg  [     UNITS-1:0] unit_early;
+  reg  [           3:0] unit_bank;
   reg  [     BANKS-1:0] bank_busy;
 
   wire [     BANKS-1:0] old_valid;
@@ -134,6 +138,7 @@ module amv_window #(
 
   assign retire_last_pixel = cfg_panel_w - 1'b1;
   assign subpix_count = {cfg_panel_w, 1'b0} + {2'b00, cfg_panel_w};
+  assign retire_subpix = {retire_pixel, 1'b0} + {2'b00, retire_pixel};
   assign contributions_open = alive & (state == STATE_RUN);
   assign win_retire_row = retire_row;
 
@@ -168,13 +173,14 @@ module amv_window #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       retire_col[bank] = {COL_W{1'b0}};
     end
+    // Bank numbers wrap at 16 in the 4-bit sum
     for (unit = 0; unit < 3; unit = unit + 1) begin
-      retire_bank_hit[(retire_bank+unit)%BANKS] = 1'b1;
-      retire_col[(retire_bank+unit)%BANKS] = {retire_pixel, 1'b0} + {2'b00, retire_pixel} + unit;
+      retire_bank_hit[retire_bank+unit[3:0]] = 1'b1;
+      retire_col[retire_bank+unit[3:0]] = retire_subpix + unit[COL_W-1:0];
     end
     retire_issue = (state == STATE_RUN || state == STATE_DRAIN) & alive & row_allowed;
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (retire_bank_hit[bank] && credit[bank] >= QUEUE_DEPTH) begin
+      if (retire_bank_hit[bank] && credit[bank] >= QUEUE_FULL) begin
         retire_issue = 1'b0;
       end
     end
@@ -198,7 +204,7 @@ module amv_window #(
           .rst_n    (rst_n),
           .in_valid (win_in_valid[unit_index]),
           .in_ready (win_in_ready[unit_index]),
-          .in_data  ({bank_addr(in_record[AMV_CONTRIB_ROW_LSB+:ROW_W], in_record[COL_W-1:0]), in_record}),
+          .in_data  ({bank_addr(in_record[AMV_CONTRIB_ROW_LSB+:ROW_W], in_record[COL_W-1:4]), in_record}),
           .out_valid(unit_valid[unit_index]),
           .out_ready(unit_take[unit_index]),
           .out_data ({unit_addr[unit_index], unit_record[unit_index]})
@@ -215,7 +221,7 @@ module amv_window #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       route_valid[bank] = 1'b0;
       route_clear[bank] = 1'b0;
-      route_addr[bank] = bank_addr(retire_row, retire_col[bank]);
+      route_addr[bank] = bank_addr(retire_row, retire_col[bank][COL_W-1:4]);
       route_weight[bank] = 16'd0;
       route_value[bank] = 26'd0;
       if (state == STATE_SWEEP) begin
@@ -230,23 +236,23 @@ module amv_window #(
       end
     end
     for (unit = 0; unit < UNITS; unit = unit + 1) begin
+      unit_bank = unit_record[unit][3:0];
       if (unit_valid[unit] && contributions_open) begin
         if (unit_record[unit][AMV_CONTRIB_EOR_BIT]) begin
           unit_take[unit] = 1'b1;
-        end else if (!bank_busy[unit_record[unit][3:0]]) begin
-          bank = unit_record[unit][3:0];
-          bank_busy[bank] = 1'b1;
+        end else if (!bank_busy[unit_bank]) begin
+          bank_busy[unit_bank] = 1'b1;
           unit_take[unit] = 1'b1;
-          if (unit_record[unit][AMV_CONTRIB_ROW_LSB+:ROW_W] < started[bank]) begin
+          if (unit_record[unit][AMV_CONTRIB_ROW_LSB+:ROW_W] < started[unit_bank]) begin
             unit_late[unit] = 1'b1;
           end else if ({1'b0, unit_record[unit][AMV_CONTRIB_ROW_LSB+:ROW_W]} >=
-                       {1'b0, done[bank]} + {1'b0, ROWS_VALUE}) begin
+                       {1'b0, done[unit_bank]} + {1'b0, ROWS_VALUE}) begin
             unit_early[unit] = 1'b1;
           end else begin
-            route_valid[bank] = 1'b1;
-            route_addr[bank] = unit_addr[unit];
-            route_weight[bank] = unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16];
-            route_value[bank] = unit_record[unit][AMV_CONTRIB_VALUE_LSB+:26];
+            route_valid[unit_bank] = 1'b1;
+            route_addr[unit_bank] = unit_addr[unit];
+            route_weight[unit_bank] = unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16];
+            route_value[unit_bank] = unit_record[unit][AMV_CONTRIB_VALUE_LSB+:26];
           end
         end
       end
@@ -308,6 +314,10 @@ module amv_window #(
       );
     end
   endgenerate
+
+  // A retire waits for a queue credit, so no queue is pushed while full and their ready is not read
+  wire unused_queue_ready;
+  assign unused_queue_ready = ^queue_in_ready;
 
   // Retire sequencer, discard sweep and row counters
   always @(posedge clk or negedge rst_n) begin
@@ -371,7 +381,7 @@ module amv_window #(
           end
         end
         STATE_SWEEP: begin
-          if (sweep_addr == DEPTH - 1) begin
+          if (sweep_addr == SWEEP_LAST[ADDR_W-1:0]) begin
             state <= STATE_HALT;
             drain_count <= 3'd0;
           end
@@ -417,7 +427,7 @@ module amv_window #(
   always @(*) begin
     join_hit = {BANKS{1'b0}};
     for (unit = 0; unit < 3; unit = unit + 1) begin
-      join_hit[(join_bank+unit)%BANKS] = 1'b1;
+      join_hit[join_bank+unit[3:0]] = 1'b1;
     end
   end
 
@@ -480,7 +490,7 @@ module amv_window #(
     if (join_ready) begin
       win_out_data <= {join_pixel == retire_last_pixel,
                        join_pixel == {ROW_W{1'b0}} && join_row == {ROW_W{1'b0}},
-                       queue_data[(join_bank+2)%BANKS], queue_data[(join_bank+1)%BANKS],
+                       queue_data[join_bank+4'd2], queue_data[join_bank+4'd1],
                        queue_data[join_bank]};
     end
   end
@@ -502,20 +512,20 @@ module amv_window #(
     sweep_weight = 48'd0;
     for (unit = 0; unit < UNITS; unit = unit + 1) begin
       if (unit_take[unit] && !unit_record[unit][AMV_CONTRIB_EOR_BIT]) begin
-        taken_weight = taken_weight + unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16];
+        taken_weight = taken_weight + {32'd0, unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16]};
       end
       if (unit_late[unit]) begin
-        late_weight = late_weight + unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16];
+        late_weight = late_weight + {32'd0, unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16]};
         late_count = late_count + 1'b1;
       end
       if (unit_early[unit]) begin
-        early_weight = early_weight + unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16];
+        early_weight = early_weight + {32'd0, unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16]};
         early_count = early_count + 1'b1;
       end
     end
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       if (old_valid[bank] && !init_sweep && (state == STATE_SWEEP || state == STATE_HALT)) begin
-        sweep_weight = sweep_weight + old_weight[bank];
+        sweep_weight = sweep_weight + {24'd0, old_weight[bank]};
       end
     end
   end
@@ -545,8 +555,8 @@ module amv_window #(
       win_count_late <= win_count_late + {29'd0, late_count};
       win_count_early <= win_count_early + {29'd0, early_count};
       if (join_ready) begin
-        win_sum_retired <= win_sum_retired + queue_data[join_bank][23:0] +
-            queue_data[(join_bank+1)%BANKS][23:0] + queue_data[(join_bank+2)%BANKS][23:0];
+        win_sum_retired <= win_sum_retired + {24'd0, queue_data[join_bank][23:0]} +
+            {24'd0, queue_data[join_bank+4'd1][23:0]} + {24'd0, queue_data[join_bank+4'd2][23:0]};
       end
     end
   end
