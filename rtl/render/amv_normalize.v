@@ -21,6 +21,7 @@ module amv_normalize (
   localparam integer CODE_W = AMV_CHANNEL_W;
   localparam integer CODE_MAX = 1023;
   localparam integer PRODUCT_W = AMV_VSUM_W + 17;
+  localparam integer QUOTIENT_W = PRODUCT_W - 16;
   localparam integer INTERP_LATENCY = 6;
   localparam integer STAGES = 12;
 
@@ -76,7 +77,7 @@ module amv_normalize (
       reg                      zero_s9;
       reg                      zero_s10;
       reg  [    PRODUCT_W-1:0] rounded_s10;
-      reg  [PRODUCT_W-16-1:0] quotient;
+      reg  [    PRODUCT_W-1:0] quotient;
       reg  [       CODE_W-1:0] code_s11;
 
       assign weight_in = norm_in_data[channel*AMV_RSUM_SUB_W+:AMV_WSUM_W];
@@ -137,13 +138,17 @@ module amv_normalize (
         if (pipe_en) begin
           if (zero_s10) begin
             code_s11 <= cfg_zero_code;
-          end else if (quotient > CODE_MAX) begin
+          end else if (quotient[QUOTIENT_W-1:0] > {{(QUOTIENT_W - CODE_W) {1'b0}}, CODE_MAX[CODE_W-1:0]}) begin
             code_s11 <= CODE_MAX[CODE_W-1:0];
           end else begin
             code_s11 <= quotient[CODE_W-1:0];
           end
         end
       end
+
+      // The shift is at least 16, so the top 16 quotient bits are always zero
+      wire unused_quotient;
+      assign unused_quotient = ^quotient[PRODUCT_W-1:QUOTIENT_W];
     end
   endgenerate
 
