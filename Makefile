@@ -102,7 +102,7 @@ unit-ldlt_engine-full: tools-check
 
 # Synthesize and time every shipped build at full size, slow corner
 FLOW_HOME ?= /opt/orfs/flow
-SYN_THREADS ?= $(shell nproc)
+SYN_THREADS ?= 2
 synth: tools-check
 	@for top in $(BUILDS); do \
 	  echo "synth: $$top"; \
