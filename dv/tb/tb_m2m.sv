@@ -1596,6 +1596,76 @@ module tb_m2m;
     e2e_expect_no_errors("after the frame behind the truncated one", ERRORS);
   endtask
 
+  // The staging registers are cleared by the reset, so the first push is a flush, which
+  // needs no addresses. A frame descriptor goes behind it once they are written again.
+  task automatic test_core_reset_desc();
+    logic slverr;
+    longint reset_release;
+    longint done_edge;
+    bit started;
+    int analysis_reads;
+
+    dram.read_latency_min = 50;
+    dram.read_latency_max = 400;
+    dram.write_latency_min = 50;
+    dram.write_latency_max = 400;
+    preload_input(2);
+
+    $display("core_reset_desc: descriptor push in the first cycle after a reset in mid-traffic");
+    start_traffic("reset before the push", 1'b1);
+    @(posedge clk);
+    core_reset(8);
+    reset_release = release_cycle;
+    apb.write(AMV_REG_DESC_PUSH, 32'h1 << AMV_DESC_FLUSH_BIT, 4'hF, slverr);
+    apb_done_edge(reset_release, done_edge);
+    if (slverr !== 1'b0) fail("first push after the reset gave pslverr");
+    if (done_edge != 5) begin
+      fail($sformatf("first push after the reset ended at edge %0d, expected edge 5", done_edge));
+    end
+
+    // Check the flush is queued and nothing starts while disabled
+    reg_expect(AMV_REG_DESC_STATUS, 32'h1, 32'h00FF_FF07);
+    reg_expect(AMV_REG_DESC_IN_LO, 32'h0, ALL);
+    reg_expect(AMV_REG_CTRL, 32'h0, ALL);
+    reg_expect(AMV_REG_STATUS, 32'h0, 32'h1 << AMV_STATUS_BUSY_BIT);
+
+    $display("core_reset_desc: drain, configure and queue a frame behind the flush");
+    wait_axi_idle(20000, "after the reset");
+    reg_poll(AMV_REG_STATUS, 32'h1, ALL, 5000, "STATUS idle after the drain");
+    write_scratch();
+    default_config();
+    write_config();
+    reg_write(AMV_REG_COMMIT, PENDING);
+    stage_descriptor(1);
+    reg_write(AMV_REG_DESC_PUSH, 32'h0);
+    reg_expect(AMV_REG_DESC_STATUS, 32'h2, 32'h00FF_FF07);
+    reg_write(AMV_REG_IRQ_STATUS, 32'h3FF);
+
+    // The flush slot has nothing to solve or render, so the frame slot follows it at once
+    $display("core_reset_desc: enable, the flush slot and then the frame slot start");
+    analysis_reads = reads_by_id[AMV_RID_ANALYSIS];
+    start_slots(started);
+    if (!started) return;
+    reg_poll(AMV_REG_DESC_STATUS, 32'h0002_0000, 32'h00FF_FF07, 2000,
+             "both queued slots started");
+    reg_expect(AMV_REG_STATUS, 32'h1 << AMV_STATUS_BUSY_BIT, 32'h1 << AMV_STATUS_BUSY_BIT);
+    reg_poll(AMV_REG_IRQ_STATUS, FRAME_DONE, FRAME_DONE, 2000, "FRAME_DONE of the flush slot");
+    reg_expect(AMV_REG_CNT_FRAMES_IN, 32'd1, ALL);
+    for (int waited = 0; waited < 20000 && reads_by_id[AMV_RID_ANALYSIS] == analysis_reads; waited += 100) begin
+      idle_cycles(100);
+    end
+    if (reads_by_id[AMV_RID_ANALYSIS] == analysis_reads) fail("the frame slot read no input");
+    else $display("core_reset_desc: the frame slot reads its input");
+    e2e_expect_no_errors("after the slot starts", ERRORS);
+
+    $display("core_reset_desc: stop and reset again");
+    reg_write(AMV_REG_CTRL, ENABLE | (32'h1 << AMV_CTRL_STOP_BIT));
+    @(posedge clk);
+    core_reset(8);
+    check_after_core_reset("second reset");
+    dram.check_idle();
+  endtask
+
   //----------------------------------------------------------------------------
   // Run
 
@@ -1626,6 +1696,7 @@ module tb_m2m;
       "commit": test_commit();
       "desc_queue": test_desc_queue();
       "core_reset": test_core_reset();
+      "core_reset_desc": test_core_reset_desc();
       "por": test_por();
       "e2e_bins": test_e2e_bins();
       "e2e_warp": test_e2e_warp();
