@@ -46,7 +46,7 @@ VERTEX_SHARE = 0.999
 CODE_TOLERANCE = 2
 SUBPIXEL_SHARE = 0.99
 
-TESTS = ("e2e_bins", "e2e_warp", "e2e_nomatch", "e2e_frames", "e2e_axi_error")
+TESTS = ("e2e_bins", "e2e_warp", "e2e_nomatch", "e2e_frames", "e2e_axi_error", "e2e_baseline2")
 
 
 def fixed(value, frac):
@@ -59,7 +59,7 @@ def register_offset(name):
     return regs.PARAMS["AMV_REG_" + name]
 
 
-def register_words(top_bottom=False):
+def register_words(top_bottom=False, baseline=1.0, first=0.0, last=1.0):
     """Shadow register values by name: 320x180 views, 32x18 grid, 640x360 panel, nine views."""
     weights = microcode.FrameRegisters()
     words = {
@@ -78,7 +78,7 @@ def register_words(top_bottom=False):
         "LAMBDA_EDGE": weights.lambda_edge,
         "ANCHOR": weights.anchor,
         "SCENE_CUT": 0x0800,
-        "VIEW_CFG": 9 | 0x1000 << 16,
+        "VIEW_CFG": 9 | fixed(baseline, 12) << 16,
         "PANEL_SIZE": PANEL_W | PANEL_H << 16,
         "PANEL_STEP": 0x2000 | 0x2000 << 16,
         "LATTICE": 1 | 3 << 4 | 2 << 8 | 9 << 12,
@@ -87,7 +87,8 @@ def register_words(top_bottom=False):
         "ZERO_CODE": 0x200,
     }
     for view in range(9):
-        words[f"VIEW_K{view}"] = fixed(view / 8, 12) | int(view >= 5) << 16
+        position = first + (last - first) * view / 8
+        words[f"VIEW_K{view}"] = (fixed(position, 12) & 0xFFFF) | int(position > 0.5) << 16
     return words
 
 
@@ -459,6 +460,25 @@ def gen_frames(vectors, words, with_maps, jobs):
     vectors.meta["cuts"] = sum(frame.cut for frame in frames)
 
 
+def gen_baseline2(vectors, words, with_maps):
+    views = clip_views(1)
+    frame = make_frame(0, views[0], False)
+    results = run_frames(vectors, [frame], words, [0], with_maps)
+
+    # Two flushes: the first solves frame 0, the second renders it
+    vectors.add_slot(frame)
+    vectors.add_slot(None)
+    vectors.add_slot(None)
+    vectors.bins("f0", frame)
+    vectors.warp("f0", results[0])
+    output = render_frame(frame, words, results[0])
+    share = vectors.output("f0", output, 0)
+    print(f"gen: render of frame 0 at baseline scale {words['VIEW_CFG'] >> 16} (u4.12): emitted "
+          f"weight {output[2]}, model within {CODE_TOLERANCE} codes of float64 {share * 100:.3f}%",
+          flush=True)
+    vectors.meta["cuts"] = int(frame.cut)
+
+
 def gen_axi_error(vectors, words, with_maps):
     views = clip_views(2)
 
@@ -490,7 +510,12 @@ def main():
     os.makedirs(args.folder, exist_ok=True)
     start = time.time()
 
-    words = register_words()
+    # Twice the baseline, with views from half a baseline left of the left camera to half
+    # a baseline right of the right camera
+    if args.test == "e2e_baseline2":
+        words = register_words(baseline=2.0, first=-0.5, last=1.5)
+    else:
+        words = register_words()
     vectors = Vectors(args.folder, words)
     vectors.preload_scratch()
     print(f"gen: {args.test} from {SOURCE}, {VIEW_W}x{VIEW_H} views, {GRID_COLS}x{GRID_ROWS} grid, "
@@ -503,6 +528,8 @@ def main():
         gen_nomatch(vectors, words, not args.zero_maps)
     elif args.test == "e2e_frames":
         gen_frames(vectors, words, not args.zero_maps, args.jobs)
+    elif args.test == "e2e_baseline2":
+        gen_baseline2(vectors, words, not args.zero_maps)
     else:
         gen_axi_error(vectors, words, not args.zero_maps)
     vectors.write(args.test)

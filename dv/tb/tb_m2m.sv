@@ -1596,6 +1596,42 @@ module tb_m2m;
     e2e_expect_no_errors("after the frame behind the truncated one", ERRORS);
   endtask
 
+  // One frame at twice the baseline. Two flushes follow it, so that slot 1 solves the frame
+  // and slot 2 renders it without a second analysis.
+  task automatic test_e2e_baseline2();
+    bit done;
+    e2e_setup();
+    reg_expect(AMV_REG_VIEW_CFG, 32'h2000_0009, ALL);
+
+    $display("e2e_baseline2: frame 0, analysis only");
+    e2e_push(0);
+    e2e_wait_slot(0, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f0");
+    e2e_expect_no_errors("slot 0", ERRORS);
+
+    $display("e2e_baseline2: flush, solving frame 0");
+    e2e_push(1);
+    e2e_wait_slot(1, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_warp("f0", 1'b0);
+    e2e_expect_no_errors("slot 1", ERRORS);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0, ALL);
+    reg_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID);
+
+    $display("e2e_baseline2: flush, rendering frame 0 with views from -0.5 to 1.5");
+    e2e_push(2);
+    e2e_wait_render(2, done);
+    if (!done) return;
+    e2e_wait_slot(2, RENDER_SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_output("f0");
+    reg_expect(AMV_REG_CNT_FRAMES_OUT, 32'd1, ALL);
+    reg_expect(AMV_REG_CNT_FRAMES_IN, 32'd1, ALL);
+    reg_expect(AMV_REG_DESC_STATUS, 32'h0003_0100, 32'h00FF_FF07);
+    e2e_expect_no_errors("after the output frame", ERRORS);
+  endtask
+
   // The staging registers are cleared by the reset, so the first push is a flush, which
   // needs no addresses. A frame descriptor goes behind it once they are written again.
   task automatic test_core_reset_desc();
@@ -1703,6 +1739,7 @@ module tb_m2m;
       "e2e_nomatch": test_e2e_nomatch();
       "e2e_frames": test_e2e_frames();
       "e2e_axi_error": test_e2e_axi_error();
+      "e2e_baseline2": test_e2e_baseline2();
       default: $fatal(1, "tb: unknown test %s", test_name);
     endcase
 
