@@ -1,0 +1,27 @@
+[tasks]
+prove
+settled
+reach
+
+[options]
+prove: mode prove
+settled: mode bmc
+settled: depth 40
+reach: mode cover
+reach: depth 64
+multiclock on
+
+[engines]
+prove: abc pdr
+settled: smtbmc yices
+reach: smtbmc yices
+
+[script]
+~settled: read_slang -I . amv_async_fifo.v amv_sync_2ff.v amv_async_fifo_formal.sv --top amv_async_fifo_formal
+settled: read_slang -D SETTLED -I . amv_async_fifo.v amv_sync_2ff.v amv_async_fifo_formal.sv --top amv_async_fifo_formal
+prep -top amv_async_fifo_formal
+
+[files]
+amv_async_fifo.v rtl/common/amv_async_fifo.v
+amv_sync_2ff.v rtl/common/amv_sync_2ff.v
+amv_async_fifo_formal.sv dv/formal/amv_async_fifo_formal.sv

@@ -1,0 +1,19 @@
+[tasks]
+safety
+progress
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+safety: read_slang -I . amv_axi_rd_arb.v amv_axi_rd_arb_formal.sv --top amv_axi_rd_arb_formal
+progress: read_slang -D PROGRESS -I . amv_axi_rd_arb.v amv_axi_rd_arb_formal.sv --top amv_axi_rd_arb_formal
+prep -top amv_axi_rd_arb_formal
+
+[files]
+amv_axi.vh rtl/include/amv_axi.vh
+amv_axi_rd_arb.v rtl/axi/amv_axi_rd_arb.v
+amv_axi_rd_arb_formal.sv dv/formal/amv_axi_rd_arb_formal.sv

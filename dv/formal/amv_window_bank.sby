@@ -1,0 +1,18 @@
+[tasks]
+bounded
+
+[options]
+mode bmc
+depth 16
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I . amv_window_bank.v amv_ram_1r1w.v amv_window_bank_formal.sv --top amv_window_bank_formal
+prep -top amv_window_bank_formal
+
+[files]
+amv_window_bank.v rtl/render/amv_window_bank.v
+amv_ram_1r1w.v rtl/common/amv_ram_1r1w.v
+amv_window_bank_formal.sv dv/formal/amv_window_bank_formal.sv
