@@ -4,7 +4,7 @@ progress
 
 [options]
 mode bmc
-depth 14
+depth 16
 
 [engines]
 abc bmc3
