@@ -7,6 +7,7 @@ import fnmatch
 import glob
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -74,12 +75,15 @@ def rewrite_file_list(source, out_path, default_dir, run_dir):
 
 
 def shell(command, log_path, timeout):
+    # Run in a group of its own so that a limit also stops the compiler that Verilator starts
     with open(log_path, "w") as handle:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
-            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-            return result.returncode
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             handle.write("\nwall-clock limit of %d s reached\n" % timeout)
             return None
 
@@ -251,7 +255,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one run, s")
-    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--exclusions", default=os.path.join("dv", "coverage", "exclusions.txt"))
     parser.add_argument("--report-only", action="store_true", help="merge the coverage already run")
     parser.add_argument("tests", nargs="*", help="run only these, e.g. unit-l1_cache top-por")
