@@ -10,7 +10,7 @@ include tools/tools.mk
 BUILDS := $(basename $(notdir $(wildcard rtl/amv_*_top.f)))
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
-.PHONY: all ci microcode mutants synth lint lint-verilator lint-slang elab test model-test tools-check list-tests
+.PHONY: all ci microcode mutants synth formal coverage lint lint-verilator lint-slang elab test model-test tools-check list-tests
 
 all: lint elab test
 
@@ -136,3 +136,11 @@ unit-analysis_stage-full: tools-check
 	  && grep -q "TEST PASSED" $(BUILD)/unit/analysis_stage_full/sim.log \
 	  || { tail -n 40 $(BUILD)/unit/analysis_stage_full/sim.log; exit 1; }
 	@grep "full:" $(BUILD)/unit/analysis_stage_full/sim.log
+
+# Formal proofs at small sizes, every property of dv/formal
+formal:
+	@$(PYTHON) dv/formal/run.py --build $(BUILD)/formal
+
+# Line and branch coverage of every testbench under Verilator
+coverage:
+	@$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage
