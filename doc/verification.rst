@@ -31,82 +31,82 @@ Each unit test lives in ``dv/unit/<test>`` and is described in
 ``dv/README.rst``. Expected values come from the model or an independent
 implementation written in the testbench or in its ``gen.py``.
 
-=====================  ========================================================
-Test                   Covers
-=====================  ========================================================
-``analysis_stage``     Three clip frames with known disparity through the
-                       analysis stage, every bin word against the model, match
-                       counts and scene cuts
-``asm_core``           Constraint assembly against the model: random problems,
-                       no matches, a scene cut, a tall grid, the four-point cap
-                       and the overflow flag
-``asm_feed_cap``       Feeder and both assembly cores at the four-point cap,
-                       cycles per vertex
-``asm_feeder``         Feeder records for both cores against the model
-``async_fifo``         Clock crossing at several clock ratios, a reset of each
-                       side alone in mid-traffic and a write in the first cycle
-                       after each reset
-``axi_guard``          Port guard across a core reset with reads and writes
-                       open, write filling up to WLAST, reopening when idle
-``axi_rd_arb``         Read arbiter priority, illegal requests, routing by ID
-``axi_wr_arb``         Write arbiter priority, data order behind the address
-                       order, illegal requests, response routing
-``back_sub``           Backward substitution at bands 3, 19 and 109 with gaps,
-                       stalls, a reset and an abort
-``bfm``                The bus-functional models against each other
-``binner``             Bins of four by confidence, row flushes, backpressure
-``box_filter``         Box filter bit for bit against the saliency model
-``ctrl_regs``          Frame slot scheduler, warp slots, bin sets and the
-                       configuration check
-``ewa_unit``           EWA render unit against the render model, multi-pass
-                       splats, backpressure, a reset in mid-stream
-``features``           Corner features and descriptors against the analysis
-                       model
-``fft``                FFT core bit for bit against the model and within bounds
-                       of NumPy
-``fp_fixed``           Solver number conversions to and from fixed point
-``fp_mul``             Solver multiply against the format rules
-``fp_recip``           Solver reciprocal against the format rules
-``frame_reader``       Frame reader bursts, half resolution, odd widths,
-                       unaligned bases, backpressure
-``frame_sched``        Slot scheduling, truncated frames, bin-set reuse, the
-                       watchdog deadline
-``frame_sched_inline`` Inline slot flow, solve abort at the next start of frame
-``frame_writer``       Frame writer bursts once all beats are buffered
-``grid_sample``        Grid sampler against the saliency model, clamped edges,
-                       a reset in mid-frame
-``l1_cache``           L1 cache against a scoreboard, merges, evictions and
-                       tokens
-``ldlt_engine``        LDLT engine at bands 3, 19, 40 and 109, gaps,
-                       backpressure, a reset and a pivot failure
-``matcher``            Hamming matcher against the analysis model
-``normalize``          Normalizer against the render model
-``panel_out``          Panel output pacing, discard after a panel reset, the
-                       clock crossing and the underrun count
-``pcs_dot``            Scalar product against the format rules
-``ram_tiling``         RAM wrapper tiling onto macros
-``regs_header``        Register block against the software header
-``render_stage``       Three frames into a nine-view panel with random, absent
-                       and twice-baseline warps, a reset in mid-frame
-``saliency``           Saliency maps of both views against the model and NumPy
-``scene_cut``          Scene-cut detector, no comparison across a change of
-                       view or grid size
-``sobel``              Sobel magnitude bit for bit
-``solve_stage``        Solve stage against the assembly and LDLT models: two
-                       grids, no correspondences, a pivot failure, aborts and a
-                       reset in mid-solve
-``solver_mem``         Solver memory bursts, reverse prefetch, warp writes,
-                       back-to-back starts
-``stream_in``          Video input crop and pad, early and late start of frame
-``sync_fifo``          Synchronous FIFO and register slice at every level
-``unpack_scaler``      Unpacker and scaler against an independent model at
-                       several sizes, a reset in mid-frame
-``warp_interp``        Warp interpolation: valid, absent and other-grid warps,
-                       twice the baseline, read errors, a core reset in mid-row
-``watchdog``           Solve deadline watchdog
-``window``             Window retire, early and late drops, discard, the weight
-                       sums
-=====================  ========================================================
+=======================  ========================================================
+Test                     Covers
+=======================  ========================================================
+``analysis_stage``       Three clip frames with known disparity through the
+                         analysis stage, every bin word against the model, match
+                         counts and scene cuts
+``asm_core``             Constraint assembly against the model: random problems,
+                         no matches, a scene cut, a tall grid, the four-point cap
+                         and the overflow flag
+``asm_feed_cap``         Feeder and both assembly cores at the four-point cap,
+                         cycles per vertex
+``asm_feeder``           Feeder records for both cores against the model
+``async_fifo``           Clock crossing at several clock ratios, a reset of each
+                         side alone in mid-traffic and a write in the first cycle
+                         after each reset
+``axi_guard``            Port guard across a core reset with reads and writes
+                         open, write filling up to WLAST, reopening when idle
+``axi_rd_arb``           Read arbiter priority, illegal requests, routing by ID
+``axi_wr_arb``           Write arbiter priority, data order behind the address
+                         order, illegal requests, response routing
+``back_sub``             Backward substitution at bands 3, 19 and 109 with gaps,
+                         stalls, a reset and an abort
+``bfm``                  The bus-functional models against each other
+``binner``               Bins of four by confidence, row flushes, backpressure
+``box_filter``           Box filter bit for bit against the saliency model
+``ctrl_regs``            Frame slot scheduler, warp slots, bin sets and the
+                         configuration check
+``ewa_unit``             EWA render unit against the render model, multi-pass
+                         splats, backpressure, a reset in mid-stream
+``features``             Corner features and descriptors against the analysis
+                         model
+``fft``                  FFT core bit for bit against the model and within bounds
+                         of NumPy
+``fp_fixed``             Solver number conversions to and from fixed point
+``fp_mul``               Solver multiply against the format rules
+``fp_recip``             Solver reciprocal against the format rules
+``frame_reader``         Frame reader bursts, half resolution, odd widths,
+                         unaligned bases, backpressure
+``frame_sched``          Slot scheduling, truncated frames, bin-set reuse, the
+                         watchdog deadline
+``frame_sched_inline``   Inline slot flow, solve abort at the next start of frame
+``frame_writer``         Frame writer bursts once all beats are buffered
+``grid_sample``          Grid sampler against the saliency model, clamped edges,
+                         a reset in mid-frame
+``l1_cache``             L1 cache against a scoreboard, merges, evictions and
+                         tokens
+``ldlt_engine``          LDLT engine at bands 3, 19, 40 and 109, gaps,
+                         backpressure, a reset and a pivot failure
+``matcher``              Hamming matcher against the analysis model
+``normalize``            Normalizer against the render model
+``panel_out``            Panel output pacing, discard after a panel reset, the
+                         clock crossing and the underrun count
+``pcs_dot``              Scalar product against the format rules
+``ram_tiling``           RAM wrapper tiling onto macros
+``regs_header``          Register block against the software header
+``render_stage``         Three frames into a nine-view panel with random, absent
+                         and twice-baseline warps, a reset in mid-frame
+``saliency``             Saliency maps of both views against the model and NumPy
+``scene_cut``            Scene-cut detector, no comparison across a change of
+                         view or grid size
+``sobel``                Sobel magnitude bit for bit
+``solve_stage``          Solve stage against the assembly and LDLT models: two
+                         grids, no correspondences, a pivot failure, aborts and a
+                         reset in mid-solve
+``solver_mem``           Solver memory bursts, reverse prefetch, warp writes,
+                         back-to-back starts
+``stream_in``            Video input crop and pad, early and late start of frame
+``sync_fifo``            Synchronous FIFO and register slice at every level
+``unpack_scaler``        Unpacker and scaler against an independent model at
+                         several sizes, a reset in mid-frame
+``warp_interp``          Warp interpolation: valid, absent and other-grid warps,
+                         twice the baseline, read errors, a core reset in mid-row
+``watchdog``             Solve deadline watchdog
+``window``               Window retire, early and late drops, discard, the weight
+                         sums
+=======================  ========================================================
 
 Top-level tests
 ---------------
@@ -115,9 +115,11 @@ The top-level tests are tasks of ``tb_m2m``, listed in ``dv/tb/tests.txt`` and
 described in ``dv/README.rst``. They cover the register map (``reg_reset``,
 ``reg_rw``, ``prog_window``, ``scratch_lock``), interrupts (``irq``),
 configuration errors (``config_error``), shadow registers (``commit``), the
-descriptor queue (``desc_queue``), resets (``core_reset``, ``por``) and the
-end-to-end runs against the model (``e2e_bins``, ``e2e_warp``,
-``e2e_nomatch``, ``e2e_frames``, ``e2e_axi_error``).
+descriptor queue (``desc_queue``), resets (``core_reset``, ``core_reset_desc``,
+``por``) and the end-to-end runs against the model (``e2e_bins``, ``e2e_warp``,
+``e2e_nomatch``, ``e2e_frames``, ``e2e_baseline2``, ``e2e_axi_error``). The
+inline build has its own testbench, ``tb_inline``, with ``reg_reset``,
+``panel_reset`` and ``core_reset`` (``dv/tb/tests_inline.txt``).
 
 Cover points
 ------------
@@ -128,8 +130,9 @@ each one today.
 =============================================  ==========================================
 Corner case                                    Covered by
 =============================================  ==========================================
-A grid whose band is shorter than the solver   ``ldlt_engine`` (band 3) and ``back_sub``
-pipeline                                       (band 3). No top-level test yet.
+A grid whose band is shorter than the solver   ``ldlt_engine`` (band 3), ``back_sub``
+pipeline                                       (band 3) and every end-to-end test
+                                               (32x18 grid, band 19)
 A frame with no correspondences at all         ``asm_core``, ``solve_stage`` and
                                                ``e2e_nomatch``
 A scene cut                                    ``scene_cut``, ``analysis_stage``,
@@ -140,8 +143,8 @@ A truncated frame followed by a resolution     ``frame_sched`` and ``e2e_axi_err
 change                                         cover the truncated frame, and
                                                ``warp_interp`` the warp of another grid.
                                                No test has both in one run yet.
-Views extrapolated to twice the baseline       ``warp_interp``, ``ewa_unit`` and
-                                               ``render_stage``
+Views extrapolated to twice the baseline       ``warp_interp``, ``ewa_unit``,
+                                               ``render_stage`` and ``e2e_baseline2``
 =============================================  ==========================================
 
 Formal proofs
@@ -360,3 +363,148 @@ Run                    Result in Verilator
 
 Every other unit testbench runs in Verilator, the window's included. The
 exclusion file is empty.
+
+Mutants
+-------
+
+The mutant check plants one-line faults in a copy of the RTL and runs the test
+that should catch each of them. The 30 faults are listed in
+``dv/mutants/mutants.tsv``. ``dv/mutants/draw.py`` drew their lines once with
+``shuf`` from a fixed random source, over the files of each unit, half of them
+in control logic and half in datapath logic. On each drawn line it applies the
+first operator swap of a fixed list that matches (``==`` and ``!=``, ``&&`` and
+``||``, ``>=`` and ``>``, ``+`` and ``-``, ``&`` and ``|``, ``1'b0`` and
+``1'b1``, a dropped ``~`` or ``!``). A later draw only appends rows. A row
+leaves the table only when its fault no longer builds or its line is gone, and
+the file, line, old text and new text of a row are never edited.
+
+==========  ==============================================================
+Column      Holds
+==========  ==============================================================
+id          Row name from ``M01`` upward, never reused
+unit        Unit that owns the line
+kind        ``control`` or ``datapath``
+file        RTL file
+line        Line number when the row was drawn
+old text    The line as drawn
+new text    The line with the fault
+test        Make target that must fail, or ``equiv-<id>`` for a proof
+waiver      Reason why the fault may survive, empty when not waived
+==========  ==============================================================
+
+Running the check
+~~~~~~~~~~~~~~~~~
+
+You run every row with ``make mutants``, or a few rows with
+``python3 dv/mutants/run.py --build build/mutants M19 M25``. For each row the
+runner copies the tree into the build folder and replaces the line. When edits
+above it have moved the line, the runner takes the copy of its old text nearest
+to the recorded line number. It then lints the faulty copy with Verilator and
+runs the row's test or proof.
+
+==============  ==========================================================
+Result          Meaning
+==============  ==========================================================
+``KILLED``      The test failed, as it must
+``EQUIVALENT``  The row's equivalence proof passed
+``WAIVED``      The test passed and the row carries a waiver
+``SURVIVED``    The test passed and the row carries no waiver
+``NOT PROVED``  The proof failed, was undecided, ended in an error or is
+                missing
+``NO BUILD``    The faulty copy does not lint
+``LINE GONE``   The old text is no longer in the file, or two copies of it
+                are equally near the recorded line
+``TIMEOUT``     The test or proof ran longer than 15 minutes
+==============  ==========================================================
+
+``make mutants`` fails on any result other than ``KILLED``, ``EQUIVALENT`` and
+``WAIVED``. At most two rows may be waived.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A fault that cannot change what a reader of the module sees is proved
+equivalent instead of being tested. Its test column reads ``equiv-<id>``, and
+``dv/mutants/equiv/<id>/`` holds a miter harness and ``<id>.sby``. The runner
+writes the faulty module, renamed with the suffix ``_mutant``, into the row's
+build folder. It then runs SymbiYosys from the harness folder with
+``AMV_GOLD_RTL`` set to an unmodified copy of ``rtl/`` and ``AMV_MUTANT`` set to
+that file, so no second copy of the RTL is committed. The harness drives the
+original module and the mutant from the same inputs, holds reset in the first
+cycle and asserts in every cycle that the outputs are equal. Only a finished
+unbounded proof counts. A failed base case, an undecided induction or an error
+reports ``NOT PROVED``.
+
+A sequential proof needs a rule for registers without reset, whose power-up
+value is not known. The proofs start them equal in both copies, because the
+fault does not touch them. Bits that read past the end of a vector, which are
+unknown in simulation, are taken as zero in both copies.
+
+=====  ======================  ==============================================
+Row    Engine                  Argument
+=====  ======================  ==============================================
+M01    ABC ``scorr -l``, then  The program-RAM write address resets to all
+       ``pdr``                 ones. The program RAM takes the address only
+                               with ``prog_wr_en``, which resets low and is
+                               loaded in the same cycle as the address, so the
+                               harness compares ``prog_wr_addr`` only while
+                               ``prog_wr_en`` is high and every other output
+                               always.
+M04    ABC ``scorr -l``, then  The render-stage truncated flag resets to one.
+       ``pdr``                 It is loaded at every slot start, before the
+                               render stage is started. The render stage holds
+                               its frame record from ``render_start`` to
+                               ``render_done``, so the harness compares
+                               ``render_frame`` in that span and every other
+                               output always.
+M19    smtbmc with Bitwuzla,   ``d_done`` is read only while the engine is
+       k-induction at depth 2  busy, and a start clears it. The harness
+                               asserts that every engine register is equal in
+                               both copies, except ``d_done``, which must be
+                               equal while busy. The lane store, dot product,
+                               reciprocal, multiplier and record buffer are
+                               replaced in both copies by one set of free
+                               outputs, and the harness asserts that both
+                               copies drive their inputs alike.
+M25    ABC ``scorr -l``, then  Both arms of the maximum are equal when its
+       ``pdr``                 operands are equal, so ``>`` and ``>=`` select
+                               the same value. Latch correspondence merges the
+                               two copies register by register.
+=====  ======================  ==============================================
+
+The ABC proofs start registers without reset at zero, and M19 starts them at
+any value that is equal in both copies. Each proof was also run once against a
+fault that does change an output (M01 with ``prog_wr_en`` reset high, M04 with
+the truncated flag stuck at one, M19 with ``d_done`` set at start, M25 with
+``<`` in the maximum), and none of those proofs passed.
+
+Tests added for survivors
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+M22 (the assembly core's overflow flag never set) is killed by the
+``overflow`` case of ``unit-asm_core``. Its inputs are scaled by 2^22 so that
+products and sums pass 2^40. The test compares ``asm_overflow`` with the
+reference model and checks that the next problem clears it.
+
+M27 (early weights subtracted) was killed by the last frame of
+``unit-window``. Six rows are retired, and then contributions below the retire
+row, inside the window and 48 or more rows past it are sent. The early and late
+sums and counts are compared with a scoreboard of the drop rule in
+``doc/render.rst``. The explicit sizing of the window's weight sums later
+removed the line of M27, so the row left the table and M31 was drawn from the
+window's lines in its place. The same frame kills M31 (late count decremented)
+and the fault of M27 on the rewritten line.
+
+Waivers
+~~~~~~~
+
+=====  ==================================================================
+Row    Reason
+=====  ==================================================================
+M26    The L1 cache addresses its entries only relative to the head
+       pointer, so a head that resets to all ones holds entry i of the
+       original in entry i - 1 and no output changes. A miter that asserts
+       this rotation did not finish. SMT k-induction ran for 15 to 30
+       minutes without an answer at 32 and at 8 entries, and the
+       bit-level model of the full-size miter has about 4.5 million gates.
+=====  ==================================================================
