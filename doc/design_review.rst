@@ -25,12 +25,12 @@ First review
      - The solve of frame n-1 reads single-buffered bins for about 4.6 M cycles while frame n's binners rewrite them from the top.
      - Data corruption every frame
      - Two bin sets per view, chosen per frame in the frame context. A binner starts a set only after the solve reading it has ended or been aborted and drained.
-     - Unit test ``frame_sched`` checks the set chosen per frame and the start rule. Not in the suite yet: a top-level test with a new match pattern every frame.
+     - Unit test ``frame_sched`` checks the set chosen per frame and the start rule. Top-level tests ``e2e_bins`` and ``e2e_warp`` check the bins of both sets and the warp of every solve against the model, frame after frame.
    * - R2
      - A prefetch read overtakes the write it depends on across AXI IDs and returns last frame's record.
      - Data corruption, intermittent
      - Written-through point per buffer, bin set and warp slot, advanced on BRESP. Reads are issued only behind it, and a warp slot completes on its last BRESP.
-     - Not in the suite yet. The DRAM model ``amv_axi_dram`` returns reads ahead of buffered writes of other IDs for the solver memory manager's tests.
+     - Unit test ``solver_mem`` with a DRAM model that returns reads ahead of older writes and delays write responses, and its checker that no read passes the written-through point. The end-to-end tests run the whole block against the same DRAM model.
    * - R3
      - The 48-row window cannot hold the delays that the register accepts (79 live rows at a delay of 32).
      - Data corruption or hang
@@ -50,17 +50,17 @@ First review
      - The saliency spacing term of the y problems sits on offset h, so a frame without matches after a scene cut lands every row on a slant.
      - Wrong geometry
      - Term table per problem in *Constraint assembly microcode*.
-     - Unit test ``asm_core`` runs a frame with no matches and a scene cut. Not in the suite yet: the regular grid within 0.5 pixel at the top level.
+     - Unit test ``asm_core`` runs a frame with no matches and a scene cut, and the top-level test ``e2e_nomatch`` solves such a frame to the regular grid within 0.5 pixel.
    * - R7
      - A 16x16 multiply in one stage leaves 0.17 ns for flop overhead, skew and wires at 600 MHz.
      - Missed clock
      - At most about 1.2 ns of logic a stage. A 24x24 significand multiply takes three stages.
-     - Not run yet: ``make synth``.
+     - ``make synth``, run. The inline build misses the core clock by 29 ps and the memory-to-memory build by a path in the window's weight sums, listed in the README's known issues.
    * - R8
      - Both engines back-substitute their last problems together and need 1.75 read beats a cycle on one port.
      - Minor
      - Budget restated (about 5.5 M cycles). Reads in flight are sized for 0.5 beats a cycle per engine.
-     - Not run yet: the full-size solve measurement.
+     - ``make unit-solve_stage-full``: the four solves at 192x108 take 5,345,959 cycles against DRAM latency and backpressure.
    * - R9
      - The reference program takes 130 cycles a vertex at four matches, against the engine's 111.
      - Missed rate
@@ -70,7 +70,7 @@ First review
      - A core reset alone clears the output FIFO's write pointer but not the panel-side read pointer.
      - Data corruption after a reset
      - A reset on either side resets both pointers through a reset handshake.
-     - Unit test ``async_fifo`` resets each side alone in mid-traffic.
+     - Unit test ``async_fifo`` resets each side alone in mid-traffic, and the formal proof ``amv_async_fifo.sby`` checks the handshake.
 
 Second review
 -------------
@@ -91,7 +91,7 @@ plan as it stood and was fixed as shown.
      - After an early start of frame, the next frame has the parity of the running solve, so its binner waits about 4.5 M cycles and its maps overwrite those being assembled.
      - Input stall and data corruption
      - A truncated frame is never solved, so the next frame takes its bin and map sets again once its writes have drained. The map store follows the bins' ownership rule.
-     - Unit test ``frame_sched`` checks that the frame after a truncated one reuses its bin set. Not built yet: the map store and binner; the rule is in *Aude-MVS interface specification*, section Bin and map sets.
+     - Unit test ``frame_sched`` and top-level test ``e2e_axi_error`` check that the frame after a truncated one reuses its bin set. The map store holds its writer off a set that a solve reads (unit test ``asm_feeder``).
    * - S2
      - Absolute positions in the truncating format shrink a solution with strong edge coupling and no matches by about 0.9 %, which is 9 pixels at x = 1000.
      - Missed accuracy
@@ -101,12 +101,12 @@ plan as it stood and was fixed as shown.
      - A core reset in mid-burst leaves the AXI port with a half-sent write burst and outstanding reads, so the next burst's beats complete the old one.
      - Data corruption or hang
      - AXI port guard on the power-on reset. It completes presented requests, finishes write bursts with strobes off, absorbs the responses and holds new requests until none is outstanding.
-     - Unit test ``axi_guard`` with 80 resets at random points of bursts. The top-level test ``core_reset`` needs AXI traffic from the stage units and is a known failure until they are integrated.
+     - Unit test ``axi_guard`` with 80 resets at random points of bursts, and top-level tests ``core_reset`` and ``core_reset_desc`` with a reset in AXI traffic and an access or a descriptor in the first cycle after it.
    * - S4
      - In the inline build a sink that is always ready takes rows faster than the render finishes them, and late contributions are dropped.
      - Late splats
      - A row is retired only when every render unit has passed the last source row that can reach it, and ``vout_tvalid`` stays low until then.
-     - Not built yet: the inline build. The rule is in *Aude-MVS interface specification*, section Inline build, and the test plan holds an always-ready sink.
+     - Still open. The rule is in *Aude-MVS interface specification*, section Inline build. The inline output path paces retirement by the input line count (unit test ``panel_out`` with an always-ready sink), but the window does not yet check the render units' progress in the inline build, and the inline render path is not integrated.
    * - S5
      - A second register update during a pending commit gives one frame the old A, B, C with the new N.
      - Mixed register set
