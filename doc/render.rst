@@ -286,6 +286,13 @@ of the other four, and equals the emitted weight of the four render units.
 A subpixel weight sum cannot wrap, since it would take about 2,500 peak
 weights on one subpixel.
 
+The sums and drop counts are pipelined for the core clock. Each one changes
+two cycles after the event that adds to it (a contribution taken or dropped, a
+pixel joined, or a bank word read by the sweep). ``win_frame_done`` and
+``win_discard_done`` are delayed by the same two cycles, so every sum is
+complete in the cycle in which either pulse is asserted. ``win_frame_start``
+clears the sums and the additions still in the pipeline together.
+
 Normalizer
 ----------
 

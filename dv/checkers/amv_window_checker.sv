@@ -16,9 +16,9 @@ module amv_window_checker #(
     input logic [BANKS-1:0]  route_clear,
     input logic [ADDR_W-1:0] route_addr  [BANKS],
     input logic [      15:0] route_weight[BANKS],
-    input logic [      47:0] taken_weight,
-    input logic [      47:0] late_weight,
-    input logic [      47:0] early_weight,
+    input logic [      17:0] taken_weight,
+    input logic [      17:0] late_weight,
+    input logic [      17:0] early_weight,
     input logic [      47:0] win_sum_in,
     input logic [      47:0] win_sum_late,
     input logic [      47:0] win_sum_early
@@ -33,6 +33,8 @@ module amv_window_checker #(
   int unsigned reassigned_row;
   int unsigned reassigned_owner;
   logic [47:0] routed_weight;
+  logic [47:0] routed_weight_s1;
+  logic [47:0] routed_weight_s2;
   logic [47:0] accumulated;
 
   always_comb begin
@@ -68,10 +70,21 @@ module amv_window_checker #(
     end
   end
 
+  // Follow the window's two sum stages
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) accumulated <= '0;
-    else if (win_frame_start) accumulated <= '0;
-    else accumulated <= accumulated + routed_weight;
+    if (!rst_n) begin
+      routed_weight_s1 <= '0;
+      routed_weight_s2 <= '0;
+      accumulated <= '0;
+    end else if (win_frame_start) begin
+      routed_weight_s1 <= '0;
+      routed_weight_s2 <= '0;
+      accumulated <= '0;
+    end else begin
+      routed_weight_s1 <= routed_weight;
+      routed_weight_s2 <= routed_weight_s1;
+      accumulated <= accumulated + routed_weight_s2;
+    end
   end
 
   // A live row keeps its slot until its retire clears it
@@ -81,7 +94,7 @@ module amv_window_checker #(
 
   // Every contribution taken is late, early or accumulated, exactly once
   a_taken_once :
-  assert property (@(posedge clk) disable iff (!rst_n) taken_weight == late_weight + early_weight + routed_weight)
+  assert property (@(posedge clk) disable iff (!rst_n) 48'(taken_weight) == 48'(late_weight) + 48'(early_weight) + routed_weight_s1)
   else $error("%m: taken weight %0d is not late plus early plus routed", taken_weight);
 
   a_sums_split :

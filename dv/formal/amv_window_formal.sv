@@ -188,11 +188,24 @@ module amv_window_formal (
     end
   end
 
+  // Follow the window's two sum stages
+  logic [47:0] routed_weight_s1;
+  logic [47:0] routed_weight_s2;
   logic [47:0] accumulated;
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) accumulated <= '0;
-    else if (win_frame_start) accumulated <= '0;
-    else accumulated <= accumulated + routed_weight;
+    if (!rst_n) begin
+      routed_weight_s1 <= '0;
+      routed_weight_s2 <= '0;
+      accumulated <= '0;
+    end else if (win_frame_start) begin
+      routed_weight_s1 <= '0;
+      routed_weight_s2 <= '0;
+      accumulated <= '0;
+    end else begin
+      routed_weight_s1 <= routed_weight;
+      routed_weight_s2 <= routed_weight_s1;
+      accumulated <= accumulated + routed_weight_s2;
+    end
   end
 
   // Properties
@@ -202,7 +215,7 @@ module amv_window_formal (
       p_live_row_kept : assert (!(watch_add && owner_valid) || owner_row == watch_row);
       p_not_mid_clear : assert (!(watch_add && watch_clear));
 `else
-      p_taken_once : assert (dut.taken_weight == dut.late_weight + dut.early_weight + routed_weight);
+      p_taken_once : assert (48'(dut.taken_weight) == 48'(dut.late_weight) + 48'(dut.early_weight) + routed_weight_s1);
       p_sums_split : assert (win_sum_in == win_sum_late + win_sum_early + accumulated);
 `endif
     end

@@ -92,6 +92,8 @@ module amv_window #(
   reg  [  ADDR_W-1:0]   sweep_addr;
   reg  [           2:0] drain_count;
   reg                   init_sweep;
+  reg                   sweep_done;
+  reg                   join_frame_done;
 
   wire [     ROW_W-1:0] token_min;
   wire [     ROW_W-1:0] retire_row_next;
@@ -331,7 +333,7 @@ module amv_window #(
       granted_rows <= {ROW_W{1'b0}};
       sweep_addr <= {ADDR_W{1'b0}};
       drain_count <= 3'd0;
-      win_discard_done <= 1'b0;
+      sweep_done <= 1'b0;
       for (unit = 0; unit < UNITS; unit = unit + 1) begin
         token_row[unit] <= {ROW_W{1'b0}};
       end
@@ -341,7 +343,7 @@ module amv_window #(
       end
     end else begin
       alive <= 1'b1;
-      win_discard_done <= 1'b0;
+      sweep_done <= 1'b0;
       if (win_retire_grant) begin
         granted_rows <= granted_rows + 1'b1;
       end
@@ -395,7 +397,7 @@ module amv_window #(
             state <= STATE_RUN;
             init_sweep <= 1'b0;
           end else if (drain_count == 3'd5) begin
-            win_discard_done <= 1'b1;
+            sweep_done <= 1'b1;
           end
         end
       endcase
@@ -459,9 +461,9 @@ module amv_window #(
       join_bank <= 4'd0;
       join_pixel <= {ROW_W{1'b0}};
       join_row <= {ROW_W{1'b0}};
-      win_frame_done <= 1'b0;
+      join_frame_done <= 1'b0;
     end else begin
-      win_frame_done <= 1'b0;
+      join_frame_done <= 1'b0;
       if (~win_out_valid | win_out_ready) begin
         win_out_valid <= join_ready;
       end
@@ -471,7 +473,7 @@ module amv_window #(
           join_bank <= 4'd0;
           join_row <= join_row + 1'b1;
           if (join_row == cfg_panel_h - 1'b1) begin
-            win_frame_done <= 1'b1;
+            join_frame_done <= 1'b1;
           end
         end else begin
           join_pixel <= join_pixel + 1'b1;
@@ -496,40 +498,142 @@ module amv_window #(
   end
 
   // Weight sums
-  reg [47:0] taken_weight;
-  reg [47:0] late_weight;
-  reg [47:0] early_weight;
-  reg [47:0] sweep_weight;
-  reg [ 2:0] late_count;
-  reg [ 2:0] early_count;
+  // Each sum and count lags its event by two cycles, a capture stage and an adder stage, and the
+  // frame end pulses are delayed to match.
+  reg  [     UNITS-1:0] taken_s1;
+  reg  [     UNITS-1:0] late_s1;
+  reg  [     UNITS-1:0] early_s1;
+  reg  [          15:0] unit_weight_s1 [0:UNITS-1];
+  reg                   retired_s1;
+  reg  [          23:0] retired_weight_s1[0:2];
+  reg  [          25:0] sweep_quad_s1  [0:3];
+  reg  [          17:0] taken_weight_s2;
+  reg  [          17:0] late_weight_s2;
+  reg  [          17:0] early_weight_s2;
+  reg  [           2:0] late_count_s2;
+  reg  [           2:0] early_count_s2;
+  reg  [          25:0] retired_weight_s2;
+  reg  [          27:0] sweep_weight_s2;
+  reg  [          17:0] taken_weight;
+  reg  [          17:0] late_weight;
+  reg  [          17:0] early_weight;
+  reg  [           2:0] late_count;
+  reg  [           2:0] early_count;
+  reg  [          25:0] sweep_quad     [0:3];
+  reg  [          27:0] sweep_weight;
+  wire                  sweep_counted;
+  reg                   frame_done_delay;
+  reg                   discard_done_delay;
+  integer               quad;
 
+  assign sweep_counted = !init_sweep && (state == STATE_SWEEP || state == STATE_HALT);
+
+  // Add the swept weights in groups of four
   always @(*) begin
-    taken_weight = 48'd0;
-    late_weight = 48'd0;
-    early_weight = 48'd0;
-    late_count = 3'd0;
-    early_count = 3'd0;
-    sweep_weight = 48'd0;
-    for (unit = 0; unit < UNITS; unit = unit + 1) begin
-      if (unit_take[unit] && !unit_record[unit][AMV_CONTRIB_EOR_BIT]) begin
-        taken_weight = taken_weight + {32'd0, unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16]};
-      end
-      if (unit_late[unit]) begin
-        late_weight = late_weight + {32'd0, unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16]};
-        late_count = late_count + 1'b1;
-      end
-      if (unit_early[unit]) begin
-        early_weight = early_weight + {32'd0, unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16]};
-        early_count = early_count + 1'b1;
-      end
+    for (quad = 0; quad < 4; quad = quad + 1) begin
+      sweep_quad[quad] = 26'd0;
     end
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (old_valid[bank] && !init_sweep && (state == STATE_SWEEP || state == STATE_HALT)) begin
-        sweep_weight = sweep_weight + {24'd0, old_weight[bank]};
+      if (old_valid[bank] && sweep_counted) begin
+        sweep_quad[bank/4] = sweep_quad[bank/4] + {2'd0, old_weight[bank]};
       end
     end
   end
 
+  // Capture the drops, the joined pixel and the sweep groups
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_s1 <= {UNITS{1'b0}};
+      late_s1 <= {UNITS{1'b0}};
+      early_s1 <= {UNITS{1'b0}};
+      retired_s1 <= 1'b0;
+      for (quad = 0; quad < 4; quad = quad + 1) begin
+        sweep_quad_s1[quad] <= 26'd0;
+      end
+    end else if (win_frame_start) begin
+      taken_s1 <= {UNITS{1'b0}};
+      late_s1 <= {UNITS{1'b0}};
+      early_s1 <= {UNITS{1'b0}};
+      retired_s1 <= 1'b0;
+      for (quad = 0; quad < 4; quad = quad + 1) begin
+        sweep_quad_s1[quad] <= 26'd0;
+      end
+    end else begin
+      for (unit = 0; unit < UNITS; unit = unit + 1) begin
+        taken_s1[unit] <= unit_take[unit] & ~unit_record[unit][AMV_CONTRIB_EOR_BIT];
+      end
+      late_s1 <= unit_late;
+      early_s1 <= unit_early;
+      retired_s1 <= join_ready;
+      for (quad = 0; quad < 4; quad = quad + 1) begin
+        sweep_quad_s1[quad] <= sweep_quad[quad];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin
+      unit_weight_s1[unit] <= unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16];
+    end
+    retired_weight_s1[0] <= queue_data[join_bank][23:0];
+    retired_weight_s1[1] <= queue_data[join_bank+4'd1][23:0];
+    retired_weight_s1[2] <= queue_data[join_bank+4'd2][23:0];
+  end
+
+  // Add the captured weights
+  always @(*) begin
+    taken_weight = 18'd0;
+    late_weight = 18'd0;
+    early_weight = 18'd0;
+    late_count = 3'd0;
+    early_count = 3'd0;
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin
+      if (taken_s1[unit]) begin
+        taken_weight = taken_weight + {2'd0, unit_weight_s1[unit]};
+      end
+      if (late_s1[unit]) begin
+        late_weight = late_weight + {2'd0, unit_weight_s1[unit]};
+        late_count = late_count + 1'b1;
+      end
+      if (early_s1[unit]) begin
+        early_weight = early_weight + {2'd0, unit_weight_s1[unit]};
+        early_count = early_count + 1'b1;
+      end
+    end
+    sweep_weight = {2'd0, sweep_quad_s1[0]} + {2'd0, sweep_quad_s1[1]} + {2'd0, sweep_quad_s1[2]} +
+        {2'd0, sweep_quad_s1[3]};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_weight_s2 <= 18'd0;
+      late_weight_s2 <= 18'd0;
+      early_weight_s2 <= 18'd0;
+      late_count_s2 <= 3'd0;
+      early_count_s2 <= 3'd0;
+      retired_weight_s2 <= 26'd0;
+      sweep_weight_s2 <= 28'd0;
+    end else if (win_frame_start) begin
+      taken_weight_s2 <= 18'd0;
+      late_weight_s2 <= 18'd0;
+      early_weight_s2 <= 18'd0;
+      late_count_s2 <= 3'd0;
+      early_count_s2 <= 3'd0;
+      retired_weight_s2 <= 26'd0;
+      sweep_weight_s2 <= 28'd0;
+    end else begin
+      taken_weight_s2 <= taken_weight;
+      late_weight_s2 <= late_weight;
+      early_weight_s2 <= early_weight;
+      late_count_s2 <= late_count;
+      early_count_s2 <= early_count;
+      retired_weight_s2 <= retired_s1 ? {2'd0, retired_weight_s1[0]} + {2'd0, retired_weight_s1[1]} +
+          {2'd0, retired_weight_s1[2]} : 26'd0;
+      sweep_weight_s2 <= sweep_weight;
+    end
+  end
+
+  // Accumulate over the frame
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_sum_in <= 48'd0;
@@ -548,16 +652,28 @@ module amv_window #(
       win_count_late <= 32'd0;
       win_count_early <= 32'd0;
     end else begin
-      win_sum_in <= win_sum_in + taken_weight;
-      win_sum_late <= win_sum_late + late_weight;
-      win_sum_early <= win_sum_early + early_weight;
-      win_sum_discard <= win_sum_discard + sweep_weight;
-      win_count_late <= win_count_late + {29'd0, late_count};
-      win_count_early <= win_count_early + {29'd0, early_count};
-      if (join_ready) begin
-        win_sum_retired <= win_sum_retired + {24'd0, queue_data[join_bank][23:0]} +
-            {24'd0, queue_data[join_bank+4'd1][23:0]} + {24'd0, queue_data[join_bank+4'd2][23:0]};
-      end
+      win_sum_in <= win_sum_in + {30'd0, taken_weight_s2};
+      win_sum_late <= win_sum_late + {30'd0, late_weight_s2};
+      win_sum_early <= win_sum_early + {30'd0, early_weight_s2};
+      win_sum_discard <= win_sum_discard + {20'd0, sweep_weight_s2};
+      win_count_late <= win_count_late + {29'd0, late_count_s2};
+      win_count_early <= win_count_early + {29'd0, early_count_s2};
+      win_sum_retired <= win_sum_retired + {22'd0, retired_weight_s2};
+    end
+  end
+
+  // Delay the frame end pulses past the sums
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_done_delay <= 1'b0;
+      discard_done_delay <= 1'b0;
+      win_frame_done <= 1'b0;
+      win_discard_done <= 1'b0;
+    end else begin
+      frame_done_delay <= join_frame_done;
+      discard_done_delay <= sweep_done;
+      win_frame_done <= frame_done_delay;
+      win_discard_done <= discard_done_delay;
     end
   end
 

@@ -240,8 +240,8 @@ module tb_window;
         m2m_frame(PANEL_H);
         @(posedge frame_done);
       join
-      repeat (10) @(posedge clk);
       check_sums($sformatf("m2m frame %0d", frame), 1'b0);
+      repeat (10) @(posedge clk);
       if (pixels != (frame + 1) * PANEL_W * PANEL_H) begin
         mismatches++;
         $display("window: %0d pixels out", pixels);
@@ -255,8 +255,8 @@ module tb_window;
     repeat (20) @(posedge clk);
     pulse(2);
     @(posedge discard_done);
-    repeat (5) @(posedge clk);
     check_sums("discarded frame", 1'b1);
+    repeat (5) @(posedge clk);
     if (sum_discard == 0) begin
       mismatches++;
       $display("window: nothing discarded");
@@ -283,8 +283,8 @@ module tb_window;
       end
     end
     @(posedge frame_done);
-    repeat (10) @(posedge clk);
     check_sums("inline frame with late contributions", 1'b0);
+    repeat (10) @(posedge clk);
     if (count_late == 0) begin
       mismatches++;
       $display("window: no late contribution counted");
@@ -334,8 +334,8 @@ module tb_window;
     end
     for (int row = EARLY_GRANTS; row < PANEL_H; row++) pulse(1);
     @(posedge frame_done);
-    repeat (10) @(posedge clk);
     check_sums("inline frame with early contributions", 1'b0);
+    repeat (10) @(posedge clk);
     if (pixels != PANEL_W * PANEL_H) begin
       mismatches++;
       $display("window: %0d pixels out", pixels);
