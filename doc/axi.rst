@@ -189,31 +189,34 @@ word written on ``wr_clk`` reaches ``rd_valid`` after three or four edges of
 Resets
 ~~~~~~
 
-Either reset empties the FIFO on both sides, through a handshake between the
-two sides. While either side is in reset or the handshake runs, ``wr_ready``
-and ``rd_valid`` are low, except for the held word described below. Each reset
-input must be released on an edge of its own clock (``amv_reset_sync``).
+Either reset empties the FIFO on both sides. The two reset inputs are combined
+and the result is synchronized into each clock domain, so a reset on one side
+closes the other side at the same instant. While either side is in reset or
+the FIFO reopens, ``wr_ready`` and ``rd_valid`` are low, except for the held
+word described below. Each reset input must be released on an edge of its own
+clock (``amv_reset_sync``).
 
 =====================  =========================================================
 Event                  Result
 =====================  =========================================================
-Write side reset       Words that the read side takes in the first three
-                       ``rd_clk`` cycles after the assertion are delivered, in
-                       order. A word on ``rd_valid`` at that time is held until
-                       it is taken. Every other word in the FIFO is dropped.
-Read side reset        Every word in the FIFO is dropped, and so are the words
-                       that the write side takes in the first three ``wr_clk``
-                       cycles after the assertion, before ``wr_ready`` falls.
+Write side reset       A word on ``rd_valid`` that has not been taken is held
+                       until it is taken. Every other word in the FIFO is
+                       dropped, and ``rd_valid`` falls at once otherwise.
+Read side reset        Every word in the FIFO is dropped, and ``wr_ready``
+                       falls at once.
 Both at once           Every word in the FIFO is dropped.
 =====================  =========================================================
 
-No word is ever delivered twice or out of order. Apart from a held word, no
-word written before a reset is delivered after the first three read cycles
-that follow it. A write in the first cycle after a reset ends is held until
-``wr_ready`` rises. With clock periods from 1.0 ns (write) and 3.7 ns (read) to
-4.1 ns and 1.3 ns, the test measured 6 to 45 write cycles from the release to
-the first accepted word.
+No word is ever delivered twice or out of order, and apart from a held word no
+word written before a reset is delivered after it. A write in the first cycle
+after a reset ends is held until ``wr_ready`` rises. With clock periods from
+1.0 ns (write) and 3.7 ns (read) to 4.1 ns and 1.3 ns, the test measured 6 to
+39 write cycles from the release to the first accepted word.
 
-The reset request and its acknowledgement cross in two flops and the pointers
-in three. A reset moves a pointer in several bits at once, so the other side
-must stop before it can see that change.
+After both resets are released, the read side clears its pointer once any
+held word has been taken, and then opens. Its acknowledgement reaches the write
+side one read cycle later and crosses in two flops, and the write side opens on
+the next edge. The pointers cross in three flops, so the cleared read pointer
+has settled on the write side before it opens. A reset that arrives during
+this sequence restarts it on both sides, because every flop of the sequence
+and every pointer copy is cleared by the combined reset.

@@ -17,11 +17,12 @@ settled: smtbmc yices
 reach: smtbmc yices
 
 [script]
-~settled: read_slang -I . amv_async_fifo.v amv_sync_2ff.v amv_async_fifo_formal.sv --top amv_async_fifo_formal
-settled: read_slang -D SETTLED -I . amv_async_fifo.v amv_sync_2ff.v amv_async_fifo_formal.sv --top amv_async_fifo_formal
+~settled: read_slang -I . amv_async_fifo.v amv_sync_2ff.v amv_reset_sync.v amv_async_fifo_formal.sv --top amv_async_fifo_formal
+settled: read_slang -D SETTLED -I . amv_async_fifo.v amv_sync_2ff.v amv_reset_sync.v amv_async_fifo_formal.sv --top amv_async_fifo_formal
 prep -top amv_async_fifo_formal
 
 [files]
 amv_async_fifo.v rtl/common/amv_async_fifo.v
 amv_sync_2ff.v rtl/common/amv_sync_2ff.v
+amv_reset_sync.v rtl/common/amv_reset_sync.v
 amv_async_fifo_formal.sv dv/formal/amv_async_fifo_formal.sv

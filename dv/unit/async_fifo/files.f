@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/amv_sync_2ff.v
+rtl/common/amv_reset_sync.v
 rtl/common/amv_async_fifo.v
 dv/checkers/amv_valid_ready_checker.sv
 dv/checkers/amv_async_fifo_checker.sv
