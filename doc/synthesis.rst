@@ -113,12 +113,12 @@ layout estimate after repair. The macro area is included in the total area.
 ========================  ==============  ==============
 Figure                    amv_m2m_top     amv_inline_top
 ========================  ==============  ==============
-Cells                     6,622,758       4,623,009
-Registers                 1,463,658       1,144,401
+Cells                     6,670,800       4,617,100
+Registers                 1,464,005       1,144,392
 Macros                    6,548           708
 Macro area (um2)          1,786,702       190,207
-Total area (um2)          2,765,950       877,423
-Core clock worst slack    -1,481 ps       -29 ps
+Total area (um2)          2,770,849       876,803
+Core clock worst slack    -226 ps         -29 ps
 Panel clock worst slack                   830 ps or more
 ========================  ==============  ==============
 
@@ -128,16 +128,16 @@ improve.
 Open paths
 ----------
 
-The memory-to-memory build misses the core clock by 1,481 ps in the sliding
-window (``amv_window``). The discard sum adds the old weights of all 16 banks
-(``sweep_weight``) and accumulates the result into the 48-bit
-``win_sum_discard`` in the cycle in which the sweep state reads them. The
-path starts at the window state register and runs through about 40 levels of
-adders. Because this path is out of reach, synthesis aims the whole clock at
-what it can reach, so the other slacks of this build can miss by as much and
-are not yet meaningful. The sum must be split over two or three pipeline
-stages before the rest of the build can be judged. In this build the APB path
-from ``apb_penable`` to ``apb_pslverr`` also shows -19 ps.
+The first run of the memory-to-memory build missed the core clock by 1,481 ps in
+the sliding window (``amv_window``), whose discarded-weight sum added the old
+weights of all 16 banks and accumulated them in one cycle. The window's sums
+are now pipelined over two stages. The second run misses the core clock by
+226 ps on a path from the read data of a stripe RAM in the saliency unit
+(``amv_qft_stripe``) into its squarer, where the RAM wrapper's read data
+arrive late in the cycle (see Memories). That path needs a register between
+the wrapper and the squarer. Because synthesis aims a whole clock at what it
+can reach, the other slacks of this build are not final until it is fixed.
+The cell, register and area figures above are those of the second run.
 
 The inline build does not contain the render stage or the analysis stage yet,
 and misses the core clock by 29 ps on these paths:

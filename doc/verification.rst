@@ -315,10 +315,17 @@ Property file          Task          Proof        Result
 ``amv_axi_wr_arb``     progress      PDR          undecided after 40 min
 ``amv_axi_guard``      safety        BMC 16       pass, 15 s
 ``amv_axi_guard``      progress      BMC 16       pass, 15 s
-``amv_async_fifo``     prove         PDR          fails ``p_held``, 10 s
-``amv_async_fifo``     settled       BMC 40       pass, 29 s
-``amv_async_fifo``     reach         cover 64     reached, 34 s
+``amv_async_fifo``     prove         PDR          undecided, 3 of 5 proved
+``amv_async_fifo``     settled       BMC 40       pass, 85 s
+``amv_async_fifo``     reach         cover 64     reached, 3 s
 =====================  ============  ===========  ==============================
+
+The first version of the asynchronous FIFO failed ``p_held`` in 10 s: a second
+reset of one side before the first reset handshake had finished let the read
+side take the old acknowledge and present a word that the write side then
+dropped. The FIFO now resets both sides from the combined, synchronized reset.
+On the new design the prove task had proved three of its five properties with
+no counterexample when its run was stopped, so it counts as undecided.
 
 Full proofs of the L1 cache (both tasks) and of the guard (both tasks) did not
 finish within 30 minutes, so they run bounded. The window proofs need more than

@@ -13,18 +13,45 @@ units into a 48-row accumulation window.
                                                       │ start/done per stage
    ┌──────────────────────────────┬───────────────────┴──────────────────────────────┐
    ▼ analysis (frame n)           ▼ solve (frame n-1)                                ▼ render (frame n-2)
- input ─► features ─► matcher ─► asm_feeder ─► asm_core x2 ─► ldlt_engine x2 ─►   warp_fetch ─► warp_interp
- unpack   corner/NMS   binner x2  ▲ bins, warp   microcode      solver_mem ◄─►      ─► ewa_unit x4 ─► l1_cache x4
- scaler   WH descr.      │        │ map store                   back_sub x2          ─► window ─► normalize
-   │      saliency/FFT ──┼────────┘                                                    ─► frame writer / panel FIFO
-   │      Sobel, cut     ▼                                         ▼
+ frame reader ─► unpack ─► scaler   asm_feeder ─► asm_core x2 ─► ldlt_engine x2      warp_fetch ─► warp_interp
+   │        ┌──────────────┴─────┐    ▲ bins, warp   microcode       │                 ─► ewa_unit x4 ─► l1_cache x4
+   │     features ─► matcher    saliency (FFT),       map store       solver_mem ◄─►     ─► window ─► normalize
+   │        └─► binner x2        Sobel, grid sample ──┘              back_sub x2         ─► frame writer / panel FIFO
+   │            scene cut
    └──────────────► amv_axi_rd_arb / amv_axi_wr_arb ─► amv_axi_guard ─► AXI4 256-bit master (DRAM)
 ```
 
 Two builds share the core: `amv_m2m_top` reads stereo frames from DRAM and
 writes the interleaved frame back, and `amv_inline_top` takes AXI4-Stream video
 and drives the panel stream on its own clock. The ports, registers and DRAM
-layout are specified in [doc/interface.rst](doc/interface.rst).
+layout are specified in [doc/interface.rst](doc/interface.rst), and each unit
+in its own document under `doc/`.
+
+## Features
+
+What works today, each covered by the tests named in `doc/verification.rst`:
+
+- The memory-to-memory build end to end: frame reader, unpacking of
+  side-by-side and top/bottom frames, scaling to the analysis image, corner
+  features with non-maximum suppression and a tile cap, 256-bit Walsh-Hadamard
+  descriptors, greedy Hamming matching with confidence, binning into DRAM,
+  quaternion phase saliency in 16 stripes on one FFT core, Sobel edges, grid
+  sampling into the map store, and the scene-cut detector.
+- The solve: feeder, two microcoded assembly cores, two banded LDLT engines in
+  the solver number format with partial-carry-save scalar products, two
+  backward-substitution units and the solver memory manager with written-through
+  points. The solver works in displacements from the regular grid.
+- The render: warp fetch and interpolation to nine views (extrapolation to
+  twice the baseline included), four EWA units, four L1 caches, the 48-row
+  window with late, early and discard accounting, normalization and the frame
+  writer, with the per-frame weight invariant checked.
+- Control: APB registers with shadow set and commit, frame descriptors and
+  slots, warp-slot and bin-set bookkeeping, the deadline watchdog, interrupts
+  and counters, AXI arbiters and a port guard that keeps the AXI port legal
+  across a core reset.
+- The inline build's ports, stream input with line and frame checks, and the
+  panel-clock output path with its reset rules. Its analysis and render paths
+  are not integrated yet (see Known issues).
 
 ## Repository
 
@@ -32,27 +59,73 @@ layout are specified in [doc/interface.rst](doc/interface.rst).
 | --- | --- |
 | `rtl/` | Verilog-2005 RTL, one module per file, and the `.f` file list of each build |
 | `rtl/include/` | Localparam include files: sizes, number format, AXI, registers, unit records |
-| `dv/` | Testbench, bus-functional models, bound checkers, unit tests and the Python reference model |
-| `doc/` | Specification (reStructuredText) |
-| `sw/` | Register header and microcode assembler |
-| `syn/` | Constraints and layout settings |
+| `dv/` | Testbenches, bus-functional models, bound checkers, formal harnesses, mutants and the Python reference model (`dv/model`) |
+| `doc/` | Specification and user guide (reStructuredText) |
+| `sw/` | Register header and the microcode assembler, program and image |
+| `syn/` | Timing constraints |
+| `scripts/` | Generators of the constant tables in the RTL |
 | `tools/` | Everything that names the team's EDA tools; see [tools/README.rst](tools/README.rst) |
 
 ## Build and test
 
-The test command is `make ci`, which runs three targets:
+The test command is `make ci`, which CI runs through `.ci/run`:
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `rtl/lint.vlt` with their reasons |
-| `make elab` | Synthesis reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `rtl/lint.vlt` and in the source, each with its reason |
+| `make elab` | Synthesis reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make test` | Reference model tests, unit tests and top-level tests on fixed seeds, with assertions on |
 
-`make unit-NAME` runs one unit test and `make top-NAME` one top-level test.
-The Python packages are NumPy, SciPy and pytest, and the clip generator needs
-Debian's `ffmpeg`. `.ci/run` installs them.
+`make unit-NAME`, `make top-NAME` and `make inline-NAME` run one test, and
+`make formal` and `make coverage` run the proofs and the coverage measurement
+described in [doc/verification.rst](doc/verification.rst). The
+Python packages are NumPy, SciPy and pytest, and the clip generator needs
+Debian's `ffmpeg`. `.ci/run` installs them. Outside CI, `make synth`
+synthesizes and times each build at the slow corner, and the full-size
+measurements below have targets of their own.
+
+## Measured results
+
+| Item | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Four solves at 192x108, every cell at the four-point cap, from the solve start to the last warp write response | 7.0 M cycles | 5,345,959 cycles | `make unit-solve_stage-full` |
+| Warp vertices within 0.5 pixel of a float64 solution, 192x108 | 99.9 % | 100 % (82,944 of 82,944) | `make unit-solve_stage-full` |
+| Warp vertices within 0.5 pixel, 32x18 grids (bit-exact warps against the model) | 99.9 % | 100 % | `make unit-solve_stage`, `make top-e2e_warp` |
+| Assembly cycles per vertex at the four-point cap | 111 | 96 | `make unit-asm_feed_cap` |
+| LDLT cycles per column at band 109, n = 20,736 | 111 | 110.8 | `make unit-ldlt_engine-full` |
+| Backward substitution cycles per column | about 12, at most 16 | 14 | `make unit-back_sub` |
+| Analysis of one 1080p side-by-side frame at 512x288 | 10.0 M cycles | 4,573,165 cycles | `make unit-analysis_stage-full` |
+| Saliency of one 512x288 frame | 4.2 M cycles | 3,549,776 cycles | `make unit-saliency` |
+| Rendered 10-bit subpixels within 2 codes of a float64 EWA model, 640x360 panel, nine views | 99 % | 99.956 % to 100 % | `make unit-render_stage` |
+| Render rate of the unit with three views | 0.62 splats a cycle | 0.16 splats a cycle | `make unit-render_stage` |
+| Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
+| Core clock worst slack at the slow corner, memory-to-memory build | 0 ps | -226 ps | `make synth` |
+| Core clock worst slack at the slow corner, inline build | 0 ps | -29 ps | `make synth` |
+| Panel clock worst slack at the slow corner, inline build | 0 ps | 830 ps or more | `make synth` |
 
 ## Known issues
 
 Tests that fail on the design as it stands are listed in
 `dv/known_failures.txt`, run by `make test` and reported without failing it.
+The list below also holds the missed targets, the features not built yet and
+the weaknesses found so far.
+
+| Issue | Kind | Reason or figure |
+| --- | --- | --- |
+| Render rate | Missed budget | Each L1 cache emits one record a cycle, about 5 records a splat, so the render unit with three views reaches 0.16 splats a cycle against the 0.62 the full rate needs (`make unit-render_stage`). A 1080p frame with nine views would take about 39 M cycles against 10 M. The L1 output and the window input need to take two or more records a cycle per unit. |
+| Core clock, memory-to-memory build | Missed timing | `make synth` first found the window's discarded-weight sum adding all 16 banks in one cycle, 1,481 ps short of the 1,667 ps period. The weight sums are now pipelined. Synthesized alone, the window's worst slack went from -1,463 ps to -486 ps, on a path from its output ready port under the constraints' port budget, and its 48-bit accumulation stage holds about 1.44 ns of logic, above the 1.2 ns stage target. A second full `make synth` gives -226 ps, on a path from a saliency stripe RAM's read data into the squarer in `amv_qft_stripe`, which needs a register behind the RAM wrapper. |
+| Core clock, inline build | Missed timing | `make synth` gives a worst slack of -29 ps at the LDLT lanes' read enable, -16 ps at `vin_tready`, which depends on `vin_tuser` through logic, and -7 ps in the scalar product's adder tree. |
+| Inline build | Not built | The inline build has its video ports, stream input and panel output path, but its analysis and render paths are not integrated, so it renders nothing yet. The output delay target and zero late splats are not measured. |
+| Inline retirement | Open | The inline output path paces retirement by the input line count. The window does not check the render units' progress in the inline build, so an output delay that does not cover the render lag would retire rows early. |
+| Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
+| Formal proofs | Failing and undecided | `make formal`: the window's full proofs and the write arbiter's progress proof do not finish within their limit, and the L1 cache and port guard proofs are bounded at 10 and 16 cycles. |
+| Coverage | Below target | `make coverage` reaches 98.6 % of lines and 97.4 % of branches over the RTL its runs compile, but several RTL files are compiled by no testbench that runs in Verilator, and `unit-asm_core` hangs and `unit-fp_fixed` mismatches under Verilator while both pass in the simulator. |
+| Mutant M26 | Waived | The L1 cache's head pointer reset value only rotates the entries, so no output differs, but the equivalence proof did not finish at 8 or 32 entries. |
+| Array reads past the end | Weakness | Synthesis warns that reads of the shadow set, the warp-slot tables, RAM wrappers of other than 2^n words, the LDLT row scoreboard and the binner window can pass the end of their arrays. The indices stay in range by design, but simulation would give unknown values if one did not. |
+| Saliency scale | Open | At 512x288 the saliency samples of the test clip saturate at 65535 in both views, in the model and the RTL alike. The fixed map scale of the saliency specification may need a larger shift at that size. |
+| Backward substitution | Below plan | 14 cycles a column against the planned 12, inside the limit of 16 (`make unit-back_sub`). |
+| Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
+| LDLT lane banks | Area | The 224 lane banks of 112 x 32 bits are under the 4,096-bit macro limit and are built from flops, about half the inline build's area. |
+| Memory macros | To confirm | The RAM wrappers assume that a register file returns the old word on a read and a write of one address and that enables and mask bits are active high, which the platform does not document. |
+| EWA frame start | Restriction | An EWA unit's frame start must come while it is idle, because its lattice tables are rebuilt at once. |
