@@ -100,10 +100,10 @@ unit-ldlt_engine-full: tools-check
 	  || { tail -n 40 $(BUILD)/unit/ldlt_engine_full/sim.log; exit 1; }
 	@grep -i "cycles" $(BUILD)/unit/ldlt_engine_full/sim.log | tail -n 3
 
-# Synthesize and time every shipped build at full size, slow corner
-FLOW_HOME ?= /opt/orfs/flow
+# Synthesize and time every shipped build at full size, slow corner; FLOW_HOME names the OpenROAD flow scripts
 SYN_THREADS ?= 2
 synth: tools-check
+	@test -n "$(FLOW_HOME)" || { echo "synth: set FLOW_HOME to the OpenROAD flow scripts"; exit 1; }
 	@for top in $(BUILDS); do \
 	  echo "synth: $$top"; \
 	  mkdir -p $(BUILD)/synth/$$top; \
