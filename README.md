@@ -128,4 +128,5 @@ the weaknesses found so far.
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
 | LDLT lane banks | Area | The 224 lane banks of 112 x 32 bits are under the 4,096-bit macro limit and are built from flops, about half the inline build's area. |
 | Memory macros | To confirm | The RAM wrappers assume that a register file returns the old word on a read and a write of one address and that enables and mask bits are active high, which the platform does not document. |
+| Illegal AXI requests | Weakness | The arbiters flag a client's illegal request (unaligned, over 16 beats or across 4 KB) and stall that client, but the flag reaches no register or interrupt, so software sees only a stage that never finishes. |
 | EWA frame start | Restriction | An EWA unit's frame start must come while it is idle, because its lattice tables are rebuilt at once. |
