@@ -277,7 +277,8 @@ Register         Bits     Field
 ``SIGMA2_DISP``  15:0     Display prefilter variance sigma^2_aa x abs(V_disp),
                           u8.8
 ``OUT_DELAY``    5:0      Inline output delay in input lines
-``OUT_DELAY``    21:16    Memory-to-memory vertical margin in panel rows
+``OUT_DELAY``    21:16    Vertical margin in panel rows, the reach of a source row
+                          below its nominal panel row
 ``ZERO_CODE``    9:0      Subpixel code written where no weight arrived
 ===============  =======  ==========================================================
 
@@ -306,6 +307,8 @@ Offset     Name                    Counts
 0x220      ``CNT_OUT_DISCARD``     Output pixels discarded after a panel reset
 0x224      ``CNT_UNDERRUN``        Panel cycles with the output FIFO empty inside
                                    a line
+0x228      ``CNT_OUT_WAIT``        Core cycles in which a granted output row waits
+                                   for the render units (inline build)
 0x240      ``SUM_EMITTED``         Integer weight emitted by the rasterizers
 0x248      ``SUM_RETIRED``         Weight retired from the window
 0x250      ``SUM_LATE``            Weight dropped as late
@@ -409,7 +412,20 @@ the range for the programmed vertical scale is a configuration error (code 5
 below).
 
 Rows leave at the pace the output stream takes them, but a row is retired only
-when every render unit has passed the last source row that can reach it.
+when every render unit has passed the last source row that can reach it, that
+is, when the row plus the vertical margin ``OUT_DELAY[21:16]`` lies above the
+nominal panel row of every unit's next source row. A render unit starts a
+source row only when that row's reach fits in the 48-row window, as in the
+memory-to-memory build. Each core cycle in which the output has been granted a
+row and that row waits for a render unit counts once in ``CNT_OUT_WAIT``. With
+a sink paced at the panel rate and a delay inside the supported range, a render
+at full rate leaves ``CNT_OUT_WAIT``, ``CNT_LATE`` and ``CNT_EARLY`` at zero.
+
+An input frame that ends early (an early start of frame) ends its output frame
+early too. The render units stop at a splat boundary, the rows still live in
+the window are cleared into ``SUM_DISCARD``, and the output frame carries no
+further rows. The input keeps flowing meanwhile, and the next output frame
+starts ``OUT_DELAY`` lines after the next input start of frame, complete.
 ``vout_tvalid`` stays low until then, so a sink that is always ready cannot
 take a row before its last contributions have arrived.
 
@@ -486,7 +502,7 @@ Code  Meaning
 4     Top/bottom packing in the inline build
 5     Inline build: ``OUT_DELAY[5:0]`` times the vertical panel step
       ``PANEL_STEP[31:16]`` outside 20 to 32 panel rows (10 to 16
-      lines at a step of 2). Memory-to-memory build: margin
+      lines at a step of 2), or, in either build, margin
       ``OUT_DELAY[21:16]`` above 32 rows
 6     Panel size above 3840x2160
 7     View count zero or above 9

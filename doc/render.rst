@@ -201,6 +201,19 @@ a token record (end-of-row bit set, the token's row, weight and value zero). A
 cache does not evict for any other reason, so its output follows from its
 input alone. The cache emits one record a cycle.
 
+Accumulation records
+~~~~~~~~~~~~~~~~~~~~
+
+A cache and the window pass records of ``AMV_ACC_REC_W`` (70) bits: the 69-bit
+contribution record with the frame tag in bit 69. A port carries up to four
+records a cycle as one group (``valid``, ``ready``, a 4-bit mask and four
+records, record i in bits 70 i + 69 .. 70 i). The mask is a prefix, so records
+0 .. n-1 are present, record 0 is the oldest, and the whole group moves when
+``valid`` and ``ready`` are both high. A token record is always the last record
+of its group. The frame tag is the number of frame-end tokens (row 4095) that
+the cache has passed, modulo 2, so every record of one frame carries the same
+tag, and the window knows from each unit's tokens which tag to expect.
+
 Window
 ------
 

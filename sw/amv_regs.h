@@ -238,6 +238,7 @@
 #define AMV_REG_CNT_SOLVE_CYCLES      0x021Cu
 #define AMV_REG_CNT_OUT_DISCARD       0x0220u
 #define AMV_REG_CNT_UNDERRUN          0x0224u
+#define AMV_REG_CNT_OUT_WAIT          0x0228u
 #define AMV_REG_SUM_EMITTED_LO        0x0240u
 #define AMV_REG_SUM_EMITTED_HI        0x0244u
 #define AMV_REG_SUM_RETIRED_LO        0x0248u

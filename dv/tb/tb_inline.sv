@@ -301,7 +301,7 @@ module tb_inline;
       add_register(addr,
                    (addr >= AMV_REG_LAMBDA_T && addr <= AMV_REG_ANCHOR) ? AMV_FP_ZERO : 32'h0);
     end
-    for (logic [15:0] addr = AMV_REG_CNT_FRAMES_IN; addr <= AMV_REG_CNT_UNDERRUN; addr += 4) begin
+    for (logic [15:0] addr = AMV_REG_CNT_FRAMES_IN; addr <= AMV_REG_CNT_OUT_WAIT; addr += 4) begin
       add_register(addr, 32'h0);
     end
     for (logic [15:0] addr = AMV_REG_SUM_EMITTED_LO; addr <= AMV_REG_CNT_EARLY; addr += 4) begin

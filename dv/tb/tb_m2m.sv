@@ -328,7 +328,7 @@ module tb_m2m;
     add_register(AMV_REG_ZERO_CODE, "ZERO_CODE", ACCESS_SHADOW, 32'h0, 32'h0000_03FF);
 
     // Counters and weight sums
-    for (logic [15:0] addr = AMV_REG_CNT_FRAMES_IN; addr <= AMV_REG_CNT_UNDERRUN; addr += 4) begin
+    for (logic [15:0] addr = AMV_REG_CNT_FRAMES_IN; addr <= AMV_REG_CNT_OUT_WAIT; addr += 4) begin
       add_register(addr, $sformatf("counter 0x%h", addr), ACCESS_RO, 32'h0, ALL);
     end
     for (logic [15:0] addr = AMV_REG_SUM_EMITTED_LO; addr <= AMV_REG_CNT_EARLY; addr += 4) begin
@@ -344,7 +344,7 @@ module tb_m2m;
   // Addresses that no register, counter or program word occupies
   function automatic void unmapped_addresses(output logic [15:0] list[$]);
     list = '{16'h002C, 16'h0030, 16'h003C, 16'h0060, 16'h0080, 16'h00FC, 16'h017C, 16'h01A0,
-             16'h01FC, 16'h0228, 16'h023C, 16'h0270, 16'h02FC, 16'h0400, 16'h0800, 16'h0FFC,
+             16'h01FC, 16'h022C, 16'h023C, 16'h0270, 16'h02FC, 16'h0400, 16'h0800, 16'h0FFC,
              16'h1800, 16'h1FFC, 16'h2000, 16'h4000, 16'h8000, 16'hFFFC};
   endfunction
 

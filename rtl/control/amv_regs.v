@@ -41,6 +41,7 @@ module amv_regs (
     cnt_scene_cut_inc,
     cnt_out_discard_inc,
     cnt_underrun_inc,
+    cnt_out_wait_inc,
     cnt_late_inc,
     cnt_early_inc,
     cnt_matches_load,
@@ -133,6 +134,7 @@ module amv_regs (
   input wire cnt_scene_cut_inc;
   input wire cnt_out_discard_inc;
   input wire cnt_underrun_inc;
+  input wire cnt_out_wait_inc;
   input wire cnt_late_inc;
   input wire cnt_early_inc;
   input wire cnt_matches_load;
@@ -229,6 +231,7 @@ module amv_regs (
   reg [31:0] cnt_solve_cycles_q;
   reg [31:0] cnt_out_discard_q;
   reg [31:0] cnt_underrun_q;
+  reg [31:0] cnt_out_wait_q;
   reg [31:0] cnt_late_q;
   reg [31:0] cnt_early_q;
   reg [SUM_W-1:0] sum_emitted_q;
@@ -343,6 +346,7 @@ module amv_regs (
         AMV_REG_CNT_SOLVE_CYCLES: read_value = cnt_solve_cycles_q;
         AMV_REG_CNT_OUT_DISCARD: read_value = cnt_out_discard_q;
         AMV_REG_CNT_UNDERRUN: read_value = cnt_underrun_q;
+        AMV_REG_CNT_OUT_WAIT: read_value = cnt_out_wait_q;
         AMV_REG_SUM_EMITTED_LO: read_value = sum_emitted_q[31:0];
         AMV_REG_SUM_EMITTED_HI: read_value = {{(32 - SUM_HI_W) {1'b0}}, hold_emitted_q};
         AMV_REG_SUM_RETIRED_LO: read_value = sum_retired_q[31:0];
@@ -610,6 +614,7 @@ module amv_regs (
       cnt_scene_cut_q <= 32'd0;
       cnt_out_discard_q <= 32'd0;
       cnt_underrun_q <= 32'd0;
+      cnt_out_wait_q <= 32'd0;
       cnt_late_q <= 32'd0;
       cnt_early_q <= 32'd0;
       cnt_matches_q <= 32'd0;
@@ -623,6 +628,7 @@ module amv_regs (
       if (cnt_scene_cut_inc) cnt_scene_cut_q <= cnt_scene_cut_q + 1'b1;
       if (cnt_out_discard_inc) cnt_out_discard_q <= cnt_out_discard_q + 1'b1;
       if (cnt_underrun_inc) cnt_underrun_q <= cnt_underrun_q + 1'b1;
+      if (cnt_out_wait_inc) cnt_out_wait_q <= cnt_out_wait_q + 1'b1;
       if (cnt_late_inc) cnt_late_q <= cnt_late_q + 1'b1;
       if (cnt_early_inc) cnt_early_q <= cnt_early_q + 1'b1;
       if (cnt_matches_load) cnt_matches_q <= cnt_matches_value;

@@ -96,6 +96,7 @@ localparam [15:0] AMV_REG_CNT_MATCHES = 16'h0218;
 localparam [15:0] AMV_REG_CNT_SOLVE_CYCLES = 16'h021C;
 localparam [15:0] AMV_REG_CNT_OUT_DISCARD = 16'h0220;
 localparam [15:0] AMV_REG_CNT_UNDERRUN = 16'h0224;
+localparam [15:0] AMV_REG_CNT_OUT_WAIT = 16'h0228;
 localparam [15:0] AMV_REG_SUM_EMITTED_LO = 16'h0240;
 localparam [15:0] AMV_REG_SUM_EMITTED_HI = 16'h0244;
 localparam [15:0] AMV_REG_SUM_RETIRED_LO = 16'h0248;

@@ -231,6 +231,7 @@ module amv_core (
   wire render_late_inc;
   wire render_early_inc;
   wire render_late_event;
+  wire render_out_wait;
 
   // Watchdog
   wire solve_abort_req;
@@ -364,6 +365,7 @@ module amv_core (
       .cnt_scene_cut_inc(sched_event[AMV_IRQ_SCENE_CUT_BIT]),
       .cnt_out_discard_inc(out_discard_inc),
       .cnt_underrun_inc(out_underrun_inc),
+      .cnt_out_wait_inc(render_out_wait),
       .cnt_late_inc(render_late_inc),
       .cnt_early_inc(render_early_inc),
       .cnt_matches_load(ana_done),
@@ -636,6 +638,7 @@ module amv_core (
   endgenerate
 
   assign vid_frame_allow = 1'b1;
+  assign render_out_wait = 1'b0;
   assign vid_ready = 1'b1;
   assign out_valid = 1'b0;
   assign out_data = {AMV_VID_DATA_W{1'b0}};

@@ -41,7 +41,7 @@ module tb_ctrl_regs;
   logic axi_err_write = 1'b0;
   logic [1:0] axi_err_resp = '0;
   logic [7:0] config_error_code = '0;
-  logic [9:0] cnt_inc = '0;
+  logic [10:0] cnt_inc = '0;
   logic cnt_matches_load = 1'b0;
   logic [31:0] cnt_matches_value = '0;
   logic cnt_solve_cycles_load = 1'b0;
@@ -98,6 +98,7 @@ module tb_ctrl_regs;
       .cnt_scene_cut_inc     (cnt_inc[5]),
       .cnt_out_discard_inc   (cnt_inc[6]),
       .cnt_underrun_inc      (cnt_inc[7]),
+      .cnt_out_wait_inc      (cnt_inc[10]),
       .cnt_late_inc          (cnt_inc[8]),
       .cnt_early_inc         (cnt_inc[9]),
       .cnt_matches_load      (cnt_matches_load),
@@ -289,7 +290,7 @@ module tb_ctrl_regs;
     end
   endtask
 
-  task automatic pulse_counters(input logic [9:0] which);
+  task automatic pulse_counters(input logic [10:0] which);
     cnt_inc <= which;
     @(posedge clk);
     cnt_inc <= '0;
@@ -592,18 +593,18 @@ module tb_ctrl_regs;
   task automatic test_counters();
     logic [31:0] low;
     logic [31:0] high;
-    logic [15:0] counter_addr[10] = '{AMV_REG_CNT_FRAMES_IN, AMV_REG_CNT_FRAMES_OUT,
+    logic [15:0] counter_addr[11] = '{AMV_REG_CNT_FRAMES_IN, AMV_REG_CNT_FRAMES_OUT,
                                       AMV_REG_CNT_TRUNCATED, AMV_REG_CNT_DEADLINE,
                                       AMV_REG_CNT_SOLVE_FAIL, AMV_REG_CNT_SCENE_CUT,
                                       AMV_REG_CNT_OUT_DISCARD, AMV_REG_CNT_UNDERRUN,
-                                      AMV_REG_CNT_LATE, AMV_REG_CNT_EARLY};
-    int expected[10];
+                                      AMV_REG_CNT_LATE, AMV_REG_CNT_EARLY, AMV_REG_CNT_OUT_WAIT};
+    int expected[11];
     logic [15:0] sum_addr[5] = '{AMV_REG_SUM_EMITTED_LO, AMV_REG_SUM_RETIRED_LO, AMV_REG_SUM_LATE_LO,
                                  AMV_REG_SUM_EARLY_LO, AMV_REG_SUM_DISCARD_LO};
     $display("ctrl_regs: counters and weight sums");
     foreach (expected[index]) expected[index] = 0;
     for (int round = 0; round < 40; round++) begin
-      logic [9:0] which = 10'($urandom());
+      logic [10:0] which = 11'($urandom());
       pulse_counters(which);
       foreach (expected[index]) expected[index] += which[index];
     end

@@ -130,6 +130,7 @@ module tb_frame_sched_inline;
       .cnt_scene_cut_inc     (sched_event[AMV_IRQ_SCENE_CUT_BIT]),
       .cnt_out_discard_inc   (1'b0),
       .cnt_underrun_inc      (1'b0),
+      .cnt_out_wait_inc      (1'b0),
       .cnt_late_inc          (1'b0),
       .cnt_early_inc         (1'b0),
       .cnt_matches_load      (1'b0),

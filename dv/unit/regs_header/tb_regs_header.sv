@@ -89,6 +89,7 @@ module tb_regs_header;
       .cnt_scene_cut_inc     (1'b0),
       .cnt_out_discard_inc   (1'b0),
       .cnt_underrun_inc      (1'b0),
+      .cnt_out_wait_inc      (1'b0),
       .cnt_late_inc          (1'b0),
       .cnt_early_inc         (1'b0),
       .cnt_matches_load      (1'b0),
@@ -174,7 +175,7 @@ module tb_regs_header;
     apb(1'b0, addr, 32'd0, 4'h0, value, err);
   endtask
 
-  logic [15:0] holes[] = '{16'h002C, 16'h003C, 16'h0060, 16'h00FC, 16'h017C, 16'h01FC, 16'h0228,
+  logic [15:0] holes[] = '{16'h002C, 16'h003C, 16'h0060, 16'h00FC, 16'h017C, 16'h01FC, 16'h022C,
                            16'h023C, 16'h0270, 16'h0FFC, 16'h1800, 16'hFFFC};
 
   initial begin

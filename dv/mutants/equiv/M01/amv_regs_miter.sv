@@ -27,6 +27,7 @@ module amv_regs_miter (
     cnt_scene_cut_inc,
     cnt_out_discard_inc,
     cnt_underrun_inc,
+    cnt_out_wait_inc,
     cnt_late_inc,
     cnt_early_inc,
     cnt_matches_load,
@@ -73,6 +74,7 @@ module amv_regs_miter (
   input wire cnt_scene_cut_inc;
   input wire cnt_out_discard_inc;
   input wire cnt_underrun_inc;
+  input wire cnt_out_wait_inc;
   input wire cnt_late_inc;
   input wire cnt_early_inc;
   input wire cnt_matches_load;
