@@ -304,6 +304,12 @@ module amv_core (
   wire vid_eol;
   wire vid_frame_allow;
   wire vid_slot_sof;
+  // Early end of the input frame, read by the inline render once it is integrated
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire vid_frame_abort;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ana_vid_ready;
+  wire render_vid_ready;
 
   // Synchronize reset releases
   amv_reset_sync u_core_reset (
@@ -637,13 +643,21 @@ module amv_core (
     end
   endgenerate
 
-  assign vid_frame_allow = 1'b1;
+  // Analysis stream consumer of the inline build
+  assign ana_vid_ready = 1'b1;
+
+  // Render stream consumer and panel output of the inline build
+  assign render_vid_ready = 1'b1;
   assign render_out_wait = 1'b0;
-  assign vid_ready = 1'b1;
   assign out_valid = 1'b0;
   assign out_data = {AMV_VID_DATA_W{1'b0}};
   assign out_sof = 1'b0;
   assign out_eol = 1'b0;
+
+  // Broadcast the frame stream to analysis and render
+  assign vid_frame_allow = 1'b1;
+  assign vid_ready = ana_vid_ready & render_vid_ready;
+  assign vid_frame_abort = 1'b0;
 
   // Inline video input, and the frame progress and settings that pace the panel output
   generate
