@@ -28,7 +28,7 @@ module amv_qft_stripe (
   localparam integer OWN_DEPTH = 18 * 512;
   localparam [10:0] FLUSH_EXTRA = 11'd45;
   localparam [5:0] STRIPE_LAST = 6'd31;
-  localparam integer S_LATENCY = 6;
+  localparam integer S_LATENCY = 7;
   localparam integer PN_LATENCY = 18;
 
   localparam [1:0] LENGTH_512 = 2'd0;
@@ -310,6 +310,37 @@ module amv_qft_stripe (
     f_zero_s1    <= feed_zero_row || !feed_keep;
   end
 
+  // Stage 2: register the read data. A large wrapper delivers its word late
+  // in the cycle, which leaves no room for the pixel arithmetic or a squarer.
+  reg              f_valid_s2;
+  reg              f_keep_s2;
+  reg              f_channel_s2;
+  reg              f_zero_s2;
+  reg              f_sobel_s2;
+  reg [      31:0] ring_data_s2;
+  reg [WORD_W-1:0] sb_data0_s2;
+  reg [WORD_W-1:0] sb_data1_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_valid_s2 <= 1'b0;
+      f_keep_s2  <= 1'b0;
+      f_sobel_s2 <= 1'b0;
+    end else begin
+      f_valid_s2 <= f_valid_s1;
+      f_keep_s2  <= f_keep_s1;
+      f_sobel_s2 <= f_sobel_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    f_channel_s2 <= f_channel_s1;
+    f_zero_s2    <= f_zero_s1;
+    ring_data_s2 <= ring_rd_data;
+    sb_data0_s2  <= sb_rd_data0;
+    sb_data1_s2  <= sb_rd_data1;
+  end
+
   // Quaternion channels of a pixel
   wire        [       7:0] pix_r;
   wire        [       7:0] pix_g;
@@ -320,9 +351,9 @@ module amv_qft_stripe (
   wire signed [DATA_W-1:0] chan1_re;
   wire signed [DATA_W-1:0] chan1_im;
 
-  assign pix_r = ring_rd_data[23:16];
-  assign pix_g = ring_rd_data[15:8];
-  assign pix_b = ring_rd_data[7:0];
+  assign pix_r = ring_data_s2[23:16];
+  assign pix_g = ring_data_s2[15:8];
+  assign pix_b = ring_data_s2[7:0];
   assign red_green = $signed({2'b00, pix_r}) - $signed({2'b00, pix_g});
   assign red_green_abs = red_green[9] ? -red_green[8:0] : red_green[8:0];
   assign chan0_im = 9 * red_green;
@@ -343,35 +374,35 @@ module amv_qft_stripe (
       {14'd0, pix_b}
   ));
 
-  // Stage 2: the point for the core, except in the column inverse run
-  reg                     f_valid_s2;
-  reg                     f_keep_s2;
-  reg signed [DATA_W-1:0] f_re_s2;
-  reg signed [DATA_W-1:0] f_im_s2;
+  // Stage 3: the point for the core, except in the column inverse run
+  reg                     f_valid_s3;
+  reg                     f_keep_s3;
+  reg signed [DATA_W-1:0] f_re_s3;
+  reg signed [DATA_W-1:0] f_im_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      f_valid_s2 <= 1'b0;
-      f_keep_s2  <= 1'b0;
+      f_valid_s3 <= 1'b0;
+      f_keep_s3  <= 1'b0;
     end else begin
-      f_valid_s2 <= f_valid_s1 && (run != RUN_COLS_INV);
-      f_keep_s2  <= f_keep_s1;
+      f_valid_s3 <= f_valid_s2 && (run != RUN_COLS_INV);
+      f_keep_s3  <= f_keep_s2;
     end
   end
 
   always @(posedge clk) begin
-    if (f_zero_s1) begin
-      f_re_s2 <= {DATA_W{1'b0}};
-      f_im_s2 <= {DATA_W{1'b0}};
+    if (f_zero_s2) begin
+      f_re_s3 <= {DATA_W{1'b0}};
+      f_im_s3 <= {DATA_W{1'b0}};
     end else if (run == RUN_ROWS) begin
-      f_re_s2 <= f_channel_s1 ? chan1_re : {DATA_W{1'b0}};
-      f_im_s2 <= f_channel_s1 ? chan1_im : chan0_im;
-    end else if (f_channel_s1) begin
-      f_re_s2 <= sb_rd_data1[WORD_W-1:DATA_W];
-      f_im_s2 <= sb_rd_data1[DATA_W-1:0];
+      f_re_s3 <= f_channel_s2 ? chan1_re : {DATA_W{1'b0}};
+      f_im_s3 <= f_channel_s2 ? chan1_im : chan0_im;
+    end else if (f_channel_s2) begin
+      f_re_s3 <= sb_data1_s2[WORD_W-1:DATA_W];
+      f_im_s3 <= sb_data1_s2[DATA_W-1:0];
     end else begin
-      f_re_s2 <= sb_rd_data0[WORD_W-1:DATA_W];
-      f_im_s2 <= sb_rd_data0[DATA_W-1:0];
+      f_re_s3 <= sb_data0_s2[WORD_W-1:DATA_W];
+      f_im_s3 <= sb_data0_s2[DATA_W-1:0];
     end
   end
 
@@ -383,19 +414,19 @@ module amv_qft_stripe (
   wire signed [    DATA_W-1:0] pn_b1;
   reg         [PN_LATENCY-1:0] pn_keep_pipe;
   reg         [PN_LATENCY-1:0] pn_channel_pipe;
-  reg                          pn_valid_s2;
-  reg                          pn_keep_s2;
-  reg signed  [    DATA_W-1:0] pn_re_s2;
-  reg signed  [    DATA_W-1:0] pn_im_s2;
+  reg                          pn_valid_s3;
+  reg                          pn_keep_s3;
+  reg signed  [    DATA_W-1:0] pn_re_s3;
+  reg signed  [    DATA_W-1:0] pn_im_s3;
 
   amv_phase_norm u_phase_norm (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (f_valid_s1 && (run == RUN_COLS_INV)),
-      .in_a0    (f_zero_s1 ? {DATA_W{1'b0}} : sb_rd_data0[WORD_W-1:DATA_W]),
-      .in_b0    (f_zero_s1 ? {DATA_W{1'b0}} : sb_rd_data0[DATA_W-1:0]),
-      .in_a1    (f_zero_s1 ? {DATA_W{1'b0}} : sb_rd_data1[WORD_W-1:DATA_W]),
-      .in_b1    (f_zero_s1 ? {DATA_W{1'b0}} : sb_rd_data1[DATA_W-1:0]),
+      .in_valid (f_valid_s2 && (run == RUN_COLS_INV)),
+      .in_a0    (f_zero_s2 ? {DATA_W{1'b0}} : sb_data0_s2[WORD_W-1:DATA_W]),
+      .in_b0    (f_zero_s2 ? {DATA_W{1'b0}} : sb_data0_s2[DATA_W-1:0]),
+      .in_a1    (f_zero_s2 ? {DATA_W{1'b0}} : sb_data1_s2[WORD_W-1:DATA_W]),
+      .in_b1    (f_zero_s2 ? {DATA_W{1'b0}} : sb_data1_s2[DATA_W-1:0]),
       .out_valid(pn_valid),
       .out_a0   (pn_a0),
       .out_b0   (pn_b0),
@@ -406,19 +437,19 @@ module amv_qft_stripe (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pn_keep_pipe <= {PN_LATENCY{1'b0}};
-      pn_valid_s2  <= 1'b0;
-      pn_keep_s2   <= 1'b0;
+      pn_valid_s3  <= 1'b0;
+      pn_keep_s3   <= 1'b0;
     end else begin
-      pn_keep_pipe <= {pn_keep_pipe[PN_LATENCY-2:0], f_keep_s1};
-      pn_valid_s2  <= pn_valid;
-      pn_keep_s2   <= pn_keep_pipe[PN_LATENCY-1];
+      pn_keep_pipe <= {pn_keep_pipe[PN_LATENCY-2:0], f_keep_s2};
+      pn_valid_s3  <= pn_valid;
+      pn_keep_s3   <= pn_keep_pipe[PN_LATENCY-1];
     end
   end
 
   always @(posedge clk) begin
-    pn_channel_pipe <= {pn_channel_pipe[PN_LATENCY-2:0], f_channel_s1};
-    pn_re_s2 <= pn_channel_pipe[PN_LATENCY-1] ? pn_a1 : pn_a0;
-    pn_im_s2 <= pn_channel_pipe[PN_LATENCY-1] ? pn_b1 : pn_b0;
+    pn_channel_pipe <= {pn_channel_pipe[PN_LATENCY-2:0], f_channel_s2};
+    pn_re_s3 <= pn_channel_pipe[PN_LATENCY-1] ? pn_a1 : pn_a0;
+    pn_im_s3 <= pn_channel_pipe[PN_LATENCY-1] ? pn_b1 : pn_b0;
   end
 
   // FFT core, always drained at once
@@ -431,10 +462,10 @@ module amv_qft_stripe (
   wire signed [DATA_W-1:0] fft_out_re;
   wire signed [DATA_W-1:0] fft_out_im;
 
-  assign fft_in_valid = f_valid_s2 || pn_valid_s2;
-  assign fft_in_keep = pn_valid_s2 ? pn_keep_s2 : f_keep_s2;
-  assign fft_in_re = pn_valid_s2 ? pn_re_s2 : f_re_s2;
-  assign fft_in_im = pn_valid_s2 ? pn_im_s2 : f_im_s2;
+  assign fft_in_valid = f_valid_s3 || pn_valid_s3;
+  assign fft_in_keep = pn_valid_s3 ? pn_keep_s3 : f_keep_s3;
+  assign fft_in_re = pn_valid_s3 ? pn_re_s3 : f_re_s3;
+  assign fft_in_im = pn_valid_s3 ? pn_im_s3 : f_im_s3;
 
   amv_fft u_fft (
       .clk        (clk),
@@ -542,6 +573,9 @@ module amv_qft_stripe (
   reg        [ADDR_W-1:0] sq_addr_s1;
   reg signed [DATA_W-1:0] sq_re_s1;
   reg signed [DATA_W-1:0] sq_im_s1;
+  reg        [WORD_W-1:0] x0_data_s2;
+  reg signed [DATA_W-1:0] sq_re_s2;
+  reg signed [DATA_W-1:0] sq_im_s2;
 
   assign x0_write = fft_out_valid && (run == RUN_ROWS_INV) && !out_channel;
   assign x0_read  = fft_out_valid && (run == RUN_ROWS_INV) && out_channel;
@@ -574,21 +608,28 @@ module amv_qft_stripe (
     sq_im_s1   <= fft_out_im;
   end
 
+  // Register channel 0 from its RAM and channel 1 beside it before the squarers
+  always @(posedge clk) begin
+    x0_data_s2 <= x0_data;
+    sq_re_s2   <= sq_re_s1;
+    sq_im_s2   <= sq_im_s1;
+  end
+
   // Squared magnitude of both channels, shifted by 32 - n
   wire signed [WORD_W-1:0] square[0:3];
   wire signed [DATA_W-1:0] square_in[0:3];
   reg [S_LATENCY-2:0] sq_valid_pipe;
   reg [ADDR_W-1:0] sq_addr_pipe[0:S_LATENCY-2];
-  reg [WORD_W-1:0] sq_pair_lo_s4;
-  reg [WORD_W-1:0] sq_pair_hi_s4;
-  reg [WORD_W:0] sq_total_s5;
-  reg [SAL_W-1:0] sal_s6;
+  reg [WORD_W-1:0] sq_pair_lo_s5;
+  reg [WORD_W-1:0] sq_pair_hi_s5;
+  reg [WORD_W:0] sq_total_s6;
+  reg [SAL_W-1:0] sal_s7;
   wire [WORD_W:0] sq_shifted;
 
-  assign square_in[0] = x0_data[WORD_W-1:DATA_W];
-  assign square_in[1] = x0_data[DATA_W-1:0];
-  assign square_in[2] = sq_re_s1;
-  assign square_in[3] = sq_im_s1;
+  assign square_in[0] = x0_data_s2[WORD_W-1:DATA_W];
+  assign square_in[1] = x0_data_s2[DATA_W-1:0];
+  assign square_in[2] = sq_re_s2;
+  assign square_in[3] = sq_im_s2;
 
   genvar p;
   generate
@@ -620,13 +661,13 @@ module amv_qft_stripe (
     for (i = 1; i < S_LATENCY - 1; i = i + 1) begin
       sq_addr_pipe[i] <= sq_addr_pipe[i-1];
     end
-    sq_pair_lo_s4 <= square[0] + square[1];
-    sq_pair_hi_s4 <= square[2] + square[3];
-    sq_total_s5   <= {1'b0, sq_pair_lo_s4} + {1'b0, sq_pair_hi_s4};
-    sal_s6        <= (|sq_shifted[WORD_W:SAL_W]) ? {SAL_W{1'b1}} : sq_shifted[SAL_W-1:0];
+    sq_pair_lo_s5 <= square[0] + square[1];
+    sq_pair_hi_s5 <= square[2] + square[3];
+    sq_total_s6   <= {1'b0, sq_pair_lo_s5} + {1'b0, sq_pair_hi_s5};
+    sal_s7        <= (|sq_shifted[WORD_W:SAL_W]) ? {SAL_W{1'b1}} : sq_shifted[SAL_W-1:0];
   end
 
-  assign sq_shifted = cfg_small ? sq_total_s5 >> 20 : sq_total_s5 >> 18;
+  assign sq_shifted = cfg_small ? sq_total_s6 >> 20 : sq_total_s6 >> 18;
   assign s_idle = !sq_valid_s1 && !(|sq_valid_pipe);
 
   // Saliency of the own rows, single buffered behind the readout
@@ -645,7 +686,7 @@ module amv_qft_stripe (
       .clk    (clk),
       .wr_en  (sq_valid_pipe[S_LATENCY-2]),
       .wr_addr(sal_wr_addr),
-      .wr_data(sal_s6),
+      .wr_data(sal_s7),
       .rd_en  (ro_read),
       .rd_addr(ro_addr),
       .rd_data(ro_sal)
@@ -665,9 +706,9 @@ module amv_qft_stripe (
       .rst_n      (rst_n),
       .sobel_clear(rs_state == RS_CLEAR),
       .sobel_width(cfg_small ? 10'd256 : 10'd512),
-      .in_valid   (f_sobel_s1),
+      .in_valid   (f_sobel_s2),
       .in_ready   (sobel_in_ready),
-      .in_luma    (ring_rd_data[31:24]),
+      .in_luma    (ring_data_s2[31:24]),
       .out_valid  (sobel_out_valid),
       .out_ready  (1'b1),
       .out_edge   (sobel_edge)
