@@ -49,13 +49,34 @@ module amv_ram_1r1w #(
     end
   endfunction
 
+  // Placed footprint with a 2 um halo on every side, in units of 0.01 um2
+  function integer macro_footprint;
+    input integer kind;
+    begin
+      case (kind)
+        0: macro_footprint = 20966;
+        1: macro_footprint = 39552;
+        default: macro_footprint = 46474;
+      endcase
+    end
+  endfunction
+
+  function integer tiles;
+    input integer kind;
+    input integer width;
+    input integer depth;
+    begin
+      tiles = ((depth + macro_depth(kind) - 1) / macro_depth(kind)) *
+          ((width + macro_width(kind) - 1) / macro_width(kind));
+    end
+  endfunction
+
   function integer tiling_area;
     input integer kind;
     input integer width;
     input integer depth;
     begin
-      tiling_area = ((depth + macro_depth(kind) - 1) / macro_depth(kind)) *
-          ((width + macro_width(kind) - 1) / macro_width(kind)) * macro_area(kind);
+      tiling_area = tiles(kind, width, depth) * macro_area(kind);
     end
   endfunction
 
@@ -84,16 +105,29 @@ module amv_ram_1r1w #(
     end
   endfunction
 
+  localparam integer SMALLEST_KIND = best_kind(WIDTH, DEPTH);
+
 `ifdef SYNTHESIS
+  // Arrays from 1,024 bits up go to macros where the placed tiling is smaller
+  // than flops. A flop bit with its share of the read mux takes about 0.53 um2.
   localparam integer FLOP_BITS_MAX = 4096;
-  localparam integer USE_MACROS = (WIDTH * DEPTH > FLOP_BITS_MAX) ? 1 : 0;
+  localparam integer MACRO_BITS_MIN = 1024;
+  localparam integer FLOP_BIT_AREA = 53;
+  localparam integer BITS = WIDTH * DEPTH;
+  localparam integer TILING_FOOTPRINT = tiles(
+      SMALLEST_KIND, WIDTH, DEPTH
+  ) * macro_footprint(
+      SMALLEST_KIND
+  );
+  localparam integer USE_MACROS = ((BITS > FLOP_BITS_MAX) ||
+      ((BITS >= MACRO_BITS_MIN) && (TILING_FOOTPRINT < BITS * FLOP_BIT_AREA))) ? 1 : 0;
 `else
   localparam integer USE_MACROS = 0;
 `endif
 
   generate
     if (USE_MACROS != 0) begin : g_macro
-      localparam integer KIND = best_kind(WIDTH, DEPTH);
+      localparam integer KIND = SMALLEST_KIND;
       localparam integer MACRO_DEPTH = macro_depth(KIND);
       localparam integer MACRO_WIDTH = macro_width(KIND);
       localparam integer MACRO_ADDR_W = bits_for(MACRO_DEPTH);
@@ -217,12 +251,23 @@ module amv_ram_1r1w #(
 
       assign rd_data = bank_word;
     end else begin : g_flop
-      reg [WIDTH-1:0] mem[0:DEPTH-1];
-      reg [WIDTH-1:0] rd_data_q;
+      reg  [WIDTH-1:0] mem       [0:DEPTH-1];
+      reg  [WIDTH-1:0] rd_data_q;
+      wire             wr_inside;
+      wire             rd_inside;
+
+      // Ignore addresses past the last word, which a depth other than 2^n leaves
+      if (DEPTH < (1 << ADDR_W)) begin : g_partial
+        assign wr_inside = (wr_addr < DEPTH[ADDR_W-1:0]);
+        assign rd_inside = (rd_addr < DEPTH[ADDR_W-1:0]);
+      end else begin : g_whole
+        assign wr_inside = 1'b1;
+        assign rd_inside = 1'b1;
+      end
 
       // Write port
       always @(posedge clk) begin
-        if (wr_en) begin
+        if (wr_en && wr_inside) begin
           mem[wr_addr] <= wr_data;
         end
       end
@@ -230,7 +275,7 @@ module amv_ram_1r1w #(
       // Read port, old data on a same-address write
       always @(posedge clk) begin
         if (rd_en) begin
-          rd_data_q <= mem[rd_addr];
+          rd_data_q <= rd_inside ? mem[rd_addr] : {WIDTH{1'b0}};
         end
       end
 

@@ -222,16 +222,26 @@ module amv_ram_1rw #(
 
       assign rd_data = bank_word;
     end else begin : g_flop
-      reg [WIDTH-1:0] mem[0:DEPTH-1];
-      reg [WIDTH-1:0] rd_data_q;
+      reg  [WIDTH-1:0] mem         [0:DEPTH-1];
+      reg  [WIDTH-1:0] rd_data_q;
+      wire             addr_inside;
+
+      // Ignore addresses past the last word, which a depth other than 2^n leaves
+      if (DEPTH < (1 << ADDR_W)) begin : g_partial
+        assign addr_inside = (addr < DEPTH[ADDR_W-1:0]);
+      end else begin : g_whole
+        assign addr_inside = 1'b1;
+      end
 
       // Read data holds through a write
       always @(posedge clk) begin
         if (en) begin
           if (wr_en) begin
-            mem[addr] <= wr_data;
+            if (addr_inside) begin
+              mem[addr] <= wr_data;
+            end
           end else begin
-            rd_data_q <= mem[addr];
+            rd_data_q <= addr_inside ? mem[addr] : {WIDTH{1'b0}};
           end
         end
       end

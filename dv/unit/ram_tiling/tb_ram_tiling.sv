@@ -242,7 +242,7 @@ endmodule
 module tb_ram_tiling;
 
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam int LANES = 12;
+  localparam int LANES = 15;
 
   logic             clk = 1'b0;
   logic             start = 1'b0;
@@ -333,13 +333,56 @@ module tb_ram_tiling;
       .DEPTH (64),
       .ADDR_W(6),
       .SEED  (16)
-  ) u_flop2 (
+  ) u_small64 (
       .clk          (clk),
       .start        (start),
       .random_cycles(random_cycles),
       .done         (done[5]),
       .errors       (errors[5]),
       .checks       (checks[5])
+  );
+
+  // Small arrays: a lane bank in one macro, and two that stay in flops
+  ram_1r1w_lane #(
+      .WIDTH (32),
+      .DEPTH (112),
+      .ADDR_W(7),
+      .SEED  (17)
+  ) u_lane_bank (
+      .clk          (clk),
+      .start        (start),
+      .random_cycles(random_cycles),
+      .done         (done[12]),
+      .errors       (errors[12]),
+      .checks       (checks[12])
+  );
+
+  ram_1r1w_lane #(
+      .WIDTH (256),
+      .DEPTH (8),
+      .ADDR_W(3),
+      .SEED  (18)
+  ) u_wide8 (
+      .clk          (clk),
+      .start        (start),
+      .random_cycles(random_cycles),
+      .done         (done[13]),
+      .errors       (errors[13]),
+      .checks       (checks[13])
+  );
+
+  ram_1r1w_lane #(
+      .WIDTH (36),
+      .DEPTH (12),
+      .ADDR_W(4),
+      .SEED  (19)
+  ) u_flop12 (
+      .clk          (clk),
+      .start        (start),
+      .random_cycles(random_cycles),
+      .done         (done[14]),
+      .errors       (errors[14]),
+      .checks       (checks[14])
   );
 
   // Single-port tilings
@@ -456,6 +499,10 @@ module tb_ram_tiling;
                 u_window.u_dut.g_macro.COLUMNS, 2, 270, 1);
     check_shape("1r1w 100x64", u_mid.u_dut.g_macro.KIND, u_mid.u_dut.g_macro.ROWS,
                 u_mid.u_dut.g_macro.COLUMNS, 1, 1, 2);
+    check_shape("1r1w 64x64", u_small64.u_dut.g_macro.KIND, u_small64.u_dut.g_macro.ROWS,
+                u_small64.u_dut.g_macro.COLUMNS, 1, 1, 1);
+    check_shape("1r1w 32x112", u_lane_bank.u_dut.g_macro.KIND, u_lane_bank.u_dut.g_macro.ROWS,
+                u_lane_bank.u_dut.g_macro.COLUMNS, 2, 1, 1);
     check_shape("1rw 32x1024", u_stack.u_dut.g_macro.KIND, u_stack.u_dut.g_macro.ROWS,
                 u_stack.u_dut.g_macro.COLUMNS, 2, 4, 1);
     check_shape("1rw 39x3000", u_long.u_dut.g_macro.KIND, u_long.u_dut.g_macro.ROWS,
@@ -466,7 +513,8 @@ module tb_ram_tiling;
                 u_short.u_dut.g_macro.COLUMNS, 1, 1, 1);
     check_shape("1rw 50x100", u_grid.u_dut.g_macro.KIND, u_grid.u_dut.g_macro.ROWS,
                 u_grid.u_dut.g_macro.COLUMNS, 0, 2, 2);
-    $display("4096-bit arrays stay in flops: %0d and %0d words", $size(u_flop2.u_dut.g_flop.mem),
+    $display("flop arrays: 1r1w 256x8 %0d words, 1r1w 36x12 %0d words, 1rw 16x256 %0d words",
+             $size(u_wide8.u_dut.g_flop.mem), $size(u_flop12.u_dut.g_flop.mem),
              $size(u_flop1.u_dut.g_flop.mem));
 `else
     $display("behavioural models only, no macros");
