@@ -1,7 +1,8 @@
 // Fused scalar product with partial-carry-save adder tree
 module amv_pcs_dot #(
     parameter integer LANES = 112,
-    parameter integer SEG_W = 12,
+    // Segments of eight bits keep two tree levels of carries inside one stage
+    parameter integer SEG_W = 8,
     parameter integer TAG_W = 1
 ) (
     input  wire                  clk,
