@@ -60,6 +60,9 @@ module amv_ldlt_engine (
   // because the reciprocal is only needed at the multiply behind the sum
   localparam integer RECIP_LAT = 22;
   localparam integer WAIT_W = 5;
+  localparam integer ROW_SLOTS = 1 << ADDR_W;
+  localparam integer READ_GROUP = 16;
+  localparam integer READ_GROUPS = (LANES + READ_GROUP - 1) / READ_GROUP;
 
   localparam [1:0] KIND_D = 2'd0;
   localparam [1:0] KIND_Z = 2'd1;
@@ -101,8 +104,8 @@ module amv_ldlt_engine (
   reg  [ AMV_ASM_COL_W-1:0] next_vertex;
   reg                      next_valid;
 
-  // Scoreboard
-  reg  [      LANES-1:0] row_pending;
+  // Scoreboard, one bit for every row index; rows from LANES up are never set
+  reg  [  ROW_SLOTS-1:0] row_pending;
   reg                    d_pending;
   reg                    z_pending;
   reg                    w_pending;
@@ -114,7 +117,6 @@ module amv_ldlt_engine (
   // Issue stage and operand stage
   reg                    e0_valid;
   reg  [            1:0] e0_kind;
-  reg  [     ADDR_W-1:0] e0_read_row;
   reg  [     ADDR_W-1:0] e0_base;
   reg  [    LIMIT_W-1:0] e0_limit;
   reg                    e0_w_parity;
@@ -124,6 +126,12 @@ module amv_ldlt_engine (
   reg                    e1_terms_en;
   reg  [             31:0] e1_addend;
   reg  [      TAG_W-1:0] e1_tag;
+
+  // Keep the read enable and row copies apart, one for every group of lane
+  // banks. Synthesis would otherwise join them and drive all banks from one flop.
+  (* keep *) reg [       READ_GROUPS-1:0] e0_read_en;
+  (* keep *) reg [READ_GROUPS*ADDR_W-1:0] e0_read_rows;
+  wire           [            ADDR_W-1:0] read_row_next;
 
   // Issue decision
   wire                   r_ok;
@@ -419,7 +427,7 @@ module amv_ldlt_engine (
   // Scoreboard
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_pending <= {LANES{1'b0}};
+      row_pending <= {ROW_SLOTS{1'b0}};
       d_pending <= 1'b0;
       z_pending <= 1'b0;
       w_pending <= 1'b0;
@@ -467,15 +475,22 @@ module amv_ldlt_engine (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e0_valid <= 1'b0;
+      e0_read_en <= {READ_GROUPS{1'b0}};
     end else begin
       e0_valid <= issue_any;
+      e0_read_en <= {READ_GROUPS{issue_any}};
     end
+  end
+
+  assign read_row_next = (issue_w || issue_d) ? column_mod_next : issue_z ? column_mod : l_row;
+
+  always @(posedge clk) begin
+    e0_read_rows <= {READ_GROUPS{read_row_next}};
   end
 
   always @(posedge clk) begin
     if (issue_w) begin
       e0_kind <= KIND_W;
-      e0_read_row <= column_mod_next;
       e0_base <= column_mod;
       e0_limit <= limit_next;
       e0_w_parity <= ~column[0];
@@ -483,7 +498,6 @@ module amv_ldlt_engine (
       e0_tag <= {column, out_left == 1, band, band_row, column_mod, column[0], w_has_l, KIND_W};
     end else if (issue_d) begin
       e0_kind <= KIND_D;
-      e0_read_row <= column_mod_next;
       e0_base <= column_mod;
       e0_limit <= limit_next;
       e0_w_parity <= ~column[0];
@@ -492,7 +506,6 @@ module amv_ldlt_engine (
                  1'b0, KIND_D};
     end else if (issue_z) begin
       e0_kind <= KIND_Z;
-      e0_read_row <= column_mod;
       e0_base <= column_mod_prev;
       e0_limit <= limit_current;
       e0_w_parity <= column[0];
@@ -501,7 +514,6 @@ module amv_ldlt_engine (
                  KIND_Z};
     end else begin
       e0_kind <= KIND_L;
-      e0_read_row <= l_row;
       e0_base <= column_mod_prev;
       e0_limit <= limit_l;
       e0_w_parity <= column[0];
@@ -513,12 +525,13 @@ module amv_ldlt_engine (
 
   amv_ldlt_lanes #(
       .LANES (LANES),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .GROUP (READ_GROUP)
   ) u_lanes (
       .clk        (clk),
       .rst_n      (rst_n),
-      .rd_en      (e0_valid),
-      .rd_row     (e0_read_row),
+      .rd_en      (e0_read_en),
+      .rd_row     (e0_read_rows),
       .rd_base    (e0_base),
       .rd_limit   (e0_limit),
       .rd_kind    (e0_kind),

@@ -1,13 +1,15 @@
 // LDLT engine lane banks and operands
 module amv_ldlt_lanes #(
     parameter integer LANES = 112,
-    parameter integer ADDR_W = 7
+    parameter integer ADDR_W = 7,
+    parameter integer GROUP = 16,
+    parameter integer GROUPS = (LANES + GROUP - 1) / GROUP
 ) (
     input  wire                clk,
     input  wire                rst_n,
-    // operand read, issue stage
-    input  wire                rd_en,
-    input  wire [  ADDR_W-1:0] rd_row,
+    // operand read, issue stage, with an enable and row copy for every group of lanes
+    input  wire [  GROUPS-1:0] rd_en,
+    input  wire [GROUPS*ADDR_W-1:0] rd_row,
     input  wire [  ADDR_W-1:0] rd_base,
     input  wire [    ADDR_W:0] rd_limit,
     input  wire [         1:0] rd_kind,
@@ -48,7 +50,7 @@ module amv_ldlt_lanes #(
     if (!rst_n) begin
       kind_s1 <= KIND_D;
       parity_s1 <= 1'b0;
-    end else if (rd_en) begin
+    end else if (rd_en[0]) begin
       kind_s1 <= rd_kind;
       parity_s1 <= rd_parity;
     end
@@ -57,6 +59,7 @@ module amv_ldlt_lanes #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       localparam [ADDR_W-1:0] LANE_INDEX = lane;
+      localparam integer LANE_GROUP = lane / GROUP;
 
       reg  [31:0] d_word;
       reg  [31:0] z_word;
@@ -78,8 +81,8 @@ module amv_ldlt_lanes #(
           .wr_en  (l_wr_en && (l_wr_bank == LANE_INDEX)),
           .wr_addr(l_wr_row),
           .wr_data(l_wr_data),
-          .rd_en  (rd_en),
-          .rd_addr(rd_row),
+          .rd_en  (rd_en[LANE_GROUP]),
+          .rd_addr(rd_row[LANE_GROUP*ADDR_W+:ADDR_W]),
           .rd_data(bank_word)
       );
 
@@ -89,7 +92,7 @@ module amv_ldlt_lanes #(
                       : difference[ADDR_W-1:0];
 
       always @(posedge clk) begin
-        if (rd_en) begin
+        if (rd_en[LANE_GROUP]) begin
           active_s1 <= ({1'b0, distance} < rd_limit);
         end
       end

@@ -132,8 +132,9 @@ module amv_ldlt_engine_miter #(
     u_gold.w_pending == u_mutant.w_pending,
     u_gold.r_wait_even == u_mutant.r_wait_even && u_gold.r_wait_odd == u_mutant.r_wait_odd,
     u_gold.recip_even == u_mutant.recip_even && u_gold.recip_odd == u_mutant.recip_odd,
-    u_gold.e0_valid == u_mutant.e0_valid && u_gold.e0_kind == u_mutant.e0_kind,
-    u_gold.e0_read_row == u_mutant.e0_read_row && u_gold.e0_base == u_mutant.e0_base,
+    u_gold.e0_valid == u_mutant.e0_valid && u_gold.e0_kind == u_mutant.e0_kind
+        && u_gold.e0_read_en == u_mutant.e0_read_en,
+    u_gold.e0_read_rows == u_mutant.e0_read_rows && u_gold.e0_base == u_mutant.e0_base,
     u_gold.e0_limit == u_mutant.e0_limit && u_gold.e0_w_parity == u_mutant.e0_w_parity,
     u_gold.e0_addend == u_mutant.e0_addend && u_gold.e0_tag == u_mutant.e0_tag,
     u_gold.e1_valid == u_mutant.e1_valid && u_gold.e1_terms_en == u_mutant.e1_terms_en,
@@ -166,12 +167,14 @@ endmodule
 // Datapath units of both copies read one set of free outputs
 module amv_ldlt_lanes #(
     parameter integer LANES = 112,
-    parameter integer ADDR_W = 7
+    parameter integer ADDR_W = 7,
+    parameter integer GROUP = 16,
+    parameter integer GROUPS = (LANES + GROUP - 1) / GROUP
 ) (
     input  wire                clk,
     input  wire                rst_n,
-    input  wire                rd_en,
-    input  wire [  ADDR_W-1:0] rd_row,
+    input  wire [  GROUPS-1:0] rd_en,
+    input  wire [GROUPS*ADDR_W-1:0] rd_row,
     input  wire [  ADDR_W-1:0] rd_base,
     input  wire [    ADDR_W:0] rd_limit,
     input  wire [         1:0] rd_kind,
