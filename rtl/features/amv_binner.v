@@ -166,6 +166,7 @@ module amv_binner (
   reg [AMV_BIN_W-1:0] word_s7;
   reg [AMV_BIN_W-1:0] word_s8;
   reg [MAX_COLS-1:0] win_held[0:WINDOW_ROWS-1];
+  wire [(1 << COL_W)-1:0] held_row_s5;
   wire [AMV_BIN_W-1:0] win_rd_data;
   reg [AMV_BIN_W-1:0] old_s6;
   reg [AMV_BIN_W-1:0] merged_s6;
@@ -399,13 +400,16 @@ module amv_binner (
     end
   end
 
+  // Pad the held row to every column index so that no read passes its end
+  assign held_row_s5 = {{((1 << COL_W) - MAX_COLS) {1'b0}}, win_held[slot_s5]};
+
   always @(posedge clk) begin
     slot_s6 <= slot_s5;
     col_s6 <= col_s5;
     win_addr_s6 <= win_addr_s5;
     entry_s6 <= entry_s5;
     vertex_s6 <= vertex_s5;
-    held_s6 <= win_held[slot_s5][col_s5];
+    held_s6 <= held_row_s5[col_s5];
   end
 
   // Merge: take the newest copy of the bin and insert the match by rank
