@@ -21,8 +21,8 @@ module amv_phase_norm (
   localparam integer G_W = 18;
   localparam integer SEED_W = 17;
   localparam integer PROD_W = DATA_W + SEED_W + 1;
-  localparam integer LATENCY = 18;
-  localparam integer PART_DELAY = 14;
+  localparam integer LATENCY = 19;
+  localparam integer PART_DELAY = 15;
 
   integer i;
 
@@ -206,22 +206,30 @@ module amv_phase_norm (
   );
 
   // Carry e and the zero flag to the final shift
-  reg [EXP_W-1:0] exp_pipe[0:9];
-  reg [9:0] zero_pipe;
+  reg [EXP_W-1:0] exp_pipe[0:10];
+  reg [10:0] zero_pipe;
 
   always @(posedge clk) begin
     exp_pipe[0] <= exp_s6;
-    for (i = 1; i < 10; i = i + 1) begin
+    for (i = 1; i < 11; i = i + 1) begin
       exp_pipe[i] <= exp_pipe[i-1];
     end
-    zero_pipe <= {zero_pipe[8:0], zero_s6};
+    zero_pipe <= {zero_pipe[9:0], zero_s6};
   end
 
-  // Scale each part by y1
+  // Scale each part by y1. Each multiplier takes its own register copy of y1,
+  // because one register driving all four left no room for the partial products.
   wire [SEED_W-1:0] recip_s14;
+  (* keep *) reg [SEED_W-1:0] recip_s15[0:3];
   wire signed [PROD_W-1:0] scaled[0:3];
 
   assign recip_s14 = seed_times_w[SEED_W+16:17];
+
+  always @(posedge clk) begin
+    for (i = 0; i < 4; i = i + 1) begin
+      recip_s15[i] <= recip_s14;
+    end
+  end
 
   generate
     for (p = 0; p < 4; p = p + 1) begin : g_scale
@@ -233,55 +241,55 @@ module amv_phase_norm (
           .clk    (clk),
           .en     (1'b1),
           .a      (part_pipe[PART_DELAY-1][p]),
-          .b      ({1'b0, recip_s14}),
+          .b      ({1'b0, recip_s15[p]}),
           .product(scaled[p])
       );
     end
   endgenerate
 
   // Add the rounding bit, then shift by 4 - e
-  wire [EXP_W-1:0] exp_s16;
-  wire zero_s16;
-  wire [EXP_W-1:0] down_s16;
+  wire [EXP_W-1:0] exp_s17;
+  wire zero_s17;
+  wire [EXP_W-1:0] down_s17;
   reg [PROD_W-1:0] round_bit;
-  reg signed [PROD_W-1:0] rounded_s17[0:3];
-  reg [EXP_W-1:0] down_s17;
-  reg [2:0] up_s17;
-  reg zero_s17;
+  reg signed [PROD_W-1:0] rounded_s18[0:3];
+  reg [EXP_W-1:0] down_s18;
+  reg [2:0] up_s18;
+  reg zero_s18;
 
-  assign exp_s16  = exp_pipe[9];
-  assign zero_s16 = zero_pipe[9];
-  assign down_s16 = (exp_s16 > 5'd4) ? exp_s16 - 5'd4 : 5'd0;
+  assign exp_s17  = exp_pipe[10];
+  assign zero_s17 = zero_pipe[10];
+  assign down_s17 = (exp_s17 > 5'd4) ? exp_s17 - 5'd4 : 5'd0;
 
   always @(*) begin
     round_bit = {PROD_W{1'b0}};
-    if (down_s16 != 5'd0) begin
-      round_bit[down_s16-1] = 1'b1;
+    if (down_s17 != 5'd0) begin
+      round_bit[down_s17-1] = 1'b1;
     end
   end
 
   always @(posedge clk) begin
     for (i = 0; i < 4; i = i + 1) begin
-      rounded_s17[i] <= scaled[i] + $signed(round_bit);
+      rounded_s18[i] <= scaled[i] + $signed(round_bit);
     end
-    down_s17 <= down_s16;
-    up_s17   <= (exp_s16 <= 5'd4) ? 3'd4 - exp_s16[2:0] : 3'd0;
-    zero_s17 <= zero_s16;
+    down_s18 <= down_s17;
+    up_s18   <= (exp_s17 <= 5'd4) ? 3'd4 - exp_s17[2:0] : 3'd0;
+    zero_s18 <= zero_s17;
   end
 
   wire signed [PROD_W-1:0] shifted[0:3];
 
   generate
     for (p = 0; p < 4; p = p + 1) begin : g_shift
-      assign shifted[p] = (rounded_s17[p] <<< up_s17) >>> down_s17;
+      assign shifted[p] = (rounded_s18[p] <<< up_s18) >>> down_s18;
     end
   endgenerate
 
   always @(posedge clk) begin
-    out_a0 <= zero_s17 ? {DATA_W{1'b0}} : shifted[0][DATA_W-1:0];
-    out_b0 <= zero_s17 ? {DATA_W{1'b0}} : shifted[1][DATA_W-1:0];
-    out_a1 <= zero_s17 ? {DATA_W{1'b0}} : shifted[2][DATA_W-1:0];
-    out_b1 <= zero_s17 ? {DATA_W{1'b0}} : shifted[3][DATA_W-1:0];
+    out_a0 <= zero_s18 ? {DATA_W{1'b0}} : shifted[0][DATA_W-1:0];
+    out_b0 <= zero_s18 ? {DATA_W{1'b0}} : shifted[1][DATA_W-1:0];
+    out_a1 <= zero_s18 ? {DATA_W{1'b0}} : shifted[2][DATA_W-1:0];
+    out_b1 <= zero_s18 ? {DATA_W{1'b0}} : shifted[3][DATA_W-1:0];
   end
 
   wire unused_products;

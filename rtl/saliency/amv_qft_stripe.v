@@ -29,7 +29,7 @@ module amv_qft_stripe (
   localparam [10:0] FLUSH_EXTRA = 11'd45;
   localparam [5:0] STRIPE_LAST = 6'd31;
   localparam integer S_LATENCY = 7;
-  localparam integer PN_LATENCY = 18;
+  localparam integer PN_LATENCY = 19;
 
   localparam [1:0] LENGTH_512 = 2'd0;
   localparam [1:0] LENGTH_256 = 2'd1;
