@@ -10,7 +10,7 @@ include tools/tools.mk
 BUILDS := $(basename $(notdir $(wildcard rtl/amv_*_top.f)))
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
-.PHONY: all ci microcode mutants synth formal coverage lint lint-verilator lint-slang elab test model-test tools-check list-tests
+.PHONY: all ci microcode mutants synth synth-module formal coverage lint lint-verilator lint-slang elab test model-test tools-check list-tests
 
 all: lint elab test
 
@@ -109,6 +109,15 @@ synth: tools-check
 	  mkdir -p $(BUILD)/synth/$$top; \
 	  $(call SYN_RUN,$$top,rtl/$$top.f,$(BUILD)/synth/$$top) || { tail -n 30 $(BUILD)/synth/$$top/synth.log; exit 1; }; \
 	done
+
+# Synthesize and time one module alone at the slow corner, for example make synth-module TOP=amv_qft_stripe
+synth-module: tools-check
+	@test -n "$(TOP)" || { echo "synth-module: set TOP to a module of the memory-to-memory build"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "synth-module: set FLOW_HOME to the OpenROAD flow scripts"; exit 1; }
+	@echo "synth-module: $(TOP)"
+	@mkdir -p $(BUILD)/synth/$(TOP)
+	@$(call SYN_RUN,$(TOP),rtl/amv_m2m_top.f,$(BUILD)/synth/$(TOP)) \
+	  || { tail -n 30 $(BUILD)/synth/$(TOP)/synth.log; exit 1; }
 
 # One top-level test of the inline build
 inline-%: tools-check
