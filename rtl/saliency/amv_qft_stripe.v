@@ -337,8 +337,13 @@ module amv_qft_stripe (
     f_channel_s2 <= f_channel_s1;
     f_zero_s2    <= f_zero_s1;
     ring_data_s2 <= ring_rd_data;
-    sb_data0_s2  <= sb_rd_data0;
-    sb_data1_s2  <= sb_rd_data1;
+  end
+
+  // Clear zeroed points as they are taken, so that no select sits in front of
+  // the phase normalization's squarers
+  always @(posedge clk) begin
+    sb_data0_s2 <= f_zero_s1 ? {WORD_W{1'b0}} : sb_rd_data0;
+    sb_data1_s2 <= f_zero_s1 ? {WORD_W{1'b0}} : sb_rd_data1;
   end
 
   // Quaternion channels of a pixel
@@ -423,10 +428,10 @@ module amv_qft_stripe (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (f_valid_s2 && (run == RUN_COLS_INV)),
-      .in_a0    (f_zero_s2 ? {DATA_W{1'b0}} : sb_data0_s2[WORD_W-1:DATA_W]),
-      .in_b0    (f_zero_s2 ? {DATA_W{1'b0}} : sb_data0_s2[DATA_W-1:0]),
-      .in_a1    (f_zero_s2 ? {DATA_W{1'b0}} : sb_data1_s2[WORD_W-1:DATA_W]),
-      .in_b1    (f_zero_s2 ? {DATA_W{1'b0}} : sb_data1_s2[DATA_W-1:0]),
+      .in_a0    (sb_data0_s2[WORD_W-1:DATA_W]),
+      .in_b0    (sb_data0_s2[DATA_W-1:0]),
+      .in_a1    (sb_data1_s2[WORD_W-1:DATA_W]),
+      .in_b1    (sb_data1_s2[DATA_W-1:0]),
       .out_valid(pn_valid),
       .out_a0   (pn_a0),
       .out_b0   (pn_b0),
