@@ -24,7 +24,7 @@ Module               Job
 ``amv_saliency``     Unit top: analysis row ring, frame control, map store writes
 ``amv_qft_stripe``   Stripe sequencer, quaternion channels, stripe buffers, squared
                      magnitude, edge stripe and readout
-``amv_phase_norm``   Phase normalization pipeline (18 cycles)
+``amv_phase_norm``   Phase normalization pipeline (19 cycles)
 ``amv_fft``          Pipelined radix-2 single-path delay feedback FFT core
 ``amv_sobel``        3x3 Sobel magnitude on a luma row stream
 ``amv_box_filter``   9-tap separable box filter on an extended row stream (one a view)
@@ -164,7 +164,10 @@ Run    Direction           Length  Halving  Input and output
 Each run processes channel 0 and then channel 1 of a row or column before the
 next one. The stripe buffer holds one complex word (44 bits) per channel and
 point, AW x SL x 2 channels, in two ``amv_ram_1r1w`` (16384 x 44 at most).
-Every run writes its results in place.
+Every run writes its results in place. The words read from the stripe buffers,
+the row ring and the buffer that holds channel 0 of the row inverse run are
+registered before any arithmetic, because a large RAM wrapper delivers its word
+late in the cycle (``doc/synthesis.rst``, Memories).
 
 Phase normalization
 -------------------
@@ -344,8 +347,8 @@ budget. The unit test measures these figures:
 ==========  ================  =================
 Image       Cycles a stripe   Cycles a frame
 ==========  ================  =================
-512 x 288   109,852           3,549,776
-256 x 144   28,412            918,394
+512 x 288   109,858           3,549,968
+256 x 144   28,418            919,275
 ==========  ================  =================
 
 The frame figures include the last readout, box filter and sampler, with the

@@ -42,7 +42,7 @@ Each lane multiplies its operands exactly, aligns the 48-bit product to the
 accumulator (LSB 2^-48) with one right shift, truncates the magnitude and then
 applies the sign as a one's complement plus a carry into the lowest segment.
 The addend is one more leaf. The leaves enter a binary tree of
-partial-carry-save adders with 12-bit segments, each of which keeps a two-bit
+partial-carry-save adders with 8-bit segments, each of which keeps a two-bit
 carry for the segment above, and the tree is registered after every second
 level. Two stages then resolve the saved carries with a carry prefix over the
 segments, and ``amv_fp_pack`` normalizes the 96-bit sum. The sum is exact, so
@@ -101,7 +101,9 @@ Column k of L lives in bank ``k mod 112`` at address ``row mod 112``, and each
 lane keeps its own D_k and z_k and two w_k, one per column parity. A lane takes
 part in an op when its column lies in the op's window, and an idle lane reads
 as zero through its zero bit. The exact sum makes the lane order irrelevant, so
-no rotation of the banks is needed.
+no rotation of the banks is needed. Each bank is one register-file macro behind
+the RAM wrapper, and the issue stage keeps a separate copy of the read enable
+and read row for every group of 16 banks, so that no register drives all 112.
 
 Scoreboard
 ~~~~~~~~~~
@@ -113,8 +115,9 @@ An op issues only when every operand it reads has been written back:
 * z_c waits for z_{c-1};
 * every op of column c waits until 22 cycles after D_c issued.
 
-Results return in issue order, so one pending bit per row (112 rows) and one
-bit each for D, z and W are enough. A column may start only when one of four
+Results return in issue order, so one pending bit per row and one bit each
+for D, z and W are enough. The row bits cover every 7-bit row index, and those
+from 112 up are never set. A column may start only when one of four
 record slots is free, which is how output backpressure reaches the issue.
 
 Measured rate

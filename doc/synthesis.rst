@@ -3,8 +3,9 @@ Synthesis and timing
 
 Both shipped builds are synthesized at full size at the ASAP7 slow corner and
 timed against the core clock (1667 ps) and, in the inline build, the panel clock
-(1684 ps). Memories over 4,096 bits become tilings of the platform's memory
-macros inside the RAM wrappers, and smaller ones become flops. The commands and
+(1684 ps). Memories over 4,096 bits, and two-port memories from 1,024 bits
+whose macros take less area than flops, become tilings of the platform's memory
+macros inside the RAM wrappers. Other memories become flops. The commands and
 the tool that runs each step are described in ``tools/README.rst``.
 
 Running synthesis
@@ -34,6 +35,14 @@ The slacks before repair leave high fan-out nets unbuffered, so they are far
 more pessimistic than the estimate and serve only to find a path. The figures
 below are the estimate after repair.
 
+To check a change to one unit, run ``make synth-module TOP=<module>``. It
+synthesizes that module alone with the same script, constraints and libraries,
+using the memory-to-memory file list, and writes the same files to
+``build/synth/<module>/``. A module of the solver or saliency unit takes 20 s to
+5 minutes and up to 1.5 GB. Note that the module's own ports then carry the port
+budgets of the constraints (667 ps outside the block), so a path from an input
+port is more pessimistic than it is inside the build.
+
 Memories
 --------
 
@@ -61,6 +70,29 @@ the wrapper holds at all ones. The fakeram7 macros have one port and no mask.
 The macros have Liberty timing at one corner only (218 ps from clock to read
 data, 50 ps setup), which is used at the slow corner as well.
 
+A two-port array of 1,024 to 4,096 bits is built from register files too when
+that tiling, with a placement halo of 2 um on every side, takes less area than
+flops. The wrapper counts 0.53 um2 for each flop bit with its share of the read
+multiplexer, which is what a 112 x 32 lane bank took as flops. Smaller arrays,
+and single-port arrays up to 4,096 bits, stay in flops. The rule moves these
+arrays of the design into macros:
+
+================================  =======  ========  ============================
+Array                             Words    Bits      Macros each
+================================  =======  ========  ============================
+LDLT lane bank (224)              112      32        1 fakeregfile_128x64
+LDLT record RAM (16)              56       32        2 fakeregfile_32x46
+Grid sampler row table (2)        128      18        1 fakeregfile_128x64
+FFT delay line, span 64           64       45        2 fakeregfile_32x46
+FFT delay line, span 32           32       45        1 fakeregfile_32x46
+Assembly data queues (4)          32       35        1 fakeregfile_32x46
+Feeder warp buffers (2)           16       256       6 fakeregfile_32x46
+================================  =======  ========  ============================
+
+Every address must be below the depth. A flop array ignores a write past its
+last word and reads zero there, so that no read passes the end of the array
+when the depth is not a power of two.
+
 The read latency stays one cycle. A read enables only the macro row that holds
 the word, and the row is registered as a one-hot select. In the next cycle the
 selected row's data pass an AND-OR tree to ``rd_data``. A hold register takes
@@ -69,6 +101,13 @@ macro output is not defined after a cycle without a read and changes during a
 write on a single-port macro. The read data reach ``rd_data`` between about 300 ps
 and 710 ps after the clock, more for more rows, so you must leave that much of
 the period unused behind a read of a large wrapper.
+
+The stripe saliency unit registers the words of its stripe RAMs, its row ring
+and its channel 0 buffer before the pixel arithmetic and the squarers. Behind
+the other wrappers of the saliency, features, assembly and solver units, the
+module runs below find no path from read data with less than 4 ps of slack.
+The box filter's column sums and the FFT butterflies still add behind a read,
+and they fit.
 
 The wrappers rely on the following macro behaviour, which the simulation models
 in ``dv/macros`` give and the platform must confirm before tape-out:
@@ -80,7 +119,8 @@ in ``dv/macros`` give and the platform must confirm before tape-out:
 The unit test ``ram_tiling`` runs both wrappers with ``SYNTHESIS`` defined and
 the models in place, with random reads, writes, idle cycles and same-address
 collisions against a scoreboard. It checks the read data of every read and the
-held data after every cycle without a read.
+held data after every cycle without a read, and the tiling of each shape below
+(width x depth).
 
 =================  =========================  ============
 Wrapper and shape  Macros                     Tiling
@@ -90,25 +130,29 @@ Wrapper and shape  Macros                     Tiling
 1r1w 13 x 4608     fakeregfile_128x64         36 x 1
 1r1w 58 x 34560    fakeregfile_128x64         270 x 1
 1r1w 100 x 64      fakeregfile_64x64          1 x 2
-1r1w 64 x 64       flops                      
+1r1w 64 x 64       fakeregfile_64x64          1 x 1
+1r1w 32 x 112      fakeregfile_128x64         1 x 1
+1r1w 256 x 8       flops
+1r1w 36 x 12       flops
 1rw 32 x 1024      fakeram7_256x32            4 x 1
 1rw 39 x 3000      fakeram7_2048x39           2 x 1
 1rw 256 x 256      fakeram7_256x256           1 x 1
 1rw 60 x 100       fakeram7_128x64            1 x 1
 1rw 50 x 100       fakeram7_64x28             2 x 2
-1rw 16 x 256       flops                      
+1rw 16 x 256       flops
 =================  =========================  ============
 
-Synthesis keeps ``amv_ram_1r1w`` as a module and builds each shape once. Built
-flat, the engines' lane banks alone hold about 800,000 flops and the run does
-not fit in memory. Paths that cross the border of a wrapper are therefore timed
-against an estimated share of the period.
+Synthesis keeps ``amv_ram_1r1w`` as a module and builds each shape once, so
+paths that cross the border of a wrapper are timed against an estimated share
+of the period.
 
 Results
 -------
 
 Measured by ``make synth`` at the slow corner, with the
 layout estimate after repair. The macro area is included in the total area.
+These figures were taken before the lane banks moved to macros and before the
+fixes under Open paths. No full run has been made since.
 
 ========================  ==============  ==============
 Figure                    amv_m2m_top     amv_inline_top
@@ -131,31 +175,26 @@ Open paths
 The first run of the memory-to-memory build missed the core clock by 1,481 ps in
 the sliding window (``amv_window``), whose discarded-weight sum added the old
 weights of all 16 banks and accumulated them in one cycle. The window's sums
-are now pipelined over two stages. The second run misses the core clock by
-226 ps on a path from the read data of a stripe RAM in the saliency unit
-(``amv_qft_stripe``) into its squarer, where the RAM wrapper's read data
-arrive late in the cycle (see Memories). That path needs a register between
-the wrapper and the squarer. Because synthesis aims a whole clock at what it
-can reach, the other slacks of this build are not final until it is fixed.
-The cell, register and area figures above are those of the second run.
+are now pipelined over two stages. The second full run gave the paths below,
+and each now has a fix in the RTL:
 
-The inline build does not contain the render stage or the analysis stage yet,
-and misses the core clock by 29 ps on these paths:
+=====================================  =======================  ==========  ==========================================
+Path                                   Module                   Slack (ps)  Fix
+=====================================  =======================  ==========  ==========================================
+Stripe RAM read data into the          ``amv_qft_stripe``       -226        Read data registered before the
+squarer (memory-to-memory build)                                            arithmetic and the squarers
+``e0_valid`` to the read enable of     ``amv_ldlt_engine``,     -29         Banks in macros, and one read enable and
+the 112 lane banks                     ``amv_ldlt_lanes``                   read row register for every 16 banks
+``vin_tuser`` to ``vin_tready``        ``amv_stream_in``        -16         Not fixed here
+Adder tree, level 2 to level 4 sums    ``amv_pcs_dot``          -7          Segments of 8 bits instead of 12
+=====================================  =======================  ==========  ==========================================
 
-=====================================  ===============================  ==========
-Path                                   Module                           Slack (ps)
-=====================================  ===============================  ==========
-``e0_valid`` to the read enable of     ``amv_ldlt_engine``,             -29
-the 112 lane banks                     ``amv_ldlt_lanes``
-``vin_tuser`` to ``vin_tready``        ``amv_stream_in``                -16
-Adder tree, level 2 to level 4 sums    ``amv_pcs_dot``                  -7
-=====================================  ===============================  ==========
-
-The lane bank read enable fans out to the read registers of 112 flop arrays of
-112 x 32 bits. Its slack is timed at the border of the kept wrapper, so it
-depends on the share of the period that synthesis gives the wrapper, and a
-flat or placed timing must confirm it. Fewer banks per enable copy, or a
-register copy of ``e0_valid`` for each group of lanes, would remove it.
+The stripe unit now registers the words read from its stripe, ring and row
+RAMs, and clears zeroed points as it registers them. The phase normalization
+gives each of its four scaling multipliers its own copy of the reciprocal,
+because the shared register missed once the RAM path was gone. The stripe
+pipeline and the phase normalization are one cycle longer each, and the
+saliency output is unchanged (``make unit-saliency``).
 
 The stream input refuses an early start of frame by dropping ``vin_tready`` in
 the same cycle, so ``vin_tready`` depends on ``vin_tuser`` through logic. With
@@ -164,15 +203,73 @@ path. A register slice at the input, or a smaller port budget for this path,
 is needed, and either is a change at the port that the interface specification
 must state.
 
-The dot-product adder tree misses by less than the error of the estimate.
+Module runs
+~~~~~~~~~~~
+
+Each fix was checked with ``make synth-module`` at the slow corner on two
+threads, before and after the change. The table gives the layout estimate of
+the module's worst slack and the latest path that ``estimate.txt`` lists.
+``amv_pcs_dot`` holds no RAM wrapper, and the script stops when it finds none
+to keep, so it was run with that one line removed from a copy of the script.
+``amv_back_sub`` holds the same scalar product with the script unchanged.
+
+====================  ==========  ==========  ====================================================
+Module                Before      After       Latest path after the change
+====================  ==========  ==========  ====================================================
+``amv_qft_stripe``    -115 ps     -25 ps      FFT twiddle multiply, second stage (was the input
+                                              port ``ring_rd_data`` to the quaternion channels)
+``amv_saliency``      +22 ps      -11 ps      FFT ``fft_halve`` to the stage 8 butterfly
+``amv_ldlt_engine``   +17 ps      +8 ps       Lane multiplier, first stage
+``amv_pcs_dot``       -2 ps       -33 ps      Lane multiplier, first stage
+``amv_back_sub``      +22 ps      -15 ps      Lane multiplier, first stage
+``amv_ldlt_record``   +60 ps      +37 ps      ``out_ready`` to the output FIFO
+``amv_asm_core``      +37 ps      +3 ps       Multiplier of the MAC lane, first stage
+``amv_asm_feeder``    +19 ps      +5 ps       Word unit multiplier, first stage
+``amv_binner``        -159 ps     -159 ps     Input port ``cfg_recip_x`` to its multiplier
+====================  ==========  ==========  ====================================================
+
+Each fixed path has left the list of latest paths:
+
+* In ``amv_ldlt_engine`` the path from ``e0_valid`` to a lane bank read enable
+  was the module's latest at -21 ps. After the change no read enable or read
+  row path is among the latest. The latest path at the border of a lane bank
+  is now its write enable, at -6 ps against the wrapper's estimated share.
+* In ``amv_pcs_dot`` the latest register path ran from the level 2 to the
+  level 4 sums at +6 ps. After the change the four latest register paths are
+  all in the lane multipliers, at +6 ps to +10 ps, so every adder tree path
+  has more than 10 ps.
+* In ``amv_qft_stripe`` the input port ``ring_rd_data`` stood for the late ring
+  RAM in front of the channel arithmetic. The port now goes straight into a
+  register.
+
+The remaining misses are on paths that these changes did not touch. The
+timing of unchanged logic moves by 35 ps or more when other parts of the module
+change. The multipliers of
+``amv_asm_core`` went from +37 ps to +3 ps when only its data queue changed,
+and the FFT twiddle multipliers of ``amv_qft_stripe`` had more than +28 ps in
+one run after the change and -25 ps in the next, so a module figure within
+that spread says little. The lane multipliers (``amv_mul_24x24``, first stage)
+and the FFT twiddle multipliers are the paths to look at next. The binner's
+figure comes from its configuration ports, which are static registers inside
+the build.
 
 Area
 ----
 
-The 224 lane banks of the two LDLT engines (112 x 32 bits each) stay below
-4,096 bits and are built from flops, which make up most of the registers of
-both builds. Each bank takes 1,912 um2 of flops and read mux, about
-428,000 um2 for the 224 banks and half the area of the inline build. One
-fakeregfile_128x64 per bank would hold each of them in 275 um2. Lowering the
-flop limit for this shape is proposed, and it does not change the wrapper's
-ports or latency.
+The 224 lane banks of the two LDLT engines (112 x 32 bits each) are now each
+one fakeregfile_128x64 behind the wrapper, with the wrapper's hold register
+and row select. Measured by ``make synth-module TOP=amv_ldlt_engine``:
+
+==============================  ================  ================
+Figure                          Flops             Macro
+==============================  ================  ================
+Lane bank                       1,912 um2         294 um2
+224 lane banks                  428,286 um2       65,783 um2
+One engine                      278,850 um2       91,134 um2
+Registers of one engine         490,628           75,633
+Macros of one engine            0                 128
+==============================  ================  ================
+
+The lane banks alone shrink by about 362,000 um2, which is about 41% of the
+inline build's last full-run area. The engine's record RAMs went from 963 um2
+to 186 um2 each, and ``amv_asm_feeder`` from 12,303 um2 to 8,049 um2.
