@@ -474,10 +474,10 @@ module amv_ldlt_engine (
   // Register the issued op
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e0_valid <= 1'b0;
+      e0_valid   <= 1'b0;
       e0_read_en <= {READ_GROUPS{1'b0}};
     end else begin
-      e0_valid <= issue_any;
+      e0_valid   <= issue_any;
       e0_read_en <= {READ_GROUPS{issue_any}};
     end
   end
