@@ -31,6 +31,15 @@ module amv_fft (
   wire signed [DATA_W-1:0] chain_re     [0:STAGES];
   wire signed [DATA_W-1:0] chain_im     [0:STAGES];
 
+  // Give every stage its own copy of the halving mode, one cycle behind the
+  // input, because one register could not drive all nine butterflies in time.
+  // The mode must therefore settle a cycle before the first point of a run.
+  (* keep *)reg         [STAGES-1:0] stage_halve;
+
+  always @(posedge clk) begin
+    stage_halve <= {STAGES{fft_halve}};
+  end
+
   // Move the whole pipeline with each accepted point
   assign in_ready = !fft_clear && (!out_valid || out_ready);
   assign step = in_valid && in_ready;
@@ -63,7 +72,7 @@ module amv_fft (
           .clear   (fft_clear),
           .step    (step),
           .active  (stage_active[s]),
-          .halve   (fft_halve),
+          .halve   (stage_halve[s]),
           .in_live (chain_live[s]),
           .in_keep (chain_keep[s]),
           .in_re   (chain_re[s]),
