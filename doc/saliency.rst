@@ -139,6 +139,10 @@ An inverse transform swaps the real and imaginary parts of each point at the
 core input and again at its output. With every stage halving, the result is
 the inverse DFT including its 1/L factor, rounded at each stage.
 
+The length, direction and halving mode change only with ``fft_clear``. Each
+stage keeps its own register copy of the halving mode, so ``fft_halve`` must
+settle at least one cycle before the first point after the clear.
+
 The core is checked against NumPy's FFT. Every output part must lie within
 128 LSB of the exact transform, rounded, for a transform without halving, and
 within 32 LSB for a halving transform, with inputs up to 2^20 in magnitude

@@ -190,10 +190,11 @@ Adder tree, level 2 to level 4 sums    ``amv_pcs_dot``          -7          Segm
 =====================================  =======================  ==========  ==========================================
 
 The stripe unit now registers the words read from its stripe, ring and row
-RAMs, and clears zeroed points as it registers them. The phase normalization
-gives each of its four scaling multipliers its own copy of the reciprocal,
-because the shared register missed once the RAM path was gone. The stripe
-pipeline and the phase normalization are one cycle longer each, and the
+RAMs, and clears zeroed points as it registers them. Two paths behind them
+missed once the RAM path was gone, and each now has register copies. The phase
+normalization gives each of its four scaling multipliers its own copy of the
+reciprocal, and every FFT stage has its own copy of the halving mode. The
+stripe pipeline and the phase normalization are one cycle longer each, and the
 saliency output is unchanged (``make unit-saliency``).
 
 The stream input refuses an early start of frame by dropping ``vin_tready`` in
@@ -216,9 +217,9 @@ to keep, so it was run with that one line removed from a copy of the script.
 ====================  ==========  ==========  ====================================================
 Module                Before      After       Latest path after the change
 ====================  ==========  ==========  ====================================================
-``amv_qft_stripe``    -115 ps     -25 ps      FFT twiddle multiply, second stage (was the input
+``amv_qft_stripe``    -115 ps     0 ps        FFT twiddle multiply, second stage (was the input
                                               port ``ring_rd_data`` to the quaternion channels)
-``amv_saliency``      +22 ps      -11 ps      FFT ``fft_halve`` to the stage 8 butterfly
+``amv_saliency``      +22 ps      -1 ps       Grid sampler multiply, second stage
 ``amv_ldlt_engine``   +17 ps      +8 ps       Lane multiplier, first stage
 ``amv_pcs_dot``       -2 ps       -33 ps      Lane multiplier, first stage
 ``amv_back_sub``      +22 ps      -15 ps      Lane multiplier, first stage
@@ -248,8 +249,9 @@ change. The multipliers of
 ``amv_asm_core`` went from +37 ps to +3 ps when only its data queue changed,
 and the FFT twiddle multipliers of ``amv_qft_stripe`` had more than +28 ps in
 one run after the change and -25 ps in the next, so a module figure within
-that spread says little. The lane multipliers (``amv_mul_24x24``, first stage)
-and the FFT twiddle multipliers are the paths to look at next. The binner's
+that spread says little. The paths to look at next are the lane multipliers
+(``amv_mul_24x24``, first stage) and the second stage of ``amv_sal_mul``, which
+adds its two partial products over the whole product width in one cycle. The binner's
 figure comes from its configuration ports, which are static registers inside
 the build.
 
