@@ -2,6 +2,9 @@
 module amv_stream_in_checker (
     input logic        clk,
     input logic        rst_n,
+    input logic        port_valid,
+    input logic        port_ready,
+    input logic [33:0] port_payload,
     input logic        tvalid,
     input logic        tready,
     input logic [33:0] tpayload,
@@ -11,7 +14,8 @@ module amv_stream_in_checker (
     input logic        out_ready,
     input logic [33:0] out_record,
     input logic        frame_start,
-    input logic        frame_end
+    input logic        frame_end,
+    input logic        frame_abort
 );
 
   logic tuser;
@@ -33,10 +37,32 @@ module amv_stream_in_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(frame_start && frame_end))
   else $error("%m: frame start and end in one cycle");
 
+  // An early start of frame ends the frame once
+  a_abort_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_abort |=> !frame_abort)
+  else $error("%m: abort longer than one cycle");
+
+  a_abort_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_abort |-> !frame_start)
+  else $error("%m: abort with a frame start");
+
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_abort);
+
   c_early_sof :
   cover property (@(posedge clk) disable iff (!rst_n) tvalid && tuser && !waiting);
 
-  // The source must hold its pixel, and the output must hold its record
+  // The source must hold its pixel at the port and the slice behind it, and the output its record
+  amv_valid_ready_checker #(
+      .WIDTH(34)
+  ) u_port (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(port_valid),
+      .ready(port_ready),
+      .data (port_payload)
+  );
+
   amv_valid_ready_checker #(
       .WIDTH(34)
   ) u_in (

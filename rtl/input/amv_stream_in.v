@@ -17,13 +17,16 @@ module amv_stream_in (
     si_eol,
     si_frame_start,
     si_frame_end,
-    si_truncated
+    si_truncated,
+    si_frame_abort,
+    si_sof_wait
 );
 
   `include "amv_sizes.vh"
   `include "amv_if.vh"
 
   localparam integer LINE_X_W = AMV_VIEW_X_W + 1;
+  localparam integer IN_W = AMV_VID_DATA_W + 2;
   localparam integer OUT_W = AMV_VID_DATA_W + 2;
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_ADDR_W = 2;
@@ -57,6 +60,8 @@ module amv_stream_in (
   output reg si_frame_start;
   output reg si_frame_end;
   output reg si_truncated;
+  output reg si_frame_abort;
+  output wire si_sof_wait;
 
   reg [1:0] state;
   reg [LINE_X_W-1:0] last_x;
@@ -68,8 +73,12 @@ module amv_stream_in (
   reg truncated;
   reg pad_frame;
   reg frame_over;
-  reg running;
 
+  wire in_valid;
+  wire in_ready;
+  wire [AMV_VID_DATA_W-1:0] in_data;
+  wire in_user;
+  wire in_last;
   wire room;
   wire start_ok;
   wire take;
@@ -85,38 +94,43 @@ module amv_stream_in (
   wire [OUT_ADDR_W:0] out_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Accept a pixel when its outcome can be taken
+  // Register the port, so that tready comes from a flop; the slice also holds tready low through reset
+  amv_reg_slice #(
+      .WIDTH(IN_W)
+  ) u_in_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vin_tvalid),
+      .in_ready (vin_tready),
+      .in_data  ({vin_tlast, vin_tuser, vin_tdata}),
+      .out_valid(in_valid),
+      .out_ready(in_ready),
+      .out_data ({in_last, in_user, in_data})
+  );
+
+  // Take a pixel when its outcome can be taken
   assign start_ok = si_frame_allow & room;
 
-  assign vin_tready = running & ((state == ST_WAIT) ? (~vin_tuser | start_ok) :
-                                 (state == ST_LINE) ? (~vin_tuser & room) :
-                                 (state == ST_CROP) ? ~vin_tuser :
-                                 1'b0);
+  assign in_ready = (state == ST_WAIT) ? (~in_user | start_ok) :
+                    (state == ST_LINE) ? (~in_user & room) :
+                    (state == ST_CROP) ? ~in_user :
+                    1'b0;
 
-  // Hold tready low through reset
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running <= 1'b0;
-    end else begin
-      running <= 1'b1;
-    end
-  end
-
-  assign take = vin_tvalid & vin_tready;
+  assign take = in_valid & in_ready;
 
   // Pixels that enter the frame stream
-  assign emit = ((state == ST_WAIT) & take & vin_tuser) | ((state == ST_LINE) & take) |
+  assign emit = ((state == ST_WAIT) & take & in_user) | ((state == ST_LINE) & take) |
                 ((state == ST_PAD) & room);
   assign emit_sof = (state == ST_WAIT);
-  assign emit_data = (state == ST_PAD) ? {AMV_VID_DATA_W{1'b0}} : vin_tdata;
+  assign emit_data = (state == ST_PAD) ? {AMV_VID_DATA_W{1'b0}} : in_data;
   assign line_end = (pix_x == last_x);
   assign frame_end = line_end & (pix_y == last_y);
-  assign long_line = (state != ST_PAD) & line_end & ~vin_tlast;
-  assign short_line = (state != ST_PAD) & ~line_end & vin_tlast;
+  assign long_line = (state != ST_PAD) & line_end & ~in_last;
+  assign short_line = (state != ST_PAD) & ~line_end & in_last;
 
   // Frame settings, sampled at the start of frame
   always @(posedge clk) begin
-    if ((state == ST_WAIT) & take & vin_tuser) begin
+    if ((state == ST_WAIT) & take & in_user) begin
       last_x <= {cfg_view_w, 1'b0} - 1'b1;
       last_y <= cfg_view_h - 1'b1;
     end
@@ -136,7 +150,7 @@ module amv_stream_in (
     end else begin
       case (state)
         ST_WAIT: begin
-          if (take & vin_tuser) begin
+          if (take & in_user) begin
             synced <= 1'b1;
             late <= 1'b0;
             truncated <= late;
@@ -144,7 +158,7 @@ module amv_stream_in (
             frame_over <= 1'b0;
             pix_x <= {{(LINE_X_W - 1) {1'b0}}, 1'b1};
             pix_y <= {AMV_VIEW_Y_W{1'b0}};
-            if (vin_tlast) begin
+            if (in_last) begin
               state <= ST_PAD;
               truncated <= 1'b1;
             end else begin
@@ -156,7 +170,7 @@ module amv_stream_in (
         end
 
         ST_LINE: begin
-          if (vin_tvalid & vin_tuser) begin
+          if (in_valid & in_user) begin
             state <= ST_PAD;
             pad_frame <= 1'b1;
             truncated <= 1'b1;
@@ -179,9 +193,9 @@ module amv_stream_in (
         end
 
         ST_CROP: begin
-          if (vin_tvalid & vin_tuser) begin
+          if (in_valid & in_user) begin
             state <= frame_over ? ST_WAIT : ST_LINE;
-          end else if (take & vin_tlast) begin
+          end else if (take & in_last) begin
             state <= frame_over ? ST_WAIT : ST_LINE;
           end
         end
@@ -209,12 +223,17 @@ module amv_stream_in (
       si_frame_start <= 1'b0;
       si_frame_end   <= 1'b0;
       si_truncated   <= 1'b0;
+      si_frame_abort <= 1'b0;
     end else begin
-      si_frame_start <= (state == ST_WAIT) & take & vin_tuser;
+      si_frame_start <= (state == ST_WAIT) & take & in_user;
       si_frame_end   <= emit & (state != ST_WAIT) & frame_end;
       si_truncated   <= truncated | long_line | short_line;
+      si_frame_abort <= (state == ST_LINE) & in_valid & in_user;
     end
   end
+
+  // A start of frame waits at the input
+  assign si_sof_wait = (state == ST_WAIT) & in_valid & in_user;
 
   // Output buffer
   amv_sync_fifo #(

@@ -26,10 +26,18 @@ module tb_stream_in;
   logic frame_start;
   logic frame_end;
   logic truncated;
+  logic frame_abort;
+  logic sof_wait;
+  logic took;
+  logic tready_after_edge;
 
   word_t stimulus[$];
   word_t expected[$];
   bit expected_flags[$];
+  bit expected_aborts[$];
+  int aborts_seen;
+  int aborts_in_frame;
+  int tready_checks;
   int sent;
   int received;
   int frames_ended;
@@ -60,7 +68,9 @@ module tb_stream_in;
       .si_eol        (out_eol),
       .si_frame_start(frame_start),
       .si_frame_end  (frame_end),
-      .si_truncated  (truncated)
+      .si_truncated  (truncated),
+      .si_frame_abort(frame_abort),
+      .si_sof_wait   (sof_wait)
   );
 
   // Watchdog
@@ -72,15 +82,18 @@ module tb_stream_in;
     end
   end
 
-  // Source with random gaps, holding each pixel until taken
-  always @(posedge clk) begin
+  // Source with random gaps, holding each pixel until taken. It changes its outputs at the
+  // falling edge, so that a ready formed from them by logic would change in mid-cycle.
+  always @(posedge clk) took <= tvalid && tready;
+
+  always @(negedge clk) begin
     if (!rst_n || !driving) begin
       tvalid <= 1'b0;
     end else begin
-      if (tvalid && tready) begin
+      if (took) begin
         sent++;
       end
-      if (!tvalid || tready) begin
+      if (!tvalid || took) begin
         if (sent < stimulus.size() && $urandom_range(1, 100) <= valid_percent) begin
           tvalid <= 1'b1;
           {tlast, tuser, tdata} <= stimulus[sent];
@@ -89,6 +102,21 @@ module tb_stream_in;
         end
       end
     end
+  end
+
+  // Registered ready: tready may change only at the rising edge
+  always @(posedge clk) begin
+    #0.2;
+    tready_after_edge = tready;
+  end
+
+  always @(negedge clk) begin
+    #0.2;
+    if (rst_n && tready !== tready_after_edge) begin
+      mismatches++;
+      $display("tready changed in mid-cycle, after the source's outputs changed");
+    end
+    tready_checks++;
   end
 
   // Sink and frame events, checked in order
@@ -113,7 +141,21 @@ module tb_stream_in;
       end
       received++;
     end
+    if (rst_n && frame_abort) begin
+      aborts_seen++;
+      aborts_in_frame++;
+    end
     if (rst_n && frame_end) begin
+      if (expected_aborts.size() != 0) begin
+        bit want_abort;
+        want_abort = expected_aborts.pop_front();
+        if (aborts_in_frame != int'(want_abort)) begin
+          mismatches++;
+          $display("frame %0d: %0d abort pulses, expected %0d", frames_ended, aborts_in_frame,
+                   want_abort);
+        end
+      end
+      aborts_in_frame = 0;
       if (expected_flags.size() == 0) begin
         mismatches++;
         $display("unexpected frame end");
@@ -150,6 +192,7 @@ module tb_stream_in;
     bit late = 1'b0;
     expected.delete();
     expected_flags.delete();
+    expected_aborts.delete();
     while (i < stimulus.size()) begin
       bit trunc;
       bit early = 1'b0;
@@ -200,7 +243,10 @@ module tb_stream_in;
         end
         if (!complete) break;
       end
-      if (complete) expected_flags.push_back(trunc);
+      if (complete) begin
+        expected_flags.push_back(trunc);
+        expected_aborts.push_back(early);
+      end
     end
   endtask
 
@@ -307,16 +353,41 @@ module tb_stream_in;
     reset_block(4);
     expected.delete();
     expected_flags.delete();
+    expected_aborts.delete();
+    aborts_in_frame = 0;
     valid_percent = 100;
     allow_percent = 100;
     stimulus.delete();
     add_frame(10, 80);
     add_frame(10, 80);
     model(40, 10, 1'b0);
+
+    // The source offers the start of frame in the first cycle after the reset, and tready
+    // rises at the edge that ends that cycle
+    fork
+      begin
+        #0.2;
+        if (tready !== 1'b0) begin
+          mismatches++;
+          $display("tready high in the first cycle after reset");
+        end
+        @(posedge clk);
+        #0.2;
+        if (tready !== 1'b1 || tvalid !== 1'b1 || tuser !== 1'b1) begin
+          mismatches++;
+          $display("second cycle after reset: tready %0b, tvalid %0b, tuser %0b", tready, tvalid,
+                   tuser);
+        end
+      end
+    join_none
     run("after reset");
 
-    $display("stream_in: %0d pixels, %0d frames, %0d mismatches", received, frames_ended,
-             mismatches);
+    $display("stream_in: %0d pixels, %0d frames, %0d abort pulses, %0d tready checks, %0d mismatches",
+             received, frames_ended, aborts_seen, tready_checks, mismatches);
+    if (aborts_seen == 0) begin
+      mismatches++;
+      $display("no early start of frame was exercised");
+    end
     if (mismatches != 0) begin
       $fatal(1, "TEST FAILED");
     end
