@@ -99,7 +99,7 @@ module amv_config_check (
                      (grid_rows > GRID_ROWS_MAX) | (grid_rows < GRID_ROWS_MIN);
       bad_lattice_s1 <= ~coprime[lattice_a];
       bad_packing_s1 <= (INLINE != 0) & set[32*AMV_WORD_IN_FORMAT+AMV_FMT_TOP_BOTTOM_BIT];
-      bad_margin_s1 <= (INLINE == 0) & (margin_rows > MARGIN_MAX);
+      bad_margin_s1 <= (margin_rows > MARGIN_MAX);
       bad_panel_s1 <= (panel_w > PANEL_W_MAX) | (panel_h > PANEL_H_MAX);
       bad_count_s1 <= (view_count == 4'd0) | (view_count > VIEW_COUNT_MAX);
       delay_rows_s1 <= delay_lines * scale_y;

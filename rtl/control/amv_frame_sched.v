@@ -9,6 +9,9 @@ module amv_frame_sched (
     desc_data,
     desc_pop,
     vin_sof,
+    vin_sof_wait,
+    vin_frame_allow,
+    frame_skip,
     slot_start,
     frame_set,
     ana_start,
@@ -77,8 +80,12 @@ module amv_frame_sched (
   input wire [AMV_DESC_REC_W-1:0] desc_data;
   output wire desc_pop;
 
-  // Input start of frame (inline build)
+  // Input start of frame (inline build): waiting at the input, allowed in, taken, and taken without
+  // analysis
   input wire vin_sof;
+  input wire vin_sof_wait;
+  output wire vin_frame_allow;
+  output reg frame_skip;
 
   // Newest register set, taken by the register block at the slot start
   output wire slot_start;
@@ -159,7 +166,10 @@ module amv_frame_sched (
   reg [STATE_W-1:0] state_q;
   reg [1:0] check_count_q;
   reg [NUMBER_W-1:0] number_q;
-  reg sof_pending_q;
+  reg allow_slot_q;
+  reg allow_drop_q;
+  reg allow_go_q;
+  reg allow_go_taken_q;
   reg ana_busy_q;
   reg solve_busy_q;
   reg render_busy_q;
@@ -218,19 +228,35 @@ module amv_frame_sched (
 
   // Slot start
   assign run_allowed = ctrl_enable & ~ctrl_stop;
-  assign slot_request = (INLINE != 0) ? sof_pending_q : desc_valid;
+  assign slot_request = (INLINE != 0) ? (vin_sof_wait & ~vin_frame_allow) : desc_valid;
   assign slot_start = (state_q == ST_IDLE) & run_allowed & slot_request;
   assign desc_pop = (INLINE == 0) & slot_start;
 
+  // Let a start of frame in once its slot has issued, or at once while no slot may start. Every
+  // start of frame taken without an analysis start is reported with frame_skip, so that the
+  // consumers of the frame stream drop that frame.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sof_pending_q <= 1'b0;
-    end else if (!run_allowed || slot_start) begin
-      sof_pending_q <= 1'b0;
-    end else if (vin_sof && (INLINE != 0)) begin
-      sof_pending_q <= 1'b1;
+      allow_slot_q <= 1'b0;
+      allow_drop_q <= 1'b0;
+      allow_go_q <= 1'b0;
+      allow_go_taken_q <= 1'b0;
+      frame_skip <= 1'b0;
+    end else begin
+      allow_go_taken_q <= allow_go_q;
+      frame_skip <= (INLINE != 0) & vin_sof & ~allow_go_taken_q;
+      allow_drop_q <= (INLINE != 0) & (state_q == ST_IDLE) & ~run_allowed & ~allow_slot_q;
+      if (INLINE == 0 || vin_sof) begin
+        allow_slot_q <= 1'b0;
+        allow_go_q   <= 1'b0;
+      end else if (state_q == ST_ISSUE) begin
+        allow_slot_q <= 1'b1;
+        allow_go_q   <= ana_go;
+      end
     end
   end
+
+  assign vin_frame_allow = allow_slot_q | allow_drop_q;
 
   // Stage decisions for the slot
   assign config_ok = (check_code == AMV_CFG_OK) | a_flush_q;
@@ -530,8 +556,8 @@ module amv_frame_sched (
   assign bin_start_allowed = ~bin_set_busy[a_bin_set_q];
   assign solve_busy = solve_busy_q;
 
-  // The next solve is ready when the next input frame starts while this one runs
-  assign solve_next_ready = (INLINE != 0) & sof_pending_q & solve_busy_q;
+  // The next solve is ready when the next input frame waits for its slot while this one runs
+  assign solve_next_ready = (INLINE != 0) & vin_sof_wait & ~vin_frame_allow & solve_busy_q;
 
   // Stage contexts
   assign ana_set = frame_set;

@@ -51,6 +51,9 @@ module tb_frame_sched_inline;
   logic cnt_deadline_inc;
   logic axi_idle = 1'b1;
   logic vin_sof = 1'b0;
+  logic vin_sof_wait = 1'b0;
+  logic vin_frame_allow;
+  logic frame_skip;
 
   // Stages
   logic ana_start;
@@ -157,6 +160,9 @@ module tb_frame_sched_inline;
       .desc_data        (desc_data),
       .desc_pop         (desc_pop),
       .vin_sof          (vin_sof),
+      .vin_sof_wait     (vin_sof_wait),
+      .vin_frame_allow  (vin_frame_allow),
+      .frame_skip       (frame_skip),
       .slot_start       (slot_start),
       .frame_set        (frame_set),
       .ana_start        (ana_start),
@@ -303,6 +309,7 @@ module tb_frame_sched_inline;
     bit started;
     bit truncated;
     int number;
+    bit bin_set;
   } frame_t;
 
   typedef struct {
@@ -323,6 +330,7 @@ module tb_frame_sched_inline;
   bit seen_solve;
   bit seen_render;
   bit render_valid_expected;
+  bit slot_for_sof = 0;
   int slot_number = 0;
   int expected_slots = 0;
   int expected_deadlines = 0;
@@ -331,6 +339,16 @@ module tb_frame_sched_inline;
   int config_error_events = 0;
   int deadline_events = 0;
   bit solve_long = 1'b0;
+  bit truncate_next = 1'b0;
+  bit solve_running = 1'b0;
+  bit ana_cycle_start = 1'b0;
+  int sofs_taken = 0;
+  int analyses = 0;
+  int skips = 0;
+  int skip_due = 0;
+  int sof_wait_cycles = 0;
+  int abort_delay_max = 0;
+  int abort_wait = -1;
 
   function automatic bit warp_fits(int slot, set_t set);
     return warps[slot].grid == set.words[WORD_GRID_SIZE] && warps[slot].view == set.words[WORD_IN_SIZE];
@@ -343,7 +361,40 @@ module tb_frame_sched_inline;
       check("analysis set tag", ana_set[32*WORD_TAG+:32], frame_a.set.words[WORD_TAG]);
       check("analysis frame number", ana_frame[AMV_FRAME_NUMBER_LSB+:8], 8'(frame_a.number));
       check("bin start allowed", bin_start_allowed, 1);
+      check("analysis bin set", ana_frame[AMV_FRAME_BIN_SET_BIT], frame_a.bin_set);
+      analyses++;
     end
+    if (rst_n && ana_start && expect_solve) begin
+      check("solve starts beside the analysis", solve_start, 1);
+      check("solve reads the other bin set", solve_frame[AMV_FRAME_BIN_SET_BIT],
+            !ana_frame[AMV_FRAME_BIN_SET_BIT]);
+    end
+    if (rst_n && solve_start) begin
+      check("one solve at a time", solve_running, 0);
+      solve_running = 1;
+    end
+    if (rst_n && (solve_done || solve_aborted)) solve_running = 0;
+    if (rst_n && (frame_skip || skip_due)) begin
+      skips += frame_skip;
+      check("skip one cycle after a start of frame taken without analysis", frame_skip, skip_due);
+    end
+    skip_due = 0;
+    if (rst_n && vin_sof) begin
+      sofs_taken++;
+      skip_due = !frame_a.started || !slot_for_sof;
+      slot_for_sof = 0;
+    end
+    // The deadline is the next start of frame: the abort is requested within a few cycles
+    if (rst_n && vin_sof_wait && solve_running && !solve_abort_req) begin
+      abort_wait++;
+      if (abort_wait > 4) begin
+        check("abort requested at the waiting start of frame", 0, 1);
+        abort_wait = -1000000;
+      end
+    end else if (!vin_sof_wait || !solve_running) begin
+      abort_wait = 0;
+    end
+
     if (rst_n && solve_start) begin
       automatic int free_slot = -1;
       seen_solve = 1;
@@ -354,6 +405,8 @@ module tb_frame_sched_inline;
         if (!(newest_valid && slot == newest)) free_slot = slot;
       end
       check("solve warp slot", solve_warp_slot, free_slot);
+      check("solve previous warp valid", solve_prev_valid, newest_valid && warp_fits(newest,
+            frame_s.set));
       writing = free_slot;
       warps[free_slot].grid = frame_s.set.words[WORD_GRID_SIZE];
       warps[free_slot].view = frame_s.set.words[WORD_IN_SIZE];
@@ -379,12 +432,19 @@ module tb_frame_sched_inline;
     if (rst_n && wdog_event[AMV_IRQ_DEADLINE_BIT]) deadline_events++;
 
     // Advance the model at every slot start
+    if (rst_n && ana_done && frame_a.started) begin
+      frame_a.truncated = ana_truncated;
+    end
     if (rst_n && slot_start) begin
       automatic frame_t incoming = '{default: 0};
+      check("slot start only for a waiting start of frame", vin_sof_wait, 1);
+      check("slot start with no solve running", solve_running, 0);
+      slot_for_sof = 1;
       incoming.exists = 1;
       incoming.set = committed;
       incoming.number = slot_number;
       incoming.started = committed.valid;
+      incoming.bin_set = frame_a.exists ? (frame_a.bin_set ^ (frame_a.started && !frame_a.truncated)) : 0;
       if (!committed.valid) expected_config_errors++;
       slot_number++;
       expected_slots++;
@@ -407,8 +467,11 @@ module tb_frame_sched_inline;
         begin
           repeat ($urandom_range(5, 60)) @(posedge clk);
           ana_done <= 1'b1;
+          ana_truncated <= truncate_next;
+          truncate_next = 1'b0;
           @(posedge clk);
           ana_done <= 1'b0;
+          ana_truncated <= 1'b0;
         end
       join_none
     end
@@ -453,13 +516,22 @@ module tb_frame_sched_inline;
     end
   end
 
-  // Input start of frame every gap cycles
+  // Input start of frame every gap cycles, as the stream input presents it: the start of frame
+  // waits until it is let in, is taken at that edge and reported in the next cycle
   task automatic frames(input int count, input int gap);
     repeat (count) begin
+      int waited = 0;
+      vin_sof_wait <= 1'b1;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!vin_frame_allow);
+      sof_wait_cycles += waited;
+      vin_sof_wait <= 1'b0;
       vin_sof <= 1'b1;
       @(posedge clk);
       vin_sof <= 1'b0;
-      repeat (gap - 1) @(posedge clk);
+      repeat (gap - 2) @(posedge clk);
     end
   endtask
 
@@ -470,6 +542,7 @@ module tb_frame_sched_inline;
     check("FRAME_DONE events", frame_done_events, expected_slots);
     check("DEADLINE events", deadline_events, expected_deadlines);
     check("CONFIG_ERROR events", config_error_events, expected_config_errors);
+    check("every start of frame analysed or skipped", sofs_taken, analyses + skips);
     read(AMV_REG_DESC_STATUS, value);
     check("DESC_STATUS slots started", value[23:16], 8'(expected_slots));
     read(AMV_REG_CNT_DEADLINE, value);
@@ -480,6 +553,8 @@ module tb_frame_sched_inline;
   set_t set_tb;
   set_t set_delay_low;
   set_t set_delay_high;
+  set_t set_margin_high;
+  set_t set_grid_b;
 
   initial begin
     int slots;
@@ -493,6 +568,9 @@ module tb_frame_sched_inline;
     set_delay_low.words[WORD_OUT_DELAY] = 9;
     set_delay_high = make_set(32'hD, 320, 180, 32, 18, 9, 8'd5);
     set_delay_high.words[WORD_OUT_DELAY] = 17;
+    set_margin_high = make_set(32'hE, 320, 180, 32, 18, 9, 8'd5);
+    set_margin_high.words[WORD_OUT_DELAY] = (33 << 16) | 12;
+    set_grid_b = make_set(32'hF, 320, 180, 16, 9, 9, 8'd0);
     committed = make_set(0, 0, 0, 0, 0, 0, 8'd1);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -528,11 +606,40 @@ module tb_frame_sched_inline;
     frames(1, 400);
     commit_set(set_delay_high);
     frames(1, 400);
+    commit_set(set_margin_high);
+    frames(1, 400);
     commit_set(set_a);
     frames(3, 400);
     repeat (400) @(posedge clk);
     check_totals("configuration errors");
-    check("configuration errors seen", expected_config_errors, 3);
+    check("configuration errors seen", expected_config_errors, 4);
+
+    $display("frame_sched_inline: truncated frame, not solved, its bin set taken again");
+    slots = expected_slots;
+    truncate_next = 1'b1;
+    frames(1, 400);
+    frames(3, 400);
+    repeat (400) @(posedge clk);
+    check_totals("truncated frame");
+
+    $display("frame_sched_inline: grid change, identity warp until a warp of the new grid is complete");
+    commit_set(set_grid_b);
+    frames(4, 400);
+    commit_set(set_a);
+    frames(3, 400);
+    repeat (400) @(posedge clk);
+    check_totals("grid change");
+
+    $display("frame_sched_inline: stop and start again, frames taken and skipped while stopped");
+    write(AMV_REG_CTRL, 32'h3);
+    repeat (100) @(posedge clk);
+    frames(2, 400);
+    write(AMV_REG_CTRL, 32'h1);
+    frames(3, 400);
+    repeat (400) @(posedge clk);
+    check_totals("stop and start");
+    $display("frame_sched_inline: %0d starts of frame taken, %0d analysed, %0d skipped, %0d cycles waited in all",
+             sofs_taken, analyses, skips, sof_wait_cycles);
 
     $display("frame_sched_inline: %0d checks, %0d mismatches", checks, errors);
     if (errors != 0) $fatal(1, "frame_sched_inline: FAILED");
