@@ -166,6 +166,7 @@ module amv_frame_sched (
   reg [STATE_W-1:0] state_q;
   reg [1:0] check_count_q;
   reg [NUMBER_W-1:0] number_q;
+  reg sof_wait_q;
   reg allow_slot_q;
   reg allow_drop_q;
   reg allow_go_q;
@@ -228,13 +229,15 @@ module amv_frame_sched (
 
   // Slot start
   assign run_allowed = ctrl_enable & ~ctrl_stop;
-  assign slot_request = (INLINE != 0) ? (vin_sof_wait & ~vin_frame_allow) : desc_valid;
+  assign slot_request = (INLINE != 0) ? (sof_wait_q & ~vin_frame_allow & ~vin_sof) : desc_valid;
   assign slot_start = (state_q == ST_IDLE) & run_allowed & slot_request;
   assign desc_pop = (INLINE == 0) & slot_start;
 
   // Let a start of frame in once its slot has issued, or at once while no slot may start. Every
   // start of frame taken without an analysis start is reported with frame_skip, so that the
-  // consumers of the frame stream drop that frame.
+  // consumers of the frame stream drop that frame. The waiting flag is registered to keep the
+  // stream input's state off the path into the set copy, so it is stale in the cycle after a take,
+  // when vin_sof masks it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allow_slot_q <= 1'b0;
@@ -242,7 +245,9 @@ module amv_frame_sched (
       allow_go_q <= 1'b0;
       allow_go_taken_q <= 1'b0;
       frame_skip <= 1'b0;
+      sof_wait_q <= 1'b0;
     end else begin
+      sof_wait_q <= (INLINE != 0) & vin_sof_wait;
       allow_go_taken_q <= allow_go_q;
       frame_skip <= (INLINE != 0) & vin_sof & ~allow_go_taken_q;
       allow_drop_q <= (INLINE != 0) & (state_q == ST_IDLE) & ~run_allowed & ~allow_slot_q;
@@ -557,7 +562,7 @@ module amv_frame_sched (
   assign solve_busy = solve_busy_q;
 
   // The next solve is ready when the next input frame waits for its slot while this one runs
-  assign solve_next_ready = (INLINE != 0) & vin_sof_wait & ~vin_frame_allow & solve_busy_q;
+  assign solve_next_ready = (INLINE != 0) & sof_wait_q & ~vin_frame_allow & ~vin_sof & solve_busy_q;
 
   // Stage contexts
   assign ana_set = frame_set;
