@@ -29,7 +29,12 @@ module amv_analysis_stage_checker (
     input logic map_wr_view,
     input logic [14:0] map_wr_vertex,
     input logic [15:0] map_wr_saliency,
-    input logic [15:0] map_wr_edge
+    input logic [15:0] map_wr_edge,
+    input logic fr_valid,
+    input logic gate_open,
+    input logic gate_drop,
+    input logic go_pending,
+    input logic skip_pending
 );
 
   amv_valid_ready_checker #(
@@ -111,6 +116,23 @@ module amv_analysis_stage_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_done || scaler_done || cut_done || binl_done || binr_done || sal_done |-> busy)
   else $error("%m: a unit ended a frame outside the stage's frame");
+
+  // Frame source: pixels reach the unpacker only inside an analysed frame
+  a_source_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) fr_valid |-> busy)
+  else $error("%m: pixel into the unpacker outside a frame");
+
+  // Stream gate: one state, and one decision waiting at a time
+  a_gate_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !(gate_open && gate_drop))
+  else $error("%m: gate both open and dropping");
+
+  a_one_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) !(go_pending && skip_pending))
+  else $error("%m: analysis start and frame skip waiting together");
+
+  c_gate_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) gate_drop);
 
   c_map_write_held :
   cover property (@(posedge clk) disable iff (!rst_n) map_wr_valid && !map_wr_ready);

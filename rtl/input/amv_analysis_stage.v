@@ -18,6 +18,15 @@ module amv_analysis_stage (
     rd_rvalid,
     rd_rdata,
     rd_rresp,
+    vid_valid,
+    vid_ready,
+    vid_accept,
+    vid_data,
+    vid_sof,
+    vid_eol,
+    vid_frame_end,
+    vid_truncated,
+    frame_skip,
     binl_aw_valid,
     binl_aw_ready,
     binl_aw_addr,
@@ -56,6 +65,8 @@ module amv_analysis_stage (
   localparam integer THUMB_W = AMV_LUMA_W + AMV_GRID_X_W + AMV_GRID_Y_W;
   localparam integer COUNT_W = 32;
 
+  parameter integer INLINE = 0;
+
   // Shadow words of the register set
   localparam integer W_IN_SIZE = ({16'd0, AMV_REG_IN_SIZE} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
   localparam integer W_IN_FORMAT = ({16'd0, AMV_REG_IN_FORMAT} - {16'd0, AMV_REG_SHADOW_FIRST}) >> 2;
@@ -88,7 +99,10 @@ module amv_analysis_stage (
   output reg ana_scene_cut;
   output reg [COUNT_W-1:0] ana_matches;
 
-  // Read client
+  // Each build reads only its own frame source
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Read client (memory-to-memory build)
   output wire rd_arvalid;
   input wire rd_arready;
   output wire [AMV_AXI_ADDR_W-1:0] rd_araddr;
@@ -96,6 +110,19 @@ module amv_analysis_stage (
   input wire rd_rvalid;
   input wire [AMV_AXI_DATA_W-1:0] rd_rdata;
   input wire [1:0] rd_rresp;
+
+  // Frame stream (inline build). vid_ready is the stream's own ready, high when every consumer
+  // takes the pixel, and vid_accept is this stage's share of it.
+  input wire vid_valid;
+  input wire vid_ready;
+  output wire vid_accept;
+  input wire [AMV_VID_DATA_W-1:0] vid_data;
+  input wire vid_sof;
+  input wire vid_eol;
+  input wire vid_frame_end;
+  input wire vid_truncated;
+  input wire frame_skip;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Write clients of the two binners
   output wire binl_aw_valid;
@@ -148,9 +175,22 @@ module amv_analysis_stage (
   wire [31:0] match_range;
   wire [31:0] scene_cut_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The frame address is read by the memory-to-memory build only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [AMV_AXI_ADDR_W-1:0] in_addr;
   wire [31:0] in_stride;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire bin_set;
+
+  // Frame stream gate of the inline build, tied off in the other build where only the checker
+  // reads it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire gate_open;
+  wire gate_drop;
+  wire go_pending;
+  wire skip_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire fetch_done;
   wire fetch_error;
@@ -233,30 +273,103 @@ module amv_analysis_stage (
     end
   end
 
-  amv_frame_fetch u_fetch (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ff_start     (start_q),
-      .ff_addr      (in_addr),
-      .ff_stride    (in_stride),
-      .ff_view_w    (in_size[AMV_VIEW_X_W-1:0]),
-      .ff_view_h    (in_size[16+:AMV_VIEW_Y_W]),
-      .ff_top_bottom(in_format[AMV_FMT_TOP_BOTTOM_BIT]),
-      .ff_done      (fetch_done),
-      .ff_error     (fetch_error),
-      .ff_arvalid   (rd_arvalid),
-      .ff_arready   (rd_arready),
-      .ff_araddr    (rd_araddr),
-      .ff_arlen     (rd_arlen),
-      .ff_rvalid    (rd_rvalid),
-      .ff_rdata     (rd_rdata),
-      .ff_rresp     (rd_rresp),
-      .ff_out_valid (fr_valid),
-      .ff_out_ready (fr_ready),
-      .ff_out_data  (fr_data),
-      .ff_out_sof   (fr_sof),
-      .ff_out_eol   (fr_eol)
-  );
+  // Frame source: the frame reader's engine, or the stream gate
+  generate
+    if (INLINE == 0) begin : g_fetch
+      amv_frame_fetch u_fetch (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .ff_start     (start_q),
+          .ff_addr      (in_addr),
+          .ff_stride    (in_stride),
+          .ff_view_w    (in_size[AMV_VIEW_X_W-1:0]),
+          .ff_view_h    (in_size[16+:AMV_VIEW_Y_W]),
+          .ff_top_bottom(in_format[AMV_FMT_TOP_BOTTOM_BIT]),
+          .ff_done      (fetch_done),
+          .ff_error     (fetch_error),
+          .ff_arvalid   (rd_arvalid),
+          .ff_arready   (rd_arready),
+          .ff_araddr    (rd_araddr),
+          .ff_arlen     (rd_arlen),
+          .ff_rvalid    (rd_rvalid),
+          .ff_rdata     (rd_rdata),
+          .ff_rresp     (rd_rresp),
+          .ff_out_valid (fr_valid),
+          .ff_out_ready (fr_ready),
+          .ff_out_data  (fr_data),
+          .ff_out_sof   (fr_sof),
+          .ff_out_eol   (fr_eol)
+      );
+
+      assign vid_accept = 1'b0;
+      assign gate_open = 1'b0;
+      assign gate_drop = 1'b0;
+      assign go_pending = 1'b0;
+      assign skip_pending = 1'b0;
+    end else begin : g_stream
+      reg  open_q;
+      reg  drop_q;
+      reg  go_q;
+      reg  skip_q;
+      wire gate_idle;
+      wire pass;
+      wire drop;
+
+      // A frame enters only behind its own start; the next start of frame closes the gate
+      assign gate_idle = ~gate_open & ~gate_drop;
+      assign pass = vid_valid & ((gate_open & ~vid_sof) | (gate_idle & vid_sof & go_pending));
+      assign drop = vid_valid & (((gate_drop | gate_idle) & ~vid_sof) |
+                                 (gate_idle & vid_sof & ~go_pending & skip_pending));
+      assign vid_accept = (pass & fr_ready) | drop;
+
+      assign fr_valid = pass & vid_ready;
+      assign fr_data = vid_data;
+      assign fr_sof = vid_sof;
+      assign fr_eol = vid_eol;
+
+      // Each start of frame taken at the input gets exactly one decision, before or after it
+      // reaches the gate
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          open_q <= 1'b0;
+          drop_q <= 1'b0;
+          go_q   <= 1'b0;
+          skip_q <= 1'b0;
+        end else begin
+          if (start_q) begin
+            go_q <= 1'b1;
+          end else if (gate_idle & pass & vid_ready) begin
+            go_q <= 1'b0;
+          end
+          if (frame_skip) begin
+            skip_q <= 1'b1;
+          end else if (gate_idle & drop & vid_sof & vid_ready) begin
+            skip_q <= 1'b0;
+          end
+          if (vid_valid & vid_sof & ~gate_idle) begin
+            open_q <= 1'b0;
+            drop_q <= 1'b0;
+          end else if (gate_idle & vid_valid & vid_sof & vid_ready) begin
+            open_q <= pass;
+            drop_q <= drop;
+          end
+        end
+      end
+
+      assign gate_open = open_q;
+      assign gate_drop = drop_q;
+      assign go_pending = go_q;
+      assign skip_pending = skip_q;
+
+      // The stream input reports the end of the frame and whether it was cut short
+      assign fetch_done = busy & vid_frame_end;
+      assign fetch_error = vid_truncated;
+
+      assign rd_arvalid = 1'b0;
+      assign rd_araddr = {AMV_AXI_ADDR_W{1'b0}};
+      assign rd_arlen = {AMV_AXI_LEN_W{1'b0}};
+    end
+  endgenerate
 
   amv_unpack u_unpack (
       .clk         (clk),

@@ -183,6 +183,11 @@ module amv_core (
   wire [AMV_IRQ_W-1:0] sched_event;
   wire cnt_frames_in_inc;
   wire cnt_frames_out_inc;
+  wire frame_skip;
+  wire vid_sof_wait;
+  wire vid_frame_end;
+  wire vid_truncated;
+  wire ana_vid_accept;
   wire ana_start;
   wire [AMV_SET_W-1:0] ana_set;
   wire [AMV_FRAME_W-1:0] ana_frame;
@@ -399,6 +404,9 @@ module amv_core (
       .desc_data(desc_data),
       .desc_pop(desc_pop),
       .vin_sof(vid_slot_sof),
+      .vin_sof_wait(vid_sof_wait),
+      .vin_frame_allow(vid_frame_allow),
+      .frame_skip(frame_skip),
       .slot_start(slot_start),
       .frame_set(frame_set),
       .ana_start(ana_start),
@@ -450,78 +458,65 @@ module amv_core (
       .wdog_event(wdog_event)
   );
 
-  // Analysis stage (memory-to-memory build); the inline build's analysis path is not integrated yet
-  generate
-    if (INLINE == 0) begin : g_analysis
-      amv_analysis_stage u_analysis (
-          .clk(clk),
-          .rst_n(core_rst_n),
-          .ana_start(ana_start),
-          .ana_set(ana_set),
-          .ana_frame(ana_frame),
-          .cfg_scratch(scratch_base),
-          .bin_start_allowed(bin_start_allowed),
-          .ana_done(ana_done),
-          .ana_truncated(ana_truncated),
-          .ana_scene_cut(ana_scene_cut),
-          .ana_matches(ana_matches),
-          .rd_arvalid(rd_arvalid[RD_ANALYSIS]),
-          .rd_arready(rd_arready[RD_ANALYSIS]),
-          .rd_araddr(rd_araddr[RD_ANALYSIS*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
-          .rd_arlen(rd_arlen[RD_ANALYSIS*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
-          .rd_rvalid(rd_rvalid[RD_ANALYSIS]),
-          .rd_rdata(rd_rdata),
-          .rd_rresp(rd_rresp),
-          .binl_aw_valid(wr_awvalid[WR_BINNER_L]),
-          .binl_aw_ready(wr_awready[WR_BINNER_L]),
-          .binl_aw_addr(wr_awaddr[WR_BINNER_L*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
-          .binl_aw_len(wr_awlen[WR_BINNER_L*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
-          .binl_w_valid(wr_wvalid[WR_BINNER_L]),
-          .binl_w_ready(wr_wready[WR_BINNER_L]),
-          .binl_w_data(wr_wdata[WR_BINNER_L*AMV_AXI_DATA_W+:AMV_AXI_DATA_W]),
-          .binl_w_strb(wr_wstrb[WR_BINNER_L*AMV_AXI_STRB_W+:AMV_AXI_STRB_W]),
-          .binl_b_valid(wr_bvalid[WR_BINNER_L]),
-          .binl_b_resp(wr_bresp),
-          .binr_aw_valid(wr_awvalid[WR_BINNER_R]),
-          .binr_aw_ready(wr_awready[WR_BINNER_R]),
-          .binr_aw_addr(wr_awaddr[WR_BINNER_R*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
-          .binr_aw_len(wr_awlen[WR_BINNER_R*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
-          .binr_w_valid(wr_wvalid[WR_BINNER_R]),
-          .binr_w_ready(wr_wready[WR_BINNER_R]),
-          .binr_w_data(wr_wdata[WR_BINNER_R*AMV_AXI_DATA_W+:AMV_AXI_DATA_W]),
-          .binr_w_strb(wr_wstrb[WR_BINNER_R*AMV_AXI_STRB_W+:AMV_AXI_STRB_W]),
-          .binr_b_valid(wr_bvalid[WR_BINNER_R]),
-          .binr_b_resp(wr_bresp),
-          .map_wr_valid(map_wr_valid),
-          .map_wr_ready(map_wr_ready),
-          .map_wr_set(map_wr_set),
-          .map_wr_view(map_wr_view),
-          .map_wr_vertex(map_wr_vertex),
-          .map_wr_saliency(map_wr_saliency),
-          .map_wr_edge(map_wr_edge)
-      );
-    end else begin : g_no_analysis
-      assign ana_done = 1'b0;
-      assign ana_truncated = 1'b0;
-      assign ana_scene_cut = 1'b0;
-      assign ana_matches = 32'd0;
-      assign map_wr_valid = 1'b0;
-      assign map_wr_set = 1'b0;
-      assign map_wr_view = 1'b0;
-      assign map_wr_vertex = {AMV_VERTEX_W{1'b0}};
-      assign map_wr_saliency = {AMV_MAP_W{1'b0}};
-      assign map_wr_edge = {AMV_MAP_W{1'b0}};
-      assign rd_arvalid[RD_ANALYSIS] = 1'b0;
-      assign rd_araddr[RD_ANALYSIS*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W] = {AMV_AXI_ADDR_W{1'b0}};
-      assign rd_arlen[RD_ANALYSIS*AMV_AXI_LEN_W+:AMV_AXI_LEN_W] = {AMV_AXI_LEN_W{1'b0}};
-      assign wr_awvalid[WR_BINNER_R:WR_BINNER_L] = 2'b00;
-      assign wr_awaddr[WR_BINNER_L*AMV_AXI_ADDR_W+:2*AMV_AXI_ADDR_W] = {2 * AMV_AXI_ADDR_W{1'b0}};
-      assign wr_awlen[WR_BINNER_L*AMV_AXI_LEN_W+:2*AMV_AXI_LEN_W] = {2 * AMV_AXI_LEN_W{1'b0}};
-      assign wr_wvalid[WR_BINNER_R:WR_BINNER_L] = 2'b00;
-      assign wr_wdata[WR_BINNER_L*AMV_AXI_DATA_W+:2*AMV_AXI_DATA_W] = {2 * AMV_AXI_DATA_W{1'b0}};
-      assign wr_wstrb[WR_BINNER_L*AMV_AXI_STRB_W+:2*AMV_AXI_STRB_W] = {2 * AMV_AXI_STRB_W{1'b0}};
-    end
-  endgenerate
+  // Analysis stage, fed by the frame reader or by the stream input
+  amv_analysis_stage #(
+      .INLINE(INLINE)
+  ) u_analysis (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .ana_start(ana_start),
+      .ana_set(ana_set),
+      .ana_frame(ana_frame),
+      .cfg_scratch(scratch_base),
+      .bin_start_allowed(bin_start_allowed),
+      .ana_done(ana_done),
+      .ana_truncated(ana_truncated),
+      .ana_scene_cut(ana_scene_cut),
+      .ana_matches(ana_matches),
+      .rd_arvalid(rd_arvalid[RD_ANALYSIS]),
+      .rd_arready(rd_arready[RD_ANALYSIS]),
+      .rd_araddr(rd_araddr[RD_ANALYSIS*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
+      .rd_arlen(rd_arlen[RD_ANALYSIS*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
+      .rd_rvalid(rd_rvalid[RD_ANALYSIS]),
+      .rd_rdata(rd_rdata),
+      .rd_rresp(rd_rresp),
+      .vid_valid(vid_valid),
+      .vid_ready(vid_ready),
+      .vid_accept(ana_vid_accept),
+      .vid_data(vid_data),
+      .vid_sof(vid_sof),
+      .vid_eol(vid_eol),
+      .vid_frame_end(vid_frame_end),
+      .vid_truncated(vid_truncated),
+      .frame_skip(frame_skip),
+      .binl_aw_valid(wr_awvalid[WR_BINNER_L]),
+      .binl_aw_ready(wr_awready[WR_BINNER_L]),
+      .binl_aw_addr(wr_awaddr[WR_BINNER_L*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
+      .binl_aw_len(wr_awlen[WR_BINNER_L*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
+      .binl_w_valid(wr_wvalid[WR_BINNER_L]),
+      .binl_w_ready(wr_wready[WR_BINNER_L]),
+      .binl_w_data(wr_wdata[WR_BINNER_L*AMV_AXI_DATA_W+:AMV_AXI_DATA_W]),
+      .binl_w_strb(wr_wstrb[WR_BINNER_L*AMV_AXI_STRB_W+:AMV_AXI_STRB_W]),
+      .binl_b_valid(wr_bvalid[WR_BINNER_L]),
+      .binl_b_resp(wr_bresp),
+      .binr_aw_valid(wr_awvalid[WR_BINNER_R]),
+      .binr_aw_ready(wr_awready[WR_BINNER_R]),
+      .binr_aw_addr(wr_awaddr[WR_BINNER_R*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
+      .binr_aw_len(wr_awlen[WR_BINNER_R*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
+      .binr_w_valid(wr_wvalid[WR_BINNER_R]),
+      .binr_w_ready(wr_wready[WR_BINNER_R]),
+      .binr_w_data(wr_wdata[WR_BINNER_R*AMV_AXI_DATA_W+:AMV_AXI_DATA_W]),
+      .binr_w_strb(wr_wstrb[WR_BINNER_R*AMV_AXI_STRB_W+:AMV_AXI_STRB_W]),
+      .binr_b_valid(wr_bvalid[WR_BINNER_R]),
+      .binr_b_resp(wr_bresp),
+      .map_wr_valid(map_wr_valid),
+      .map_wr_ready(map_wr_ready),
+      .map_wr_set(map_wr_set),
+      .map_wr_view(map_wr_view),
+      .map_wr_vertex(map_wr_vertex),
+      .map_wr_saliency(map_wr_saliency),
+      .map_wr_edge(map_wr_edge)
+  );
 
   // Solve stage: read clients 2 to 5, write clients 1 to 4
   amv_solve_stage u_solve (
@@ -644,7 +639,7 @@ module amv_core (
   endgenerate
 
   // Analysis stream consumer of the inline build
-  assign ana_vid_ready = 1'b1;
+  assign ana_vid_ready = ana_vid_accept;
 
   // Render stream consumer and panel output of the inline build
   assign render_vid_ready = 1'b1;
@@ -655,9 +650,7 @@ module amv_core (
   assign out_eol = 1'b0;
 
   // Broadcast the frame stream to analysis and render
-  assign vid_frame_allow = 1'b1;
   assign vid_ready = ana_vid_ready & render_vid_ready;
-  assign vid_frame_abort = 1'b0;
 
   // Inline video input, and the frame progress and settings that pace the panel output
   generate
@@ -679,8 +672,10 @@ module amv_core (
           .si_sof        (vid_sof),
           .si_eol        (vid_eol),
           .si_frame_start(vid_slot_sof),
-          .si_frame_end  (),
-          .si_truncated  ()
+          .si_frame_end  (vid_frame_end),
+          .si_truncated  (vid_truncated),
+          .si_frame_abort(vid_frame_abort),
+          .si_sof_wait   (vid_sof_wait)
       );
 
       assign vid_frame_start = vid_valid & vid_ready & vid_sof;
@@ -696,6 +691,10 @@ module amv_core (
       assign vid_sof = 1'b0;
       assign vid_eol = 1'b0;
       assign vid_slot_sof = 1'b0;
+      assign vid_frame_end = 1'b0;
+      assign vid_truncated = 1'b0;
+      assign vid_frame_abort = 1'b0;
+      assign vid_sof_wait = 1'b0;
       assign vid_frame_start = 1'b0;
       assign vid_line_end = 1'b0;
       assign vid_out_delay = {AMV_OUT_DELAY_FIELD_W{1'b0}};

@@ -30,6 +30,7 @@ rtl/saliency/amv_box_filter.v
 rtl/saliency/amv_grid_sample.v
 rtl/saliency/amv_qft_stripe.v
 rtl/saliency/amv_saliency.v
+rtl/input/amv_stream_in.v
 rtl/input/amv_analysis_stage.v
 rtl/axi/amv_axi_wr_arb.v
 dv/checkers/amv_valid_ready_checker.sv
@@ -65,5 +66,7 @@ dv/checkers/amv_axi_wr_arb_checker.sv
 dv/checkers/amv_axi_wr_arb_bind.sv
 dv/checkers/amv_analysis_stage_checker.sv
 dv/checkers/amv_analysis_stage_bind.sv
+dv/checkers/amv_stream_in_checker.sv
+dv/checkers/amv_stream_in_bind.sv
 dv/bfm/amv_axi_dram.sv
 dv/unit/analysis_stage/tb_analysis_stage.sv

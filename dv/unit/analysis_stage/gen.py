@@ -33,6 +33,11 @@ SETUPS = {
 }
 
 # Shadow word index of each register the stage reads
+# Inline sequence: source clip frame, pixel of the early start of frame (None for a whole frame),
+# bin set and scene-cut threshold. The cut frame's neighbours compare against its thumbnail.
+NO_CUT = 0xFFFFFFFF
+INLINE_FRAMES = ((0, None, 0, 0x0400), (1, 97 * 2 * 320 + 213, 1, 0), (2, None, 1, 0x0400))
+
 WORDS = {"IN_SIZE": 0, "IN_FORMAT": 1, "ANA_STEP": 2, "GRID_SIZE": 3, "GRID_STEP": 4,
          "GRID_RECIP": 5, "FEAT_CFG": 6, "MATCH_CFG": 7, "MATCH_RANGE": 8, "SCENE_CUT": 14}
 
@@ -51,6 +56,63 @@ def scene_cut(previous, current, threshold):
     return int(total > threshold * len(current))
 
 
+def expect_frame(out, prefix, index, words, in_cfg, setup, bin_set, threshold, previous_thumbs):
+    """Expected bins, map writes, match count and scene cut of one frame stream"""
+    width = in_cfg.view_w
+    step = setup["step"]
+    grid_cols, grid_rows = setup["grid_cols"], setup["grid_rows"]
+
+    # Analysis image and thumbnail of the unpacked views
+    views = clips.unpack_frame(words)
+    left10, right10 = views[:, :width], views[:, width:]
+    images = scaler.analysis_image(left10, right10, in_cfg)
+    (_, left_luma), (_, right_luma) = images
+    thumbs = [record.encode() for record in scaler.thumbnail(left_luma, in_cfg)]
+    cut = scene_cut(previous_thumbs, thumbs, threshold)
+
+    # Features, matches and bins
+    ana_cfg = analysis.AnalysisConfig(small=setup["small"], threshold=20, cap=6,
+                                      match_threshold=64, tolerance=3, conf_shift=2,
+                                      disp_min=-8, disp_max=32, step_x=step, step_y=step,
+                                      grid_cols=grid_cols, grid_rows=grid_rows,
+                                      recip_x=RECIP, recip_y=RECIP, scratch=SCRATCH,
+                                      bin_set=bin_set)
+    _, streams, bins = analysis.analyse_frame(left_luma, right_luma, ana_cfg)
+    matches = sum(1 for record in streams[0] if not record.mark)
+    for view in (0, 1):
+        write_plain(os.path.join(out, "%sbins%d_%d.hex" % (prefix, index, view)), bins[view].words,
+                    64)
+
+    # Saliency and edge samples of both views, in the order each sampler writes them
+    sal_cfg = saliency.SaliencyConfig(small=setup["small"], step_x=step, step_y=step,
+                                      grid_cols=grid_cols, grid_rows=grid_rows,
+                                      grid_step_x=GRID_STEP, grid_step_y=GRID_STEP)
+    peaks = []
+    for view, (rgb8, luma8) in enumerate(images):
+        result = saliency.view_fixed(rgb8, luma8, sal_cfg)
+        hexfile.write_words(os.path.join(out, "%smaps%d_%d.hex" % (prefix, index, view)),
+                            [vertex << saliency.MAP_VERTEX_LSB | word
+                             for vertex, word in result.writes()],
+                            "vertex[14:0] edge[15:0] saliency[15:0]", saliency.MAP_WRITE_W)
+        peaks.append(int(result.map_saliency.max()))
+
+    regs = dict(in_cfg.registers())
+    regs.update(ana_cfg.registers())
+    regs.update(sal_cfg.registers())
+    regs["IN_FORMAT"] = int(setup["small"]) << 2
+    regs["SCENE_CUT"] = threshold
+    set_words = [0] * 31
+    for name, word in WORDS.items():
+        set_words[word] = regs[name]
+    stored = sum(1 for word in bins[0].words if word)
+    print("%sframe %d: %d matches, %d dropped, %d left bins in use, %d thumbnail samples, "
+          "scene cut %d, saliency peaks %d and %d" % (prefix, index, matches,
+                                                     bins[0].dropped + bins[1].dropped, stored,
+                                                     len(thumbs), cut, peaks[0], peaks[1]),
+          flush=True)
+    return set_words + [matches, cut, len(bins[0].words)], thumbs
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder")
@@ -63,11 +125,11 @@ def main():
     frames = setup["frames"]
     width, height = setup["width"], setup["height"]
     step = setup["step"]
-    grid_cols, grid_rows = setup["grid_cols"], setup["grid_rows"]
     started = time.time()
 
     in_cfg = scaler.InputConfig(view_w=width, view_h=height, small=setup["small"], step_x=step,
-                                step_y=step, grid_cols=grid_cols, grid_rows=grid_rows,
+                                step_y=step, grid_cols=setup["grid_cols"],
+                                grid_rows=setup["grid_rows"],
                                 recip_x=RECIP, recip_y=RECIP, stride=8 * width)
     lefts = clips.source_frames(SOURCE, frames, width, height, setup["source_size"])
     # Keep the disparity and keystone the same share of the view at every size
@@ -77,62 +139,34 @@ def main():
                         keystone=default.keystone * scale)
     table = []
     previous_thumbs = None
+    packed = []
     for index, left in enumerate(lefts):
         right = clips.right_view(left, shift)
         words = clips.pack_frame(left, right)
+        packed.append(words)
         write_plain(os.path.join(out, "frame%d.hex" % index), words.ravel(), 8)
-
-        # Analysis image and thumbnail of the unpacked views
-        views = clips.unpack_frame(words)
-        left10, right10 = views[:, :width], views[:, width:]
-        images = scaler.analysis_image(left10, right10, in_cfg)
-        (_, left_luma), (_, right_luma) = images
-        thumbs = [record.encode() for record in scaler.thumbnail(left_luma, in_cfg)]
-        cut = scene_cut(previous_thumbs, thumbs, SCENE_THRESHOLDS[index])
-        previous_thumbs = thumbs
-
-        # Features, matches and bins
-        ana_cfg = analysis.AnalysisConfig(small=setup["small"], threshold=20, cap=6,
-                                          match_threshold=64, tolerance=3, conf_shift=2,
-                                          disp_min=-8, disp_max=32, step_x=step, step_y=step,
-                                          grid_cols=grid_cols, grid_rows=grid_rows,
-                                          recip_x=RECIP, recip_y=RECIP, scratch=SCRATCH,
-                                          bin_set=index % 2)
-        _, streams, bins = analysis.analyse_frame(left_luma, right_luma, ana_cfg)
-        matches = sum(1 for record in streams[0] if not record.mark)
-        for view in (0, 1):
-            write_plain(os.path.join(out, "bins%d_%d.hex" % (index, view)), bins[view].words, 64)
-
-        # Saliency and edge samples of both views, in the order each sampler writes them
-        sal_cfg = saliency.SaliencyConfig(small=setup["small"], step_x=step, step_y=step,
-                                          grid_cols=grid_cols, grid_rows=grid_rows,
-                                          grid_step_x=GRID_STEP, grid_step_y=GRID_STEP)
-        peaks = []
-        for view, (rgb8, luma8) in enumerate(images):
-            result = saliency.view_fixed(rgb8, luma8, sal_cfg)
-            hexfile.write_words(os.path.join(out, "maps%d_%d.hex" % (index, view)),
-                                [vertex << saliency.MAP_VERTEX_LSB | word
-                                 for vertex, word in result.writes()],
-                                "vertex[14:0] edge[15:0] saliency[15:0]", saliency.MAP_WRITE_W)
-            peaks.append(int(result.map_saliency.max()))
-
-        regs = dict(in_cfg.registers())
-        regs.update(ana_cfg.registers())
-        regs.update(sal_cfg.registers())
-        regs["IN_FORMAT"] = int(setup["small"]) << 2
-        regs["SCENE_CUT"] = SCENE_THRESHOLDS[index]
-        set_words = [0] * 31
-        for name, word in WORDS.items():
-            set_words[word] = regs[name]
-        stored = sum(1 for word in bins[0].words if word)
-        print("frame %d: %d matches, %d dropped, %d left bins in use, %d thumbnail samples, "
-              "scene cut %d, saliency peaks %d and %d" % (index, matches,
-                                                         bins[0].dropped + bins[1].dropped, stored,
-                                                         len(thumbs), cut, peaks[0], peaks[1]),
-              flush=True)
-        table += set_words + [FRAME_ADDRESS + index * FRAME_SPACING, 8 * width, index % 2,
-                              matches, cut, len(bins[0].words)]
+        row, previous_thumbs = expect_frame(out, "", index, words, in_cfg, setup, index % 2,
+                                            SCENE_THRESHOLDS[index], previous_thumbs)
+        table += row[:31] + [FRAME_ADDRESS + index * FRAME_SPACING, 8 * width, index % 2] + row[31:]
     write_plain(os.path.join(out, "table.hex"), [frames, SCRATCH, analysis.BIN_BLOCK] + table, 8)
+
+    # Inline build: the same clips through the stream input, the middle one cut short by an
+    # early start of frame and padded with zero pixels, and the frame after it in the same sets
+    if not args.full:
+        inline_table = []
+        previous_thumbs = None
+        for index, (source, cut_at, bin_set, threshold) in enumerate(INLINE_FRAMES):
+            words = packed[source].ravel().copy()
+            if cut_at is not None:
+                words[cut_at:] = 0
+            write_plain(os.path.join(out, "inline_frame%d.hex" % index), packed[source].ravel(), 8)
+            row, previous_thumbs = expect_frame(out, "inline_", index,
+                                                words.reshape(packed[source].shape), in_cfg, setup,
+                                                bin_set, threshold, previous_thumbs)
+            inline_table += row[:31] + [NO_CUT if cut_at is None else cut_at, 0, bin_set] + row[31:]
+        write_plain(os.path.join(out, "inline_table.hex"),
+                    [len(INLINE_FRAMES), SCRATCH, analysis.BIN_BLOCK] + inline_table, 8)
+
     print("%d frames of %dx%d per view written in %.1f s" % (frames, width, height,
                                                               time.time() - started))
 

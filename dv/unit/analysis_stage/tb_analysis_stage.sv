@@ -9,7 +9,9 @@ module tb_analysis_stage;
   localparam int SET_WORDS = 31;
   localparam int ROW_WORDS = SET_WORDS + 6;
   localparam int MAX_VERTICES = 192 * 108;
-  localparam int WATCHDOG_CYCLES = 6000000;
+  localparam int WATCHDOG_CYCLES = 12000000;
+  localparam int FRAME_WORDS_MAX = 640 * 180;
+  localparam logic [31:0] NO_CUT = 32'hFFFF_FFFF;
   localparam int FULL_WATCHDOG_CYCLES = 40000000;
   localparam int FRAME_PERIOD = 10000000;
   localparam int MAP_WRITE_W = 47;
@@ -134,7 +136,63 @@ module tb_analysis_stage;
   int end_cycle[ENDS];
   int frame_start;
   bit full;
+  bit inline_only;
   int watchdog_cycles;
+
+  // Inline build: stream input, the stage with its frame-stream input, and a stand-in for the
+  // render's share of the stream's ready
+  logic inline_mode;
+  logic [33:0] stream_words[$];
+  logic [31:0] frame_words[FRAME_WORDS_MAX];
+  logic [31:0] inline_table_words[1024];
+  int stream_valid_percent;
+  int render_ready_percent;
+  logic vin_tvalid;
+  logic vin_tready;
+  logic [31:0] vin_tdata;
+  logic vin_tuser;
+  logic vin_tlast;
+  logic vid_valid;
+  logic vid_ready;
+  logic [31:0] vid_data;
+  logic vid_sof;
+  logic vid_eol;
+  logic vid_accept;
+  logic render_ready;
+  logic frame_allow;
+  logic frame_start_pulse;
+  logic frame_end_pulse;
+  logic frame_truncated;
+  logic frame_abort;
+  logic sof_wait;
+  logic inl_ana_start;
+  logic inl_frame_skip;
+  logic inl_ana_done;
+  logic inl_ana_truncated;
+  logic inl_ana_scene_cut;
+  logic [31:0] inl_ana_matches;
+  logic inl_binl_aw_valid;
+  logic [39:0] inl_binl_aw_addr;
+  logic [7:0] inl_binl_aw_len;
+  logic inl_binl_w_valid;
+  logic [255:0] inl_binl_w_data;
+  logic [31:0] inl_binl_w_strb;
+  logic inl_binr_aw_valid;
+  logic [39:0] inl_binr_aw_addr;
+  logic [7:0] inl_binr_aw_len;
+  logic inl_binr_w_valid;
+  logic [255:0] inl_binr_w_data;
+  logic [31:0] inl_binr_w_strb;
+  logic inl_map_wr_valid;
+  logic inl_map_wr_set;
+  logic inl_map_wr_view;
+  logic [14:0] inl_map_wr_vertex;
+  logic [15:0] inl_map_wr_saliency;
+  logic [15:0] inl_map_wr_edge;
+  int aborts_seen;
+  int inline_dones;
+  int stream_held_cycles;
+  int render_held_cycles;
 
   string build;
   int cycle;
@@ -163,6 +221,15 @@ module tb_analysis_stage;
       .rd_rvalid        (m_rvalid && m_rid == AMV_RID_ANALYSIS),
       .rd_rdata         (m_rdata),
       .rd_rresp         (m_rresp),
+      .vid_valid        (1'b0),
+      .vid_ready        (1'b0),
+      .vid_accept       (),
+      .vid_data         (32'd0),
+      .vid_sof          (1'b0),
+      .vid_eol          (1'b0),
+      .vid_frame_end    (1'b0),
+      .vid_truncated    (1'b0),
+      .frame_skip       (1'b0),
       .binl_aw_valid    (binl_aw_valid),
       .binl_aw_ready    (cl_awready[AMV_WID_BINNER_L]),
       .binl_aw_addr     (binl_aw_addr),
@@ -171,7 +238,7 @@ module tb_analysis_stage;
       .binl_w_ready     (cl_wready[AMV_WID_BINNER_L]),
       .binl_w_data      (binl_w_data),
       .binl_w_strb      (binl_w_strb),
-      .binl_b_valid     (cl_bvalid[AMV_WID_BINNER_L]),
+      .binl_b_valid     (cl_bvalid[AMV_WID_BINNER_L] && !inline_mode),
       .binl_b_resp      (cl_bresp),
       .binr_aw_valid    (binr_aw_valid),
       .binr_aw_ready    (cl_awready[AMV_WID_BINNER_R]),
@@ -181,7 +248,7 @@ module tb_analysis_stage;
       .binr_w_ready     (cl_wready[AMV_WID_BINNER_R]),
       .binr_w_data      (binr_w_data),
       .binr_w_strb      (binr_w_strb),
-      .binr_b_valid     (cl_bvalid[AMV_WID_BINNER_R]),
+      .binr_b_valid     (cl_bvalid[AMV_WID_BINNER_R] && !inline_mode),
       .binr_b_resp      (cl_bresp),
       .map_wr_valid     (map_wr_valid),
       .map_wr_ready     (map_wr_ready),
@@ -192,7 +259,91 @@ module tb_analysis_stage;
       .map_wr_edge      (map_wr_edge)
   );
 
-  // Place the two binners on their arbiter ports
+  amv_stream_in u_stream_in (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_view_w    (ana_set[10:0]),
+      .cfg_view_h    (ana_set[26:16]),
+      .si_frame_allow(frame_allow),
+      .vin_tdata     (vin_tdata),
+      .vin_tuser     (vin_tuser),
+      .vin_tlast     (vin_tlast),
+      .vin_tvalid    (vin_tvalid),
+      .vin_tready    (vin_tready),
+      .si_valid      (vid_valid),
+      .si_ready      (vid_ready),
+      .si_data       (vid_data),
+      .si_sof        (vid_sof),
+      .si_eol        (vid_eol),
+      .si_frame_start(frame_start_pulse),
+      .si_frame_end  (frame_end_pulse),
+      .si_truncated  (frame_truncated),
+      .si_frame_abort(frame_abort),
+      .si_sof_wait   (sof_wait)
+  );
+
+  assign vid_ready = vid_accept & render_ready;
+
+  amv_analysis_stage #(
+      .INLINE(1)
+  ) dut_inline (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ana_start        (inl_ana_start),
+      .ana_set          (ana_set),
+      .ana_frame        (ana_frame),
+      .cfg_scratch      (scratch),
+      .bin_start_allowed(bin_start_allowed),
+      .ana_done         (inl_ana_done),
+      .ana_truncated    (inl_ana_truncated),
+      .ana_scene_cut    (inl_ana_scene_cut),
+      .ana_matches      (inl_ana_matches),
+      .rd_arvalid       (),
+      .rd_arready       (1'b0),
+      .rd_araddr        (),
+      .rd_arlen         (),
+      .rd_rvalid        (1'b0),
+      .rd_rdata         (256'd0),
+      .rd_rresp         (2'd0),
+      .vid_valid        (vid_valid),
+      .vid_ready        (vid_ready),
+      .vid_accept       (vid_accept),
+      .vid_data         (vid_data),
+      .vid_sof          (vid_sof),
+      .vid_eol          (vid_eol),
+      .vid_frame_end    (frame_end_pulse),
+      .vid_truncated    (frame_truncated),
+      .frame_skip       (inl_frame_skip),
+      .binl_aw_valid    (inl_binl_aw_valid),
+      .binl_aw_ready    (cl_awready[AMV_WID_BINNER_L]),
+      .binl_aw_addr     (inl_binl_aw_addr),
+      .binl_aw_len      (inl_binl_aw_len),
+      .binl_w_valid     (inl_binl_w_valid),
+      .binl_w_ready     (cl_wready[AMV_WID_BINNER_L]),
+      .binl_w_data      (inl_binl_w_data),
+      .binl_w_strb      (inl_binl_w_strb),
+      .binl_b_valid     (cl_bvalid[AMV_WID_BINNER_L] && inline_mode),
+      .binl_b_resp      (cl_bresp),
+      .binr_aw_valid    (inl_binr_aw_valid),
+      .binr_aw_ready    (cl_awready[AMV_WID_BINNER_R]),
+      .binr_aw_addr     (inl_binr_aw_addr),
+      .binr_aw_len      (inl_binr_aw_len),
+      .binr_w_valid     (inl_binr_w_valid),
+      .binr_w_ready     (cl_wready[AMV_WID_BINNER_R]),
+      .binr_w_data      (inl_binr_w_data),
+      .binr_w_strb      (inl_binr_w_strb),
+      .binr_b_valid     (cl_bvalid[AMV_WID_BINNER_R] && inline_mode),
+      .binr_b_resp      (cl_bresp),
+      .map_wr_valid     (inl_map_wr_valid),
+      .map_wr_ready     (map_wr_ready),
+      .map_wr_set       (inl_map_wr_set),
+      .map_wr_view      (inl_map_wr_view),
+      .map_wr_vertex    (inl_map_wr_vertex),
+      .map_wr_saliency  (inl_map_wr_saliency),
+      .map_wr_edge      (inl_map_wr_edge)
+  );
+
+  // Place the binners of the stage under test on their arbiter ports
   always_comb begin
     cl_awvalid = '0;
     cl_awaddr = '0;
@@ -200,18 +351,33 @@ module tb_analysis_stage;
     cl_wvalid = '0;
     cl_wdata = '0;
     cl_wstrb = '0;
-    cl_awvalid[AMV_WID_BINNER_L] = binl_aw_valid;
-    cl_awaddr[AMV_WID_BINNER_L*40+:40] = binl_aw_addr;
-    cl_awlen[AMV_WID_BINNER_L*8+:8] = binl_aw_len;
-    cl_wvalid[AMV_WID_BINNER_L] = binl_w_valid;
-    cl_wdata[AMV_WID_BINNER_L*256+:256] = binl_w_data;
-    cl_wstrb[AMV_WID_BINNER_L*32+:32] = binl_w_strb;
-    cl_awvalid[AMV_WID_BINNER_R] = binr_aw_valid;
-    cl_awaddr[AMV_WID_BINNER_R*40+:40] = binr_aw_addr;
-    cl_awlen[AMV_WID_BINNER_R*8+:8] = binr_aw_len;
-    cl_wvalid[AMV_WID_BINNER_R] = binr_w_valid;
-    cl_wdata[AMV_WID_BINNER_R*256+:256] = binr_w_data;
-    cl_wstrb[AMV_WID_BINNER_R*32+:32] = binr_w_strb;
+    if (inline_mode) begin
+      cl_awvalid[AMV_WID_BINNER_L] = inl_binl_aw_valid;
+      cl_awaddr[AMV_WID_BINNER_L*40+:40] = inl_binl_aw_addr;
+      cl_awlen[AMV_WID_BINNER_L*8+:8] = inl_binl_aw_len;
+      cl_wvalid[AMV_WID_BINNER_L] = inl_binl_w_valid;
+      cl_wdata[AMV_WID_BINNER_L*256+:256] = inl_binl_w_data;
+      cl_wstrb[AMV_WID_BINNER_L*32+:32] = inl_binl_w_strb;
+      cl_awvalid[AMV_WID_BINNER_R] = inl_binr_aw_valid;
+      cl_awaddr[AMV_WID_BINNER_R*40+:40] = inl_binr_aw_addr;
+      cl_awlen[AMV_WID_BINNER_R*8+:8] = inl_binr_aw_len;
+      cl_wvalid[AMV_WID_BINNER_R] = inl_binr_w_valid;
+      cl_wdata[AMV_WID_BINNER_R*256+:256] = inl_binr_w_data;
+      cl_wstrb[AMV_WID_BINNER_R*32+:32] = inl_binr_w_strb;
+    end else begin
+      cl_awvalid[AMV_WID_BINNER_L] = binl_aw_valid;
+      cl_awaddr[AMV_WID_BINNER_L*40+:40] = binl_aw_addr;
+      cl_awlen[AMV_WID_BINNER_L*8+:8] = binl_aw_len;
+      cl_wvalid[AMV_WID_BINNER_L] = binl_w_valid;
+      cl_wdata[AMV_WID_BINNER_L*256+:256] = binl_w_data;
+      cl_wstrb[AMV_WID_BINNER_L*32+:32] = binl_w_strb;
+      cl_awvalid[AMV_WID_BINNER_R] = binr_aw_valid;
+      cl_awaddr[AMV_WID_BINNER_R*40+:40] = binr_aw_addr;
+      cl_awlen[AMV_WID_BINNER_R*8+:8] = binr_aw_len;
+      cl_wvalid[AMV_WID_BINNER_R] = binr_w_valid;
+      cl_wdata[AMV_WID_BINNER_R*256+:256] = binr_w_data;
+      cl_wstrb[AMV_WID_BINNER_R*32+:32] = binr_w_strb;
+    end
   end
 
   amv_axi_wr_arb u_wr_arb (
@@ -319,6 +485,42 @@ module tb_analysis_stage;
       if (map_wr_valid && map_wr_ready) begin
         map_writes[map_wr_view].push_back({map_wr_vertex, map_wr_edge, map_wr_saliency});
         map_set_seen[map_wr_view].push_back(map_wr_set);
+      end
+      if (inl_map_wr_valid && map_wr_ready) begin
+        map_writes[inl_map_wr_view].push_back({inl_map_wr_vertex, inl_map_wr_edge,
+                                               inl_map_wr_saliency});
+        map_set_seen[inl_map_wr_view].push_back(inl_map_wr_set);
+      end
+    end
+  end
+
+  // Stream source with random gaps, holding each pixel until taken, and the render's share of
+  // the stream's ready
+  always @(posedge clk) begin
+    render_ready <= $urandom_range(1, 100) <= render_ready_percent;
+    if (!rst_n) begin
+      vin_tvalid <= 1'b0;
+    end else if (!vin_tvalid || vin_tready) begin
+      if (stream_words.size() != 0 && $urandom_range(1, 100) <= stream_valid_percent) begin
+        vin_tvalid <= 1'b1;
+        {vin_tlast, vin_tuser, vin_tdata} <= stream_words.pop_front();
+      end else begin
+        vin_tvalid <= 1'b0;
+      end
+    end
+  end
+
+  // Count abort pulses, inline done pulses and the cycles in which the stream waits on each
+  // consumer
+  always @(posedge clk) begin
+    if (rst_n) begin
+      aborts_seen += frame_abort;
+      inline_dones += inl_ana_done;
+      if (vid_valid && !vid_accept && dut_inline.gate_open) begin
+        stream_held_cycles++;
+      end
+      if (vid_valid && vid_accept && !render_ready) begin
+        render_held_cycles++;
       end
     end
   end
@@ -489,7 +691,6 @@ module tb_analysis_stage;
     int bin_hold;
     int vertices;
     int bin_set;
-    logic [39:0] base;
     for (int word = 0; word < SET_WORDS; word++) begin
       ana_set[32*word+:32] = row_word(frame, word);
     end
@@ -555,9 +756,145 @@ module tb_analysis_stage;
       $error("frame %0d: scene cut %0d truncated %0d, expected %0d and 0", frame, ana_scene_cut,
              ana_truncated, row_word(frame, SET_WORDS + 4));
     end
+    compare_results("", frame, bin_set, vertices);
+  endtask
+
+  function automatic logic [31:0] inline_word(input int frame, input int index);
+    return inline_table_words[3+frame*ROW_WORDS+index];
+  endfunction
+
+  // Queue one frame of the inline sequence at the stream source: every pixel, or the first
+  // cut_at pixels when an early start of frame cuts it short
+  task automatic queue_frame(input int frame, input logic [31:0] cut_at);
+    int width;
+    int height;
+    int length;
+    width  = inline_word(frame, 0) & 32'h7FF;
+    height = (inline_word(frame, 0) >> 16) & 32'h7FF;
+    length = (cut_at == NO_CUT) ? 2 * width * height : cut_at;
+    $readmemh($sformatf("%s/inline_frame%0d.hex", build, frame), frame_words);
+    for (int index = 0; index < length; index++) begin
+      stream_words.push_back({index % (2 * width) == 2 * width - 1, index == 0, frame_words[index]});
+    end
+  endtask
+
+  // Take one start of frame as the scheduler does: start the analysis and let the start of frame
+  // in, or let it in and skip the frame
+  task automatic let_in(input int frame, input bit skip);
+    int bin_set;
+    wait (sof_wait);
+    @(negedge clk);
+    for (int word = 0; word < SET_WORDS; word++) begin
+      ana_set[32*word+:32] = inline_word(frame, word);
+    end
+    bin_set = inline_word(frame, SET_WORDS + 2);
+    ana_frame = '0;
+    ana_frame[AMV_FRAME_BIN_SET_BIT] = bin_set[0];
+    for (int view = 0; view < 2; view++) begin
+      map_writes[view].delete();
+      map_set_seen[view].delete();
+    end
+    dram.clear_memory();
+    repeat (3) @(negedge clk);
+    if (!skip) begin
+      inl_ana_start = 1'b1;
+      @(negedge clk);
+      inl_ana_start = 1'b0;
+    end
+    frame_allow = 1'b1;
+    wait (frame_start_pulse);
+    @(negedge clk);
+    frame_allow = 1'b0;
+    if (skip) begin
+      inl_frame_skip = 1'b1;
+      @(negedge clk);
+      inl_frame_skip = 1'b0;
+    end
+  endtask
+
+  // Run one inline frame from its start of frame to its done pulse and check it
+  task automatic inline_frame(input int frame);
+    int start_cycle;
+    int aborts_before;
+    int held_before;
+    bit cut_short;
+    cut_short = inline_word(frame, SET_WORDS) != NO_CUT;
+    aborts_before = aborts_seen;
+    held_before = stream_held_cycles;
+    let_in(frame, 1'b0);
+    start_cycle = cycle;
+    $display("inline_frame %0d: started, bin set %0d, %s", frame, inline_word(frame, SET_WORDS + 2),
+             cut_short ? "cut short by an early start of frame" : "whole");
+    wait (inl_ana_done);
+    @(negedge clk);
+    $display("inline_frame %0d: done after %0d cycles, %0d matches, scene cut %0d, truncated %0d",
+             frame, cycle - start_cycle, inl_ana_matches, inl_ana_scene_cut, inl_ana_truncated);
+    $display("inline_frame %0d: stream held %0d cycles by the analysis", frame,
+             stream_held_cycles - held_before);
+    if (inl_ana_matches !== inline_word(frame, SET_WORDS + 3) ||
+        inl_ana_scene_cut !== inline_word(frame, SET_WORDS + 4) ||
+        inl_ana_truncated !== cut_short) begin
+      mismatches++;
+      $error("inline_frame %0d: %0d matches, scene cut %0d, truncated %0d, expected %0d, %0d and %0d",
+             frame, inl_ana_matches, inl_ana_scene_cut, inl_ana_truncated,
+             inline_word(frame, SET_WORDS + 3), inline_word(frame, SET_WORDS + 4), cut_short);
+    end
+    if (aborts_seen - aborts_before != int'(cut_short)) begin
+      mismatches++;
+      $error("inline_frame %0d: %0d abort pulses, expected %0d", frame, aborts_seen - aborts_before,
+             cut_short);
+    end
+    compare_results("inline_", frame, inline_word(frame, SET_WORDS + 2),
+                    inline_word(frame, SET_WORDS + 5));
+  endtask
+
+  // Inline sequence: a frame taken and skipped, a whole frame, a frame cut short by an early
+  // start of frame, and a whole frame in the same sets
+  task automatic run_inline();
+    int dones_before;
+    $readmemh({build, "/inline_table.hex"}, inline_table_words);
+    inline_mode = 1'b1;
+    stream_valid_percent = 90;
+    render_ready_percent = 90;
+    queue_frame(0, NO_CUT);
+    for (int frame = 0; frame < inline_table_words[0]; frame++) begin
+      queue_frame(frame, inline_word(frame, SET_WORDS));
+    end
+    $display("inline: %0d pixels queued at the stream input", stream_words.size());
+    dones_before = inline_dones;
+    let_in(0, 1'b1);
+    wait (frame_end_pulse);
+    repeat (200) @(negedge clk);
+    $display("inline: skipped frame passed, %0d map writes, %0d done pulses", map_writes[0].size() +
+             map_writes[1].size(), inline_dones - dones_before);
+    if (map_writes[0].size() + map_writes[1].size() != 0 || inline_dones != dones_before) begin
+      mismatches++;
+      $error("inline: the skipped frame was analysed");
+    end
+    for (int frame = 0; frame < inline_table_words[0]; frame++) begin
+      inline_frame(frame);
+    end
+    repeat (2) @(negedge clk);
+    if (stream_words.size() != 0) begin
+      mismatches++;
+      $error("inline: %0d pixels never taken", stream_words.size());
+    end
+    $display("inline: %0d frames, stream held %0d cycles by the render stand-in", inline_dones -
+             dones_before, render_held_cycles);
+    if (inline_dones - dones_before != inline_table_words[0]) begin
+      mismatches++;
+      $error("inline: %0d done pulses for %0d frames", inline_dones - dones_before,
+             inline_table_words[0]);
+    end
+  endtask
+
+  // Compare both bin blocks and the map writes of both views with the model
+  task automatic compare_results(input string prefix, input int frame, input int bin_set,
+                                 input int vertices);
+    logic [39:0] base;
     for (int view = 0; view < 2; view++) begin
       int wrong = 0;
-      $readmemh($sformatf("%s/bins%0d_%0d.hex", build, frame, view), expected);
+      $readmemh($sformatf("%s/%sbins%0d_%0d.hex", build, prefix, frame, view), expected);
       base = scratch + table_words[2] * (2 * bin_set + view);
       for (int vertex = 0; vertex < vertices; vertex++) begin
         logic [255:0] got;
@@ -565,21 +902,21 @@ module tb_analysis_stage;
         if (!dram.written(base + 32 * vertex) || got !== expected[vertex]) begin
           wrong++;
           if (wrong <= 5) begin
-            $error("frame %0d view %0d vertex %0d: got %064h, expected %064h", frame, view, vertex,
+            $error("%sframe %0d view %0d vertex %0d: got %064h, expected %064h", prefix, frame, view, vertex,
                    got, expected[vertex]);
           end
         end
       end
-      $display("frame %0d view %0d: %0d bin words compared, %0d wrong", frame, view, vertices,
+      $display("%sframe %0d view %0d: %0d bin words compared, %0d wrong", prefix, frame, view, vertices,
                wrong);
       mismatches += wrong;
     end
     for (int view = 0; view < 2; view++) begin
       int wrong = 0;
-      $readmemh($sformatf("%s/maps%0d_%0d.hex", build, frame, view), expected_maps);
+      $readmemh($sformatf("%s/%smaps%0d_%0d.hex", build, prefix, frame, view), expected_maps);
       if (map_writes[view].size() != vertices) begin
         wrong++;
-        $error("frame %0d view %0d: %0d map writes before done, expected %0d", frame, view,
+        $error("%sframe %0d view %0d: %0d map writes before done, expected %0d", prefix, frame, view,
                map_writes[view].size(), vertices);
       end
       for (int index = 0; index < map_writes[view].size() && index < vertices; index++) begin
@@ -587,13 +924,13 @@ module tb_analysis_stage;
             map_set_seen[view][index] !== bin_set[0]) begin
           wrong++;
           if (wrong <= 5) begin
-            $error("frame %0d view %0d map write %0d: set %0d, %012h, expected set %0d, %012h",
-                   frame, view, index, map_set_seen[view][index], map_writes[view][index], bin_set,
+            $error("%sframe %0d view %0d map write %0d: set %0d, %012h, expected set %0d, %012h",
+                   prefix, frame, view, index, map_set_seen[view][index], map_writes[view][index], bin_set,
                    expected_maps[index]);
           end
         end
       end
-      $display("frame %0d view %0d: %0d map writes compared, %0d wrong", frame, view,
+      $display("%sframe %0d view %0d: %0d map writes compared, %0d wrong", prefix, frame, view,
                map_writes[view].size(), wrong);
       mismatches += wrong;
     end
@@ -606,7 +943,18 @@ module tb_analysis_stage;
     ana_frame = '0;
     map_hold_cycles = 0;
     map_stall_percent = 0;
+    inline_mode = 1'b0;
+    inl_ana_start = 1'b0;
+    inl_frame_skip = 1'b0;
+    frame_allow = 1'b0;
+    stream_valid_percent = 0;
+    render_ready_percent = 100;
+    aborts_seen = 0;
+    inline_dones = 0;
+    stream_held_cycles = 0;
+    render_held_cycles = 0;
     full = $test$plusargs("full");
+    inline_only = $test$plusargs("inline_only");
     watchdog_cycles = full ? FULL_WATCHDOG_CYCLES : WATCHDOG_CYCLES;
     if (!$value$plusargs("build=%s", build)) begin
       $fatal(1, "missing +build=<dir>");
@@ -625,7 +973,7 @@ module tb_analysis_stage;
       run_frame(frame, 1'b0);
     end
 
-    for (int frame = 0; !full && frame < table_words[0]; frame++) begin
+    for (int frame = 0; !full && !inline_only && frame < table_words[0]; frame++) begin
       hold_cycles = (frame == 1) ? 600000 : 0;
       map_stall_percent = (frame == 0) ? 0 : 40;
       if (frame == 2) begin
@@ -635,8 +983,15 @@ module tb_analysis_stage;
       run_frame(frame, frame == 2);
     end
 
+    if (!full) begin
+      hold_cycles = 0;
+      map_hold_cycles = 0;
+      map_stall_percent = 20;
+      run_inline();
+    end
+
     repeat (4) @(posedge clk);
-    if (done_count != table_words[0]) begin
+    if (done_count != (inline_only ? 0 : table_words[0])) begin
       mismatches++;
       $error("%0d done pulses for %0d frames", done_count, table_words[0]);
     end
