@@ -39,6 +39,32 @@ carries end of line. The features unit counts x and y itself and relies on
 these flags only to restart its counters, so you must present complete frames
 (the input unit pads or crops lines before this point).
 
+Inline build
+~~~~~~~~~~~~
+
+The inline build runs the same units on the frame stream of the stream input,
+which ``amv_analysis_stage`` takes in place of the frame reader when its
+``INLINE`` parameter is set (see *Unit interfaces*). The stream is shared with
+the render, and a pixel moves only when both take it.
+
+The path takes one pixel a cycle as long as the saliency unit's ring of 32
+lines per view has room. At 512 x 288 the saliency unit needs 3.55 M cycles a
+frame (``make unit-saliency``), about 12.3 k cycles for each analysis line of
+both views. At 1080p60 side-by-side input an analysis line (3.75 input lines
+of 8,889 cycles) arrives every 33 k cycles, so the ring does not fill and the
+analysis does not hold the stream. After the last input line the saliency unit
+still processes the last stripe of both views, a little over 0.22 M cycles,
+which ends inside the vertical blanking of 45 lines (0.40 M cycles). The next
+start of frame therefore does not wait for the analysis. These figures are
+worked out from the unit measurements and were not run at full size in the
+inline build.
+
+A stream that delivers a frame faster than the saliency unit can take it is
+held. The analysis stage test sends 320 x 180 clip frames at one pixel a cycle
+with gaps, about 0.14 M cycles of input, while the 256 x 144 saliency unit
+needs 0.92 M cycles a frame. The analysis then holds the stream for about
+0.60 M cycles of each frame (``make unit-analysis_stage``).
+
 Corner score
 ------------
 

@@ -25,7 +25,7 @@ First review
      - The solve of frame n-1 reads single-buffered bins for about 4.6 M cycles while frame n's binners rewrite them from the top.
      - Data corruption every frame
      - Two bin sets per view, chosen per frame in the frame context. A binner starts a set only after the solve reading it has ended or been aborted and drained.
-     - Unit test ``frame_sched`` checks the set chosen per frame and the start rule. Top-level tests ``e2e_bins`` and ``e2e_warp`` check the bins of both sets and the warp of every solve against the model, frame after frame.
+     - Unit test ``frame_sched`` checks the set chosen per frame and the start rule, and ``frame_sched_inline`` the same in the inline build with the solve beside the next analysis. Top-level tests ``e2e_bins`` and ``e2e_warp`` check the bins of both sets and the warp of every solve against the model, frame after frame.
    * - R2
      - A prefetch read overtakes the write it depends on across AXI IDs and returns last frame's record.
      - Data corruption, intermittent
@@ -35,7 +35,7 @@ First review
      - The 48-row window cannot hold the delays that the register accepts (79 live rows at a delay of 32).
      - Data corruption or hang
      - Supported delay range per vertical scale and a configuration error outside it. Contributions beyond the window are counted as early and dropped, and the m2m render is throttled by the retire row.
-     - Unit test ``frame_sched_inline`` checks configuration error 5. Not in the suite yet: tests at the smallest and largest delay.
+     - Unit test ``frame_sched_inline`` checks configuration error 5 for a delay on either side of the range and for a margin above 32 rows. Not in the suite yet: tests at the smallest and largest delay.
    * - R4
      - A frame ended by an early start of frame leaves its rows live, and the next frame accumulates onto them.
      - Data corruption
@@ -45,7 +45,7 @@ First review
      - After a truncated frame and a resolution change, the temporal term reads a warp of another size.
      - Data corruption over several frames
      - A warp of another grid or view size counts as absent, and the temporal target becomes the regular grid.
-     - Unit test ``frame_sched`` checks that a warp of another grid is reported absent. Not in the suite yet: the same case at the top level.
+     - Unit tests ``frame_sched`` and ``frame_sched_inline`` check that a warp of another grid is reported absent. Not in the suite yet: the same case at the top level.
    * - R6
      - The saliency spacing term of the y problems sits on offset h, so a frame without matches after a scene cut lands every row on a slant.
      - Wrong geometry

@@ -104,11 +104,21 @@ pixel a cycle and forms the frame stream of side-by-side input, checking each
 line against 2W pixels and each frame against H lines. W and H are sampled
 from the configuration inputs when the start of frame is taken.
 
+A two-word register slice sits between the port and the unit's logic, so
+``vin_tready`` comes from a flop and no input reaches it through logic. The
+slice takes up to two pixels beyond the one the logic is waiting on, and
+``vin_tready`` falls in the cycle after the slice has filled. In the rest of
+this section a pixel that is "not taken" or a ``tready`` that is "low" refers
+to the logic behind the slice. At the port the same pixel waits, and the source
+sees ``vin_tready`` fall one or two transfers later.
+
 A frame starts with a pixel that has ``tuser`` set, and only while
-``si_frame_allow`` is high. Otherwise that pixel waits with ``tready`` low. A
-line ends with the pixel that has ``tlast`` set, and the frame ends with the
-last pixel of line H - 1. Between frames (after reset, or after the last line
-of a frame) pixels without ``tuser`` are taken and discarded.
+``si_frame_allow`` is high. Otherwise that pixel waits. While it waits between
+frames ``si_sof_wait`` is high, so that the scheduler can start the frame's slot
+and take the new register set before it lets the frame in. A line ends with the
+pixel that has ``tlast`` set, and the frame ends with the last pixel of line
+H - 1. Between frames (after reset, or after the last line of a frame) pixels
+without ``tuser`` are taken and discarded.
 
 The checks below correct the frame stream and flag the frame as truncated.
 A truncated frame is reported with ``si_truncated`` on its ``si_frame_end``
@@ -123,8 +133,9 @@ pixel 2W - 1)                   pixels are taken and dropped up to and
 Line too short (``tlast``       That pixel leaves without end of line, and zero
 before pixel 2W - 1)            pixels (32'h0) pad the line to 2W, the last
                                 with end of line. ``tready`` is low meanwhile.
-Early start of frame            The pixel with ``tuser`` is not taken. The
-(``tuser`` inside a frame)      current line is padded to 2W and the remaining
+Early start of frame            The pixel with ``tuser`` is not taken, and
+(``tuser`` inside a frame)      ``si_frame_abort`` pulses for one cycle. The
+                                current line is padded to 2W and the remaining
                                 lines up to H are sent as zero pixels, which
                                 ends the frame. The waiting pixel then starts
                                 the next frame.
@@ -133,11 +144,22 @@ without ``tuser`` after the     the next ``tuser``, and the next frame is
 last line of a frame)           flagged truncated.
 ==============================  ===============================================
 
+``si_frame_abort`` comes in the cycle after the early start of frame reaches
+the logic, before any padding pixel, so the render can stop at once. The
+analysis sees the padded frame, which is flagged truncated and never solved.
+Note that ``tready`` stays low while the padding leaves, which takes up to one
+frame's worth of cycles at one pixel a cycle.
+
 Pixels discarded before the first start of frame after a reset flag nothing.
-A line that is both short and ends a frame early is one truncation. ``tready``
-is low during a core reset and rises in the first cycle after it when the
-output has room. A reset in mid-frame drops the frame, and the unit waits for
-the next start of frame.
+A line that is both short and ends a frame early is one truncation. A line
+that is long and then meets an early start of frame is cropped and then ends
+the frame early.
+
+``vin_tready`` is low during a core reset and in the first cycle after it, and
+rises at the clock edge that ends that cycle. A pixel offered in the first
+cycle after the reset is therefore taken in the second. A reset in mid-frame
+drops the frame and empties the slice, and the unit waits for the next start
+of frame.
 
 Unpacking
 ---------
@@ -328,8 +350,11 @@ Port                     Dir    Width  Description
 ``si_eol``               out    1
 ``si_frame_start``       out    1      Pulse when a start of frame is taken
 ``si_frame_end``         out    1      Pulse when the last pixel of a frame
-                                       leaves
+                                       enters the output buffer
 ``si_truncated``         out    1      With ``si_frame_end``
+``si_frame_abort``       out    1      Pulse when an early start of frame ends
+                                       the frame
+``si_sof_wait``          out    1      A start of frame waits to be let in
 =======================  =====  =====  ==========================================
 
 ``amv_unpack`` and ``amv_scaler``
@@ -396,6 +421,7 @@ A core reset clears every module of the input unit and the frame writer. The
 frame in progress is lost, its outstanding AXI transactions are finished by
 the AXI port guard, and every stream output and ``vin_tready`` is low during
 the reset. In the first cycle after the reset each module takes input again:
-the reader and writer a start pulse, ``amv_unpack`` and ``amv_scaler`` a pixel
-with start of frame, and ``amv_stream_in`` a pixel with ``tuser``. Line and
+the reader and writer a start pulse, and ``amv_unpack`` and ``amv_scaler`` a
+pixel with start of frame. ``amv_stream_in`` takes a pixel with ``tuser`` one
+cycle later, as described above. Line and
 row buffers are not cleared, because every frame writes what it reads.

@@ -398,18 +398,29 @@ Inline build
 ~~~~~~~~~~~~
 
 A slot starts at every input start of frame while ``CTRL.ENABLE`` is set and
-``CTRL.STOP`` is clear. A start of frame at any other time starts no slot. Slot
-n runs the analysis and the render of frame n and the solve of frame n-1. The
-slot starts once the previous slot has finished, which normally happens in the
-vertical blanking. A solve that still runs at the next start of frame has
-reached its deadline, and the slot starts when the aborted solve has drained,
-so the input must hold the new frame for that time. The inline build renders
-frame n itself, from the stream, with the newest complete warp, which it
-latches at the frame's own start. Output start of frame follows input start of
-frame by ``OUT_DELAY`` input lines. Only side-by-side input is accepted. The
-supported delay range for 1080p input is 10 to 16 lines, and a value outside
-the range for the programmed vertical scale is a configuration error (code 5
-below).
+``CTRL.STOP`` is clear. Slot n runs the analysis and the render of frame n and
+the solve of frame n-1, so the solve of one frame runs beside the analysis of
+the next. The start of frame waits at the input until its slot has started and
+taken its register set, which takes a few cycles once the previous slot has
+finished. The previous slot normally finishes in the vertical blanking. It has
+finished when its analysis and its solve have ended and the render has taken
+the last pixel of its input frame. The output rows that the render retires
+after that belong to no slot. A solve that still runs when the next start of
+frame arrives has reached its deadline, and the slot starts when the aborted
+solve has drained, so the input must hold the new frame for that time.
+
+A start of frame that arrives while ``CTRL.ENABLE`` is clear or ``CTRL.STOP``
+is set starts no slot. The frame is taken and dropped, so the input never
+stalls on a stopped block. A frame with a configuration error is taken and
+dropped in the same way.
+
+The inline build renders frame n itself, from the stream, with the newest
+complete warp, which it latches at the frame's own start. The warp it latches
+is normally frame n-2's, because the solve of frame n-1 completes during slot
+n. Output start of frame follows input start of frame by ``OUT_DELAY`` input
+lines. Only side-by-side input is accepted. The supported delay range for
+1080p input is 10 to 16 lines, and a value outside the range for the
+programmed vertical scale is a configuration error (code 5 below).
 
 Rows leave at the pace the output stream takes them, but a row is retired only
 when every render unit has passed the last source row that can reach it, that
@@ -482,11 +493,12 @@ Output FIFO empty inside a panel line       ``CNT_UNDERRUN``, ``UNDERRUN``
 A solve's deadline is the start of the next solve, or ``WDOG_BUDGET`` cycles
 after its own start when that register is not zero, whichever comes first. In
 the memory-to-memory build the next slot waits for the solve, so only the budget
-applies. In the inline build the next input start of frame is the start of the
-next solve. The budget is sampled when the solve starts.
+applies. In the inline build the next solve starts with the next input frame,
+so the deadline is reached when the next start of frame arrives at the input
+while the block is enabled. The budget is sampled when the solve starts.
 
-A frame with a configuration error takes its slot and its descriptor but is
-never analysed, solved or rendered. The slot still runs the solve and the render
+A frame with a configuration error takes its slot (and its descriptor, in the
+memory-to-memory build) but is never analysed, solved or rendered. The slot still runs the solve and the render
 of the earlier frames. The set taken by a frame is checked at its slot start,
 except for a flush descriptor, and when several checks fail the lowest code is
 reported.

@@ -90,17 +90,31 @@ drained.
 Analysis stage
 ~~~~~~~~~~~~~~
 
-``amv_analysis_stage`` runs one frame through the analysis engine of the
-frame reader (``amv_frame_fetch``), ``amv_unpack``, ``amv_scaler``,
-``amv_features``, ``amv_matcher``, the two binners, ``amv_scene_cut``,
-which takes the scaler's thumbnail, and ``amv_saliency``. The fetch and the
-saliency unit start the cycle after the start pulse, and the other units
-follow the stream. A start pulse while the stage is busy is ignored. The stage
-pulses ``ana_done`` one cycle after the last of six events: the fetch's done,
-the scaler's done, the scene cut's ``cut_done``, both binners' ``bin_done``,
-which come after the last write response of their bin words, and the saliency
-unit's ``sal_done``, which comes after its last map store write has been
-taken.
+``amv_analysis_stage`` runs one frame through ``amv_unpack``, ``amv_scaler``,
+``amv_features``, ``amv_matcher``, the two binners, ``amv_scene_cut``, which
+takes the scaler's thumbnail, and ``amv_saliency``. Its parameter ``INLINE``
+selects the frame source. The memory-to-memory build reads the frame with the
+frame reader's analysis engine (``amv_frame_fetch``), which starts the cycle
+after the start pulse. The inline build takes the frame stream of
+``amv_stream_in`` through a gate, described below. Either way there is one
+instance of each unit. The saliency unit starts the cycle after the start
+pulse, and the other units follow the stream. A start pulse while the stage is
+busy is ignored. The stage pulses ``ana_done`` one cycle after the last of six
+events: the end of the frame at its source (the fetch's done, or the stream
+input's ``si_frame_end``), the scaler's done, the scene cut's ``cut_done``,
+both binners' ``bin_done``, which come after the last write response of their
+bin words, and the saliency unit's ``sal_done``, which comes after its last map
+store write has been taken.
+
+In the inline build the stream is broadcast to the analysis and the render,
+and a pixel moves only when both take it. ``vid_ready`` is that joint ready and
+``vid_accept`` is the stage's part of it. The gate holds every start of frame
+until the scheduler has decided on its frame, and it gets exactly one decision
+for each start of frame that the stream input takes: a start pulse, after which
+the frame passes to ``amv_unpack``, or ``frame_skip``, after which the frame is
+dropped. The decision may come before or after the start of frame reaches the
+gate. The gate closes at the next start of frame. Pixels without start of frame
+that reach a closed gate are dropped.
 
 The scaler's analysis stream is broadcast to the features unit and the
 saliency unit, and a pixel leaves the scaler once both have taken it. Each
@@ -118,8 +132,9 @@ the frame's bin set (``AMV_FRAME_BIN_SET_BIT`` of the frame record). The
 stage passes its ``map_wr_*`` port straight out, and the map store holds the
 writes off while a solve reads that set.
 
-``ana_truncated`` is set when the fetch met an error response or a binner got
-a write response other than OKAY. ``ana_scene_cut`` is the detector's flag for
+``ana_truncated`` is set when the fetch met an error response, the stream
+input flagged the frame truncated, or a binner got a write response other than
+OKAY. ``ana_scene_cut`` is the detector's flag for
 the frame, and ``ana_matches`` counts the matcher's ``match_count_inc`` pulses
 for ``CNT_MATCHES``. All three hold from the done pulse until the next one.
 A reset in mid-frame drops the frame without a done pulse, and
@@ -144,7 +159,18 @@ Port                     Dir    Width                 Description
                                                       (``arvalid``, ``arready``,
                                                       ``araddr``, ``arlen``,
                                                       ``rvalid``, ``rdata``,
-                                                      ``rresp``)
+                                                      ``rresp``), memory-to-memory
+                                                      build
+``vid_valid``            in     1                     Frame stream, inline build
+``vid_ready``            in     1                     Joint ready of the stream
+``vid_accept``           out    1                     The stage takes the pixel
+``vid_data``             in     32                    Pixel
+``vid_sof``              in     1                     Start of frame
+``vid_eol``              in     1                     End of line
+``vid_frame_end``        in     1                     ``si_frame_end``
+``vid_truncated``        in     1                     ``si_truncated``
+``frame_skip``           in     1                     Drop the frame of the last
+                                                      start of frame taken
 ``binl_*``, ``binr_*``   \-     \-                    Write clients
                                                       ``AMV_WID_BINNER_L`` and
                                                       ``AMV_WID_BINNER_R``, as

@@ -36,7 +36,11 @@ Test                     Covers
 =======================  ========================================================
 ``analysis_stage``       Three clip frames with known disparity through the
                          analysis stage, every bin word against the model, match
-                         counts and scene cuts
+                         counts and scene cuts. Inline build: the clips through
+                         the stream input at one pixel a cycle with gaps, a
+                         skipped frame, a frame cut short by an early start of
+                         frame and the frame after it in the same sets, each
+                         against the model
 ``asm_core``             Constraint assembly against the model: random problems,
                          no matches, a scene cut, a tall grid, the four-point cap
                          and the overflow flag
@@ -71,7 +75,11 @@ Test                     Covers
                          unaligned bases, backpressure
 ``frame_sched``          Slot scheduling, truncated frames, bin-set reuse, the
                          watchdog deadline
-``frame_sched_inline``   Inline slot flow, solve abort at the next start of frame
+``frame_sched_inline``   Inline slot flow: a slot per start of frame, the solve
+                         beside the analysis, abort and drain at the next start
+                         of frame, warp latch and identity warp after a grid
+                         change, a truncated frame and its bin set, frames
+                         skipped while stopped or misconfigured
 ``frame_writer``         Frame writer bursts once all beats are buffered
 ``grid_sample``          Grid sampler against the saliency model, clamped edges,
                          a reset in mid-frame
@@ -97,7 +105,10 @@ Test                     Covers
                          reset in mid-solve
 ``solver_mem``           Solver memory bursts, reverse prefetch, warp writes,
                          back-to-back starts
-``stream_in``            Video input crop and pad, early and late start of frame
+``stream_in``            Video input crop and pad, early and late start of frame,
+                         the abort pulse, a ready that changes only at the clock
+                         edge, a reset in mid-frame with a start of frame in the
+                         first cycle after it
 ``sync_fifo``            Synchronous FIFO and register slice at every level
 ``unpack_scaler``        Unpacker and scaler against an independent model at
                          several sizes, a reset in mid-frame
@@ -137,8 +148,9 @@ A frame with no correspondences at all         ``asm_core``, ``solve_stage`` and
                                                ``e2e_nomatch``
 A scene cut                                    ``scene_cut``, ``analysis_stage``,
                                                ``asm_core`` and ``e2e_nomatch``
-A missed solve deadline                        ``watchdog`` and ``frame_sched``. No
-                                               top-level test yet.
+A missed solve deadline                        ``watchdog``, ``frame_sched`` and
+                                               ``frame_sched_inline``. No top-level
+                                               test yet.
 A truncated frame followed by a resolution     ``frame_sched`` and ``e2e_axi_error``
 change                                         cover the truncated frame, and
                                                ``warp_interp`` the warp of another grid.
