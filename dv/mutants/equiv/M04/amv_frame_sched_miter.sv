@@ -8,6 +8,7 @@ module amv_frame_sched_miter (
     desc_valid,
     desc_data,
     vin_sof,
+    vin_sof_wait,
     frame_set,
     ana_done,
     ana_truncated,
@@ -29,6 +30,7 @@ module amv_frame_sched_miter (
   input wire desc_valid;
   input wire [AMV_DESC_REC_W-1:0] desc_data;
   input wire vin_sof;
+  input wire vin_sof_wait;
   input wire [AMV_SET_W-1:0] frame_set;
   input wire ana_done;
   input wire ana_truncated;
@@ -39,6 +41,10 @@ module amv_frame_sched_miter (
   input wire render_done;
 
   wire gold_desc_pop;
+  wire gold_vin_frame_allow;
+  wire gold_frame_skip;
+  wire mutant_vin_frame_allow;
+  wire mutant_frame_skip;
   wire gold_slot_start;
   wire gold_ana_start;
   wire [AMV_SET_W-1:0] gold_ana_set;
@@ -121,6 +127,8 @@ module amv_frame_sched_miter (
   amv_frame_sched u_gold (
       .*,
       .desc_pop(gold_desc_pop),
+      .vin_frame_allow(gold_vin_frame_allow),
+      .frame_skip(gold_frame_skip),
       .slot_start(gold_slot_start),
       .ana_start(gold_ana_start),
       .ana_set(gold_ana_set),
@@ -152,6 +160,8 @@ module amv_frame_sched_miter (
   amv_frame_sched_mutant u_mutant (
       .*,
       .desc_pop(mutant_desc_pop),
+      .vin_frame_allow(mutant_vin_frame_allow),
+      .frame_skip(mutant_frame_skip),
       .slot_start(mutant_slot_start),
       .ana_start(mutant_ana_start),
       .ana_set(mutant_ana_set),
@@ -182,6 +192,8 @@ module amv_frame_sched_miter (
 
   // Compare the outputs
   assert property (@(posedge clk) gold_desc_pop == mutant_desc_pop);
+  assert property (@(posedge clk) gold_vin_frame_allow == mutant_vin_frame_allow);
+  assert property (@(posedge clk) gold_frame_skip == mutant_frame_skip);
   assert property (@(posedge clk) gold_slot_start == mutant_slot_start);
   assert property (@(posedge clk) gold_ana_start == mutant_ana_start);
   assert property (@(posedge clk) gold_ana_set == mutant_ana_set);
