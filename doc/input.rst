@@ -105,12 +105,11 @@ line against 2W pixels and each frame against H lines. W and H are sampled
 from the configuration inputs when the start of frame is taken.
 
 A two-word register slice sits between the port and the unit's logic, so
-``vin_tready`` comes from a flop and no input reaches it through logic. The
-slice takes up to two pixels beyond the one the logic is waiting on, and
-``vin_tready`` falls in the cycle after the slice has filled. In the rest of
-this section a pixel that is "not taken" or a ``tready`` that is "low" refers
-to the logic behind the slice. At the port the same pixel waits, and the source
-sees ``vin_tready`` fall one or two transfers later.
+``vin_tready`` comes from a flop and no input reaches it through logic. When
+the logic stops taking pixels, the port still takes the pixel that the logic
+waits on and one more, and ``vin_tready`` falls in the cycle after the second
+one. In the rest of this section a pixel that is "not taken" or a ``tready``
+that is "low" refers to the logic behind the slice.
 
 A frame starts with a pixel that has ``tuser`` set, and only while
 ``si_frame_allow`` is high. Otherwise that pixel waits. While it waits between

@@ -37,6 +37,13 @@ module amv_stream_in_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(frame_start && frame_end))
   else $error("%m: frame start and end in one cycle");
 
+  // No transfer at the port while the unit is in reset
+  always @(posedge clk) begin
+    if (!rst_n && port_valid && port_ready) begin
+      $error("%m: pixel taken during reset");
+    end
+  end
+
   // An early start of frame ends the frame once
   a_abort_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) frame_abort |=> !frame_abort)
