@@ -315,6 +315,7 @@ module tb_frame_sched_inline;
   typedef struct {
     logic [31:0] grid;
     logic [31:0] view;
+    int frame;
   } warp_t;
 
   frame_t frame_a;
@@ -339,6 +340,7 @@ module tb_frame_sched_inline;
   int config_error_events = 0;
   int deadline_events = 0;
   bit solve_long = 1'b0;
+  int renders_two_behind = 0;
   bit truncate_next = 1'b0;
   bit solve_running = 1'b0;
   bit ana_cycle_start = 1'b0;
@@ -410,6 +412,7 @@ module tb_frame_sched_inline;
       writing = free_slot;
       warps[free_slot].grid = frame_s.set.words[WORD_GRID_SIZE];
       warps[free_slot].view = frame_s.set.words[WORD_IN_SIZE];
+      warps[free_slot].frame = frame_s.number;
     end
     if (rst_n && render_start) begin
       seen_render = 1;
@@ -417,7 +420,10 @@ module tb_frame_sched_inline;
       check("render set is the frame's own", render_set[32*WORD_TAG+:32], frame_a.set.words[WORD_TAG]);
       check("render frame number", render_frame[AMV_FRAME_NUMBER_LSB+:8], 8'(frame_a.number));
       check("render warp valid", render_warp_valid, render_valid_expected);
-      if (render_valid_expected) check("render warp slot", render_warp_slot, newest);
+      if (render_valid_expected) begin
+        check("render warp slot", render_warp_slot, newest);
+        if (warps[newest].frame == frame_a.number - 2) renders_two_behind++;
+      end
     end
     if (rst_n && sched_event[AMV_IRQ_FRAME_DONE_BIT]) begin
       frame_done_events++;
@@ -587,6 +593,8 @@ module tb_frame_sched_inline;
     repeat (400) @(posedge clk);
     check_totals("steady frames");
     check("no deadline in steady frames", expected_deadlines, 0);
+    check("steady frames rendered with the warp of two frames before", renders_two_behind,
+          expected_slots - 2);
 
     $display("frame_sched_inline: solve overrun aborted at the next start of frame");
     slots = expected_slots;
