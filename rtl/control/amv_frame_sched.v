@@ -80,8 +80,7 @@ module amv_frame_sched (
   input wire [AMV_DESC_REC_W-1:0] desc_data;
   output wire desc_pop;
 
-  // Input start of frame (inline build): waiting at the input, allowed in, taken, and taken without
-  // analysis
+  // Input start of frame of the inline build
   input wire vin_sof;
   input wire vin_sof_wait;
   output wire vin_frame_allow;
@@ -233,11 +232,10 @@ module amv_frame_sched (
   assign slot_start = (state_q == ST_IDLE) & run_allowed & slot_request;
   assign desc_pop = (INLINE == 0) & slot_start;
 
-  // Let a start of frame in once its slot has issued, or at once while no slot may start. Every
-  // start of frame taken without an analysis start is reported with frame_skip, so that the
-  // consumers of the frame stream drop that frame. The waiting flag is registered to keep the
-  // stream input's state off the path into the set copy, so it is stale in the cycle after a take,
-  // when vin_sof masks it.
+  // Let a start of frame in once its slot has issued, or at once while no slot may start. A frame
+  // taken without an analysis start is reported with frame_skip so that the stream's consumers
+  // drop it. The waiting flag is registered to keep the stream input's state off the set copy,
+  // and vin_sof masks it in the cycle after a take, when it is stale.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allow_slot_q <= 1'b0;

@@ -273,7 +273,7 @@ module amv_analysis_stage (
     end
   end
 
-  // Frame source: the frame reader's engine, or the stream gate
+  // Frame source
   generate
     if (INLINE == 0) begin : g_fetch
       amv_frame_fetch u_fetch (
@@ -315,7 +315,7 @@ module amv_analysis_stage (
       wire pass;
       wire drop;
 
-      // A frame enters only behind its own start; the next start of frame closes the gate
+      // Pass a frame behind its own start and close at the next start of frame
       assign gate_idle = ~gate_open & ~gate_drop;
       assign pass = vid_valid & ((gate_open & ~vid_sof) | (gate_idle & vid_sof & go_pending));
       assign drop = vid_valid & (((gate_drop | gate_idle) & ~vid_sof) |
@@ -327,8 +327,8 @@ module amv_analysis_stage (
       assign fr_sof = vid_sof;
       assign fr_eol = vid_eol;
 
-      // Each start of frame taken at the input gets exactly one decision, before or after it
-      // reaches the gate
+      // Every start of frame taken at the input gets one decision, which can come before or after
+      // the start of frame reaches the gate
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           open_q <= 1'b0;
@@ -361,7 +361,7 @@ module amv_analysis_stage (
       assign go_pending = go_q;
       assign skip_pending = skip_q;
 
-      // The stream input reports the end of the frame and whether it was cut short
+      // Take the frame end and truncation from the stream input
       assign fetch_done = busy & vid_frame_end;
       assign fetch_error = vid_truncated;
 

@@ -94,7 +94,7 @@ module amv_stream_in (
   wire [OUT_ADDR_W:0] out_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Register the port, so that tready comes from a flop; the slice also holds tready low through reset
+  // Register the port so that tready comes from a flop. The slice also holds tready low in reset.
   amv_reg_slice #(
       .WIDTH(IN_W)
   ) u_in_slice (
