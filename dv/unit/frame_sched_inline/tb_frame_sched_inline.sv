@@ -341,6 +341,7 @@ module tb_frame_sched_inline;
   int deadline_events = 0;
   bit solve_long = 1'b0;
   int renders_two_behind = 0;
+  int identity_renders = 0;
   bit truncate_next = 1'b0;
   bit solve_running = 1'b0;
   bit ana_cycle_start = 1'b0;
@@ -420,6 +421,7 @@ module tb_frame_sched_inline;
       check("render set is the frame's own", render_set[32*WORD_TAG+:32], frame_a.set.words[WORD_TAG]);
       check("render frame number", render_frame[AMV_FRAME_NUMBER_LSB+:8], 8'(frame_a.number));
       check("render warp valid", render_warp_valid, render_valid_expected);
+      if (!render_valid_expected) identity_renders++;
       if (render_valid_expected) begin
         check("render warp slot", render_warp_slot, newest);
         if (warps[newest].frame == frame_a.number - 2) renders_two_behind++;
@@ -561,6 +563,7 @@ module tb_frame_sched_inline;
   set_t set_delay_high;
   set_t set_margin_high;
   set_t set_grid_b;
+  set_t set_view_b;
 
   initial begin
     int slots;
@@ -577,6 +580,7 @@ module tb_frame_sched_inline;
     set_margin_high = make_set(32'hE, 320, 180, 32, 18, 9, 8'd5);
     set_margin_high.words[WORD_OUT_DELAY] = (33 << 16) | 12;
     set_grid_b = make_set(32'hF, 320, 180, 16, 9, 9, 8'd0);
+    set_view_b = make_set(32'h10, 256, 144, 32, 18, 9, 8'd0);
     committed = make_set(0, 0, 0, 0, 0, 0, 8'd1);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -630,13 +634,17 @@ module tb_frame_sched_inline;
     repeat (400) @(posedge clk);
     check_totals("truncated frame");
 
-    $display("frame_sched_inline: grid change, identity warp until a warp of the new grid is complete");
+    $display("frame_sched_inline: grid and view size changes, identity warp until a warp of the new size is complete");
+    identity_renders = 0;
     commit_set(set_grid_b);
+    frames(4, 400);
+    commit_set(set_view_b);
     frames(4, 400);
     commit_set(set_a);
     frames(3, 400);
     repeat (400) @(posedge clk);
-    check_totals("grid change");
+    check_totals("grid and view size changes");
+    check("identity renders after the three size changes", identity_renders, 6);
 
     $display("frame_sched_inline: stop and start again, frames taken and skipped while stopped");
     write(AMV_REG_CTRL, 32'h3);
