@@ -4,25 +4,19 @@
 // Outputs that a parent does not need are left open by name on purpose (for example the write arbiter's wlast, which the port guard regenerates)
 lint_off -rule PINCONNECTEMPTY
 
-// The inline build does not integrate its analysis and render paths yet, so their stage, video and AXI client signals have no reader there
+// The inline build does not integrate its render path yet, so the render's stage, panel and AXI client signals have no reader there
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'out_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'out_retire_grant'*"
-lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'ana_start'*"
-lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'ana_set'*"
-lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'ana_frame'*"
-lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'bin_start_allowed'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'render_start'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'render_set'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'render_frame'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'render_warp_slot'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'render_warp_valid'*"
-lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'map_wr_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'rd_arready'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'rd_rvalid'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'wr_awready'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'wr_wready'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'wr_bvalid'*"
-lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'vid_data'*"
 
 // Stage busy flags are read only by the bound checkers, and the arbiters' illegal-request flags have no register yet (a known issue)
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'solve_busy'*"
@@ -41,3 +35,4 @@ lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'vid_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'vid_sof'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'vid_eol'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'vid_frame_allow'*"
+lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'vid_frame_keep'*"

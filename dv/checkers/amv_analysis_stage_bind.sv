@@ -33,7 +33,8 @@ bind amv_analysis_stage amv_analysis_stage_checker u_analysis_stage_checker (
     .map_wr_edge      (map_wr_edge),
     .fr_valid         (fr_valid),
     .gate_open        (gate_open),
-    .gate_drop        (gate_drop),
     .go_pending       (go_pending),
-    .skip_pending     (skip_pending)
+    .vid_valid        (vid_valid),
+    .vid_ready        (vid_ready),
+    .vid_sof          (vid_sof)
 );

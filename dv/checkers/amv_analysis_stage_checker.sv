@@ -32,9 +32,10 @@ module amv_analysis_stage_checker (
     input logic [15:0] map_wr_edge,
     input logic fr_valid,
     input logic gate_open,
-    input logic gate_drop,
     input logic go_pending,
-    input logic skip_pending
+    input logic vid_valid,
+    input logic vid_ready,
+    input logic vid_sof
 );
 
   amv_valid_ready_checker #(
@@ -122,17 +123,14 @@ module amv_analysis_stage_checker (
   assert property (@(posedge clk) disable iff (!rst_n) fr_valid |-> busy)
   else $error("%m: pixel into the unpacker outside a frame");
 
-  // Stream gate: one state, and one decision waiting at a time
-  a_gate_state :
-  assert property (@(posedge clk) disable iff (!rst_n) !(gate_open && gate_drop))
-  else $error("%m: gate both open and dropping");
+  // Stream gate: a frame passes only behind an analysis start
+  a_gate_opens_with_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gate_open && vid_valid && vid_ready && vid_sof |-> go_pending)
+  else $error("%m: start of frame taken into the analysis without a start pulse");
 
-  a_one_decision :
-  assert property (@(posedge clk) disable iff (!rst_n) !(go_pending && skip_pending))
-  else $error("%m: analysis start and frame skip waiting together");
-
-  c_gate_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) gate_drop);
+  c_gate_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) !gate_open && vid_valid && vid_sof && !go_pending);
 
   c_map_write_held :
   cover property (@(posedge clk) disable iff (!rst_n) map_wr_valid && !map_wr_ready);

@@ -11,7 +11,7 @@ module amv_frame_sched (
     vin_sof,
     vin_sof_wait,
     vin_frame_allow,
-    frame_skip,
+    vin_frame_keep,
     slot_start,
     frame_set,
     ana_start,
@@ -84,7 +84,7 @@ module amv_frame_sched (
   input wire vin_sof;
   input wire vin_sof_wait;
   output wire vin_frame_allow;
-  output reg frame_skip;
+  output wire vin_frame_keep;
 
   // Newest register set, taken by the register block at the slot start
   output wire slot_start;
@@ -169,7 +169,6 @@ module amv_frame_sched (
   reg allow_slot_q;
   reg allow_drop_q;
   reg allow_go_q;
-  reg allow_go_taken_q;
   reg ana_busy_q;
   reg solve_busy_q;
   reg render_busy_q;
@@ -232,34 +231,31 @@ module amv_frame_sched (
   assign slot_start = (state_q == ST_IDLE) & run_allowed & slot_request;
   assign desc_pop = (INLINE == 0) & slot_start;
 
-  // Let a start of frame in once its slot has issued, or at once while no slot may start. A frame
-  // taken without an analysis start is reported with frame_skip so that the stream's consumers
-  // drop it. The waiting flag is registered to keep the stream input's state off the set copy,
-  // and vin_sof masks it in the cycle after a take, when it is stale.
+  // Let a start of frame in once its slot has issued, or at once while no slot may start. Only a
+  // frame whose analysis has started is kept, and the stream input drops every other frame at the
+  // port. The waiting flag is registered to keep the stream input's state off the set copy, and
+  // vin_sof masks it in the cycle after a take, when it is stale.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allow_slot_q <= 1'b0;
       allow_drop_q <= 1'b0;
       allow_go_q <= 1'b0;
-      allow_go_taken_q <= 1'b0;
-      frame_skip <= 1'b0;
       sof_wait_q <= 1'b0;
     end else begin
       sof_wait_q <= (INLINE != 0) & vin_sof_wait;
-      allow_go_taken_q <= allow_go_q;
-      frame_skip <= (INLINE != 0) & vin_sof & ~allow_go_taken_q;
       allow_drop_q <= (INLINE != 0) & (state_q == ST_IDLE) & ~run_allowed & ~allow_slot_q;
       if (INLINE == 0 || vin_sof) begin
         allow_slot_q <= 1'b0;
-        allow_go_q   <= 1'b0;
+        allow_go_q <= 1'b0;
       end else if (state_q == ST_ISSUE) begin
         allow_slot_q <= 1'b1;
-        allow_go_q   <= ana_go;
+        allow_go_q <= ana_go;
       end
     end
   end
 
   assign vin_frame_allow = allow_slot_q | allow_drop_q;
+  assign vin_frame_keep = allow_go_q;
 
   // Stage decisions for the slot
   assign config_ok = (check_code == AMV_CFG_OK) | a_flush_q;

@@ -26,7 +26,6 @@ module amv_analysis_stage (
     vid_eol,
     vid_frame_end,
     vid_truncated,
-    frame_skip,
     binl_aw_valid,
     binl_aw_ready,
     binl_aw_addr,
@@ -121,7 +120,6 @@ module amv_analysis_stage (
   input wire vid_eol;
   input wire vid_frame_end;
   input wire vid_truncated;
-  input wire frame_skip;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Write clients of the two binners
@@ -187,9 +185,7 @@ module amv_analysis_stage (
   // reads it
   /* verilator lint_off UNUSEDSIGNAL */
   wire gate_open;
-  wire gate_drop;
   wire go_pending;
-  wire skip_pending;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire fetch_done;
@@ -302,24 +298,18 @@ module amv_analysis_stage (
       );
 
       assign vid_accept = 1'b0;
-      assign gate_open = 1'b0;
-      assign gate_drop = 1'b0;
+      assign gate_open  = 1'b0;
       assign go_pending = 1'b0;
-      assign skip_pending = 1'b0;
     end else begin : g_stream
       reg  open_q;
-      reg  drop_q;
       reg  go_q;
-      reg  skip_q;
-      wire gate_idle;
       wire pass;
       wire drop;
 
-      // Pass a frame behind its own start and close at the next start of frame
-      assign gate_idle = ~gate_open & ~gate_drop;
-      assign pass = vid_valid & ((gate_open & ~vid_sof) | (gate_idle & vid_sof & go_pending));
-      assign drop = vid_valid & (((gate_drop | gate_idle) & ~vid_sof) |
-                                 (gate_idle & vid_sof & ~go_pending & skip_pending));
+      // Pass a frame behind its own start and close at the next start of frame. A start of frame
+      // waits at a closed gate until the analysis has started, which can come before or after it.
+      assign pass = vid_valid & ((gate_open & ~vid_sof) | (~gate_open & vid_sof & go_pending));
+      assign drop = vid_valid & ~gate_open & ~vid_sof;
       assign vid_accept = (pass & fr_ready) | drop;
 
       assign fr_valid = pass & vid_ready;
@@ -327,39 +317,26 @@ module amv_analysis_stage (
       assign fr_sof = vid_sof;
       assign fr_eol = vid_eol;
 
-      // Every start of frame taken at the input gets one decision, which can come before or after
-      // the start of frame reaches the gate
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           open_q <= 1'b0;
-          drop_q <= 1'b0;
           go_q   <= 1'b0;
-          skip_q <= 1'b0;
         end else begin
           if (start_q) begin
             go_q <= 1'b1;
-          end else if (gate_idle & pass & vid_ready) begin
+          end else if (~gate_open & pass & vid_ready) begin
             go_q <= 1'b0;
           end
-          if (frame_skip) begin
-            skip_q <= 1'b1;
-          end else if (gate_idle & drop & vid_sof & vid_ready) begin
-            skip_q <= 1'b0;
-          end
-          if (vid_valid & vid_sof & ~gate_idle) begin
+          if (gate_open & vid_valid & vid_sof) begin
             open_q <= 1'b0;
-            drop_q <= 1'b0;
-          end else if (gate_idle & vid_valid & vid_sof & vid_ready) begin
-            open_q <= pass;
-            drop_q <= drop;
+          end else if (pass & vid_ready) begin
+            open_q <= 1'b1;
           end
         end
       end
 
       assign gate_open = open_q;
-      assign gate_drop = drop_q;
       assign go_pending = go_q;
-      assign skip_pending = skip_q;
 
       // Take the frame end and truncation from the stream input
       assign fetch_done = busy & vid_frame_end;

@@ -5,6 +5,7 @@ module amv_stream_in (
     cfg_view_w,
     cfg_view_h,
     si_frame_allow,
+    si_frame_keep,
     vin_tdata,
     vin_tuser,
     vin_tlast,
@@ -41,6 +42,7 @@ module amv_stream_in (
   input wire [AMV_VIEW_X_W-1:0] cfg_view_w;
   input wire [AMV_VIEW_Y_W-1:0] cfg_view_h;
   input wire si_frame_allow;
+  input wire si_frame_keep;
 
   // AXI4-Stream slave
   input wire [AMV_VID_DATA_W-1:0] vin_tdata;
@@ -119,7 +121,7 @@ module amv_stream_in (
   assign take = in_valid & in_ready;
 
   // Pixels that enter the frame stream
-  assign emit = ((state == ST_WAIT) & take & in_user) | ((state == ST_LINE) & take) |
+  assign emit = ((state == ST_WAIT) & take & in_user & si_frame_keep) | ((state == ST_LINE) & take) |
                 ((state == ST_PAD) & room);
   assign emit_sof = (state == ST_WAIT);
   assign emit_data = (state == ST_PAD) ? {AMV_VID_DATA_W{1'b0}} : in_data;
@@ -150,7 +152,10 @@ module amv_stream_in (
     end else begin
       case (state)
         ST_WAIT: begin
-          if (take & in_user) begin
+          if (take & in_user & ~si_frame_keep) begin
+            synced <= 1'b0;
+            late   <= 1'b0;
+          end else if (take & in_user) begin
             synced <= 1'b1;
             late <= 1'b0;
             truncated <= late;

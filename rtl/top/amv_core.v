@@ -183,7 +183,7 @@ module amv_core (
   wire [AMV_IRQ_W-1:0] sched_event;
   wire cnt_frames_in_inc;
   wire cnt_frames_out_inc;
-  wire frame_skip;
+  wire vid_frame_keep;
   wire vid_sof_wait;
   wire vid_frame_end;
   wire vid_truncated;
@@ -406,7 +406,7 @@ module amv_core (
       .vin_sof(vid_slot_sof),
       .vin_sof_wait(vid_sof_wait),
       .vin_frame_allow(vid_frame_allow),
-      .frame_skip(frame_skip),
+      .vin_frame_keep(vid_frame_keep),
       .slot_start(slot_start),
       .frame_set(frame_set),
       .ana_start(ana_start),
@@ -488,7 +488,6 @@ module amv_core (
       .vid_eol(vid_eol),
       .vid_frame_end(vid_frame_end),
       .vid_truncated(vid_truncated),
-      .frame_skip(frame_skip),
       .binl_aw_valid(wr_awvalid[WR_BINNER_L]),
       .binl_aw_ready(wr_awready[WR_BINNER_L]),
       .binl_aw_addr(wr_awaddr[WR_BINNER_L*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
@@ -661,6 +660,7 @@ module amv_core (
           .cfg_view_w    (frame_set[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_W_LSB+:AMV_IN_SIZE_W_W]),
           .cfg_view_h    (frame_set[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_H_LSB+:AMV_IN_SIZE_H_W]),
           .si_frame_allow(vid_frame_allow),
+          .si_frame_keep (vid_frame_keep),
           .vin_tdata     (vin_tdata),
           .vin_tuser     (vin_tuser),
           .vin_tlast     (vin_tlast),

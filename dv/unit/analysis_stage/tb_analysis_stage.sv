@@ -166,7 +166,7 @@ module tb_analysis_stage;
   logic frame_abort;
   logic sof_wait;
   logic inl_ana_start;
-  logic inl_frame_skip;
+  logic frame_keep;
   logic inl_ana_done;
   logic inl_ana_truncated;
   logic inl_ana_scene_cut;
@@ -190,6 +190,7 @@ module tb_analysis_stage;
   logic [15:0] inl_map_wr_saliency;
   logic [15:0] inl_map_wr_edge;
   int aborts_seen;
+  int vid_pixels;
   int inline_dones;
   int stream_held_cycles;
   int render_held_cycles;
@@ -229,7 +230,6 @@ module tb_analysis_stage;
       .vid_eol          (1'b0),
       .vid_frame_end    (1'b0),
       .vid_truncated    (1'b0),
-      .frame_skip       (1'b0),
       .binl_aw_valid    (binl_aw_valid),
       .binl_aw_ready    (cl_awready[AMV_WID_BINNER_L]),
       .binl_aw_addr     (binl_aw_addr),
@@ -265,6 +265,7 @@ module tb_analysis_stage;
       .cfg_view_w    (ana_set[10:0]),
       .cfg_view_h    (ana_set[26:16]),
       .si_frame_allow(frame_allow),
+      .si_frame_keep (frame_keep),
       .vin_tdata     (vin_tdata),
       .vin_tuser     (vin_tuser),
       .vin_tlast     (vin_tlast),
@@ -313,7 +314,6 @@ module tb_analysis_stage;
       .vid_eol          (vid_eol),
       .vid_frame_end    (frame_end_pulse),
       .vid_truncated    (frame_truncated),
-      .frame_skip       (inl_frame_skip),
       .binl_aw_valid    (inl_binl_aw_valid),
       .binl_aw_ready    (cl_awready[AMV_WID_BINNER_L]),
       .binl_aw_addr     (inl_binl_aw_addr),
@@ -515,6 +515,7 @@ module tb_analysis_stage;
   always @(posedge clk) begin
     if (rst_n) begin
       aborts_seen += frame_abort;
+      vid_pixels += vid_valid && vid_ready;
       inline_dones += inl_ana_done;
       if (vid_valid && !vid_accept && dut_inline.gate_open) begin
         stream_held_cycles++;
@@ -779,8 +780,8 @@ module tb_analysis_stage;
   endtask
 
   // Take one start of frame as the scheduler does: start the analysis and let the start of frame
-  // in, or let it in and skip the frame
-  task automatic let_in(input int frame, input bit skip);
+  // in, or let it in to be dropped at the input
+  task automatic let_in(input int frame, input bit keep);
     int bin_set;
     wait (sof_wait);
     @(negedge clk);
@@ -796,20 +797,16 @@ module tb_analysis_stage;
     end
     dram.clear_memory();
     repeat (3) @(negedge clk);
-    if (!skip) begin
+    if (keep) begin
       inl_ana_start = 1'b1;
       @(negedge clk);
       inl_ana_start = 1'b0;
     end
+    frame_keep  = keep;
     frame_allow = 1'b1;
     wait (frame_start_pulse);
     @(negedge clk);
     frame_allow = 1'b0;
-    if (skip) begin
-      inl_frame_skip = 1'b1;
-      @(negedge clk);
-      inl_frame_skip = 1'b0;
-    end
   endtask
 
   // Run one inline frame from its start of frame to its done pulse and check it
@@ -821,7 +818,7 @@ module tb_analysis_stage;
     cut_short = inline_word(frame, SET_WORDS) != NO_CUT;
     aborts_before = aborts_seen;
     held_before = stream_held_cycles;
-    let_in(frame, 1'b0);
+    let_in(frame, 1'b1);
     start_cycle = cycle;
     $display("inline_frame %0d: started, bin set %0d, %s", frame, inline_word(frame, SET_WORDS + 2),
              cut_short ? "cut short by an early start of frame" : "whole");
@@ -848,10 +845,11 @@ module tb_analysis_stage;
                     inline_word(frame, SET_WORDS + 5));
   endtask
 
-  // Inline sequence: a frame taken and skipped, a whole frame, a frame cut short by an early
+  // Inline sequence: a frame dropped at the input, a whole frame, a frame cut short by an early
   // start of frame, and a whole frame in the same sets
   task automatic run_inline();
     int dones_before;
+    int vid_before;
     $readmemh({build, "/inline_table.hex"}, inline_table_words);
     inline_mode = 1'b1;
     stream_valid_percent = 90;
@@ -862,14 +860,17 @@ module tb_analysis_stage;
     end
     $display("inline: %0d pixels queued at the stream input", stream_words.size());
     dones_before = inline_dones;
-    let_in(0, 1'b1);
-    wait (frame_end_pulse);
+    vid_before = vid_pixels;
+    let_in(0, 1'b0);
+    wait (sof_wait);
     repeat (200) @(negedge clk);
-    $display("inline: skipped frame passed, %0d map writes, %0d done pulses", map_writes[0].size() +
-             map_writes[1].size(), inline_dones - dones_before);
-    if (map_writes[0].size() + map_writes[1].size() != 0 || inline_dones != dones_before) begin
+    $display("inline: dropped frame passed, %0d pixels in the frame stream, %0d map writes, %0d done pulses",
+             vid_pixels - vid_before, map_writes[0].size() + map_writes[1].size(),
+             inline_dones - dones_before);
+    if (vid_pixels != vid_before || map_writes[0].size() + map_writes[1].size() != 0 ||
+        inline_dones != dones_before) begin
       mismatches++;
-      $error("inline: the skipped frame was analysed");
+      $error("inline: the dropped frame reached the analysis");
     end
     for (int frame = 0; frame < inline_table_words[0]; frame++) begin
       inline_frame(frame);
@@ -945,7 +946,8 @@ module tb_analysis_stage;
     map_stall_percent = 0;
     inline_mode = 1'b0;
     inl_ana_start = 1'b0;
-    inl_frame_skip = 1'b0;
+    frame_keep = 1'b1;
+    vid_pixels = 0;
     frame_allow = 1'b0;
     stream_valid_percent = 0;
     render_ready_percent = 100;

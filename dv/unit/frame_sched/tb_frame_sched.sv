@@ -158,7 +158,7 @@ module tb_frame_sched;
       .vin_sof          (1'b0),
       .vin_sof_wait     (1'b0),
       .vin_frame_allow  (),
-      .frame_skip       (),
+      .vin_frame_keep   (),
       .slot_start       (slot_start),
       .frame_set        (frame_set),
       .ana_start        (ana_start),

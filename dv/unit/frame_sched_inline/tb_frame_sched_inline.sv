@@ -53,7 +53,8 @@ module tb_frame_sched_inline;
   logic vin_sof = 1'b0;
   logic vin_sof_wait = 1'b0;
   logic vin_frame_allow;
-  logic frame_skip;
+  logic vin_frame_keep;
+  bit keep_at_take;
 
   // Stages
   logic ana_start;
@@ -162,7 +163,7 @@ module tb_frame_sched_inline;
       .vin_sof          (vin_sof),
       .vin_sof_wait     (vin_sof_wait),
       .vin_frame_allow  (vin_frame_allow),
-      .frame_skip       (frame_skip),
+      .vin_frame_keep   (vin_frame_keep),
       .slot_start       (slot_start),
       .frame_set        (frame_set),
       .ana_start        (ana_start),
@@ -347,8 +348,7 @@ module tb_frame_sched_inline;
   bit ana_cycle_start = 1'b0;
   int sofs_taken = 0;
   int analyses = 0;
-  int skips = 0;
-  int skip_due = 0;
+  int drops = 0;
   int sof_wait_cycles = 0;
   int abort_delay_max = 0;
   int abort_wait = -1;
@@ -377,14 +377,11 @@ module tb_frame_sched_inline;
       solve_running = 1;
     end
     if (rst_n && (solve_done || solve_aborted)) solve_running = 0;
-    if (rst_n && (frame_skip || skip_due)) begin
-      skips += frame_skip;
-      check("skip one cycle after a start of frame taken without analysis", frame_skip, skip_due);
-    end
-    skip_due = 0;
     if (rst_n && vin_sof) begin
       sofs_taken++;
-      skip_due = !frame_a.started || !slot_for_sof;
+      drops += !keep_at_take;
+      check("frame kept exactly when its analysis started", keep_at_take,
+            frame_a.started && slot_for_sof);
       slot_for_sof = 0;
     end
     // The deadline is the next start of frame: the abort is requested within a few cycles
@@ -535,6 +532,7 @@ module tb_frame_sched_inline;
         waited++;
       end while (!vin_frame_allow);
       sof_wait_cycles += waited;
+      keep_at_take = vin_frame_keep;
       vin_sof_wait <= 1'b0;
       vin_sof <= 1'b1;
       @(posedge clk);
@@ -550,7 +548,7 @@ module tb_frame_sched_inline;
     check("FRAME_DONE events", frame_done_events, expected_slots);
     check("DEADLINE events", deadline_events, expected_deadlines);
     check("CONFIG_ERROR events", config_error_events, expected_config_errors);
-    check("every start of frame analysed or skipped", sofs_taken, analyses + skips);
+    check("every start of frame analysed or dropped", sofs_taken, analyses + drops);
     read(AMV_REG_DESC_STATUS, value);
     check("DESC_STATUS slots started", value[23:16], 8'(expected_slots));
     read(AMV_REG_CNT_DEADLINE, value);
@@ -646,7 +644,7 @@ module tb_frame_sched_inline;
     check_totals("grid and view size changes");
     check("identity renders after the three size changes", identity_renders, 6);
 
-    $display("frame_sched_inline: stop and start again, frames taken and skipped while stopped");
+    $display("frame_sched_inline: stop and start again, frames taken and dropped while stopped");
     write(AMV_REG_CTRL, 32'h3);
     repeat (100) @(posedge clk);
     frames(2, 400);
@@ -654,8 +652,8 @@ module tb_frame_sched_inline;
     frames(3, 400);
     repeat (400) @(posedge clk);
     check_totals("stop and start");
-    $display("frame_sched_inline: %0d starts of frame taken, %0d analysed, %0d skipped, %0d cycles waited in all",
-             sofs_taken, analyses, skips, sof_wait_cycles);
+    $display("frame_sched_inline: %0d starts of frame taken, %0d analysed, %0d dropped, %0d cycles waited in all",
+             sofs_taken, analyses, drops, sof_wait_cycles);
 
     $display("frame_sched_inline: %0d checks, %0d mismatches", checks, errors);
     if (errors != 0) $fatal(1, "frame_sched_inline: FAILED");

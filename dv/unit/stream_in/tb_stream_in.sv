@@ -27,6 +27,7 @@ module tb_stream_in;
   logic frame_end;
   logic truncated;
   logic frame_abort;
+  logic frame_keep;
   logic sof_wait;
   logic took;
   logic tready_after_edge;
@@ -36,6 +37,10 @@ module tb_stream_in;
   bit expected_flags[$];
   bit expected_aborts[$];
   int aborts_seen;
+  bit keep_list[$];
+  int keep_percent = 100;
+  int sofs_taken;
+  int frames_dropped;
   int aborts_in_frame;
   int tready_checks;
   int sent;
@@ -56,6 +61,7 @@ module tb_stream_in;
       .cfg_view_w    (view_w),
       .cfg_view_h    (view_h),
       .si_frame_allow(frame_allow),
+      .si_frame_keep (frame_keep),
       .vin_tdata     (tdata),
       .vin_tuser     (tuser),
       .vin_tlast     (tlast),
@@ -102,6 +108,14 @@ module tb_stream_in;
         end
       end
     end
+  end
+
+  // Keep or drop each start of frame in turn, as the scheduler decides before letting it in
+  always @(posedge clk) begin
+    if (rst_n && dut.state == dut.ST_WAIT && dut.take && dut.in_user) begin
+      sofs_taken++;
+    end
+    frame_keep <= (sofs_taken < keep_list.size()) ? keep_list[sofs_taken] : 1'b1;
   end
 
   // Registered ready: tready may change only at the rising edge
@@ -184,10 +198,20 @@ module tb_stream_in;
     end
   endtask
 
+  // Draw the keep decision of every start of frame in the stimulus
+  task automatic plan_keeps();
+    keep_list.delete();
+    sofs_taken = 0;
+    foreach (stimulus[i]) begin
+      if (stimulus[i][32]) keep_list.push_back($urandom_range(1, 100) <= keep_percent);
+    end
+  endtask
+
   // Frame stream as the specification defines it, from the input pixels alone
   task automatic model(input int width, input int height, input bit was_synced);
     int length = 2 * width;
     int i = 0;
+    int sof = 0;
     bit synced = was_synced;
     bit late = 1'b0;
     expected.delete();
@@ -202,6 +226,16 @@ module tb_stream_in;
         i++;
         continue;
       end
+      if (!keep_list[sof]) begin
+        sof++;
+        frames_dropped++;
+        late = 1'b0;
+        synced = 1'b0;
+        i++;
+        while (i < stimulus.size() && !stimulus[i][32]) i++;
+        continue;
+      end
+      sof++;
       trunc = late;
       late = 1'b0;
       synced = 1'b1;
@@ -291,6 +325,7 @@ module tb_stream_in;
     stimulus.delete();
     add_frame(180, 640);
     add_frame(180, 640);
+    plan_keeps();
     model(320, 180, 1'b0);
     run("clean 320x180");
 
@@ -336,14 +371,18 @@ module tb_stream_in;
       end
     end
     add_frame(5, 24);
+    keep_percent = 75;
+    plan_keeps();
     model(12, 5, 1'b1);
     run("faults");
+    keep_percent = 100;
 
     // Reset in mid-frame, then a start of frame in the first cycle after it
     view_w = 11'd40;
     view_h = 11'd10;
     stimulus.delete();
     add_frame(10, 80);
+    plan_keeps();
     model(40, 10, 1'b1);
     sent = 0;
     driving = 1'b1;
@@ -360,6 +399,7 @@ module tb_stream_in;
     stimulus.delete();
     add_frame(10, 80);
     add_frame(10, 80);
+    plan_keeps();
     model(40, 10, 1'b0);
 
     // The source offers the start of frame in the first cycle after the reset, and tready
@@ -382,8 +422,12 @@ module tb_stream_in;
     join_none
     run("after reset");
 
-    $display("stream_in: %0d pixels, %0d frames, %0d abort pulses, %0d tready checks, %0d mismatches",
-             received, frames_ended, aborts_seen, tready_checks, mismatches);
+    $display("stream_in: %0d pixels, %0d frames, %0d dropped, %0d abort pulses, %0d tready checks, %0d mismatches",
+             received, frames_ended, frames_dropped, aborts_seen, tready_checks, mismatches);
+    if (frames_dropped == 0) begin
+      mismatches++;
+      $display("no frame was dropped");
+    end
     if (aborts_seen == 0) begin
       mismatches++;
       $display("no early start of frame was exercised");

@@ -42,9 +42,9 @@ module amv_frame_sched_miter (
 
   wire gold_desc_pop;
   wire gold_vin_frame_allow;
-  wire gold_frame_skip;
+  wire gold_vin_frame_keep;
   wire mutant_vin_frame_allow;
-  wire mutant_frame_skip;
+  wire mutant_vin_frame_keep;
   wire gold_slot_start;
   wire gold_ana_start;
   wire [AMV_SET_W-1:0] gold_ana_set;
@@ -128,7 +128,7 @@ module amv_frame_sched_miter (
       .*,
       .desc_pop(gold_desc_pop),
       .vin_frame_allow(gold_vin_frame_allow),
-      .frame_skip(gold_frame_skip),
+      .vin_frame_keep(gold_vin_frame_keep),
       .slot_start(gold_slot_start),
       .ana_start(gold_ana_start),
       .ana_set(gold_ana_set),
@@ -161,7 +161,7 @@ module amv_frame_sched_miter (
       .*,
       .desc_pop(mutant_desc_pop),
       .vin_frame_allow(mutant_vin_frame_allow),
-      .frame_skip(mutant_frame_skip),
+      .vin_frame_keep(mutant_vin_frame_keep),
       .slot_start(mutant_slot_start),
       .ana_start(mutant_ana_start),
       .ana_set(mutant_ana_set),
@@ -193,7 +193,7 @@ module amv_frame_sched_miter (
   // Compare the outputs
   assert property (@(posedge clk) gold_desc_pop == mutant_desc_pop);
   assert property (@(posedge clk) gold_vin_frame_allow == mutant_vin_frame_allow);
-  assert property (@(posedge clk) gold_frame_skip == mutant_frame_skip);
+  assert property (@(posedge clk) gold_vin_frame_keep == mutant_vin_frame_keep);
   assert property (@(posedge clk) gold_slot_start == mutant_slot_start);
   assert property (@(posedge clk) gold_ana_start == mutant_ana_start);
   assert property (@(posedge clk) gold_ana_set == mutant_ana_set);
