@@ -114,10 +114,13 @@ that is "low" refers to the logic behind the slice.
 A frame starts with a pixel that has ``tuser`` set, and only while
 ``si_frame_allow`` is high. Otherwise that pixel waits. While it waits between
 frames ``si_sof_wait`` is high, so that the scheduler can start the frame's slot
-and take the new register set before it lets the frame in. A line ends with the
-pixel that has ``tlast`` set, and the frame ends with the last pixel of line
-H - 1. Between frames (after reset, or after the last line of a frame) pixels
-without ``tuser`` are taken and discarded.
+and take the new register set before it lets the frame in. ``si_frame_keep``,
+sampled with the start of frame, says whether the frame enters the frame
+stream. A frame that is not kept is taken and dropped at the port up to the
+next ``tuser``, with no check, padding or flag. A line ends with the pixel that
+has ``tlast`` set, and the frame ends with the last pixel of line H - 1. Between
+frames (after reset, or after the last line of a frame) pixels without
+``tuser`` are taken and discarded.
 
 The checks below correct the frame stream and flag the frame as truncated.
 A truncated frame is reported with ``si_truncated`` on its ``si_frame_end``
@@ -340,6 +343,7 @@ Port                     Dir    Width  Description
 ``cfg_view_w``           in     11     W
 ``cfg_view_h``           in     11     H
 ``si_frame_allow``       in     1      A start of frame may be taken
+``si_frame_keep``        in     1      The frame taken enters the frame stream
 ``vin_tdata`` ..         \-     \-     AXI4-Stream slave, as the inline build's
 ``vin_tready``                         video input
 ``si_valid``             out    1      Frame stream toward ``amv_unpack``
@@ -347,7 +351,8 @@ Port                     Dir    Width  Description
 ``si_data``              out    32
 ``si_sof``               out    1
 ``si_eol``               out    1
-``si_frame_start``       out    1      Pulse when a start of frame is taken
+``si_frame_start``       out    1      Pulse when a start of frame is taken,
+                                       kept or not
 ``si_frame_end``         out    1      Pulse when the last pixel of a frame
                                        enters the output buffer
 ``si_truncated``         out    1      With ``si_frame_end``

@@ -410,9 +410,10 @@ frame arrives has reached its deadline, and the slot starts when the aborted
 solve has drained, so the input must hold the new frame for that time.
 
 A start of frame that arrives while ``CTRL.ENABLE`` is clear or ``CTRL.STOP``
-is set starts no slot. The frame is taken and dropped, so the input never
-stalls on a stopped block. A frame with a configuration error is taken and
-dropped in the same way.
+is set starts no slot. The frame is taken and dropped at the input, so the
+input does not stall on a stopped block. A frame with a configuration error is
+taken and dropped in the same way. A dropped frame is not checked, and a fault
+in it flags nothing.
 
 The inline build renders frame n itself, from the stream, with the newest
 complete warp, which it latches at the frame's own start. The warp it latches

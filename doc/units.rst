@@ -108,13 +108,12 @@ store write has been taken.
 
 In the inline build the stream is broadcast to the analysis and the render,
 and a pixel moves only when both take it. ``vid_ready`` is that joint ready and
-``vid_accept`` is the stage's part of it. The gate holds every start of frame
-until the scheduler has decided on its frame, and it gets exactly one decision
-for each start of frame that the stream input takes: a start pulse, after which
-the frame passes to ``amv_unpack``, or ``frame_skip``, after which the frame is
-dropped. The decision may come before or after the start of frame reaches the
-gate. The gate closes at the next start of frame. Pixels without start of frame
-that reach a closed gate are dropped.
+``vid_accept`` is the stage's part of it. The stream carries only frames whose
+analysis has started, because the scheduler has the stream input drop every
+other frame at the port. The gate holds each start of frame until the start
+pulse has arrived, which can be a cycle or two after the start of frame, lets
+the frame pass to ``amv_unpack`` and closes at the next start of frame. Pixels
+without start of frame that reach a closed gate are dropped.
 
 The scaler's analysis stream is broadcast to the features unit and the
 saliency unit, and a pixel leaves the scaler once both have taken it. Each
@@ -169,8 +168,6 @@ Port                     Dir    Width                 Description
 ``vid_eol``              in     1                     End of line
 ``vid_frame_end``        in     1                     ``si_frame_end``
 ``vid_truncated``        in     1                     ``si_truncated``
-``frame_skip``           in     1                     Drop the frame of the last
-                                                      start of frame taken
 ``binl_*``, ``binr_*``   \-     \-                    Write clients
                                                       ``AMV_WID_BINNER_L`` and
                                                       ``AMV_WID_BINNER_R``, as

@@ -118,7 +118,7 @@ the weaknesses found so far.
 | Core clock, inline build | Missed timing | `make synth` gives a worst slack of -29 ps at the LDLT lanes' read enable and -7 ps in the scalar product's adder tree. It also gave -16 ps at `vin_tready`, which then depended on `vin_tuser` through logic. `vin_tready` now comes from a register slice, and synthesis has not been run again since. |
 | Inline build | Not built | The inline build has its video ports, stream input, analysis path and panel output path, but its render path is not integrated, so it renders nothing yet. The output delay target and zero late splats are not measured. |
 | Inline analysis rate | Not measured | The analysis of a 1080p side-by-side stream is argued to keep pace from the saliency unit's measured rate (`doc/analysis.rst`), but no full-size inline run has checked it. |
-| Inline padding | Weakness | After an early start of frame the stream input pads the rest of the frame at one pixel a cycle with `vin_tready` low, up to one frame's worth of cycles. The same holds for a frame dropped for a configuration error whose view size is out of range, which can stall the input for up to 2048 lines of 4096 pixels, about 8.4 M cycles. |
+| Inline padding | Weakness | After an early start of frame the stream input pads the rest of the frame at one pixel a cycle with `vin_tready` low, up to one frame's worth of cycles, so a source that cannot wait loses pixels of the next frame. |
 | Inline retirement | Open | The inline output path paces retirement by the input line count. The window does not check the render units' progress in the inline build, so an output delay that does not cover the render lag would retire rows early. |
 | Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal`: the window's full proofs and the write arbiter's progress proof do not finish within their limit, and the L1 cache and port guard proofs are bounded at 10 and 16 cycles. |
