@@ -121,8 +121,8 @@ module amv_stream_in (
   assign take = in_valid & in_ready;
 
   // Pixels that enter the frame stream
-  assign emit = ((state == ST_WAIT) & take & in_user & si_frame_keep) | ((state == ST_LINE) & take) |
-                ((state == ST_PAD) & room);
+  assign emit = ((state == ST_WAIT) & take & in_user & si_frame_keep) |
+                ((state == ST_LINE) & take) | ((state == ST_PAD) & room);
   assign emit_sof = (state == ST_WAIT);
   assign emit_data = (state == ST_PAD) ? {AMV_VID_DATA_W{1'b0}} : in_data;
   assign line_end = (pix_x == last_x);
