@@ -38,9 +38,9 @@ Test                     Covers
                          analysis stage, every bin word against the model, match
                          counts and scene cuts. Inline build: the clips through
                          the stream input at one pixel a cycle with gaps, a
-                         skipped frame, a frame cut short by an early start of
-                         frame and the frame after it in the same sets, each
-                         against the model
+                         frame dropped at the input, a frame cut short by an
+                         early start of frame and the frame after it in the
+                         same sets, each against the model
 ``asm_core``             Constraint assembly against the model: random problems,
                          no matches, a scene cut, a tall grid, the four-point cap
                          and the overflow flag
@@ -78,8 +78,8 @@ Test                     Covers
 ``frame_sched_inline``   Inline slot flow: a slot per start of frame, the solve
                          beside the analysis, abort and drain at the next start
                          of frame, warp latch and identity warp after a grid
-                         change, a truncated frame and its bin set, frames
-                         skipped while stopped or misconfigured
+                         or view size change, a truncated frame and its bin
+                         set, frames dropped while stopped or misconfigured
 ``frame_writer``         Frame writer bursts once all beats are buffered
 ``grid_sample``          Grid sampler against the saliency model, clamped edges,
                          a reset in mid-frame
@@ -107,8 +107,8 @@ Test                     Covers
                          back-to-back starts
 ``stream_in``            Video input crop and pad, early and late start of frame,
                          the abort pulse, a ready that changes only at the clock
-                         edge, a reset in mid-frame with a start of frame in the
-                         first cycle after it
+                         edge, frames dropped at the port, a reset in mid-frame
+                         with a start of frame in the first cycle after it
 ``sync_fifo``            Synchronous FIFO and register slice at every level
 ``unpack_scaler``        Unpacker and scaler against an independent model at
                          several sizes, a reset in mid-frame
