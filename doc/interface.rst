@@ -495,8 +495,9 @@ A solve's deadline is the start of the next solve, or ``WDOG_BUDGET`` cycles
 after its own start when that register is not zero, whichever comes first. In
 the memory-to-memory build the next slot waits for the solve, so only the budget
 applies. In the inline build the next solve starts with the next input frame,
-so the deadline is reached when the next start of frame arrives at the input
-while the block is enabled. The budget is sampled when the solve starts.
+so the deadline is reached when the next start of frame arrives at the input,
+also after ``CTRL.STOP`` has been set. The budget is sampled when the solve
+starts.
 
 A frame with a configuration error takes its slot (and its descriptor, in the
 memory-to-memory build) but is never analysed, solved or rendered. The slot still runs the solve and the render
