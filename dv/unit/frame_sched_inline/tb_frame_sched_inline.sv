@@ -645,9 +645,14 @@ module tb_frame_sched_inline;
     check("identity renders after the three size changes", identity_renders, 6);
 
     $display("frame_sched_inline: stop and start again, frames taken and dropped while stopped");
-    write(AMV_REG_CTRL, 32'h3);
-    repeat (100) @(posedge clk);
+    solve_long = 1'b1;
     frames(2, 400);
+    write(AMV_REG_CTRL, 32'h3);
+    solve_long = 1'b0;
+    deadlines = expected_deadlines;
+    frames(2, 400);
+    check("solve aborted at a start of frame after the stop request", expected_deadlines,
+          deadlines + 1);
     write(AMV_REG_CTRL, 32'h1);
     frames(3, 400);
     repeat (400) @(posedge clk);
