@@ -30,5 +30,11 @@ bind amv_analysis_stage amv_analysis_stage_checker u_analysis_stage_checker (
     .map_wr_view      (map_wr_view),
     .map_wr_vertex    (map_wr_vertex),
     .map_wr_saliency  (map_wr_saliency),
-    .map_wr_edge      (map_wr_edge)
+    .map_wr_edge      (map_wr_edge),
+    .fr_valid         (fr_valid),
+    .gate_open        (gate_open),
+    .go_pending       (go_pending),
+    .vid_valid        (vid_valid),
+    .vid_ready        (vid_ready),
+    .vid_sof          (vid_sof)
 );

@@ -29,7 +29,13 @@ module amv_analysis_stage_checker (
     input logic map_wr_view,
     input logic [14:0] map_wr_vertex,
     input logic [15:0] map_wr_saliency,
-    input logic [15:0] map_wr_edge
+    input logic [15:0] map_wr_edge,
+    input logic fr_valid,
+    input logic gate_open,
+    input logic go_pending,
+    input logic vid_valid,
+    input logic vid_ready,
+    input logic vid_sof
 );
 
   amv_valid_ready_checker #(
@@ -111,6 +117,20 @@ module amv_analysis_stage_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_done || scaler_done || cut_done || binl_done || binr_done || sal_done |-> busy)
   else $error("%m: a unit ended a frame outside the stage's frame");
+
+  // Frame source: pixels reach the unpacker only inside an analysed frame
+  a_source_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) fr_valid |-> busy)
+  else $error("%m: pixel into the unpacker outside a frame");
+
+  // Stream gate: a frame passes only behind an analysis start
+  a_gate_opens_with_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gate_open && vid_valid && vid_ready && vid_sof |-> go_pending)
+  else $error("%m: start of frame taken into the analysis without a start pulse");
+
+  c_gate_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) !gate_open && vid_valid && vid_sof && !go_pending);
 
   c_map_write_held :
   cover property (@(posedge clk) disable iff (!rst_n) map_wr_valid && !map_wr_ready);

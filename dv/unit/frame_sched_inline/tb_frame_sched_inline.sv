@@ -51,6 +51,10 @@ module tb_frame_sched_inline;
   logic cnt_deadline_inc;
   logic axi_idle = 1'b1;
   logic vin_sof = 1'b0;
+  logic vin_sof_wait = 1'b0;
+  logic vin_frame_allow;
+  logic vin_frame_keep;
+  bit keep_at_take;
 
   // Stages
   logic ana_start;
@@ -157,6 +161,9 @@ module tb_frame_sched_inline;
       .desc_data        (desc_data),
       .desc_pop         (desc_pop),
       .vin_sof          (vin_sof),
+      .vin_sof_wait     (vin_sof_wait),
+      .vin_frame_allow  (vin_frame_allow),
+      .vin_frame_keep   (vin_frame_keep),
       .slot_start       (slot_start),
       .frame_set        (frame_set),
       .ana_start        (ana_start),
@@ -303,11 +310,13 @@ module tb_frame_sched_inline;
     bit started;
     bit truncated;
     int number;
+    bit bin_set;
   } frame_t;
 
   typedef struct {
     logic [31:0] grid;
     logic [31:0] view;
+    int frame;
   } warp_t;
 
   frame_t frame_a;
@@ -323,6 +332,7 @@ module tb_frame_sched_inline;
   bit seen_solve;
   bit seen_render;
   bit render_valid_expected;
+  bit slot_for_sof = 0;
   int slot_number = 0;
   int expected_slots = 0;
   int expected_deadlines = 0;
@@ -331,6 +341,17 @@ module tb_frame_sched_inline;
   int config_error_events = 0;
   int deadline_events = 0;
   bit solve_long = 1'b0;
+  int renders_two_behind = 0;
+  int identity_renders = 0;
+  bit truncate_next = 1'b0;
+  bit solve_running = 1'b0;
+  bit ana_cycle_start = 1'b0;
+  int sofs_taken = 0;
+  int analyses = 0;
+  int drops = 0;
+  int sof_wait_cycles = 0;
+  int abort_delay_max = 0;
+  int abort_wait = -1;
 
   function automatic bit warp_fits(int slot, set_t set);
     return warps[slot].grid == set.words[WORD_GRID_SIZE] && warps[slot].view == set.words[WORD_IN_SIZE];
@@ -343,7 +364,37 @@ module tb_frame_sched_inline;
       check("analysis set tag", ana_set[32*WORD_TAG+:32], frame_a.set.words[WORD_TAG]);
       check("analysis frame number", ana_frame[AMV_FRAME_NUMBER_LSB+:8], 8'(frame_a.number));
       check("bin start allowed", bin_start_allowed, 1);
+      check("analysis bin set", ana_frame[AMV_FRAME_BIN_SET_BIT], frame_a.bin_set);
+      analyses++;
     end
+    if (rst_n && ana_start && expect_solve) begin
+      check("solve starts beside the analysis", solve_start, 1);
+      check("solve reads the other bin set", solve_frame[AMV_FRAME_BIN_SET_BIT],
+            !ana_frame[AMV_FRAME_BIN_SET_BIT]);
+    end
+    if (rst_n && solve_start) begin
+      check("one solve at a time", solve_running, 0);
+      solve_running = 1;
+    end
+    if (rst_n && (solve_done || solve_aborted)) solve_running = 0;
+    if (rst_n && vin_sof) begin
+      sofs_taken++;
+      drops += !keep_at_take;
+      check("frame kept exactly when its analysis started", keep_at_take,
+            frame_a.started && slot_for_sof);
+      slot_for_sof = 0;
+    end
+    // The deadline is the next start of frame: the abort is requested within a few cycles
+    if (rst_n && vin_sof_wait && solve_running && !solve_abort_req) begin
+      abort_wait++;
+      if (abort_wait > 4) begin
+        check("abort requested at the waiting start of frame", 0, 1);
+        abort_wait = -1000000;
+      end
+    end else if (!vin_sof_wait || !solve_running) begin
+      abort_wait = 0;
+    end
+
     if (rst_n && solve_start) begin
       automatic int free_slot = -1;
       seen_solve = 1;
@@ -354,9 +405,12 @@ module tb_frame_sched_inline;
         if (!(newest_valid && slot == newest)) free_slot = slot;
       end
       check("solve warp slot", solve_warp_slot, free_slot);
+      check("solve previous warp valid", solve_prev_valid, newest_valid && warp_fits(newest,
+            frame_s.set));
       writing = free_slot;
       warps[free_slot].grid = frame_s.set.words[WORD_GRID_SIZE];
       warps[free_slot].view = frame_s.set.words[WORD_IN_SIZE];
+      warps[free_slot].frame = frame_s.number;
     end
     if (rst_n && render_start) begin
       seen_render = 1;
@@ -364,7 +418,11 @@ module tb_frame_sched_inline;
       check("render set is the frame's own", render_set[32*WORD_TAG+:32], frame_a.set.words[WORD_TAG]);
       check("render frame number", render_frame[AMV_FRAME_NUMBER_LSB+:8], 8'(frame_a.number));
       check("render warp valid", render_warp_valid, render_valid_expected);
-      if (render_valid_expected) check("render warp slot", render_warp_slot, newest);
+      if (!render_valid_expected) identity_renders++;
+      if (render_valid_expected) begin
+        check("render warp slot", render_warp_slot, newest);
+        if (warps[newest].frame == frame_a.number - 2) renders_two_behind++;
+      end
     end
     if (rst_n && sched_event[AMV_IRQ_FRAME_DONE_BIT]) begin
       frame_done_events++;
@@ -379,12 +437,19 @@ module tb_frame_sched_inline;
     if (rst_n && wdog_event[AMV_IRQ_DEADLINE_BIT]) deadline_events++;
 
     // Advance the model at every slot start
+    if (rst_n && ana_done && frame_a.started) begin
+      frame_a.truncated = ana_truncated;
+    end
     if (rst_n && slot_start) begin
       automatic frame_t incoming = '{default: 0};
+      check("slot start only for a waiting start of frame", vin_sof_wait, 1);
+      check("slot start with no solve running", solve_running, 0);
+      slot_for_sof = 1;
       incoming.exists = 1;
       incoming.set = committed;
       incoming.number = slot_number;
       incoming.started = committed.valid;
+      incoming.bin_set = frame_a.exists ? (frame_a.bin_set ^ (frame_a.started && !frame_a.truncated)) : 0;
       if (!committed.valid) expected_config_errors++;
       slot_number++;
       expected_slots++;
@@ -407,8 +472,11 @@ module tb_frame_sched_inline;
         begin
           repeat ($urandom_range(5, 60)) @(posedge clk);
           ana_done <= 1'b1;
+          ana_truncated <= truncate_next;
+          truncate_next = 1'b0;
           @(posedge clk);
           ana_done <= 1'b0;
+          ana_truncated <= 1'b0;
         end
       join_none
     end
@@ -453,13 +521,23 @@ module tb_frame_sched_inline;
     end
   end
 
-  // Input start of frame every gap cycles
+  // Input start of frame every gap cycles, as the stream input presents it: the start of frame
+  // waits until it is let in, is taken at that edge and reported in the next cycle
   task automatic frames(input int count, input int gap);
     repeat (count) begin
+      int waited = 0;
+      vin_sof_wait <= 1'b1;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!vin_frame_allow);
+      sof_wait_cycles += waited;
+      keep_at_take = vin_frame_keep;
+      vin_sof_wait <= 1'b0;
       vin_sof <= 1'b1;
       @(posedge clk);
       vin_sof <= 1'b0;
-      repeat (gap - 1) @(posedge clk);
+      repeat (gap - 2) @(posedge clk);
     end
   endtask
 
@@ -470,6 +548,7 @@ module tb_frame_sched_inline;
     check("FRAME_DONE events", frame_done_events, expected_slots);
     check("DEADLINE events", deadline_events, expected_deadlines);
     check("CONFIG_ERROR events", config_error_events, expected_config_errors);
+    check("every start of frame analysed or dropped", sofs_taken, analyses + drops);
     read(AMV_REG_DESC_STATUS, value);
     check("DESC_STATUS slots started", value[23:16], 8'(expected_slots));
     read(AMV_REG_CNT_DEADLINE, value);
@@ -480,6 +559,9 @@ module tb_frame_sched_inline;
   set_t set_tb;
   set_t set_delay_low;
   set_t set_delay_high;
+  set_t set_margin_high;
+  set_t set_grid_b;
+  set_t set_view_b;
 
   initial begin
     int slots;
@@ -493,6 +575,10 @@ module tb_frame_sched_inline;
     set_delay_low.words[WORD_OUT_DELAY] = 9;
     set_delay_high = make_set(32'hD, 320, 180, 32, 18, 9, 8'd5);
     set_delay_high.words[WORD_OUT_DELAY] = 17;
+    set_margin_high = make_set(32'hE, 320, 180, 32, 18, 9, 8'd5);
+    set_margin_high.words[WORD_OUT_DELAY] = (33 << 16) | 12;
+    set_grid_b = make_set(32'hF, 320, 180, 16, 9, 9, 8'd0);
+    set_view_b = make_set(32'h10, 256, 144, 32, 18, 9, 8'd0);
     committed = make_set(0, 0, 0, 0, 0, 0, 8'd1);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -509,6 +595,8 @@ module tb_frame_sched_inline;
     repeat (400) @(posedge clk);
     check_totals("steady frames");
     check("no deadline in steady frames", expected_deadlines, 0);
+    check("steady frames rendered with the warp of two frames before", renders_two_behind,
+          expected_slots - 2);
 
     $display("frame_sched_inline: solve overrun aborted at the next start of frame");
     slots = expected_slots;
@@ -528,11 +616,49 @@ module tb_frame_sched_inline;
     frames(1, 400);
     commit_set(set_delay_high);
     frames(1, 400);
+    commit_set(set_margin_high);
+    frames(1, 400);
     commit_set(set_a);
     frames(3, 400);
     repeat (400) @(posedge clk);
     check_totals("configuration errors");
-    check("configuration errors seen", expected_config_errors, 3);
+    check("configuration errors seen", expected_config_errors, 4);
+
+    $display("frame_sched_inline: truncated frame, not solved, its bin set taken again");
+    slots = expected_slots;
+    truncate_next = 1'b1;
+    frames(1, 400);
+    frames(3, 400);
+    repeat (400) @(posedge clk);
+    check_totals("truncated frame");
+
+    $display("frame_sched_inline: grid and view size changes, identity warp until a warp of the new size is complete");
+    identity_renders = 0;
+    commit_set(set_grid_b);
+    frames(4, 400);
+    commit_set(set_view_b);
+    frames(4, 400);
+    commit_set(set_a);
+    frames(3, 400);
+    repeat (400) @(posedge clk);
+    check_totals("grid and view size changes");
+    check("identity renders after the three size changes", identity_renders, 6);
+
+    $display("frame_sched_inline: stop and start again, frames taken and dropped while stopped");
+    solve_long = 1'b1;
+    frames(2, 400);
+    write(AMV_REG_CTRL, 32'h3);
+    solve_long = 1'b0;
+    deadlines = expected_deadlines;
+    frames(2, 400);
+    check("solve aborted at a start of frame after the stop request", expected_deadlines,
+          deadlines + 1);
+    write(AMV_REG_CTRL, 32'h1);
+    frames(3, 400);
+    repeat (400) @(posedge clk);
+    check_totals("stop and start");
+    $display("frame_sched_inline: %0d starts of frame taken, %0d analysed, %0d dropped, %0d cycles waited in all",
+             sofs_taken, analyses, drops, sof_wait_cycles);
 
     $display("frame_sched_inline: %0d checks, %0d mismatches", checks, errors);
     if (errors != 0) $fatal(1, "frame_sched_inline: FAILED");

@@ -26,10 +26,23 @@ module tb_stream_in;
   logic frame_start;
   logic frame_end;
   logic truncated;
+  logic frame_abort;
+  logic frame_keep;
+  logic sof_wait;
+  logic took;
+  logic tready_after_edge;
 
   word_t stimulus[$];
   word_t expected[$];
   bit expected_flags[$];
+  bit expected_aborts[$];
+  int aborts_seen;
+  bit keep_list[$];
+  int keep_percent = 100;
+  int sofs_taken;
+  int frames_dropped;
+  int aborts_in_frame;
+  int tready_checks;
   int sent;
   int received;
   int frames_ended;
@@ -48,6 +61,7 @@ module tb_stream_in;
       .cfg_view_w    (view_w),
       .cfg_view_h    (view_h),
       .si_frame_allow(frame_allow),
+      .si_frame_keep (frame_keep),
       .vin_tdata     (tdata),
       .vin_tuser     (tuser),
       .vin_tlast     (tlast),
@@ -60,7 +74,9 @@ module tb_stream_in;
       .si_eol        (out_eol),
       .si_frame_start(frame_start),
       .si_frame_end  (frame_end),
-      .si_truncated  (truncated)
+      .si_truncated  (truncated),
+      .si_frame_abort(frame_abort),
+      .si_sof_wait   (sof_wait)
   );
 
   // Watchdog
@@ -72,15 +88,18 @@ module tb_stream_in;
     end
   end
 
-  // Source with random gaps, holding each pixel until taken
-  always @(posedge clk) begin
+  // Source with random gaps, holding each pixel until taken. It changes its outputs at the
+  // falling edge, so that a ready formed from them by logic would change in mid-cycle.
+  always @(posedge clk) took <= tvalid && tready;
+
+  always @(negedge clk) begin
     if (!rst_n || !driving) begin
       tvalid <= 1'b0;
     end else begin
-      if (tvalid && tready) begin
+      if (took) begin
         sent++;
       end
-      if (!tvalid || tready) begin
+      if (!tvalid || took) begin
         if (sent < stimulus.size() && $urandom_range(1, 100) <= valid_percent) begin
           tvalid <= 1'b1;
           {tlast, tuser, tdata} <= stimulus[sent];
@@ -89,6 +108,29 @@ module tb_stream_in;
         end
       end
     end
+  end
+
+  // Keep or drop each start of frame in turn, as the scheduler decides before letting it in
+  always @(posedge clk) begin
+    if (rst_n && dut.state == dut.ST_WAIT && dut.take && dut.in_user) begin
+      sofs_taken++;
+    end
+    frame_keep <= (sofs_taken < keep_list.size()) ? keep_list[sofs_taken] : 1'b1;
+  end
+
+  // Registered ready: tready may change only at the rising edge
+  always @(posedge clk) begin
+    #0.2;
+    tready_after_edge = tready;
+  end
+
+  always @(negedge clk) begin
+    #0.2;
+    if (rst_n && tready !== tready_after_edge) begin
+      mismatches++;
+      $display("tready changed in mid-cycle, after the source's outputs changed");
+    end
+    tready_checks++;
   end
 
   // Sink and frame events, checked in order
@@ -113,7 +155,21 @@ module tb_stream_in;
       end
       received++;
     end
+    if (rst_n && frame_abort) begin
+      aborts_seen++;
+      aborts_in_frame++;
+    end
     if (rst_n && frame_end) begin
+      if (expected_aborts.size() != 0) begin
+        bit want_abort;
+        want_abort = expected_aborts.pop_front();
+        if (aborts_in_frame != int'(want_abort)) begin
+          mismatches++;
+          $display("frame %0d: %0d abort pulses, expected %0d", frames_ended, aborts_in_frame,
+                   want_abort);
+        end
+      end
+      aborts_in_frame = 0;
       if (expected_flags.size() == 0) begin
         mismatches++;
         $display("unexpected frame end");
@@ -142,14 +198,25 @@ module tb_stream_in;
     end
   endtask
 
+  // Draw the keep decision of every start of frame in the stimulus
+  task automatic plan_keeps();
+    keep_list.delete();
+    sofs_taken = 0;
+    foreach (stimulus[i]) begin
+      if (stimulus[i][32]) keep_list.push_back($urandom_range(1, 100) <= keep_percent);
+    end
+  endtask
+
   // Frame stream as the specification defines it, from the input pixels alone
   task automatic model(input int width, input int height, input bit was_synced);
     int length = 2 * width;
     int i = 0;
+    int sof = 0;
     bit synced = was_synced;
     bit late = 1'b0;
     expected.delete();
     expected_flags.delete();
+    expected_aborts.delete();
     while (i < stimulus.size()) begin
       bit trunc;
       bit early = 1'b0;
@@ -159,6 +226,16 @@ module tb_stream_in;
         i++;
         continue;
       end
+      if (!keep_list[sof]) begin
+        sof++;
+        frames_dropped++;
+        late = 1'b0;
+        synced = 1'b0;
+        i++;
+        while (i < stimulus.size() && !stimulus[i][32]) i++;
+        continue;
+      end
+      sof++;
       trunc = late;
       late = 1'b0;
       synced = 1'b1;
@@ -200,7 +277,10 @@ module tb_stream_in;
         end
         if (!complete) break;
       end
-      if (complete) expected_flags.push_back(trunc);
+      if (complete) begin
+        expected_flags.push_back(trunc);
+        expected_aborts.push_back(early);
+      end
     end
   endtask
 
@@ -245,6 +325,7 @@ module tb_stream_in;
     stimulus.delete();
     add_frame(180, 640);
     add_frame(180, 640);
+    plan_keeps();
     model(320, 180, 1'b0);
     run("clean 320x180");
 
@@ -290,14 +371,18 @@ module tb_stream_in;
       end
     end
     add_frame(5, 24);
+    keep_percent = 75;
+    plan_keeps();
     model(12, 5, 1'b1);
     run("faults");
+    keep_percent = 100;
 
     // Reset in mid-frame, then a start of frame in the first cycle after it
     view_w = 11'd40;
     view_h = 11'd10;
     stimulus.delete();
     add_frame(10, 80);
+    plan_keeps();
     model(40, 10, 1'b1);
     sent = 0;
     driving = 1'b1;
@@ -307,16 +392,46 @@ module tb_stream_in;
     reset_block(4);
     expected.delete();
     expected_flags.delete();
+    expected_aborts.delete();
+    aborts_in_frame = 0;
     valid_percent = 100;
     allow_percent = 100;
     stimulus.delete();
     add_frame(10, 80);
     add_frame(10, 80);
+    plan_keeps();
     model(40, 10, 1'b0);
+
+    // The source offers the start of frame in the first cycle after the reset, and tready
+    // rises at the edge that ends that cycle
+    fork
+      begin
+        #0.2;
+        if (tready !== 1'b0) begin
+          mismatches++;
+          $display("tready high in the first cycle after reset");
+        end
+        @(posedge clk);
+        #0.2;
+        if (tready !== 1'b1 || tvalid !== 1'b1 || tuser !== 1'b1) begin
+          mismatches++;
+          $display("second cycle after reset: tready %0b, tvalid %0b, tuser %0b", tready, tvalid,
+                   tuser);
+        end
+      end
+    join_none
     run("after reset");
 
-    $display("stream_in: %0d pixels, %0d frames, %0d mismatches", received, frames_ended,
-             mismatches);
+    $display("stream_in: %0d pixels, %0d frames, %0d dropped, %0d abort pulses, %0d tready checks, %0d mismatches",
+             received, frames_ended, frames_dropped, aborts_seen, tready_checks, mismatches);
+    if (frames_dropped == 0) begin
+      mismatches++;
+      $display("no frame was dropped");
+    end
+    if (aborts_seen == 0) begin
+      mismatches++;
+      $display("no early start of frame was exercised");
+    end
     if (mismatches != 0) begin
       $fatal(1, "TEST FAILED");
     end
