@@ -52,6 +52,10 @@ rtl/render/amv_warp_axis.v
 rtl/render/amv_warp_fetch.v
 rtl/render/amv_warp_interp.v
 rtl/render/amv_warp_view.v
+rtl/render/amv_window_queue.v
+rtl/render/amv_window_port.v
+rtl/render/amv_window_adder.v
+rtl/render/amv_window_sum.v
 rtl/render/amv_window.v
 rtl/render/amv_window_bank.v
 rtl/saliency/amv_box_filter.v

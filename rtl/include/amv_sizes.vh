@@ -53,7 +53,7 @@ localparam integer AMV_VIEW_ID_W = 4;
 localparam integer AMV_RENDER_UNITS = 4;
 localparam integer AMV_RENDER_LANES = 24;
 localparam integer AMV_WINDOW_ROWS = 48;
-localparam integer AMV_WINDOW_BANKS = 16;
+localparam integer AMV_WINDOW_BANKS = 32;
 
 // Microcode
 localparam integer AMV_PROG_DEPTH = 256;

@@ -1,35 +1,39 @@
 // Sliding window of panel rows
 module amv_window #(
     parameter integer PANEL_W_MAX = 3840,
-    parameter integer ADDR_W = 16,
-    parameter integer QUEUE_DEPTH = 8,
-    parameter integer QUEUE_ADDR_W = 3
+    parameter integer ADDR_W = 15,
+    parameter integer QUEUE_DEPTH = 4,
+    parameter integer QUEUE_PTR_W = 2,
+    parameter integer RETIRE_DEPTH = 8,
+    parameter integer RETIRE_PTR_W = 3
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [  11:0] cfg_panel_w,
-    input  wire [  11:0] cfg_panel_h,
-    input  wire          cfg_m2m,
-    input  wire [   5:0] cfg_margin,
-    input  wire          win_frame_start,
-    input  wire          win_retire_grant,
-    input  wire          win_discard,
-    output reg           win_discard_done,
-    output reg           win_frame_done,
-    output wire [  11:0] win_retire_row,
-    input  wire [   3:0] win_in_valid,
-    output wire [   3:0] win_in_ready,
-    input  wire [ 275:0] win_in_data,
-    output reg           win_out_valid,
-    input  wire          win_out_ready,
-    output reg  [ 175:0] win_out_data,
-    output reg  [  47:0] win_sum_in,
-    output reg  [  47:0] win_sum_retired,
-    output reg  [  47:0] win_sum_late,
-    output reg  [  47:0] win_sum_early,
-    output reg  [  47:0] win_sum_discard,
-    output reg  [  31:0] win_count_late,
-    output reg  [  31:0] win_count_early
+    clk,
+    rst_n,
+    cfg_panel_w,
+    cfg_panel_h,
+    cfg_m2m,
+    cfg_margin,
+    win_frame_start,
+    win_retire_grant,
+    win_discard,
+    win_discard_done,
+    win_frame_done,
+    win_retire_row,
+    win_out_wait,
+    win_in_valid,
+    win_in_ready,
+    win_in_mask,
+    win_in_data,
+    win_out_valid,
+    win_out_ready,
+    win_out_data,
+    win_sum_in,
+    win_sum_retired,
+    win_sum_late,
+    win_sum_early,
+    win_sum_discard,
+    win_count_late,
+    win_count_early
 );
 
   `include "amv_sizes.vh"
@@ -37,127 +41,238 @@ module amv_window #(
   `include "amv_render.vh"
 
   localparam integer UNITS = AMV_RENDER_UNITS;
+  localparam integer RECORDS = AMV_L1_OUT_RECORDS;
   localparam integer BANKS = AMV_WINDOW_BANKS;
+  localparam integer BANK_W = $clog2(AMV_WINDOW_BANKS);
   localparam integer ROWS = AMV_WINDOW_ROWS;
   localparam integer COLS_PER_BANK = 3 * PANEL_W_MAX / BANKS;
   localparam integer DEPTH = ROWS * COLS_PER_BANK;
   localparam integer ROW_W = AMV_PANEL_Y_W;
   localparam integer COL_W = AMV_SUBPIX_X_W;
+  localparam integer SLOT_W = 6;
+  localparam integer MARGIN_W = 6;
+  localparam integer WEIGHT_W = AMV_WEIGHT_W;
+  localparam integer VALUE_W = AMV_VALUE_W;
   localparam integer SUB_W = AMV_RSUM_SUB_W;
+  localparam integer SUM_W = AMV_SUM_COUNTER_W;
+  localparam integer COUNT_W = 32;
+  localparam integer UNIT_W = 2;
+
+  // Queue entry: {tag, row, weight, value, bank address}
+  localparam integer ENTRY_VALUE_LSB = ADDR_W;
+  localparam integer ENTRY_WEIGHT_LSB = ADDR_W + VALUE_W;
+  localparam integer ENTRY_ROW_LSB = ADDR_W + VALUE_W + WEIGHT_W;
+  localparam integer ENTRY_TAG_BIT = ENTRY_ROW_LSB + ROW_W;
+  localparam integer ENTRY_W = ENTRY_TAG_BIT + 1;
+
   localparam [ROW_W-1:0] ROWS_VALUE = ROWS[ROW_W-1:0];
-  localparam [QUEUE_ADDR_W:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_ADDR_W:0];
-  localparam integer SWEEP_LAST = DEPTH - 1;
+  localparam [SLOT_W-1:0] SLOT_LAST = ROWS[SLOT_W-1:0] - 1'b1;
+  localparam [ADDR_W-1:0] COLS_VALUE = COLS_PER_BANK[ADDR_W-1:0];
+  localparam [RETIRE_PTR_W:0] RETIRE_FULL = RETIRE_DEPTH[RETIRE_PTR_W:0];
+  localparam [ADDR_W-1:0] SWEEP_LAST = DEPTH[ADDR_W-1:0] - 1'b1;
+  localparam [BANK_W-1:0] BANK_LAST = BANKS[BANK_W-1:0] - 1'b1;
+  localparam [BANK_W-1:0] WRAP_START = BANKS[BANK_W-1:0] - {{(BANK_W - 2) {1'b0}}, 2'd3};
+  localparam [2:0] DRAIN_LAST = 3'd4;
+  localparam integer DONE_DELAY = 5;
 
   localparam [1:0] STATE_RUN = 2'd0;
   localparam [1:0] STATE_DRAIN = 2'd1;
   localparam [1:0] STATE_SWEEP = 2'd2;
   localparam [1:0] STATE_HALT = 2'd3;
 
-  // Slot of a row, row mod 48
-  function automatic [5:0] row_slot;
-    input [ROW_W-1:0] row;
-    reg [3:0] digit_sum;
-    reg [1:0] high_mod3;
-    integer digit;
-    begin
-      digit_sum = 4'd0;
-      for (digit = 0; digit < 4; digit = digit + 1) begin
-        digit_sum = digit_sum + {2'b00, row[4+2*digit+:2]};
-      end
-      high_mod3 = (digit_sum >= 4'd12) ? 2'd0 : (digit_sum >= 4'd9) ? digit_sum[1:0] - 2'd1 :
-                  (digit_sum >= 4'd6) ? digit_sum[1:0] - 2'd2 : (digit_sum >= 4'd3) ? digit_sum[1:0] - 2'd3 :
-                  digit_sum[1:0];
-      row_slot = {high_mod3, row[3:0]};
-    end
-  endfunction
+  input wire clk;
+  input wire rst_n;
+  input wire [AMV_PANEL_X_W-1:0] cfg_panel_w;
+  input wire [AMV_PANEL_Y_W-1:0] cfg_panel_h;
+  input wire cfg_m2m;
+  input wire [MARGIN_W-1:0] cfg_margin;
+  input wire win_frame_start;
+  input wire win_retire_grant;
+  input wire win_discard;
+  output reg win_discard_done;
+  output reg win_frame_done;
+  output wire [AMV_PANEL_Y_W-1:0] win_retire_row;
+  output reg win_out_wait;
+  input wire [UNITS-1:0] win_in_valid;
+  output wire [UNITS-1:0] win_in_ready;
+  input wire [UNITS*RECORDS-1:0] win_in_mask;
+  input wire [UNITS*AMV_L1_OUT_W-1:0] win_in_data;
+  output reg win_out_valid;
+  input wire win_out_ready;
+  output reg [AMV_RSUM_W-1:0] win_out_data;
+  output wire [AMV_SUM_COUNTER_W-1:0] win_sum_in;
+  output wire [AMV_SUM_COUNTER_W-1:0] win_sum_retired;
+  output wire [AMV_SUM_COUNTER_W-1:0] win_sum_late;
+  output wire [AMV_SUM_COUNTER_W-1:0] win_sum_early;
+  output wire [AMV_SUM_COUNTER_W-1:0] win_sum_discard;
+  output wire [COUNT_W-1:0] win_count_late;
+  output wire [COUNT_W-1:0] win_count_early;
 
-  function automatic [ADDR_W-1:0] bank_addr;
-    input [ROW_W-1:0] row;
-    input [COL_W-5:0] col_group;
-    begin
-      bank_addr = row_slot(row) * COLS_PER_BANK[ADDR_W-1:0] + {{(ADDR_W - COL_W + 4) {1'b0}}, col_group};
-    end
-  endfunction
+  reg     [                      1:0] state;
+  reg                                 alive;
+  reg                                 init_sweep;
+  reg     [               ADDR_W-1:0] sweep_addr;
+  reg     [                      2:0] drain_count;
+  reg                                 sweep_done;
+  reg     [                ROW_W-1:0] granted_rows;
+  wire                                contributions_open;
+  wire                                sweeping;
 
-  reg  [           1:0] state;
-  reg                   alive;
-  reg  [     ROW_W-1:0] retire_row;
-  reg  [     ROW_W-1:0] retire_pixel;
-  reg  [           3:0] retire_bank;
-  reg  [     ROW_W-1:0] granted_rows;
-  reg  [     ROW_W-1:0] token_row     [0:UNITS-1];
-  reg  [     ROW_W-1:0] started       [0:BANKS-1];
-  reg  [     ROW_W-1:0] done          [0:BANKS-1];
-  reg  [QUEUE_ADDR_W:0] credit        [0:BANKS-1];
-  reg  [  ADDR_W-1:0]   sweep_addr;
-  reg  [           2:0] drain_count;
-  reg                   init_sweep;
-  reg                   sweep_done;
-  reg                   join_frame_done;
+  // Unit ports
+  wire    [          UNITS*BANKS-1:0] head_valid;
+  wire    [  UNITS*BANKS*ENTRY_W-1:0] head_data;
+  reg     [          UNITS*BANKS-1:0] pop;
+  // The group, token and tag flags and the selected unit are read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  wire    [                UNITS-1:0] take;
+  wire    [        UNITS*RECORDS-1:0] take_mask;
+  wire    [ UNITS*RECORDS*BANK_W-1:0] take_bank;
+  wire    [UNITS*RECORDS*ENTRY_W-1:0] take_entry;
+  wire    [                UNITS-1:0] token_apply;
+  wire    [          UNITS*ROW_W-1:0] token_rows;
+  wire    [                UNITS-1:0] frame_ended;
+  wire    [                UNITS-1:0] expected_tag;
+  reg     [               UNIT_W-1:0] sel_unit           [0:BANKS-1];
+  // verilator lint_on UNUSEDSIGNAL
 
-  wire [     ROW_W-1:0] token_min;
-  wire [     ROW_W-1:0] retire_row_next;
-  wire                  row_allowed_next;
-  reg                   row_allowed;
-  reg                   retire_issue;
-  reg  [     BANKS-1:0] retire_bank_hit;
-  reg  [     COL_W-1:0] retire_col      [0:BANKS-1];
-  wire [     COL_W-1:0] retire_subpix;
+  // Retire sequencer
+  reg     [                ROW_W-1:0] retire_row;
+  reg     [                ROW_W-1:0] retire_pixel;
+  reg     [                COL_W-1:0] retire_subpix;
+  reg     [               SLOT_W-1:0] retire_slot;
+  reg     [               ADDR_W-1:0] retire_base;
+  reg     [               ADDR_W-1:0] retire_addr;
+  reg     [               ADDR_W-1:0] retire_addr_next;
+  reg                                 row_allowed;
+  reg                                 retire_issue;
+  reg     [                BANKS-1:0] retire_hit;
+  reg     [                BANKS-1:0] retire_first;
+  reg     [                BANKS-1:0] retire_last;
+  reg     [               ADDR_W-1:0] retire_bank_addr   [0:BANKS-1];
+  reg     [                BANKS-1:0] credit_free;
+  reg     [           RETIRE_PTR_W:0] credit             [0:BANKS-1];
+  wire    [                ROW_W-1:0] token_min;
+  wire    [                ROW_W-1:0] retire_last_pixel;
+  wire    [                  COL_W:0] subpix_count;
+  wire    [                ROW_W-1:0] retire_row_next;
+  wire                                token_clear_next;
+  wire                                row_allowed_next;
+  wire                                token_clear;
+  wire                                row_waiting;
 
-  reg  [     BANKS-1:0] route_valid;
-  reg  [     BANKS-1:0] route_clear;
-  reg  [    ADDR_W-1:0] route_addr      [0:BANKS-1];
-  reg  [          15:0] route_weight    [0:BANKS-1];
-  reg  [          25:0] route_value     [0:BANKS-1];
-  reg  [     BANKS-1:0] op_valid;
-  reg  [     BANKS-1:0] op_clear;
-  reg  [    ADDR_W-1:0] op_addr         [0:BANKS-1];
-  reg  [          15:0] op_weight       [0:BANKS-1];
-  reg  [          25:0] op_value        [0:BANKS-1];
-  wire [     UNITS-1:0] unit_valid;
-  wire [AMV_CONTRIB_W-1:0] unit_record  [0:UNITS-1];
-  wire [    ADDR_W-1:0] unit_addr       [0:UNITS-1];
-  reg  [     UNITS-1:0] unit_take;
-  reg  [     UNITS-1:0] unit_late;
-  reg  [     UNITS-1:0] unit_early;
-  reg  [           3:0] unit_bank;
-  reg  [     BANKS-1:0] bank_busy;
+  // Bank select stage
+  reg     [               UNIT_W-1:0] turn               [0:BANKS-1];
+  reg     [                BANKS-1:0] pick_valid;
+  reg     [               UNIT_W-1:0] pick_unit          [0:BANKS-1];
+  reg     [                BANKS-1:0] bank_clear;
+  reg     [                BANKS-1:0] sel_valid;
+  reg     [                BANKS-1:0] sel_clear;
+  reg     [                BANKS-1:0] sel_sweep;
+  reg     [                BANKS-1:0] sel_first;
+  reg     [                BANKS-1:0] sel_last;
+  reg     [              ENTRY_W-1:0] sel_entry          [0:BANKS-1];
 
-  wire [     BANKS-1:0] old_valid;
-  wire [          23:0] old_weight      [0:BANKS-1];
-  wire [          33:0] old_value       [0:BANKS-1];
-  wire [     BANKS-1:0] queue_valid;
-  wire [     BANKS-1:0] queue_ready;
-  wire [ SUB_W-1:0]     queue_data      [0:BANKS-1];
-  wire [     BANKS-1:0] queue_in_ready;
+  // Bank classify stage
+  reg     [                ROW_W-1:0] started            [0:BANKS-1];
+  reg     [                ROW_W-1:0] done               [0:BANKS-1];
+  reg     [                BANKS-1:0] route_record;
+  reg     [                BANKS-1:0] route_late;
+  reg     [                BANKS-1:0] route_early;
+  reg     [                BANKS-1:0] route_valid;
+  reg     [                ROW_W-1:0] route_row          [0:BANKS-1];
+  reg     [                BANKS-1:0] op_valid;
+  reg     [                BANKS-1:0] op_clear;
+  reg     [                BANKS-1:0] op_sweep;
+  reg     [               ADDR_W-1:0] op_addr            [0:BANKS-1];
+  reg     [             WEIGHT_W-1:0] op_weight          [0:BANKS-1];
+  reg     [              VALUE_W-1:0] op_value           [0:BANKS-1];
 
-  wire                  contributions_open;
-  wire [     ROW_W-1:0] retire_last_pixel;
-  wire [          13:0] subpix_count;
+  // Bank outputs and retire queues
+  wire    [                BANKS-1:0] old_valid;
+  wire    [                BANKS-1:0] old_sweep;
+  wire    [           AMV_WSUM_W-1:0] old_weight         [0:BANKS-1];
+  wire    [           AMV_VSUM_W-1:0] old_value          [0:BANKS-1];
+  wire    [                BANKS-1:0] queue_valid;
+  wire    [                BANKS-1:0] queue_in_ready;
+  wire    [                SUB_W-1:0] queue_data         [0:BANKS-1];
 
-  integer unit;
-  integer bank;
+  // Join
+  reg     [                COL_W-1:0] join_subpix;
+  reg     [                ROW_W-1:0] join_pixel;
+  reg     [                ROW_W-1:0] join_row;
+  reg     [                BANKS-1:0] join_hit;
+  wire    [               BANK_W-1:0] join_bank;
+  wire    [               BANK_W-1:0] join_bank_second;
+  wire                                join_ready;
+  wire    [                BANKS-1:0] join_pop;
+  reg                                 join_frame_done;
 
+  integer                             bank;
+  integer                             record;
+  integer                             offset;
+
+  assign contributions_open = alive & (state == STATE_RUN || state == STATE_DRAIN);
+  assign sweeping = state == STATE_SWEEP;
   assign retire_last_pixel = cfg_panel_w - 1'b1;
-  assign subpix_count = {cfg_panel_w, 1'b0} + {2'b00, cfg_panel_w};
-  assign retire_subpix = {retire_pixel, 1'b0} + {2'b00, retire_pixel};
-  assign contributions_open = alive & (state == STATE_RUN);
+  assign subpix_count = {1'b0, cfg_panel_w, 1'b0} + {2'b00, cfg_panel_w};
   assign win_retire_row = retire_row;
 
-  // Lowest token row over the units
-  assign token_min = (token_row[0] < token_row[1] ? token_row[0] : token_row[1]) <
-                     (token_row[2] < token_row[3] ? token_row[2] : token_row[3]) ?
-                     (token_row[0] < token_row[1] ? token_row[0] : token_row[1]) :
-                     (token_row[2] < token_row[3] ? token_row[2] : token_row[3]);
+  // Unit ports with their bank queues
+  genvar unit_index;
+  generate
+    for (unit_index = 0; unit_index < UNITS; unit_index = unit_index + 1) begin : g_port
+      amv_window_port #(
+          .PANEL_W_MAX(PANEL_W_MAX),
+          .ADDR_W     (ADDR_W),
+          .QUEUE_DEPTH(QUEUE_DEPTH),
+          .QUEUE_PTR_W(QUEUE_PTR_W),
+          .ENTRY_W    (ENTRY_W),
+          .BANKS      (BANKS),
+          .BANK_W     (BANK_W),
+          .RECORDS    (RECORDS),
+          .RECORD_W   (AMV_ACC_REC_W),
+          .ROW_W      (ROW_W)
+      ) u_port (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .frame_start (win_frame_start),
+          .open        (contributions_open),
+          .in_valid    (win_in_valid[unit_index]),
+          .in_ready    (win_in_ready[unit_index]),
+          .in_mask     (win_in_mask[unit_index*RECORDS+:RECORDS]),
+          .in_data     (win_in_data[unit_index*AMV_L1_OUT_W+:AMV_L1_OUT_W]),
+          .pop         (pop[unit_index*BANKS+:BANKS]),
+          .head_valid  (head_valid[unit_index*BANKS+:BANKS]),
+          .head_data   (head_data[unit_index*BANKS*ENTRY_W+:BANKS*ENTRY_W]),
+          .take        (take[unit_index]),
+          .take_mask   (take_mask[unit_index*RECORDS+:RECORDS]),
+          .take_bank   (take_bank[unit_index*RECORDS*BANK_W+:RECORDS*BANK_W]),
+          .take_entry  (take_entry[unit_index*RECORDS*ENTRY_W+:RECORDS*ENTRY_W]),
+          .token_apply (token_apply[unit_index]),
+          .token_row   (token_rows[unit_index*ROW_W+:ROW_W]),
+          .frame_ended (frame_ended[unit_index]),
+          .expected_tag(expected_tag[unit_index])
+      );
+    end
+  endgenerate
 
-  // Decide a cycle ahead whether the next row to retire may start, so that the decision does not
-  // sit in front of the crossbar. Token rows and grants only grow within a frame, so the answer is
-  // at worst a cycle late.
+  // Lowest token row over the units
+  wire [ROW_W-1:0] token_low01;
+  wire [ROW_W-1:0] token_low23;
+  assign token_low01 = token_rows[0+:ROW_W] < token_rows[ROW_W+:ROW_W] ? token_rows[0+:ROW_W] :
+      token_rows[ROW_W+:ROW_W];
+  assign token_low23 = token_rows[2*ROW_W+:ROW_W] < token_rows[3*ROW_W+:ROW_W] ?
+      token_rows[2*ROW_W+:ROW_W] : token_rows[3*ROW_W+:ROW_W];
+  assign token_min = token_low01 < token_low23 ? token_low01 : token_low23;
+
+  // Decide a cycle ahead whether the next row may start, so that the decision does not sit in
+  // front of the bank select. Token rows and grants only grow within a frame, so the answer is at
+  // worst a cycle late.
   assign retire_row_next = (retire_issue && retire_pixel == retire_last_pixel) ? retire_row + 1'b1 :
-                           retire_row;
-  assign row_allowed_next = (retire_row_next < cfg_panel_h) &
-      (cfg_m2m ? ({1'b0, retire_row_next} + {7'd0, cfg_margin} < {1'b0, token_min}) :
-                 (granted_rows > retire_row_next));
+      retire_row;
+  assign token_clear_next = {1'b0, retire_row_next} + {7'd0, cfg_margin} < {1'b0, token_min};
+  assign row_allowed_next = (retire_row_next < cfg_panel_h) & token_clear_next &
+      (cfg_m2m | (granted_rows > retire_row_next));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,20 +284,39 @@ module amv_window #(
     end
   end
 
-  // Choose the banks of the next retired pixel
-  always @(*) begin
-    retire_bank_hit = {BANKS{1'b0}};
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      retire_col[bank] = {COL_W{1'b0}};
+  // Count the cycles in which a granted row waits only on the tokens
+  assign token_clear = {1'b0, retire_row} + {7'd0, cfg_margin} < {1'b0, token_min};
+  assign row_waiting = !cfg_m2m && state == STATE_RUN && alive && retire_pixel == {ROW_W{1'b0}} &&
+      retire_row < cfg_panel_h && granted_rows > retire_row && !token_clear;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_out_wait <= 1'b0;
+    end else begin
+      win_out_wait <= row_waiting & ~win_frame_start;
     end
-    // Bank numbers wrap at 16 in the 4-bit sum
-    for (unit = 0; unit < 3; unit = unit + 1) begin
-      retire_bank_hit[retire_bank+unit[3:0]] = 1'b1;
-      retire_col[retire_bank+unit[3:0]] = retire_subpix + unit[COL_W-1:0];
+  end
+
+  // Banks, addresses and end flags of the next retired pixel
+  always @(*) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      credit_free[bank] = credit[bank] < RETIRE_FULL;
+      retire_hit[bank] = 1'b0;
+      retire_first[bank] = 1'b0;
+      retire_last[bank] = 1'b0;
+      retire_bank_addr[bank] = retire_addr;
     end
     retire_issue = (state == STATE_RUN || state == STATE_DRAIN) & alive & row_allowed;
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (retire_bank_hit[bank] && credit[bank] >= QUEUE_FULL) begin
+    for (offset = 0; offset < 3; offset = offset + 1) begin : subpixels
+      reg [BANK_W-1:0] target;
+      reg wrapped;
+      target = retire_subpix[BANK_W-1:0] + offset[BANK_W-1:0];
+      wrapped = retire_subpix[BANK_W-1:0] > BANK_LAST - offset[BANK_W-1:0];
+      retire_hit[target] = 1'b1;
+      retire_first[target] = retire_subpix[COL_W-1:BANK_W] == {(COL_W - BANK_W) {1'b0}} & ~wrapped;
+      retire_last[target] = {1'b0, retire_subpix} + BANKS[COL_W:0] + offset[COL_W:0] >= subpix_count;
+      retire_bank_addr[target] = wrapped ? retire_addr_next : retire_addr;
+      if (!credit_free[target]) begin
         retire_issue = 1'b0;
       end
     end
@@ -191,94 +325,108 @@ module amv_window #(
     end
   end
 
-  // Register each unit stream with its bank address worked out ahead
-  genvar unit_index;
-  generate
-    for (unit_index = 0; unit_index < UNITS; unit_index = unit_index + 1) begin : g_unit
-      wire [AMV_CONTRIB_W-1:0] in_record;
-
-      assign in_record = win_in_data[unit_index*AMV_CONTRIB_W+:AMV_CONTRIB_W];
-
-      amv_reg_slice #(
-          .WIDTH(ADDR_W + AMV_CONTRIB_W)
-      ) u_in_slice (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (win_in_valid[unit_index]),
-          .in_ready (win_in_ready[unit_index]),
-          .in_data  ({bank_addr(in_record[AMV_CONTRIB_ROW_LSB+:ROW_W], in_record[COL_W-1:4]), in_record}),
-          .out_valid(unit_valid[unit_index]),
-          .out_ready(unit_take[unit_index]),
-          .out_data ({unit_addr[unit_index], unit_record[unit_index]})
-      );
-    end
-  endgenerate
-
-  // Route retire, sweep and unit operations to the banks
+  // Select one operation a bank: the sweep, then a retire, then the unit queues in turn
   always @(*) begin
-    bank_busy = {BANKS{1'b0}};
-    unit_take = {UNITS{1'b0}};
-    unit_late = {UNITS{1'b0}};
-    unit_early = {UNITS{1'b0}};
+    pop = {(UNITS * BANKS) {1'b0}};
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      route_valid[bank] = 1'b0;
-      route_clear[bank] = 1'b0;
-      route_addr[bank] = bank_addr(retire_row, retire_col[bank][COL_W-1:4]);
-      route_weight[bank] = 16'd0;
-      route_value[bank] = 26'd0;
-      if (state == STATE_SWEEP) begin
-        route_valid[bank] = 1'b1;
-        route_clear[bank] = 1'b1;
-        route_addr[bank] = sweep_addr;
-        bank_busy[bank] = 1'b1;
-      end else if (retire_issue && retire_bank_hit[bank]) begin
-        route_valid[bank] = 1'b1;
-        route_clear[bank] = 1'b1;
-        bank_busy[bank] = 1'b1;
+      bank_clear[bank] = sweeping | (retire_issue & retire_hit[bank]);
+      pick_valid[bank] = 1'b0;
+      pick_unit[bank]  = turn[bank];
+      for (offset = UNITS - 1; offset >= 0; offset = offset - 1) begin : candidates
+        reg [UNIT_W-1:0] candidate;
+        candidate = turn[bank] + offset[UNIT_W-1:0];
+        if (head_valid[candidate*BANKS+bank]) begin
+          pick_valid[bank] = 1'b1;
+          pick_unit[bank]  = candidate;
+        end
+      end
+      if (pick_valid[bank] && !bank_clear[bank]) begin
+        pop[pick_unit[bank]*BANKS+bank] = 1'b1;
       end
     end
-    for (unit = 0; unit < UNITS; unit = unit + 1) begin
-      unit_bank = unit_record[unit][3:0];
-      if (unit_valid[unit] && contributions_open) begin
-        if (unit_record[unit][AMV_CONTRIB_EOR_BIT]) begin
-          unit_take[unit] = 1'b1;
-        end else if (!bank_busy[unit_bank]) begin
-          bank_busy[unit_bank] = 1'b1;
-          unit_take[unit] = 1'b1;
-          if (unit_record[unit][AMV_CONTRIB_ROW_LSB+:ROW_W] < started[unit_bank]) begin
-            unit_late[unit] = 1'b1;
-          end else if ({1'b0, unit_record[unit][AMV_CONTRIB_ROW_LSB+:ROW_W]} >=
-                       {1'b0, done[unit_bank]} + {1'b0, ROWS_VALUE}) begin
-            unit_early[unit] = 1'b1;
-          end else begin
-            route_valid[unit_bank] = 1'b1;
-            route_addr[unit_bank] = unit_addr[unit];
-            route_weight[unit_bank] = unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16];
-            route_value[unit_bank] = unit_record[unit][AMV_CONTRIB_VALUE_LSB+:26];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid <= {BANKS{1'b0}};
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        turn[bank] <= {UNIT_W{1'b0}};
+      end
+    end else begin
+      sel_valid <= bank_clear | pick_valid;
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        if (pick_valid[bank] && !bank_clear[bank]) begin
+          turn[bank] <= pick_unit[bank] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    sel_clear <= bank_clear;
+    sel_sweep <= {BANKS{sweeping}};
+    sel_first <= retire_first;
+    sel_last  <= retire_last;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      sel_unit[bank] <= pick_unit[bank];
+      if (sweeping) begin
+        sel_entry[bank] <= {{(ENTRY_W - ADDR_W) {1'b0}}, sweep_addr};
+      end else if (bank_clear[bank]) begin
+        sel_entry[bank] <= {1'b0, retire_row, {(WEIGHT_W + VALUE_W) {1'b0}}, retire_bank_addr[bank]};
+      end else begin
+        sel_entry[bank] <= head_data[(pick_unit[bank]*BANKS+bank)*ENTRY_W+:ENTRY_W];
+      end
+    end
+  end
+
+  // Classify each selected record against the rows its bank has started and finished
+  always @(*) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      route_row[bank] = sel_entry[bank][ENTRY_ROW_LSB+:ROW_W];
+      route_record[bank] = sel_valid[bank] & ~sel_clear[bank];
+      route_late[bank] = route_record[bank] & (route_row[bank] < started[bank]);
+      route_early[bank] = route_record[bank] & ~route_late[bank] &
+          ({1'b0, route_row[bank]} >= {1'b0, done[bank]} + {1'b0, ROWS_VALUE});
+      route_valid[bank] = sel_valid[bank] & ~route_late[bank] & ~route_early[bank];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid <= {BANKS{1'b0}};
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        started[bank] <= {ROW_W{1'b0}};
+        done[bank] <= {ROW_W{1'b0}};
+      end
+    end else begin
+      op_valid <= route_valid;
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        if (win_frame_start) begin
+          started[bank] <= {ROW_W{1'b0}};
+          done[bank] <= {ROW_W{1'b0}};
+        end else if (sel_valid[bank] && sel_clear[bank] && !sel_sweep[bank]) begin
+          if (sel_first[bank]) begin
+            started[bank] <= route_row[bank] + 1'b1;
+          end
+          if (sel_last[bank]) begin
+            done[bank] <= route_row[bank] + 1'b1;
           end
         end
       end
     end
   end
 
-  // Register the routed operations in front of the banks
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_valid <= {BANKS{1'b0}};
-    end else begin
-      op_valid <= route_valid;
-    end
-  end
-
   always @(posedge clk) begin
-    op_clear <= route_clear;
+    op_clear <= sel_clear;
+    op_sweep <= sel_sweep;
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      op_addr[bank]   <= route_addr[bank];
-      op_weight[bank] <= route_weight[bank];
-      op_value[bank]  <= route_value[bank];
+      op_addr[bank]   <= sel_entry[bank][ADDR_W-1:0];
+      op_weight[bank] <= sel_entry[bank][ENTRY_WEIGHT_LSB+:WEIGHT_W];
+      op_value[bank]  <= sel_entry[bank][ENTRY_VALUE_LSB+:VALUE_W];
     end
   end
 
+  // Banks and their retire queues
   genvar bank_index;
   generate
     for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin : g_bank
@@ -290,38 +438,39 @@ module amv_window #(
           .rst_n     (rst_n),
           .op_valid  (op_valid[bank_index]),
           .op_clear  (op_clear[bank_index]),
+          .op_sweep  (op_sweep[bank_index]),
           .op_addr   (op_addr[bank_index]),
           .op_weight (op_weight[bank_index]),
           .op_value  (op_value[bank_index]),
           .old_valid (old_valid[bank_index]),
+          .old_sweep (old_sweep[bank_index]),
           .old_weight(old_weight[bank_index]),
           .old_value (old_value[bank_index])
       );
 
-      // Queue retired sums; sweep reads bypass it
       amv_sync_fifo #(
           .WIDTH (SUB_W),
-          .DEPTH (QUEUE_DEPTH),
-          .ADDR_W(QUEUE_ADDR_W)
-      ) u_queue (
+          .DEPTH (RETIRE_DEPTH),
+          .ADDR_W(RETIRE_PTR_W)
+      ) u_retire_queue (
           .clk      (clk),
           .rst_n    (rst_n),
-          .in_valid (old_valid[bank_index] & (state != STATE_SWEEP) & (state != STATE_HALT)),
+          .in_valid (old_valid[bank_index] & ~old_sweep[bank_index]),
           .in_ready (queue_in_ready[bank_index]),
           .in_data  ({old_value[bank_index], old_weight[bank_index]}),
           .out_valid(queue_valid[bank_index]),
-          .out_ready(queue_ready[bank_index]),
+          .out_ready(join_pop[bank_index]),
           .out_data (queue_data[bank_index]),
           .level    ()
       );
     end
   endgenerate
 
-  // A retire waits for a queue credit, so no queue is pushed while full and their ready is not read
+  // A retire waits for a queue credit, so no retire queue is pushed while full
   wire unused_queue_ready;
   assign unused_queue_ready = ^queue_in_ready;
 
-  // Retire sequencer, discard sweep and row counters
+  // Retire sequencer, sweep and frame state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alive <= 1'b0;
@@ -329,47 +478,49 @@ module amv_window #(
       init_sweep <= 1'b1;
       retire_row <= {ROW_W{1'b0}};
       retire_pixel <= {ROW_W{1'b0}};
-      retire_bank <= 4'd0;
+      retire_subpix <= {COL_W{1'b0}};
+      retire_slot <= {SLOT_W{1'b0}};
+      retire_base <= {ADDR_W{1'b0}};
+      retire_addr <= {ADDR_W{1'b0}};
+      retire_addr_next <= {{(ADDR_W - 1) {1'b0}}, 1'b1};
       granted_rows <= {ROW_W{1'b0}};
       sweep_addr <= {ADDR_W{1'b0}};
       drain_count <= 3'd0;
       sweep_done <= 1'b0;
-      for (unit = 0; unit < UNITS; unit = unit + 1) begin
-        token_row[unit] <= {ROW_W{1'b0}};
-      end
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        started[bank] <= {ROW_W{1'b0}};
-        done[bank] <= {ROW_W{1'b0}};
-      end
     end else begin
       alive <= 1'b1;
       sweep_done <= 1'b0;
       if (win_retire_grant) begin
         granted_rows <= granted_rows + 1'b1;
       end
-      for (unit = 0; unit < UNITS; unit = unit + 1) begin
-        if (unit_take[unit] && unit_record[unit][AMV_CONTRIB_EOR_BIT]) begin
-          token_row[unit] <= unit_record[unit][AMV_CONTRIB_ROW_LSB+:ROW_W];
-        end
-      end
+
+      // Step the retire pixel, and the row and its slot base after the last pixel
       if (retire_issue) begin
-        for (bank = 0; bank < BANKS; bank = bank + 1) begin
-          if (retire_bank_hit[bank] && retire_col[bank] < 14'd16) begin
-            started[bank] <= retire_row + 1'b1;
-          end
-          if (retire_bank_hit[bank] && {1'b0, retire_col[bank]} + 15'd16 >= {1'b0, subpix_count}) begin
-            done[bank] <= retire_row + 1'b1;
-          end
-        end
         if (retire_pixel == retire_last_pixel) begin
           retire_pixel <= {ROW_W{1'b0}};
-          retire_bank <= 4'd0;
+          retire_subpix <= {COL_W{1'b0}};
           retire_row <= retire_row + 1'b1;
+          if (retire_slot == SLOT_LAST) begin
+            retire_slot <= {SLOT_W{1'b0}};
+            retire_base <= {ADDR_W{1'b0}};
+            retire_addr <= {ADDR_W{1'b0}};
+            retire_addr_next <= {{(ADDR_W - 1) {1'b0}}, 1'b1};
+          end else begin
+            retire_slot <= retire_slot + 1'b1;
+            retire_base <= retire_base + COLS_VALUE;
+            retire_addr <= retire_base + COLS_VALUE;
+            retire_addr_next <= retire_base + COLS_VALUE + 1'b1;
+          end
         end else begin
-          retire_pixel <= retire_pixel + 1'b1;
-          retire_bank <= retire_bank + 4'd3;
+          retire_pixel  <= retire_pixel + 1'b1;
+          retire_subpix <= retire_subpix + {{(COL_W - 2) {1'b0}}, 2'd3};
+          if (retire_subpix[BANK_W-1:0] >= WRAP_START) begin
+            retire_addr <= retire_addr_next;
+            retire_addr_next <= retire_addr_next + 1'b1;
+          end
         end
       end
+
       case (state)
         STATE_RUN: begin
           if (win_discard) begin
@@ -377,13 +528,13 @@ module amv_window #(
           end
         end
         STATE_DRAIN: begin
-          if (retire_pixel == {ROW_W{1'b0}} && !retire_issue) begin
+          if (retire_pixel == {ROW_W{1'b0}} && (&frame_ended)) begin
             state <= STATE_SWEEP;
             sweep_addr <= {ADDR_W{1'b0}};
           end
         end
         STATE_SWEEP: begin
-          if (sweep_addr == SWEEP_LAST[ADDR_W-1:0]) begin
+          if (sweep_addr == SWEEP_LAST) begin
             state <= STATE_HALT;
             drain_count <= 3'd0;
           end
@@ -393,72 +544,61 @@ module amv_window #(
           if (drain_count != 3'd7) begin
             drain_count <= drain_count + 1'b1;
           end
-          if (drain_count == 3'd5 && init_sweep) begin
+          if (drain_count == DRAIN_LAST && init_sweep) begin
             state <= STATE_RUN;
             init_sweep <= 1'b0;
-          end else if (drain_count == 3'd5) begin
+          end else if (drain_count == DRAIN_LAST) begin
             sweep_done <= 1'b1;
           end
         end
       endcase
+
       if (win_frame_start && !init_sweep) begin
         state <= STATE_RUN;
         retire_row <= {ROW_W{1'b0}};
         retire_pixel <= {ROW_W{1'b0}};
-        retire_bank <= 4'd0;
+        retire_subpix <= {COL_W{1'b0}};
+        retire_slot <= {SLOT_W{1'b0}};
+        retire_base <= {ADDR_W{1'b0}};
+        retire_addr <= {ADDR_W{1'b0}};
+        retire_addr_next <= {{(ADDR_W - 1) {1'b0}}, 1'b1};
         granted_rows <= {ROW_W{1'b0}};
-        for (unit = 0; unit < UNITS; unit = unit + 1) begin
-          token_row[unit] <= {ROW_W{1'b0}};
-        end
-        for (bank = 0; bank < BANKS; bank = bank + 1) begin
-          started[bank] <= {ROW_W{1'b0}};
-          done[bank] <= {ROW_W{1'b0}};
-        end
-      end
-    end
-  end
-
-  // Queue credits: taken at issue, returned when the joined pixel leaves
-  reg [     3:0] join_bank;
-  reg [ROW_W-1:0] join_pixel;
-  reg [ROW_W-1:0] join_row;
-  wire           join_ready;
-  reg [BANKS-1:0] join_hit;
-  reg [BANKS-1:0] join_pop;
-
-  always @(*) begin
-    join_hit = {BANKS{1'b0}};
-    for (unit = 0; unit < 3; unit = unit + 1) begin
-      join_hit[join_bank+unit[3:0]] = 1'b1;
-    end
-  end
-
-  assign join_ready = ((queue_valid & join_hit) == join_hit) & (~win_out_valid | win_out_ready);
-
-  always @(*) begin
-    join_pop = join_ready ? join_hit : {BANKS{1'b0}};
-  end
-
-  assign queue_ready = join_pop;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        credit[bank] <= {(QUEUE_ADDR_W + 1) {1'b0}};
-      end
-    end else begin
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        credit[bank] <= credit[bank] + {{QUEUE_ADDR_W{1'b0}}, retire_issue & retire_bank_hit[bank]} -
-            {{QUEUE_ADDR_W{1'b0}}, join_pop[bank]};
       end
     end
   end
 
   // Join three subpixels into one pixel toward the normalizer
+  assign join_bank = join_subpix[BANK_W-1:0];
+  assign join_bank_second = join_bank + 1'b1;
+
+  always @(*) begin
+    join_hit = {BANKS{1'b0}};
+    for (offset = 0; offset < 3; offset = offset + 1) begin
+      join_hit[join_bank+offset[BANK_W-1:0]] = 1'b1;
+    end
+  end
+
+  assign join_ready = ((queue_valid & join_hit) == join_hit) & (~win_out_valid | win_out_ready);
+  assign join_pop   = join_ready ? join_hit : {BANKS{1'b0}};
+
+  // Take a credit at issue and return it when the joined pixel leaves
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        credit[bank] <= {(RETIRE_PTR_W + 1) {1'b0}};
+      end
+    end else begin
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        credit[bank] <= credit[bank] + {{RETIRE_PTR_W{1'b0}}, retire_issue & retire_hit[bank]} -
+            {{RETIRE_PTR_W{1'b0}}, join_pop[bank]};
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_out_valid <= 1'b0;
-      join_bank <= 4'd0;
+      join_subpix <= {COL_W{1'b0}};
       join_pixel <= {ROW_W{1'b0}};
       join_row <= {ROW_W{1'b0}};
       join_frame_done <= 1'b0;
@@ -470,18 +610,18 @@ module amv_window #(
       if (join_ready) begin
         if (join_pixel == retire_last_pixel) begin
           join_pixel <= {ROW_W{1'b0}};
-          join_bank <= 4'd0;
+          join_subpix <= {COL_W{1'b0}};
           join_row <= join_row + 1'b1;
           if (join_row == cfg_panel_h - 1'b1) begin
             join_frame_done <= 1'b1;
           end
         end else begin
-          join_pixel <= join_pixel + 1'b1;
-          join_bank <= join_bank + 4'd3;
+          join_pixel  <= join_pixel + 1'b1;
+          join_subpix <= join_subpix + {{(COL_W - 2) {1'b0}}, 2'd3};
         end
       end
       if (win_frame_start) begin
-        join_bank <= 4'd0;
+        join_subpix <= {COL_W{1'b0}};
         join_pixel <= {ROW_W{1'b0}};
         join_row <= {ROW_W{1'b0}};
       end
@@ -490,190 +630,226 @@ module amv_window #(
 
   always @(posedge clk) begin
     if (join_ready) begin
-      win_out_data <= {join_pixel == retire_last_pixel,
-                       join_pixel == {ROW_W{1'b0}} && join_row == {ROW_W{1'b0}},
-                       queue_data[join_bank+4'd2], queue_data[join_bank+4'd1],
-                       queue_data[join_bank]};
+      win_out_data <= {
+        join_pixel == retire_last_pixel,
+        join_pixel == {ROW_W{1'b0}} && join_row == {ROW_W{1'b0}},
+        queue_data[join_bank_second+1'b1],
+        queue_data[join_bank_second],
+        queue_data[join_bank]
+      };
     end
   end
 
-  // Weight sums
-  // Each sum and count lags its event by two cycles, a capture stage and an adder stage, and the
-  // frame end pulses are delayed to match.
-  reg  [     UNITS-1:0] taken_s1;
-  reg  [     UNITS-1:0] late_s1;
-  reg  [     UNITS-1:0] early_s1;
-  reg  [          15:0] unit_weight_s1 [0:UNITS-1];
-  reg                   retired_s1;
-  reg  [          23:0] retired_weight_s1[0:2];
-  reg  [          25:0] sweep_quad_s1  [0:3];
-  reg  [          17:0] taken_weight_s2;
-  reg  [          17:0] late_weight_s2;
-  reg  [          17:0] early_weight_s2;
-  reg  [           2:0] late_count_s2;
-  reg  [           2:0] early_count_s2;
-  reg  [          25:0] retired_weight_s2;
-  reg  [          27:0] sweep_weight_s2;
-  reg  [          17:0] taken_weight;
-  reg  [          17:0] late_weight;
-  reg  [          17:0] early_weight;
-  reg  [           2:0] late_count;
-  reg  [           2:0] early_count;
-  reg  [          25:0] sweep_quad     [0:3];
-  reg  [          27:0] sweep_weight;
-  wire                  sweep_counted;
-  reg                   frame_done_delay;
-  reg                   discard_done_delay;
-  integer               quad;
+  // Weight sums and drop counts
+  reg  [UNITS*RECORDS*WEIGHT_W-1:0] taken_weights;
+  reg  [        BANKS*WEIGHT_W-1:0] late_weights;
+  reg  [        BANKS*WEIGHT_W-1:0] early_weights;
+  reg  [      BANKS*AMV_WSUM_W-1:0] sweep_weights;
+  reg  [          3*AMV_WSUM_W-1:0] retired_weights;
+  wire [                      19:0] taken_total;
+  wire [                      21:0] late_total;
+  wire [                      21:0] early_total;
+  wire [                       5:0] late_drops;
+  wire [                       5:0] early_drops;
+  wire [                      28:0] sweep_total;
+  wire [                      25:0] retired_total;
+  reg  [            DONE_DELAY-1:0] frame_done_delay;
+  reg  [            DONE_DELAY-1:0] discard_done_delay;
 
-  assign sweep_counted = !init_sweep && (state == STATE_SWEEP || state == STATE_HALT);
-
-  // Add the swept weights in groups of four
+  // Gather the weights of each event
   always @(*) begin
-    for (quad = 0; quad < 4; quad = quad + 1) begin
-      sweep_quad[quad] = 26'd0;
+    for (record = 0; record < UNITS * RECORDS; record = record + 1) begin
+      taken_weights[record*WEIGHT_W+:WEIGHT_W] = take_mask[record] ?
+          take_entry[record*ENTRY_W+ENTRY_WEIGHT_LSB+:WEIGHT_W] : {WEIGHT_W{1'b0}};
     end
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (old_valid[bank] && sweep_counted) begin
-        sweep_quad[bank/4] = sweep_quad[bank/4] + {2'd0, old_weight[bank]};
-      end
+      late_weights[bank*WEIGHT_W+:WEIGHT_W] = route_late[bank] ?
+          sel_entry[bank][ENTRY_WEIGHT_LSB+:WEIGHT_W] : {WEIGHT_W{1'b0}};
+      early_weights[bank*WEIGHT_W+:WEIGHT_W] = route_early[bank] ?
+          sel_entry[bank][ENTRY_WEIGHT_LSB+:WEIGHT_W] : {WEIGHT_W{1'b0}};
+      sweep_weights[bank*AMV_WSUM_W+:AMV_WSUM_W] = (old_valid[bank] && old_sweep[bank] && !init_sweep) ?
+          old_weight[bank] : {AMV_WSUM_W{1'b0}};
+    end
+    for (offset = 0; offset < 3; offset = offset + 1) begin
+      retired_weights[offset*AMV_WSUM_W+:AMV_WSUM_W] = join_ready ?
+          queue_data[join_bank+offset[BANK_W-1:0]][AMV_WSUM_W-1:0] : {AMV_WSUM_W{1'b0}};
     end
   end
 
-  // Capture the drops, the joined pixel and the sweep groups
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      taken_s1 <= {UNITS{1'b0}};
-      late_s1 <= {UNITS{1'b0}};
-      early_s1 <= {UNITS{1'b0}};
-      retired_s1 <= 1'b0;
-      for (quad = 0; quad < 4; quad = quad + 1) begin
-        sweep_quad_s1[quad] <= 26'd0;
-      end
-    end else if (win_frame_start) begin
-      taken_s1 <= {UNITS{1'b0}};
-      late_s1 <= {UNITS{1'b0}};
-      early_s1 <= {UNITS{1'b0}};
-      retired_s1 <= 1'b0;
-      for (quad = 0; quad < 4; quad = quad + 1) begin
-        sweep_quad_s1[quad] <= 26'd0;
-      end
-    end else begin
-      for (unit = 0; unit < UNITS; unit = unit + 1) begin
-        taken_s1[unit] <= unit_take[unit] & ~unit_record[unit][AMV_CONTRIB_EOR_BIT];
-      end
-      late_s1 <= unit_late;
-      early_s1 <= unit_early;
-      retired_s1 <= join_ready;
-      for (quad = 0; quad < 4; quad = quad + 1) begin
-        sweep_quad_s1[quad] <= sweep_quad[quad];
-      end
-    end
-  end
+  amv_window_adder #(
+      .COUNT(UNITS * RECORDS),
+      .IN_W (WEIGHT_W),
+      .OUT_W(20)
+  ) u_taken_adder (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(taken_weights),
+      .sum    (taken_total)
+  );
 
-  always @(posedge clk) begin
-    for (unit = 0; unit < UNITS; unit = unit + 1) begin
-      unit_weight_s1[unit] <= unit_record[unit][AMV_CONTRIB_WEIGHT_LSB+:16];
-    end
-    retired_weight_s1[0] <= queue_data[join_bank][23:0];
-    retired_weight_s1[1] <= queue_data[join_bank+4'd1][23:0];
-    retired_weight_s1[2] <= queue_data[join_bank+4'd2][23:0];
-  end
+  amv_window_adder #(
+      .COUNT(BANKS),
+      .IN_W (WEIGHT_W),
+      .OUT_W(22)
+  ) u_late_adder (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(late_weights),
+      .sum    (late_total)
+  );
 
-  // Add the captured weights
-  always @(*) begin
-    taken_weight = 18'd0;
-    late_weight = 18'd0;
-    early_weight = 18'd0;
-    late_count = 3'd0;
-    early_count = 3'd0;
-    for (unit = 0; unit < UNITS; unit = unit + 1) begin
-      if (taken_s1[unit]) begin
-        taken_weight = taken_weight + {2'd0, unit_weight_s1[unit]};
-      end
-      if (late_s1[unit]) begin
-        late_weight = late_weight + {2'd0, unit_weight_s1[unit]};
-        late_count = late_count + 1'b1;
-      end
-      if (early_s1[unit]) begin
-        early_weight = early_weight + {2'd0, unit_weight_s1[unit]};
-        early_count = early_count + 1'b1;
-      end
-    end
-    sweep_weight = {2'd0, sweep_quad_s1[0]} + {2'd0, sweep_quad_s1[1]} + {2'd0, sweep_quad_s1[2]} +
-        {2'd0, sweep_quad_s1[3]};
-  end
+  amv_window_adder #(
+      .COUNT(BANKS),
+      .IN_W (WEIGHT_W),
+      .OUT_W(22)
+  ) u_early_adder (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(early_weights),
+      .sum    (early_total)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      taken_weight_s2 <= 18'd0;
-      late_weight_s2 <= 18'd0;
-      early_weight_s2 <= 18'd0;
-      late_count_s2 <= 3'd0;
-      early_count_s2 <= 3'd0;
-      retired_weight_s2 <= 26'd0;
-      sweep_weight_s2 <= 28'd0;
-    end else if (win_frame_start) begin
-      taken_weight_s2 <= 18'd0;
-      late_weight_s2 <= 18'd0;
-      early_weight_s2 <= 18'd0;
-      late_count_s2 <= 3'd0;
-      early_count_s2 <= 3'd0;
-      retired_weight_s2 <= 26'd0;
-      sweep_weight_s2 <= 28'd0;
-    end else begin
-      taken_weight_s2 <= taken_weight;
-      late_weight_s2 <= late_weight;
-      early_weight_s2 <= early_weight;
-      late_count_s2 <= late_count;
-      early_count_s2 <= early_count;
-      retired_weight_s2 <= retired_s1 ? {2'd0, retired_weight_s1[0]} + {2'd0, retired_weight_s1[1]} +
-          {2'd0, retired_weight_s1[2]} : 26'd0;
-      sweep_weight_s2 <= sweep_weight;
-    end
-  end
+  amv_window_adder #(
+      .COUNT(BANKS),
+      .IN_W (1),
+      .OUT_W(6)
+  ) u_late_counter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(route_late),
+      .sum    (late_drops)
+  );
+
+  amv_window_adder #(
+      .COUNT(BANKS),
+      .IN_W (1),
+      .OUT_W(6)
+  ) u_early_counter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(route_early),
+      .sum    (early_drops)
+  );
+
+  amv_window_adder #(
+      .COUNT(BANKS),
+      .IN_W (AMV_WSUM_W),
+      .OUT_W(29)
+  ) u_sweep_adder (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(sweep_weights),
+      .sum    (sweep_total)
+  );
+
+  amv_window_adder #(
+      .COUNT(3),
+      .IN_W (AMV_WSUM_W),
+      .OUT_W(26)
+  ) u_retired_adder (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(retired_weights),
+      .sum    (retired_total)
+  );
 
   // Accumulate over the frame
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win_sum_in <= 48'd0;
-      win_sum_retired <= 48'd0;
-      win_sum_late <= 48'd0;
-      win_sum_early <= 48'd0;
-      win_sum_discard <= 48'd0;
-      win_count_late <= 32'd0;
-      win_count_early <= 32'd0;
-    end else if (win_frame_start) begin
-      win_sum_in <= 48'd0;
-      win_sum_retired <= 48'd0;
-      win_sum_late <= 48'd0;
-      win_sum_early <= 48'd0;
-      win_sum_discard <= 48'd0;
-      win_count_late <= 32'd0;
-      win_count_early <= 32'd0;
-    end else begin
-      win_sum_in <= win_sum_in + {30'd0, taken_weight_s2};
-      win_sum_late <= win_sum_late + {30'd0, late_weight_s2};
-      win_sum_early <= win_sum_early + {30'd0, early_weight_s2};
-      win_sum_discard <= win_sum_discard + {20'd0, sweep_weight_s2};
-      win_count_late <= win_count_late + {29'd0, late_count_s2};
-      win_count_early <= win_count_early + {29'd0, early_count_s2};
-      win_sum_retired <= win_sum_retired + {22'd0, retired_weight_s2};
-    end
-  end
+  amv_window_sum #(
+      .IN_W (20),
+      .SUM_W(SUM_W)
+  ) u_sum_in (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(taken_total),
+      .sum    (win_sum_in)
+  );
 
-  // Delay the frame end pulses past the sums
+  amv_window_sum #(
+      .IN_W (26),
+      .SUM_W(SUM_W)
+  ) u_sum_retired (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(retired_total),
+      .sum    (win_sum_retired)
+  );
+
+  amv_window_sum #(
+      .IN_W (22),
+      .SUM_W(SUM_W)
+  ) u_sum_late (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(late_total),
+      .sum    (win_sum_late)
+  );
+
+  amv_window_sum #(
+      .IN_W (22),
+      .SUM_W(SUM_W)
+  ) u_sum_early (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(early_total),
+      .sum    (win_sum_early)
+  );
+
+  amv_window_sum #(
+      .IN_W (29),
+      .SUM_W(SUM_W)
+  ) u_sum_discard (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(sweep_total),
+      .sum    (win_sum_discard)
+  );
+
+  amv_window_sum #(
+      .IN_W (6),
+      .SUM_W(COUNT_W)
+  ) u_count_late (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(late_drops),
+      .sum    (win_count_late)
+  );
+
+  amv_window_sum #(
+      .IN_W (6),
+      .SUM_W(COUNT_W)
+  ) u_count_early (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (win_frame_start),
+      .in_data(early_drops),
+      .sum    (win_count_early)
+  );
+
+  // Delay the end pulses until the sums are complete
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_done_delay <= 1'b0;
-      discard_done_delay <= 1'b0;
+      frame_done_delay <= {DONE_DELAY{1'b0}};
+      discard_done_delay <= {DONE_DELAY{1'b0}};
       win_frame_done <= 1'b0;
       win_discard_done <= 1'b0;
     end else begin
-      frame_done_delay <= join_frame_done;
-      discard_done_delay <= sweep_done;
-      win_frame_done <= frame_done_delay;
-      win_discard_done <= discard_done_delay;
+      frame_done_delay <= {frame_done_delay[DONE_DELAY-2:0], join_frame_done};
+      discard_done_delay <= {discard_done_delay[DONE_DELAY-2:0], sweep_done};
+      win_frame_done <= frame_done_delay[DONE_DELAY-1];
+      win_discard_done <= discard_done_delay[DONE_DELAY-1];
     end
   end
 

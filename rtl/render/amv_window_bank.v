@@ -1,16 +1,18 @@
 // Window bank with read-modify-write
 module amv_window_bank #(
-    parameter integer DEPTH = 34560,
+    parameter integer DEPTH  = 34560,
     parameter integer ADDR_W = 16
 ) (
     input  wire              clk,
     input  wire              rst_n,
     input  wire              op_valid,
     input  wire              op_clear,
+    input  wire              op_sweep,
     input  wire [ADDR_W-1:0] op_addr,
     input  wire [      15:0] op_weight,
     input  wire [      25:0] op_value,
     output reg               old_valid,
+    output reg               old_sweep,
     output reg  [      23:0] old_weight,
     output reg  [      33:0] old_value
 );
@@ -21,6 +23,7 @@ module amv_window_bank #(
 
   reg               s1_valid;
   reg               s1_clear;
+  reg               s1_sweep;
   reg  [ADDR_W-1:0] s1_addr;
   reg  [      15:0] s1_weight;
   reg  [      25:0] s1_value;
@@ -29,6 +32,7 @@ module amv_window_bank #(
   reg               s1_from_s4;
   reg               s2_valid;
   reg               s2_clear;
+  reg               s2_sweep;
   reg  [ADDR_W-1:0] s2_addr;
   reg  [      15:0] s2_weight;
   reg  [      25:0] s2_value;
@@ -73,6 +77,7 @@ module amv_window_bank #(
 
   always @(posedge clk) begin
     s1_clear   <= op_clear;
+    s1_sweep   <= op_sweep;
     s1_addr    <= op_addr;
     s1_weight  <= op_weight;
     s1_value   <= op_value;
@@ -85,6 +90,7 @@ module amv_window_bank #(
   // ahead is not done yet, so its sums are forwarded at the adder in the next stage.
   always @(posedge clk) begin
     s2_clear   <= s1_clear;
+    s2_sweep   <= s1_sweep;
     s2_addr    <= s1_addr;
     s2_weight  <= s1_weight;
     s2_value   <= s1_value;
@@ -93,9 +99,9 @@ module amv_window_bank #(
   end
 
   // Add or clear
-  assign base_word = s2_from_s3 ? s3_word : s2_base;
+  assign base_word   = s2_from_s3 ? s3_word : s2_base;
   assign base_weight = base_word[WSUM_W-1:0];
-  assign base_value = base_word[WORD_W-1:WSUM_W];
+  assign base_value  = base_word[WORD_W-1:WSUM_W];
 
   always @(posedge clk) begin
     s3_addr <= s2_addr;
@@ -117,6 +123,7 @@ module amv_window_bank #(
   end
 
   always @(posedge clk) begin
+    old_sweep  <= s2_sweep;
     old_weight <= base_weight;
     old_value  <= base_value;
   end

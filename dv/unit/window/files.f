@@ -2,6 +2,10 @@
 rtl/common/amv_ram_1r1w.v
 rtl/common/amv_reg_slice.v
 rtl/common/amv_sync_fifo.v
+rtl/render/amv_window_queue.v
+rtl/render/amv_window_port.v
+rtl/render/amv_window_adder.v
+rtl/render/amv_window_sum.v
 rtl/render/amv_window_bank.v
 rtl/render/amv_window.v
 dv/checkers/amv_window_bank_checker.sv
