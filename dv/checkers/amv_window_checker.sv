@@ -150,6 +150,55 @@ module amv_window_checker #(
     end
   end
 
+  // Follow the taken and late weight through the nine cycles of the sum adders
+  localparam int SUM_LATENCY = 9;
+  localparam int WEIGHT_LSB = ADDR_W + 26;
+  logic [47:0] taken_weight;
+  logic [47:0] late_weight;
+  logic [47:0] taken_total;
+  logic [47:0] late_total;
+  logic [47:0] taken_delay[SUM_LATENCY-1];
+  logic [47:0] late_delay[SUM_LATENCY-1];
+
+  always_comb begin
+    taken_weight = '0;
+    late_weight = '0;
+    for (int lane = 0; lane < UNITS * RECORDS; lane++) begin
+      if (take_mask[lane]) taken_weight += take_entry[lane*ENTRY_W+WEIGHT_LSB+:16];
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (route_late[bank]) late_weight += sel_entry[bank][WEIGHT_LSB+:16];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || win_frame_start) begin
+      taken_total <= '0;
+      late_total <= '0;
+      foreach (taken_delay[stage]) begin
+        taken_delay[stage] <= '0;
+        late_delay[stage] <= '0;
+      end
+    end else begin
+      taken_total <= taken_total + taken_weight;
+      late_total <= late_total + late_weight;
+      taken_delay[0] <= taken_total;
+      late_delay[0] <= late_total;
+      for (int stage = 1; stage < SUM_LATENCY - 1; stage++) begin
+        taken_delay[stage] <= taken_delay[stage-1];
+        late_delay[stage] <= late_delay[stage-1];
+      end
+    end
+  end
+
+  a_sum_in :
+  assert property (@(posedge clk) disable iff (!rst_n) win_sum_in == taken_delay[SUM_LATENCY-2])
+  else $error("%m: weight in %0d, expected %0d", win_sum_in, taken_delay[SUM_LATENCY-2]);
+
+  a_sum_late :
+  assert property (@(posedge clk) disable iff (!rst_n) win_sum_late == late_delay[SUM_LATENCY-2])
+  else $error("%m: late weight %0d, expected %0d", win_sum_late, late_delay[SUM_LATENCY-2]);
+
   always_comb begin
     queued_count = 0;
     foreach (expected[unit, bank]) queued_count += expected[unit][bank].size();

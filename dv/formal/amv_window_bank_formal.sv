@@ -4,6 +4,7 @@ module amv_window_bank_formal (
     input logic       rst_n,
     input logic       op_valid,
     input logic       op_clear,
+    input logic       op_sweep,
     input logic [1:0] op_addr,
     input logic [3:0] weight,
     input logic [3:0] value
@@ -14,6 +15,7 @@ module amv_window_bank_formal (
   localparam int LATENCY = 3;
 
   logic old_valid;
+  logic old_sweep;
   logic [23:0] old_weight;
   logic [33:0] old_value;
 
@@ -25,10 +27,12 @@ module amv_window_bank_formal (
       .rst_n     (rst_n),
       .op_valid  (op_valid),
       .op_clear  (op_clear),
+      .op_sweep  (op_sweep),
       .op_addr   (op_addr),
       .op_weight ({12'd0, weight}),
       .op_value  ({22'd0, value}),
       .old_valid (old_valid),
+      .old_sweep (old_sweep),
       .old_weight(old_weight),
       .old_value (old_value)
   );
@@ -58,6 +62,7 @@ module amv_window_bank_formal (
   logic [33:0] ref_value [DEPTH];
   logic [LATENCY-1:0] expect_valid;
   logic [LATENCY-1:0] expect_known;
+  logic [LATENCY-1:0] expect_sweep;
   logic [23:0] expect_weight [LATENCY];
   logic [33:0] expect_value [LATENCY];
 
@@ -83,7 +88,9 @@ module amv_window_bank_formal (
     if (!rst_n) begin
       expect_valid <= '0;
       expect_known <= '0;
+      expect_sweep <= '0;
     end else begin
+      expect_sweep <= {expect_sweep[LATENCY-2:0], op_valid && op_clear && op_sweep};
       expect_valid <= {expect_valid[LATENCY-2:0], op_valid && op_clear};
       expect_known <= {expect_known[LATENCY-2:0], op_valid && op_clear && cleared[op_addr]};
     end
@@ -93,6 +100,7 @@ module amv_window_bank_formal (
   always_ff @(posedge clk) begin
     if (rst_n) begin
       p_clear_output : assert (old_valid == expect_valid[LATENCY-1]);
+      p_sweep_flag : assert (!old_valid || old_sweep == expect_sweep[LATENCY-1]);
       p_old_sums : assert (!expect_known[LATENCY-1] || (old_weight == expect_weight[LATENCY-1] &&
                                           old_value == expect_value[LATENCY-1]));
     end

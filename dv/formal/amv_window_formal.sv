@@ -1,34 +1,42 @@
 // Window proof harness
 module amv_window_formal (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 3:0] panel_w,
-    input logic [ 7:0] panel_h,
-    input logic        cfg_m2m,
-    input logic [ 5:0] cfg_margin,
-    input logic        win_frame_start,
-    input logic        win_retire_grant,
-    input logic        win_discard,
-    input logic [ 3:0] win_in_valid,
-    input logic [ 3:0] in_eor,
-    input logic [31:0] in_row,
-    input logic [23:0] in_col,
-    input logic [15:0] in_weight,
-    input logic        win_out_ready
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  4:0] panel_w,
+    input logic [  5:0] panel_h,
+    input logic         cfg_m2m,
+    input logic [  5:0] cfg_margin,
+    input logic         win_frame_start,
+    input logic         win_retire_grant,
+    input logic         win_discard,
+    input logic [  3:0] win_in_valid,
+    input logic [ 11:0] in_count,
+    input logic [ 15:0] in_eor,
+    input logic [ 95:0] in_row,
+    input logic [111:0] in_col,
+    input logic [ 31:0] in_weight,
+    input logic         win_out_ready
 );
 
-  localparam int PANEL_W_MAX = 16;
-  localparam int ADDR_W = 10;
+  localparam int PANEL_W_MAX = 32;
+  localparam int ADDR_W = 8;
   localparam int UNITS = 4;
-  localparam int RECORD_W = 69;
+  localparam int RECORDS = 4;
+  localparam int RECORD_W = 70;
+  localparam int BANKS = 32;
+  localparam int ENTRY_W = ADDR_W + 55;
+  localparam int WEIGHT_LSB = ADDR_W + 26;
+  localparam int SUM_LATENCY = 9;
 
   logic [11:0] cfg_panel_w;
   logic [11:0] cfg_panel_h;
-  logic [275:0] win_in_data;
+  logic [UNITS*RECORDS-1:0] win_in_mask;
+  logic [UNITS*RECORDS*RECORD_W-1:0] win_in_data;
   logic [3:0] win_in_ready;
   logic win_discard_done;
   logic win_frame_done;
   logic [11:0] win_retire_row;
+  logic win_out_wait;
   logic win_out_valid;
   logic [175:0] win_out_data;
   logic [47:0] win_sum_in;
@@ -39,14 +47,19 @@ module amv_window_formal (
   logic [31:0] win_count_late;
   logic [31:0] win_count_early;
 
-  // Small panels, rows up to 255 and columns inside the panel, weights of up to 4 bits
-  assign cfg_panel_w = {8'd0, panel_w};
-  assign cfg_panel_h = {4'd0, panel_h};
+  // Small panels, rows up to 63, columns inside the panel, weights of up to 2 bits, prefix masks
+  assign cfg_panel_w = {7'd0, panel_w};
+  assign cfg_panel_h = {6'd0, panel_h};
   always_comb begin
     for (int unit = 0; unit < UNITS; unit++) begin
-      win_in_data[unit*RECORD_W+:RECORD_W] = {in_eor[unit], 22'd0, in_weight[unit*4+:4], 12'd0,
-                                              in_weight[unit*4+:4], 4'd0, in_row[unit*8+:8],
-                                              8'd0, in_col[unit*6+:6]};
+      for (int record = 0; record < RECORDS; record++) begin
+        int lane;
+        lane = unit * RECORDS + record;
+        win_in_mask[lane] = record < in_count[unit*3+:3];
+        win_in_data[lane*RECORD_W+:RECORD_W] = {1'b0, in_eor[lane], 24'd0, in_weight[lane*2+:2], 14'd0,
+                                                in_weight[lane*2+:2], 6'd0, in_row[lane*6+:6], 7'd0,
+                                                in_col[lane*7+:7]};
+      end
     end
   end
 
@@ -66,8 +79,10 @@ module amv_window_formal (
       .win_discard_done(win_discard_done),
       .win_frame_done  (win_frame_done),
       .win_retire_row  (win_retire_row),
+      .win_out_wait    (win_out_wait),
       .win_in_valid    (win_in_valid),
       .win_in_ready    (win_in_ready),
+      .win_in_mask     (win_in_mask),
       .win_in_data     (win_in_data),
       .win_out_valid   (win_out_valid),
       .win_out_ready   (win_out_ready),
@@ -107,41 +122,54 @@ module amv_window_formal (
     end
   end
 
-  logic [20:0] past_config;
+  logic [18:0] past_config;
   always_ff @(posedge clk) past_config <= {panel_w, panel_h, cfg_m2m, cfg_margin, frame_active};
 
   always_comb begin
     assume (panel_w != '0 && panel_h != '0);
     if (win_frame_start) assume (!frame_active);
     if (win_discard) assume (frame_active && !discarding);
-    if (started && past_config[0]) assume ({panel_w, panel_h, cfg_m2m, cfg_margin} == past_config[20:1]);
+    if (started && past_config[0]) assume ({panel_w, panel_h, cfg_m2m, cfg_margin} == past_config[18:1]);
     for (int unit = 0; unit < UNITS; unit++) begin
-      assume (in_col[unit*6+:6] < 3 * panel_w);
-    end
-  end
-
-  // Units hold a record until it is taken
-  logic [3:0] past_wait;
-  logic [83:0] past_record;
-  always_ff @(posedge clk) begin
-    past_wait <= win_in_valid & ~win_in_ready;
-    past_record <= {in_eor, in_row, in_col, in_weight};
-  end
-
-  always_comb begin
-    for (int unit = 0; unit < UNITS; unit++) begin
-      if (started && past_wait[unit]) begin
-        assume (win_in_valid[unit]);
-        assume (in_eor[unit] == past_record[80+unit]);
-        assume (in_row[unit*8+:8] == past_record[48+unit*8+:8]);
-        assume (in_col[unit*6+:6] == past_record[24+unit*6+:6]);
-        assume (in_weight[unit*4+:4] == past_record[unit*4+:4]);
+      assume (in_count[unit*3+:3] <= RECORDS);
+      if (win_in_valid[unit]) assume (in_count[unit*3+:3] != 0);
+      for (int record = 0; record < RECORDS; record++) begin
+        assume (in_col[(unit*RECORDS+record)*7+:7] < 3 * panel_w);
+        if (record + 1 < in_count[unit*3+:3]) assume (!in_eor[unit*RECORDS+record]);
       end
     end
   end
 
+  // Units hold a group until it is taken
+  logic [3:0] past_wait;
+  logic [267:0] past_group;
+  always_ff @(posedge clk) begin
+    past_wait <= win_in_valid & ~win_in_ready;
+    past_group <= {in_count, in_eor, in_row, in_col, in_weight};
+  end
+
+  always_comb begin
+    if (started) begin
+      for (int unit = 0; unit < UNITS; unit++) begin
+        if (past_wait[unit]) begin
+          assume (win_in_valid[unit]);
+          assume (in_count[unit*3+:3] == past_group[256+unit*3+:3]);
+          for (int record = 0; record < RECORDS; record++) begin
+            int lane;
+            lane = unit * RECORDS + record;
+            assume (in_eor[lane] == past_group[240+lane]);
+            assume (in_row[lane*6+:6] == past_group[144+lane*6+:6]);
+            assume (in_col[lane*7+:7] == past_group[32+lane*7+:7]);
+            assume (in_weight[lane*2+:2] == past_group[lane*2+:2]);
+          end
+        end
+      end
+    end
+  end
+
+`ifdef OWNERSHIP
   // Watch one bank address: it must hold the sums of one row between two clears
-  logic [3:0] watch_bank;
+  logic [4:0] watch_bank;
   logic [ADDR_W-1:0] watch_addr;
   always_ff @(posedge clk) begin
     watch_bank <= watch_bank;
@@ -149,22 +177,13 @@ module amv_window_formal (
   end
 
   logic watch_add;
-  logic [11:0] watch_row;
   logic watch_clear;
-  always_comb begin
-    watch_add = 1'b0;
-    watch_row = '0;
-    for (int unit = 0; unit < UNITS; unit++) begin
-      if (dut.unit_take[unit] && !dut.unit_record[unit][RECORD_W-1] && !dut.unit_late[unit] &&
-          !dut.unit_early[unit] && dut.unit_record[unit][3:0] == watch_bank &&
-          dut.unit_addr[unit] == watch_addr) begin
-        watch_add = 1'b1;
-        watch_row = dut.unit_record[unit][25:14];
-      end
-    end
-    watch_clear = dut.route_valid[watch_bank] && dut.route_clear[watch_bank] &&
-                  dut.route_addr[watch_bank] == watch_addr;
-  end
+  logic [11:0] watch_row;
+  assign watch_add = dut.route_valid[watch_bank] && !dut.sel_clear[watch_bank] &&
+      dut.sel_entry[watch_bank][ADDR_W-1:0] == watch_addr;
+  assign watch_clear = dut.route_valid[watch_bank] && dut.sel_clear[watch_bank] &&
+      dut.sel_entry[watch_bank][ADDR_W-1:0] == watch_addr;
+  assign watch_row = dut.sel_entry[watch_bank][ADDR_W+42+:12];
 
   logic owner_valid;
   logic [11:0] owner_row;
@@ -179,46 +198,87 @@ module amv_window_formal (
     end
   end
 
-  // Weight of the contributions routed to the banks this cycle
-  logic [47:0] routed_weight;
-  always_comb begin
-    routed_weight = '0;
-    for (int bank = 0; bank < 16; bank++) begin
-      if (dut.route_valid[bank] && !dut.route_clear[bank]) routed_weight = routed_weight + dut.route_weight[bank];
-    end
-  end
-
-  // Follow the window's two sum stages
-  logic [47:0] routed_weight_s1;
-  logic [47:0] routed_weight_s2;
-  logic [47:0] accumulated;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      routed_weight_s1 <= '0;
-      routed_weight_s2 <= '0;
-      accumulated <= '0;
-    end else if (win_frame_start) begin
-      routed_weight_s1 <= '0;
-      routed_weight_s2 <= '0;
-      accumulated <= '0;
-    end else begin
-      routed_weight_s1 <= routed_weight;
-      routed_weight_s2 <= routed_weight_s1;
-      accumulated <= accumulated + routed_weight_s2;
-    end
-  end
-
-  // Properties
   always_ff @(posedge clk) begin
     if (rst_n) begin
-`ifdef OWNERSHIP
       p_live_row_kept : assert (!(watch_add && owner_valid) || owner_row == watch_row);
-      p_not_mid_clear : assert (!(watch_add && watch_clear));
-`else
-      p_taken_once : assert (48'(dut.taken_weight) == 48'(dut.late_weight) + 48'(dut.early_weight) + routed_weight_s1);
-      p_sums_split : assert (win_sum_in == win_sum_late + win_sum_early + accumulated);
-`endif
     end
   end
+`else
+  // Count the records taken and applied, and follow the sums of taken and late weight
+  logic [15:0] taken_count;
+  logic [15:0] popped_count;
+  logic [15:0] queued_count;
+  logic [47:0] taken_weight;
+  logic [47:0] late_weight;
+  logic [47:0] taken_total;
+  logic [47:0] late_total;
+  logic [47:0] taken_delay[SUM_LATENCY-1];
+  logic [47:0] late_delay[SUM_LATENCY-1];
+
+  always_comb begin
+    taken_weight = '0;
+    late_weight = '0;
+    for (int lane = 0; lane < UNITS * RECORDS; lane++) begin
+      if (dut.take_mask[lane]) taken_weight += dut.take_entry[lane*ENTRY_W+WEIGHT_LSB+:16];
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (dut.route_late[bank]) late_weight += dut.sel_entry[bank][WEIGHT_LSB+:16];
+    end
+  end
+
+  // Sum the levels of the 128 bank queues
+  logic [15:0] level_sum[UNITS*BANKS+1];
+  assign level_sum[0] = '0;
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      assign level_sum[unit*BANKS+bank+1] = level_sum[unit*BANKS+bank] +
+          16'(dut.g_port[unit].u_port.g_queue[bank].u_queue.count);
+    end
+  end
+  assign queued_count = level_sum[UNITS*BANKS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_count <= '0;
+      popped_count <= '0;
+      taken_total <= '0;
+      late_total <= '0;
+      for (int stage = 0; stage < SUM_LATENCY - 1; stage++) begin
+        taken_delay[stage] <= '0;
+        late_delay[stage] <= '0;
+      end
+    end else begin
+      taken_count <= taken_count + 16'($countones(dut.take_mask));
+      popped_count <= popped_count + 16'($countones(dut.pop));
+      if (win_frame_start) begin
+        taken_total <= '0;
+        late_total <= '0;
+        for (int stage = 0; stage < SUM_LATENCY - 1; stage++) begin
+          taken_delay[stage] <= '0;
+          late_delay[stage] <= '0;
+        end
+      end else begin
+        taken_total <= taken_total + taken_weight;
+        late_total <= late_total + late_weight;
+        taken_delay[0] <= taken_total;
+        late_delay[0] <= late_total;
+        for (int stage = 1; stage < SUM_LATENCY - 1; stage++) begin
+          taken_delay[stage] <= taken_delay[stage-1];
+          late_delay[stage] <= late_delay[stage-1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      p_records_kept : assert (taken_count == popped_count + queued_count);
+      p_one_outcome : assert ((dut.route_late & dut.route_early) == '0 &&
+                              ((dut.route_late | dut.route_early) & dut.route_valid) == '0);
+      p_sum_in : assert (win_sum_in == taken_delay[SUM_LATENCY-2]);
+      p_sum_late : assert (win_sum_late == late_delay[SUM_LATENCY-2]);
+    end
+  end
+`endif
 
 endmodule

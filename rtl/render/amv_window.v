@@ -73,7 +73,7 @@ module amv_window #(
   localparam [BANK_W-1:0] BANK_LAST = BANKS[BANK_W-1:0] - 1'b1;
   localparam [BANK_W-1:0] WRAP_START = BANKS[BANK_W-1:0] - {{(BANK_W - 2) {1'b0}}, 2'd3};
   localparam [2:0] DRAIN_LAST = 3'd4;
-  localparam integer DONE_DELAY = 5;
+  localparam integer DONE_DELAY = 8;
 
   localparam [1:0] STATE_RUN = 2'd0;
   localparam [1:0] STATE_DRAIN = 2'd1;
@@ -152,8 +152,8 @@ module amv_window #(
   reg     [                BANKS-1:0] credit_free;
   reg     [           RETIRE_PTR_W:0] credit             [0:BANKS-1];
   wire    [                ROW_W-1:0] token_min;
-  wire    [                ROW_W-1:0] retire_last_pixel;
-  wire    [                  COL_W:0] subpix_count;
+  reg     [                ROW_W-1:0] retire_last_pixel;
+  reg     [                  COL_W:0] subpix_count;
   wire    [                ROW_W-1:0] retire_row_next;
   wire                                token_clear_next;
   wire                                row_allowed_next;
@@ -213,8 +213,17 @@ module amv_window #(
 
   assign contributions_open = alive & (state == STATE_RUN || state == STATE_DRAIN);
   assign sweeping = state == STATE_SWEEP;
-  assign retire_last_pixel = cfg_panel_w - 1'b1;
-  assign subpix_count = {1'b0, cfg_panel_w, 1'b0} + {2'b00, cfg_panel_w};
+
+  // Register the panel limits, which hold through a frame
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_last_pixel <= {ROW_W{1'b0}};
+      subpix_count <= {(COL_W + 1) {1'b0}};
+    end else begin
+      retire_last_pixel <= cfg_panel_w - 1'b1;
+      subpix_count <= {1'b0, cfg_panel_w, 1'b0} + {2'b00, cfg_panel_w};
+    end
+  end
   assign win_retire_row = retire_row;
 
   // Unit ports with their bank queues

@@ -8,22 +8,19 @@ module amv_window_adder #(
     input  wire                  rst_n,
     input  wire                  clear,
     input  wire [COUNT*IN_W-1:0] in_data,
-    output reg  [     OUT_W-1:0] sum
+    output wire [     OUT_W-1:0] sum
 );
 
-  // Four inputs a stage over three stages, so at most 64 inputs
+  // Pairs over six registered levels, so at most 64 inputs. Node n adds nodes 2n + 1 and 2n + 2,
+  // and the captured inputs sit below the last node.
   localparam integer INPUTS = 64;
-  localparam integer QUADS = 16;
-  localparam integer PAIRS = 4;
+  localparam integer NODES = INPUTS - 1;
 
-  reg     [ IN_W-1:0] captured  [0:INPUTS-1];
-  reg     [OUT_W-1:0] quad_sum  [ 0:QUADS-1];
-  reg     [OUT_W-1:0] group_sum [ 0:PAIRS-1];
-  reg     [OUT_W-1:0] quad_next [ 0:QUADS-1];
-  reg     [OUT_W-1:0] group_next[ 0:PAIRS-1];
-  reg     [OUT_W-1:0] sum_next;
+  reg     [ IN_W-1:0] captured[0:INPUTS-1];
+  reg     [OUT_W-1:0] node    [ 0:NODES-1];
+  reg     [OUT_W-1:0] left    [ 0:NODES-1];
+  reg     [OUT_W-1:0] right   [ 0:NODES-1];
   integer             index;
-  integer             part;
 
   // Capture the inputs, zero past COUNT
   always @(posedge clk or negedge rst_n) begin
@@ -42,52 +39,32 @@ module amv_window_adder #(
     end
   end
 
-  // Add in groups of four
+  // Pick the two halves of every node
   always @(*) begin
-    for (index = 0; index < QUADS; index = index + 1) begin
-      quad_next[index] = {OUT_W{1'b0}};
-      for (part = 0; part < 4; part = part + 1) begin
-        quad_next[index] = quad_next[index] + {{(OUT_W - IN_W) {1'b0}}, captured[4*index+part]};
+    for (index = 0; index < NODES; index = index + 1) begin
+      if (2 * index + 1 < NODES) begin
+        left[index]  = node[2*index+1];
+        right[index] = node[2*index+2];
+      end else begin
+        left[index]  = {{(OUT_W - IN_W) {1'b0}}, captured[2*index+1-NODES]};
+        right[index] = {{(OUT_W - IN_W) {1'b0}}, captured[2*index+2-NODES]};
       end
-    end
-    for (index = 0; index < PAIRS; index = index + 1) begin
-      group_next[index] = {OUT_W{1'b0}};
-      for (part = 0; part < 4; part = part + 1) begin
-        group_next[index] = group_next[index] + quad_sum[4*index+part];
-      end
-    end
-    sum_next = {OUT_W{1'b0}};
-    for (part = 0; part < PAIRS; part = part + 1) begin
-      sum_next = sum_next + group_sum[part];
     end
   end
 
+  // Add a level a cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (index = 0; index < QUADS; index = index + 1) begin
-        quad_sum[index] <= {OUT_W{1'b0}};
+      for (index = 0; index < NODES; index = index + 1) begin
+        node[index] <= {OUT_W{1'b0}};
       end
-      for (index = 0; index < PAIRS; index = index + 1) begin
-        group_sum[index] <= {OUT_W{1'b0}};
-      end
-      sum <= {OUT_W{1'b0}};
-    end else if (clear) begin
-      for (index = 0; index < QUADS; index = index + 1) begin
-        quad_sum[index] <= {OUT_W{1'b0}};
-      end
-      for (index = 0; index < PAIRS; index = index + 1) begin
-        group_sum[index] <= {OUT_W{1'b0}};
-      end
-      sum <= {OUT_W{1'b0}};
     end else begin
-      for (index = 0; index < QUADS; index = index + 1) begin
-        quad_sum[index] <= quad_next[index];
+      for (index = 0; index < NODES; index = index + 1) begin
+        node[index] <= clear ? {OUT_W{1'b0}} : left[index] + right[index];
       end
-      for (index = 0; index < PAIRS; index = index + 1) begin
-        group_sum[index] <= group_next[index];
-      end
-      sum <= sum_next;
     end
   end
+
+  assign sum = node[0];
 
 endmodule

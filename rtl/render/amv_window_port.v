@@ -43,7 +43,6 @@ module amv_window_port #(
   localparam integer LANE_W = 1 + BANK_W + PLACE_W + ENTRY_W;
   localparam integer ENTRY_ROW_LSB = ADDR_W + 42;
   localparam [ROW_W-1:0] FRAME_END_ROW = AMV_TOKEN_FRAME_END[ROW_W-1:0];
-  localparam [QUEUE_PTR_W:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_PTR_W:0];
 
   // Slot of a row, row mod 48
   function automatic [5:0] row_slot;
@@ -66,32 +65,44 @@ module amv_window_port #(
   function automatic [ADDR_W-1:0] bank_addr;
     input [ROW_W-1:0] row;
     input [GROUP_W-1:0] col_group;
+    // The product is formed wide because a small build's address is narrower than the column
+    // group, and only its low bits are kept
+    // verilator lint_off UNUSEDSIGNAL
+    reg [ADDR_W+GROUP_W-1:0] wide;
+    // verilator lint_on UNUSEDSIGNAL
     begin
-      bank_addr = row_slot(row) * COLS_PER_BANK[ADDR_W-1:0] + {{(ADDR_W - GROUP_W) {1'b0}}, col_group};
+      wide = row_slot(row) * COLS_PER_BANK[ADDR_W+GROUP_W-1:0] + {{ADDR_W{1'b0}}, col_group};
+      bank_addr = wide[ADDR_W-1:0];
     end
   endfunction
 
-  reg     [         LANE_W-1:0] lane_in           [0:RECORDS-1];
-  reg     [ RECORDS*LANE_W-1:0] slice_in;
-  wire    [ RECORDS*LANE_W-1:0] slice_lanes;
-  wire    [        RECORDS-1:0] slice_mask;
-  wire                          slice_valid;
-  reg     [        RECORDS-1:0] lane_push;
-  reg     [        RECORDS-1:0] lane_token;
-  reg     [         BANK_W-1:0] lane_bank         [0:RECORDS-1];
-  reg     [        PLACE_W-1:0] lane_place        [0:RECORDS-1];
-  reg     [        ENTRY_W-1:0] lane_entry        [0:RECORDS-1];
-  reg                           room;
-  reg                           token_found;
-  reg     [          ROW_W-1:0] token_found_row;
-  reg                           token_pending;
-  reg     [          ROW_W-1:0] token_pending_row;
-  wire    [      QUEUE_PTR_W:0] queue_count       [  0:BANKS-1];
-  wire    [          BANKS-1:0] queue_empty;
-  reg     [        RECORDS-1:0] bank_push         [  0:BANKS-1];
-  reg     [RECORDS*ENTRY_W-1:0] push_data;
-  integer                       record;
-  integer                       other;
+  reg     [            LANE_W-1:0] lane_in           [0:RECORDS-1];
+  reg     [    RECORDS*LANE_W-1:0] slice_in;
+  wire    [    RECORDS*LANE_W-1:0] slice_lanes;
+  wire    [           RECORDS-1:0] slice_mask;
+  wire                             slice_valid;
+  reg     [           RECORDS-1:0] lane_push;
+  reg     [           RECORDS-1:0] lane_token;
+  reg     [            BANK_W-1:0] lane_bank         [0:RECORDS-1];
+  reg     [           PLACE_W-1:0] lane_place        [0:RECORDS-1];
+  reg     [           ENTRY_W-1:0] lane_entry        [0:RECORDS-1];
+  reg                              room;
+  reg                              token_found;
+  reg     [             ROW_W-1:0] token_found_row;
+  reg                              token_pending;
+  reg     [             ROW_W-1:0] token_pending_row;
+  // The queue levels are read by the formal harness only
+  // verilator lint_off UNUSEDSIGNAL
+  wire    [         QUEUE_PTR_W:0] queue_count       [  0:BANKS-1];
+  // verilator lint_on UNUSEDSIGNAL
+  wire    [ BANKS*QUEUE_DEPTH-1:0] queue_space;
+  reg     [   RECORDS*PLACE_W-1:0] push_place;
+  reg     [BANK_W+QUEUE_PTR_W-1:0] space_index;
+  wire    [             BANKS-1:0] queue_empty;
+  reg     [           RECORDS-1:0] bank_push         [  0:BANKS-1];
+  reg     [   RECORDS*ENTRY_W-1:0] push_data;
+  integer                          record;
+  integer                          other;
 
   // Build the queue entries and their places ahead of the slice
   always @(*) begin
@@ -142,13 +153,13 @@ module amv_window_port #(
     token_found_row = {ROW_W{1'b0}};
     for (record = 0; record < RECORDS; record = record + 1) begin
       lane_token[record] = slice_mask[record] & slice_lanes[record*LANE_W+LANE_W-1];
-      lane_push[record]  = slice_mask[record] & ~slice_lanes[record*LANE_W+LANE_W-1];
-      lane_bank[record]  = slice_lanes[record*LANE_W+PLACE_W+ENTRY_W+:BANK_W];
+      lane_push[record] = slice_mask[record] & ~slice_lanes[record*LANE_W+LANE_W-1];
+      lane_bank[record] = slice_lanes[record*LANE_W+PLACE_W+ENTRY_W+:BANK_W];
       lane_place[record] = slice_lanes[record*LANE_W+ENTRY_W+:PLACE_W];
       lane_entry[record] = slice_lanes[record*LANE_W+:ENTRY_W];
-      if (lane_push[record] &&
-          queue_count[lane_bank[record]] + {{(QUEUE_PTR_W + 1 - PLACE_W) {1'b0}}, lane_place[record]} >=
-          QUEUE_FULL) begin
+      space_index = {lane_bank[record], {QUEUE_PTR_W{1'b0}}} +
+          {{(BANK_W + QUEUE_PTR_W - PLACE_W) {1'b0}}, lane_place[record]};
+      if (lane_push[record] && !queue_space[space_index]) begin
         room = 1'b0;
       end
       if (lane_token[record]) begin
@@ -178,7 +189,8 @@ module amv_window_port #(
       end
     end
     for (record = 0; record < RECORDS; record = record + 1) begin
-      push_data[record*ENTRY_W+:ENTRY_W] = lane_entry[record];
+      push_data[record*ENTRY_W+:ENTRY_W]  = lane_entry[record];
+      push_place[record*PLACE_W+:PLACE_W] = lane_place[record];
     end
   end
 
@@ -189,16 +201,19 @@ module amv_window_port #(
           .WIDTH  (ENTRY_W),
           .DEPTH  (QUEUE_DEPTH),
           .PTR_W  (QUEUE_PTR_W),
-          .RECORDS(RECORDS)
+          .RECORDS(RECORDS),
+          .PLACE_W(PLACE_W)
       ) u_queue (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .push     (bank_push[bank_index]),
-          .push_data(push_data),
-          .pop      (pop[bank_index]),
-          .count    (queue_count[bank_index]),
-          .empty    (queue_empty[bank_index]),
-          .head     (head_data[bank_index*ENTRY_W+:ENTRY_W])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .push      (bank_push[bank_index]),
+          .push_data (push_data),
+          .push_place(push_place),
+          .pop       (pop[bank_index]),
+          .count     (queue_count[bank_index]),
+          .space     (queue_space[bank_index*QUEUE_DEPTH+:QUEUE_DEPTH]),
+          .empty     (queue_empty[bank_index]),
+          .head      (head_data[bank_index*ENTRY_W+:ENTRY_W])
       );
     end
   endgenerate
