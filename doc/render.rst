@@ -219,67 +219,94 @@ Window
 
 The window holds 48 panel rows of weight sums (24 bits) and value sums
 (34 bits) for every subpixel. Row l lives in slot l mod 48. Subpixel column k
-lives in bank k mod 16 at address 720 (l mod 48) + (k >> 4), and each bank
-is one two-port RAM of 48 x 720 words at full size. The four caches' streams
-enter through a crossbar, and each bank takes one operation a cycle. When two
-streams need the same bank in one cycle, the lower unit number wins, and
-retire operations come before both.
+lives in bank k mod 32 at address 360 (l mod 48) + (k >> 5), and each bank is
+one two-port RAM of 48 x 360 words at full size (48 x 3 ``PANEL_W_MAX`` / 32
+in general, so ``PANEL_W_MAX`` must be a multiple of 32). Each bank applies one
+operation a cycle: a contribution as a read-modify-write, or a read-and-clear
+for the retire or the sweep. A later operation on the same address sees the
+new sums through forwarding.
 
 After a reset the window clears every address of every bank before it takes
-the first contribution, which takes 48 x 720 cycles at full size, because RAM
-contents are unknown at power-up. A bank applies operations in the order it
-accepts them. A contribution adds
-its weight and value to the stored sums, as a read-modify-write over three
-cycles, and a later operation on the same address sees the new sums through
-forwarding.
+the first contribution, because RAM contents are unknown at power-up. This
+takes 48 x 360 cycles at full size.
+
+Input ports and bank queues
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the four render units has its own port. A group of up to four records
+enters a register slice, where the bank address of every record has already
+been formed. From the slice the whole group is written into the unit's bank
+queues in one cycle, each record into the queue of its bank, behind the
+records of the same group that go to the same bank. Every unit has one queue
+for every bank (128 queues of 4 entries), so records of one unit to one bank
+stay in order. A group is taken only when every queue it needs has room for
+all of its records in that bank. Four entries is the least depth that takes a
+group of four records to one bank.
+
+A token is the last record of its group. It is held in the port until every
+record of its unit ahead of it has left the queues, and the unit takes no
+further group meanwhile. The token row then becomes the unit's token row
+``T``. A frame-end token (row 4095) also flips the frame tag that the window
+expects from that unit, and the unit takes no further group until the next
+``win_frame_start``.
+
+Bank pipeline
+~~~~~~~~~~~~~
+
+Every bank has the same pipeline. In the select stage the bank takes, in this
+order of priority, a sweep address, a retire subpixel, or the oldest record of
+one of the four unit queues, the units taking turns (round robin). In the
+classify stage a selected record of row l is compared with the bank's two row
+counters, ``started`` (one past the last row whose retire has reached the bank)
+and ``done`` (one past the last row whose retire has passed through it):
+
+* late when l < ``started``, and dropped;
+* early when l >= ``done`` + 48, and dropped;
+* accumulated otherwise.
+
+A dropped record adds its weight to the late or early weight sum and one to the
+late or early count. The operation then enters the bank's read-modify-write,
+which takes three cycles.
 
 Retiring
 ~~~~~~~~
 
 Rows are retired in order from row 0. A row is retired pixel by pixel from
-pixel 0, each pixel as three read-and-clear operations on the banks of its
-three subpixels. The old sums leave through per-bank queues and are joined
-again into one record a pixel toward the normalizer, with the start-of-frame
-flag on the first pixel of the frame and the end-of-line flag on the last
-pixel of each row. A pixel is issued only when its three banks have room in
-their queues, so backpressure from the normalizer never drops a sum.
+pixel 0, one pixel a cycle, as three read-and-clear operations on the three
+adjacent banks of its subpixels. The old sums leave through per-bank retire
+queues of 8 entries and are joined again into one record a pixel toward the
+normalizer, with the start-of-frame flag on the first pixel of the frame and
+the end-of-line flag on the last pixel of each row. A pixel is issued only when
+its three banks have room in their retire queues, so backpressure from the
+normalizer never drops a sum.
 
-Each bank keeps two row counters: ``started`` (one past the last row whose
-retire has reached the bank) and ``done`` (one past the last row whose retire
-has passed through the bank). A contribution to row l, when the bank accepts
-it, is
-
-* late when l < started, and dropped;
-* early when l >= done + 48, and dropped;
-* accumulated otherwise.
-
-A dropped contribution adds its weight to the late or early weight sum and
-one to the late or early count.
-
-When a row may start its retire depends on the build.
-
-* Inline: each ``win_retire_grant`` pulse allows one more row. The output
-  pacing issues them.
-* Memory to memory: each unit's last token row T is kept (0 at frame start).
-  Row R may start when R + margin < T for all four units, margin being
-  ``OUT_DELAY[21:16]``. A unit may start a source row whose nominal panel
-  row is Y only when Y + margin < ``win_retire_row`` + 48, where
-  ``win_retire_row`` is the next row to retire. The retire row depends only on
-  source rows already finished, so the two rules cannot deadlock.
+Row R may start its retire when R + margin < T for all four units, margin
+being ``OUT_DELAY[21:16]``. In the inline build it must also have been granted:
+each ``win_retire_grant`` pulse allows one more row. ``win_out_wait`` is high in
+every cycle in which a granted row waits only for the token rule, and drives
+``CNT_OUT_WAIT``. A unit may start a source row whose nominal panel row is Y
+only when Y + margin < ``win_retire_row`` + 48, where ``win_retire_row`` is the
+next row to retire. The retire row depends only on source rows already
+finished, so the two rules cannot deadlock.
 
 Once row PH - 1 has been retired and its last pixel has left, the window
 pulses ``win_frame_done``.
 
-Frame end and discard
-~~~~~~~~~~~~~~~~~~~~~
+Frame start and early end
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``win_frame_start`` sets every row counter and token row to zero and clears
 the per-frame sums. When a frame ends early, ``win_discard`` makes the window
-finish the row it is retiring, stop taking contributions, and then read and
-clear all 48 x 720 addresses of every bank, the banks in parallel. The weight
-read goes into the discarded-weight sum, and the window pulses
-``win_discard_done``. Contributions stay blocked until the next
-``win_frame_start``.
+finish the pixel row it is retiring and retire no further row. It keeps
+applying records of the ending frame until the frame-end token of each of the
+four units has been applied. It then reads and clears every address of every
+bank, the banks in parallel (48 x 360 cycles at full size), adds the weight
+read to the discarded-weight sum and pulses ``win_discard_done``. No record is
+taken until the next ``win_frame_start``.
+
+Records carry the frame tag of their unit. The bound checker asserts that every
+record taken carries the tag that its unit is expected to send, and that no
+record of a frame whose clear has begun reaches a bank.
 
 Weight sums
 ~~~~~~~~~~~
@@ -287,7 +314,7 @@ Weight sums
 =====================  ============================================
 Sum (48 bits)          Holds
 =====================  ============================================
-``win_sum_in``         Weight of every contribution taken
+``win_sum_in``         Weight of every record taken from a unit
 ``win_sum_retired``    Weight read by retire operations
 ``win_sum_late``       Weight dropped as late
 ``win_sum_early``      Weight dropped as early
@@ -299,12 +326,75 @@ of the other four, and equals the emitted weight of the four render units.
 A subpixel weight sum cannot wrap, since it would take about 2,500 peak
 weights on one subpixel.
 
-The sums and drop counts are pipelined for the core clock. Each one changes
-two cycles after the event that adds to it (a contribution taken or dropped, a
-pixel joined, or a bank word read by the sweep). ``win_frame_done`` and
-``win_discard_done`` are delayed by the same two cycles, so every sum is
-complete in the cycle in which either pulse is asserted. ``win_frame_start``
-clears the sums and the additions still in the pipeline together.
+Every sum and drop count changes nine cycles after the event that adds to it
+(a group taken, a record dropped, a pixel joined, or a bank word read by the
+sweep). The inputs of an event are added in pairs, one level of six a cycle,
+and each 48-bit sum is added in two halves a cycle apart. ``win_frame_done`` and ``win_discard_done`` are
+delayed to match, so every sum is complete in the cycle in which either pulse
+is asserted. ``win_frame_start`` clears the sums and the additions still in the
+pipeline together.
+
+Ports and parameters
+~~~~~~~~~~~~~~~~~~~~
+
+=======================  ===  =====  ==============================================
+Port                     Dir  Width  Description
+=======================  ===  =====  ==============================================
+``clk``, ``rst_n``       in   1      Core clock and reset
+``cfg_panel_w``          in   12     Panel width PW in pixels
+``cfg_panel_h``          in   12     Panel height PH in rows
+``cfg_m2m``              in   1      Memory-to-memory build, no grants needed
+``cfg_margin``           in   6      Margin of the token rule
+``win_frame_start``      in   1      Start of a frame
+``win_retire_grant``     in   1      One more row may be retired (inline)
+``win_discard``          in   1      Early end of the frame
+``win_discard_done``     out  1      Early-end clear finished
+``win_frame_done``       out  1      Last pixel of the frame has left
+``win_retire_row``       out  12     Next row to retire
+``win_out_wait``         out  1      A granted row waits for the token rule
+``win_in_valid``         in   4      Group valid, one bit a unit
+``win_in_ready``         out  4      Group taken, one bit a unit
+``win_in_mask``          in   16     Records present, 4 bits a unit (a prefix)
+``win_in_data``          in   1120   Records, 280 bits a unit (four records of
+                                     ``AMV_ACC_REC_W`` bits)
+``win_out_valid``        out  1      Joined pixel valid
+``win_out_ready``        in   1      Normalizer ready
+``win_out_data``         out  176    Three subpixel sums and the flags
+                                     (``AMV_RSUM_W``)
+``win_sum_*``            out  48     Weight sums, as above
+``win_count_late``       out  32     Records dropped as late
+``win_count_early``      out  32     Records dropped as early
+=======================  ===  =====  ==============================================
+
+==================  ========  ================================================
+Parameter           Default   Use
+==================  ========  ================================================
+``PANEL_W_MAX``     3840      Widest panel, a multiple of 32
+``ADDR_W``          15        Bank address width, enough for
+                              48 x 3 ``PANEL_W_MAX`` / 32 words
+``QUEUE_DEPTH``     4         Entries of each bank queue (at least 4)
+``QUEUE_PTR_W``     2         log2 of ``QUEUE_DEPTH``
+``RETIRE_DEPTH``    8         Entries of each retire queue
+``RETIRE_PTR_W``    3         log2 of ``RETIRE_DEPTH``
+==================  ========  ================================================
+
+Throughput
+~~~~~~~~~~
+
+At full size the four caches send about 9.5 records a cycle and the retire
+reads about 2.6 subpixels a cycle, so the banks are loaded to about 38% of
+their capacity. ``make unit-window`` measures the rates on a 64x40 panel with
+random columns. Each unit offers a full group in every cycle.
+
+=========================================  ================  ===============
+Case                                       Records a cycle   Pixels retired
+                                           per unit          a cycle
+=========================================  ================  ===============
+One unit, four adjacent subpixels a group  4.00              \-
+Four units, no retire (50% bank load)      3.98 to 4.00      \-
+Four units beside the retire (59% load)    3.98 to 3.99      1.00
+Retire alone                               \-                1.00
+=========================================  ================  ===============
 
 Normalizer
 ----------

@@ -104,8 +104,11 @@ Test                     Covers
 ``warp_interp``          Warp interpolation: valid, absent and other-grid warps,
                          twice the baseline, read errors, a core reset in mid-row
 ``watchdog``             Solve deadline watchdog
-``window``               Window retire, early and late drops, discard, the weight
-                         sums
+``window``               Window: four units in groups of four records on crowded
+                         and on free banks, tokens behind full queues, retire in
+                         both builds with the output-wait count, early and late
+                         drops, an early end with records in flight, a reset in
+                         mid-traffic, the rates and the weight sums
 =======================  ========================================================
 
 Top-level tests
@@ -196,9 +199,10 @@ Window
 
 The window is proved in two parts. The bank harness runs ``amv_window_bank``
 with 4 addresses against reference sums applied in arrival order. The window
-harness runs ``amv_window`` with a 16-pixel panel and free RAM contents, which
-is sound for its properties because none of them depends on stored sums. It
-watches one bank address chosen by the prover.
+harness runs ``amv_window`` with a 32-pixel panel (3 words a bank and row),
+free RAM contents and free groups of up to four records from every unit, which
+is sound for its properties because none of them depends on stored sums. The
+ownership task watches one bank address chosen by the prover.
 
 ===================  ==========================================================
 Property             Meaning
@@ -207,12 +211,17 @@ Property             Meaning
                      address before it, in arrival order, including those still
                      in the read-modify-write pipeline (bank)
 ``p_clear_output``   Old sums leave for every clear and only then (bank)
+``p_sweep_flag``     The sweep flag of a clear leaves with its old sums (bank)
 ``p_live_row_kept``  Between two clears a bank address takes contributions of
                      one row only, so a live row is never reassigned
-``p_taken_once``     Every contribution taken is late, early or accumulated,
-                     exactly once
-``p_sums_split``     ``win_sum_in`` equals the late and early sums plus the
-                     weight accumulated into the banks
+``p_records_kept``   Every record taken from a unit is in a bank queue or has
+                     been selected by its bank, once
+``p_one_outcome``    A selected record is late, early or accumulated, exactly
+                     one of them
+``p_sum_in``         ``win_sum_in`` is the weight of every record taken, nine
+                     cycles later
+``p_sum_late``       ``win_sum_late`` is the weight of every late record, nine
+                     cycles later
 ===================  ==========================================================
 
 With ``p_old_sums``, every accumulated weight leaves by exactly one retire or
@@ -499,8 +508,13 @@ row, inside the window and 48 or more rows past it are sent. The early and late
 sums and counts are compared with a scoreboard of the drop rule in
 ``doc/render.rst``. The explicit sizing of the window's weight sums later
 removed the line of M27, so the row left the table and M31 was drawn from the
-window's lines in its place. The same frame kills M31 (late count decremented)
-and the fault of M27 on the rewritten line.
+window's lines in its place. The same frame killed M31 (late count decremented)
+and the fault of M27 on the rewritten line. The rebuild of the window for
+four-record groups removed the line of that M31 in turn, so its row left the
+table and a new M31 was drawn from the window's files: the retire credit of a
+bank is given back at issue instead of taken. ``unit-window`` kills it: the
+credits wrap after the first pixels, the retire stops, and the testbench's
+watchdog ends the run.
 
 Waivers
 ~~~~~~~
