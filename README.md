@@ -114,7 +114,7 @@ the weaknesses found so far.
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
 | Render rate | Missed budget | Each L1 cache emits one record a cycle, about 5 records a splat, so the render unit with three views reaches 0.16 splats a cycle against the 0.62 the full rate needs (`make unit-render_stage`). A 1080p frame with nine views would take about 39 M cycles against 10 M. The L1 output and the window input need to take two or more records a cycle per unit. |
-| Core clock, memory-to-memory build | Missed timing | `make synth` first found the window's discarded-weight sum adding all 16 banks in one cycle, 1,481 ps short of the 1,667 ps period. The weight sums are now pipelined. Synthesized alone, the window's worst slack went from -1,463 ps to -486 ps, on a path from its output ready port under the constraints' port budget, and its 48-bit accumulation stage holds about 1.44 ns of logic, above the 1.2 ns stage target. A second full `make synth` gives -226 ps, on a path from a saliency stripe RAM's read data into the squarer in `amv_qft_stripe`, which needs a register behind the RAM wrapper. |
+| Core clock, memory-to-memory build | Missed timing | `make synth` first found the window's discarded-weight sum adding all 16 banks in one cycle, 1,481 ps short of the 1,667 ps period. The weight sums are now pipelined. Synthesized alone, the earlier window's worst slack went from -1,463 ps to -486 ps, and its 48-bit accumulation stage held about 1.44 ns of logic. The rebuilt window adds its sums in pairs and each 48-bit sum in two halves, and no full `make synth` has been run on it yet. A second full `make synth` gives -226 ps, on a path from a saliency stripe RAM's read data into the squarer in `amv_qft_stripe`, which needs a register behind the RAM wrapper. |
 | Core clock, inline build | Missed timing | `make synth` gives a worst slack of -29 ps at the LDLT lanes' read enable, -16 ps at `vin_tready`, which depends on `vin_tuser` through logic, and -7 ps in the scalar product's adder tree. |
 | Inline build | Not built | The inline build has its video ports, stream input and panel output path, but its analysis and render paths are not integrated, so it renders nothing yet. The output delay target and zero late splats are not measured. |
 | Window integration | Open | The window takes four-record groups from each unit, applies the token rule in both builds and drives `win_out_wait` for `CNT_OUT_WAIT` (`make unit-window`), but the render stage, the panel output and the core still drive its earlier ports. Until they are wired, the whole-build lint fails on the missing and mis-sized window ports, and `unit-render_stage` cannot pass. The render stage must also set `WINDOW_ADDR_W` to 48 x 3 `PANEL_W_MAX` / 32 words (15 bits at 3840, 12 at 640). |
