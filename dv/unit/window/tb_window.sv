@@ -151,6 +151,17 @@ module tb_window;
     end
   end
 
+  // Cycles in which a token waits while a queue of its unit is full
+  int token_full_waits;
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_token_watch
+    always @(posedge clk) begin
+      if (rst_n && dut.g_port[unit].u_port.token_pending &&
+          (dut.g_port[unit].u_port.queue_space & {BANKS{4'b0001}}) != {BANKS{4'b0001}}) begin
+        token_full_waits++;
+      end
+    end
+  end
+
   // Output check against the integer sums sent
   always @(posedge clk) begin
     out_ready <= stall_odds == 0 || $urandom_range(0, stall_odds - 1) != 0;
@@ -373,8 +384,13 @@ module tb_window;
     $display("window: cleared after reset at cycle %0d", cycle);
 
     // Units crowding a few banks, groups of one to four records, random gaps and backpressure
+    token_full_waits = 0;
     m2m_frame("m2m frame, crowded banks", 1'b1, 1'b1);
-    $display("window: m2m frame, crowded banks: passed at cycle %0d", cycle);
+    $display("window: m2m frame, crowded banks: %0d cycles of tokens behind a full queue", token_full_waits);
+    if (token_full_waits == 0) begin
+      mismatches++;
+      $display("window: no token waited behind a full queue");
+    end
 
     // Full groups without gaps, retire under traffic
     group_limit = 4;
