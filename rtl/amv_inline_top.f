@@ -59,6 +59,7 @@ rtl/render/amv_window_queue.v
 rtl/render/amv_window_port.v
 rtl/render/amv_window_adder.v
 rtl/render/amv_window_sum.v
+rtl/render/amv_window_sums.v
 rtl/render/amv_window.v
 rtl/render/amv_window_bank.v
 rtl/saliency/amv_box_filter.v

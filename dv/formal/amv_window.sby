@@ -10,8 +10,8 @@ depth 170
 abc bmc3
 
 [script]
-ownership: read_slang -D OWNERSHIP -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
-conservation: read_slang -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
+ownership: read_slang -D OWNERSHIP -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
+conservation: read_slang -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
 prep -top amv_window_formal
 
 [files]
@@ -23,6 +23,7 @@ amv_window_port.v rtl/render/amv_window_port.v
 amv_window_queue.v rtl/render/amv_window_queue.v
 amv_window_adder.v rtl/render/amv_window_adder.v
 amv_window_sum.v rtl/render/amv_window_sum.v
+amv_window_sums.v rtl/render/amv_window_sums.v
 amv_window_bank.v rtl/render/amv_window_bank.v
 amv_reg_slice.v rtl/common/amv_reg_slice.v
 amv_sync_fifo.v rtl/common/amv_sync_fifo.v

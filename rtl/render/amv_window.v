@@ -89,8 +89,8 @@ module amv_window #(
   input wire win_frame_start;
   input wire win_retire_grant;
   input wire win_discard;
-  output reg win_discard_done;
-  output reg win_frame_done;
+  output wire win_discard_done;
+  output wire win_frame_done;
   output wire [AMV_PANEL_Y_W-1:0] win_retire_row;
   output reg win_out_wait;
   input wire [UNITS-1:0] win_in_valid;
@@ -650,20 +650,11 @@ module amv_window #(
   end
 
   // Weight sums and drop counts
-  reg  [UNITS*RECORDS*WEIGHT_W-1:0] taken_weights;
-  reg  [        BANKS*WEIGHT_W-1:0] late_weights;
-  reg  [        BANKS*WEIGHT_W-1:0] early_weights;
-  reg  [      BANKS*AMV_WSUM_W-1:0] sweep_weights;
-  reg  [          3*AMV_WSUM_W-1:0] retired_weights;
-  wire [                      19:0] taken_total;
-  wire [                      21:0] late_total;
-  wire [                      21:0] early_total;
-  wire [                       5:0] late_drops;
-  wire [                       5:0] early_drops;
-  wire [                      28:0] sweep_total;
-  wire [                      25:0] retired_total;
-  reg  [            DONE_DELAY-1:0] frame_done_delay;
-  reg  [            DONE_DELAY-1:0] discard_done_delay;
+  reg [UNITS*RECORDS*WEIGHT_W-1:0] taken_weights;
+  reg [        BANKS*WEIGHT_W-1:0] late_weights;
+  reg [        BANKS*WEIGHT_W-1:0] early_weights;
+  reg [      BANKS*AMV_WSUM_W-1:0] sweep_weights;
+  reg [          3*AMV_WSUM_W-1:0] retired_weights;
 
   // Gather the weights of each event
   always @(*) begin
@@ -685,181 +676,36 @@ module amv_window #(
     end
   end
 
-  amv_window_adder #(
-      .COUNT(UNITS * RECORDS),
-      .IN_W (WEIGHT_W),
-      .OUT_W(20)
-  ) u_taken_adder (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(taken_weights),
-      .sum    (taken_total)
+  amv_window_sums #(
+      .TAKEN_COUNT(UNITS * RECORDS),
+      .BANKS      (BANKS),
+      .WEIGHT_W   (WEIGHT_W),
+      .WSUM_W     (AMV_WSUM_W),
+      .SUM_W      (SUM_W),
+      .COUNT_W    (COUNT_W),
+      .DONE_DELAY (DONE_DELAY)
+  ) u_sums (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .frame_start     (win_frame_start),
+      .taken_weights   (taken_weights),
+      .late_weights    (late_weights),
+      .early_weights   (early_weights),
+      .late_drops      (route_late),
+      .early_drops     (route_early),
+      .sweep_weights   (sweep_weights),
+      .retired_weights (retired_weights),
+      .frame_end       (join_frame_done),
+      .sweep_end       (sweep_done),
+      .win_sum_in      (win_sum_in),
+      .win_sum_retired (win_sum_retired),
+      .win_sum_late    (win_sum_late),
+      .win_sum_early   (win_sum_early),
+      .win_sum_discard (win_sum_discard),
+      .win_count_late  (win_count_late),
+      .win_count_early (win_count_early),
+      .win_frame_done  (win_frame_done),
+      .win_discard_done(win_discard_done)
   );
-
-  amv_window_adder #(
-      .COUNT(BANKS),
-      .IN_W (WEIGHT_W),
-      .OUT_W(22)
-  ) u_late_adder (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(late_weights),
-      .sum    (late_total)
-  );
-
-  amv_window_adder #(
-      .COUNT(BANKS),
-      .IN_W (WEIGHT_W),
-      .OUT_W(22)
-  ) u_early_adder (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(early_weights),
-      .sum    (early_total)
-  );
-
-  amv_window_adder #(
-      .COUNT(BANKS),
-      .IN_W (1),
-      .OUT_W(6)
-  ) u_late_counter (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(route_late),
-      .sum    (late_drops)
-  );
-
-  amv_window_adder #(
-      .COUNT(BANKS),
-      .IN_W (1),
-      .OUT_W(6)
-  ) u_early_counter (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(route_early),
-      .sum    (early_drops)
-  );
-
-  amv_window_adder #(
-      .COUNT(BANKS),
-      .IN_W (AMV_WSUM_W),
-      .OUT_W(29)
-  ) u_sweep_adder (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(sweep_weights),
-      .sum    (sweep_total)
-  );
-
-  amv_window_adder #(
-      .COUNT(3),
-      .IN_W (AMV_WSUM_W),
-      .OUT_W(26)
-  ) u_retired_adder (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(retired_weights),
-      .sum    (retired_total)
-  );
-
-  // Accumulate over the frame
-  amv_window_sum #(
-      .IN_W (20),
-      .SUM_W(SUM_W)
-  ) u_sum_in (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(taken_total),
-      .sum    (win_sum_in)
-  );
-
-  amv_window_sum #(
-      .IN_W (26),
-      .SUM_W(SUM_W)
-  ) u_sum_retired (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(retired_total),
-      .sum    (win_sum_retired)
-  );
-
-  amv_window_sum #(
-      .IN_W (22),
-      .SUM_W(SUM_W)
-  ) u_sum_late (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(late_total),
-      .sum    (win_sum_late)
-  );
-
-  amv_window_sum #(
-      .IN_W (22),
-      .SUM_W(SUM_W)
-  ) u_sum_early (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(early_total),
-      .sum    (win_sum_early)
-  );
-
-  amv_window_sum #(
-      .IN_W (29),
-      .SUM_W(SUM_W)
-  ) u_sum_discard (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(sweep_total),
-      .sum    (win_sum_discard)
-  );
-
-  amv_window_sum #(
-      .IN_W (6),
-      .SUM_W(COUNT_W)
-  ) u_count_late (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(late_drops),
-      .sum    (win_count_late)
-  );
-
-  amv_window_sum #(
-      .IN_W (6),
-      .SUM_W(COUNT_W)
-  ) u_count_early (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (win_frame_start),
-      .in_data(early_drops),
-      .sum    (win_count_early)
-  );
-
-  // Delay the end pulses until the sums are complete
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_done_delay <= {DONE_DELAY{1'b0}};
-      discard_done_delay <= {DONE_DELAY{1'b0}};
-      win_frame_done <= 1'b0;
-      win_discard_done <= 1'b0;
-    end else begin
-      frame_done_delay <= {frame_done_delay[DONE_DELAY-2:0], join_frame_done};
-      discard_done_delay <= {discard_done_delay[DONE_DELAY-2:0], sweep_done};
-      win_frame_done <= frame_done_delay[DONE_DELAY-1];
-      win_discard_done <= discard_done_delay[DONE_DELAY-1];
-    end
-  end
 
 endmodule
