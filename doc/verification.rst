@@ -197,8 +197,10 @@ Property             Meaning
 Window
 ~~~~~~
 
-The window is proved in two parts. The bank harness runs ``amv_window_bank``
-with 4 addresses against reference sums applied in arrival order. The window
+The window is proved in three parts. The bank harness runs ``amv_window_bank``
+with 4 addresses against reference sums applied in arrival order. The queue
+harness runs one bank queue of 4 entries against a reference queue, with up to
+four pushes placed as the port places them and a pop in every cycle. The window
 harness runs ``amv_window`` with a 32-pixel panel (3 words a bank and row),
 free RAM contents and free groups of up to four records from every unit, which
 is sound for its properties because none of them depends on stored sums. The
@@ -212,6 +214,9 @@ Property             Meaning
                      in the read-modify-write pipeline (bank)
 ``p_clear_output``   Old sums leave for every clear and only then (bank)
 ``p_sweep_flag``     The sweep flag of a clear leaves with its old sums (bank)
+``p_count``          The queue level and empty flag match the reference (queue)
+``p_space``          The space flags give the free entries (queue)
+``p_order``          The head is the oldest record not yet popped (queue)
 ``p_live_row_kept``  Between two clears a bank address takes contributions of
                      one row only, so a live row is never reassigned
 ``p_records_kept``   Every record taken from a unit is in a bank queue or has
@@ -315,9 +320,10 @@ Property file          Task          Proof        Result
 =====================  ============  ===========  ==============================
 ``amv_l1_cache``       unique        BMC 10       pass, 36 s
 ``amv_l1_cache``       model         BMC 10       pass, 207 s
-``amv_window_bank``    bounded       BMC 16       pass, 214 s
-``amv_window``         ownership     PDR          undecided
-``amv_window``         conservation  PDR          undecided
+``amv_window_bank``    bounded       BMC 16       pass, 158 s
+``amv_window_queue``   prove         PDR          pass, 19 s
+``amv_window``         ownership     BMC 170      undecided, time limit of 30 min
+``amv_window``         conservation  BMC 170      undecided, time limit of 30 min
 ``amv_axi_rd_arb``     safety        PDR          pass, 54 s
 ``amv_axi_rd_arb``     progress      PDR          pass
 ``amv_axi_wr_arb``     safety        PDR          pass, 12 min
@@ -337,12 +343,14 @@ On the new design the prove task had proved three of its five properties with
 no counterexample when its run was stopped, so it counts as undecided.
 
 Full proofs of the L1 cache (both tasks) and of the guard (both tasks) did not
-finish within 30 minutes, so they run bounded. The window proofs need more than
-the 144 cycles of the clearing sweep after reset before the first contribution
-is taken, which rules out a bounded proof, and neither PDR nor k-induction
-finished within 30 minutes. The window properties are therefore checked in
-simulation only for now, by ``amv_window_checker`` and
-``amv_window_bank_checker``.
+finish within 30 minutes, so they run bounded. The window takes its first
+record only after the 144 cycles of the clearing sweep after reset, so its
+bounded proofs run to 170 cycles. With 32 banks and 128 bank queues neither
+task got past the conversion of the design for the prover within 30 minutes,
+and the earlier 16-bank window had left PDR and k-induction undecided as well.
+The window properties are therefore checked in simulation only for now, by
+``amv_window_checker`` and ``amv_window_bank_checker``, while the bank and its
+queues are proved on their own.
 
 Coverage
 --------
