@@ -119,7 +119,7 @@ the weaknesses found so far.
 | Inline build | Not built | The inline build has its video ports, stream input and panel output path, but its analysis and render paths are not integrated, so it renders nothing yet. The output delay target and zero late splats are not measured. |
 | Window integration | Open | The window takes four-record groups from each unit, applies the token rule in both builds and drives `win_out_wait` for `CNT_OUT_WAIT` (`make unit-window`), but the render stage, the panel output and the core still drive its earlier ports. Until they are wired, the whole-build lint fails on the missing and mis-sized window ports, and `unit-render_stage` cannot pass. The render stage must also set `WINDOW_ADDR_W` to 48 x 3 `PANEL_W_MAX` / 32 words (15 bits at 3840, 12 at 640). |
 | Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
-| Formal proofs | Failing and undecided | `make formal`: the window's full proofs and the write arbiter's progress proof do not finish within their limit, and the L1 cache and port guard proofs are bounded at 10 and 16 cycles. |
+| Formal proofs | Failing and undecided | `make formal`: the window's two proofs (bounded at 170 cycles) and the write arbiter's progress proof do not finish within their limit, and the L1 cache and port guard proofs are bounded at 10 and 16 cycles. |
 | Coverage | Below target | `make coverage` reaches 98.6 % of lines and 97.4 % of branches over the RTL its runs compile, but several RTL files are compiled by no testbench that runs in Verilator, and `unit-asm_core` hangs and `unit-fp_fixed` mismatches under Verilator while both pass in the simulator. |
 | Mutant M26 | Waived | The L1 cache's head pointer reset value only rotates the entries, so no output differs, but the equivalence proof did not finish at 8 or 32 entries. |
 | Array reads past the end | Weakness | Synthesis warns that reads of the shadow set, the warp-slot tables, RAM wrappers of other than 2^n words, the LDLT row scoreboard and the binner window can pass the end of their arrays. The indices stay in range by design, but simulation would give unknown values if one did not. |
