@@ -1,7 +1,8 @@
 // L1 cache checker
 module amv_l1_cache_checker #(
-    parameter int ENTRIES = 32,
-    parameter int ENTRY_W = 5
+    parameter int ENTRIES   = 64,
+    parameter int ENTRY_W   = 6,
+    parameter int MERGE_MAX = 8
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -11,99 +12,201 @@ module amv_l1_cache_checker #(
     input logic [     1655:0] l1_in_data,
     input logic               l1_out_valid,
     input logic               l1_out_ready,
-    input logic [       68:0] l1_out_data,
+    input logic [        3:0] l1_out_mask,
+    input logic [      279:0] l1_out_data,
     input logic [ENTRIES-1:0] entry_valid,
     input logic [       25:0] entry_addr  [ENTRIES],
     input logic [       15:0] entry_weight[ENTRIES],
-    input logic               group_accept,
-    input logic               group_eor,
+    input logic [        3:0] entry_count [ENTRIES],
+    input logic               next_valid,
+    input logic               group_valid,
+    input logic               group_merge,
+    input logic               token_go,
     input logic [       23:0] group_mask,
     input logic [     1655:0] group_data,
-    input logic               evict,
-    input logic [ENTRY_W-1:0] head,
+    input logic [       23:0] group_miss,
+    input logic [ENTRY_W-1:0] group_slot  [     24],
+    input logic               pend_valid,
+    input logic               pend_read,
+    input logic [ENTRY_W-1:0] pend_base,
+    input logic [        2:0] pend_count,
+    input logic [        3:0] read_mask,
     input logic [  ENTRY_W:0] used
 );
 
   localparam int LANES = 24;
-  localparam int RECORD_W = 69;
-  localparam int WEIGHT_LSB = 26;
+  localparam int CONTRIB_W = 69;
+  localparam int REC_W = 70;
+  localparam int RECORDS = 4;
+  localparam int FRAME_END = 4095;
 
   logic             duplicate;
-  logic [     63:0] weight_in;
-  logic [     63:0] weight_out;
-  logic [     63:0] resident;
+  logic             count_bad;
+  logic [     63:0] resident_count;
+  logic [     63:0] resident_weight;
+  logic [     63:0] pending_count;
+  logic [     63:0] pending_weight;
+  logic [     63:0] group_count;
   logic [     63:0] group_weight;
-  logic [ENTRY_W:0] valid_count;
+  logic [ENTRY_W:0] valid_entries;
 
-  // Look for two entries holding one subpixel, and sum what is resident
+  // Look for two open entries of one subpixel, and sum what the entries hold
   always_comb begin
     duplicate = 1'b0;
-    resident = '0;
-    valid_count = '0;
+    count_bad = 1'b0;
+    resident_count = '0;
+    resident_weight = '0;
+    valid_entries = '0;
     for (int first = 0; first < ENTRIES; first++) begin
       if (entry_valid[first]) begin
-        resident += entry_weight[first];
-        valid_count++;
+        resident_count += entry_count[first];
+        resident_weight += entry_weight[first];
+        valid_entries++;
+        if (entry_count[first] == 0 || entry_count[first] > MERGE_MAX) count_bad = 1'b1;
       end
       for (int second = first + 1; second < ENTRIES; second++) begin
-        if (entry_valid[first] && entry_valid[second] && entry_addr[first] == entry_addr[second]) begin
+        if (entry_valid[first] && entry_valid[second] && entry_count[first] < MERGE_MAX &&
+            entry_count[second] < MERGE_MAX && entry_addr[first] == entry_addr[second]) begin
           duplicate = 1'b1;
         end
       end
     end
   end
 
+  // Sum the evicted entries not yet read and the group being merged
   always_comb begin
+    pending_count  = '0;
+    pending_weight = '0;
+    for (int index = 0; index < RECORDS; index++) begin
+      if (pend_valid && index < pend_count) begin
+        pending_count += entry_count[ENTRY_W'(pend_base+index)];
+        pending_weight += entry_weight[ENTRY_W'(pend_base+index)];
+      end
+    end
+    group_count  = '0;
     group_weight = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (group_mask[lane]) begin
-        group_weight += group_data[lane*RECORD_W+WEIGHT_LSB+:16];
+        group_count += 1;
+        group_weight += group_data[lane*CONTRIB_W+26+:16];
       end
     end
   end
 
-  // Keep running weight sums of what was taken and evicted
+  // Count contributions and weight merged and read out, groups in and out, records out
+  logic [63:0] merged_count;
+  logic [63:0] merged_weight;
+  logic [63:0] read_count;
+  logic [63:0] read_weight;
+  logic [63:0] groups_in;
+  logic [63:0] groups_done;
+  logic [63:0] groups_read;
+  logic [63:0] groups_out;
+  logic [63:0] records_read;
+  logic [63:0] records_out;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      weight_in  <= '0;
-      weight_out <= '0;
+      merged_count <= '0;
+      merged_weight <= '0;
+      read_count <= '0;
+      read_weight <= '0;
+      groups_in <= '0;
+      groups_done <= '0;
+      groups_read <= '0;
+      groups_out <= '0;
+      records_read <= '0;
+      records_out <= '0;
     end else begin
-      if (group_accept && !group_eor) begin
-        weight_in <= weight_in + group_weight;
+      if (group_merge) begin
+        merged_count  <= merged_count + group_count;
+        merged_weight <= merged_weight + group_weight;
       end
-      if (evict) begin
-        weight_out <= weight_out + entry_weight[head];
+      if (pend_read) begin
+        read_count   <= read_count + pending_count;
+        read_weight  <= read_weight + pending_weight;
+        groups_read  <= groups_read + 1;
+        records_read <= records_read + $countones(read_mask);
+      end
+      if (l1_in_valid && l1_in_ready) groups_in <= groups_in + 1;
+      if (group_merge || token_go) groups_done <= groups_done + 1;
+      if (l1_out_valid && l1_out_ready) begin
+        groups_out  <= groups_out + 1;
+        records_out <= records_out + $countones(l1_out_mask);
       end
     end
   end
 
-  // Invariants
-  a_unique_entries :
-  assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
-  else $error("L1 holds two entries for one subpixel");
+  // Give every allocation a sequence number and check that entries are read in that order
+  logic [31:0] entry_sequence [ENTRIES];
+  logic [31:0] allocated;
+  logic [31:0] read_sequence;
+  logic        order_bad;
 
-  a_weight_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) weight_in == weight_out + resident)
-  else
-    $error(
-        "L1 weight lost or duplicated: in %0d out %0d resident %0d", weight_in, weight_out, resident
-    );
+  logic [31:0] lane_sequence  [  LANES];
+  logic [31:0] allocated_next;
 
-  a_used_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_count == used && used <= ENTRIES)
-  else $error("L1 entry count %0d differs from valid entries %0d", used, valid_count);
+  always_comb begin
+    allocated_next = allocated;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_sequence[lane] = allocated_next;
+      if (group_miss[lane]) allocated_next = allocated_next + 1;
+    end
+  end
 
-  a_no_accept_and_evict :
-  assert property (@(posedge clk) disable iff (!rst_n) !(group_accept && evict))
-  else $error("L1 accepted a group and evicted in one cycle");
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated <= '0;
+      read_sequence <= '0;
+    end else begin
+      if (group_merge) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (group_miss[lane]) entry_sequence[group_slot[lane]] <= lane_sequence[lane];
+        end
+        allocated <= allocated_next;
+      end
+      if (pend_read) read_sequence <= read_sequence + pend_count;
+    end
+  end
 
-  a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   l1_out_valid && !l1_out_ready |=> l1_out_valid && $stable(
-      l1_out_data
-  ))
-  else $error("L1 output dropped or changed before it was taken");
+  always_comb begin
+    order_bad = 1'b0;
+    for (int index = 0; index < RECORDS; index++) begin
+      if (pend_read && index < pend_count && entry_sequence[ENTRY_W'(pend_base+index)] != read_sequence + index) begin
+        order_bad = 1'b1;
+      end
+    end
+  end
 
+  // Track the frame tag at the port
+  logic out_tag;
+  logic mask_bad;
+  logic token_bad;
+  logic tag_bad;
+  logic frame_end_out;
+
+  always_comb begin
+    mask_bad = !(l1_out_mask inside {4'b0001, 4'b0011, 4'b0111, 4'b1111});
+    token_bad = 1'b0;
+    tag_bad = 1'b0;
+    frame_end_out = 1'b0;
+    for (int index = 0; index < RECORDS; index++) begin
+      if (l1_out_mask[index]) begin
+        if (l1_out_data[index*REC_W+69] != out_tag) tag_bad = 1'b1;
+        if (l1_out_data[index*REC_W+68]) begin
+          if (index != RECORDS - 1 && l1_out_mask[index+1]) token_bad = 1'b1;
+          if (l1_out_data[index*REC_W+14+:12] == 12'(FRAME_END)) frame_end_out = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_tag <= 1'b0;
+    else if (l1_out_valid && l1_out_ready && frame_end_out) out_tag <= ~out_tag;
+  end
+
+  // Handshakes
   a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    l1_in_valid && !l1_in_ready |=> l1_in_valid && $stable(
@@ -113,25 +216,76 @@ module amv_l1_cache_checker #(
   ))
   else $error("L1 input dropped or changed before it was taken");
 
-  // A token leaves only once every entry is out, and eviction takes the oldest entry
-  logic [25:0] evicted_addr;
-  logic [15:0] evicted_weight;
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1_out_valid && !l1_out_ready |=> l1_out_valid && $stable(
+      l1_out_mask
+  ) && $stable(
+      l1_out_data
+  ))
+  else $error("L1 output dropped or changed before it was taken");
 
-  always_ff @(posedge clk) begin
-    if (evict) begin
-      evicted_addr   <= entry_addr[head];
-      evicted_weight <= entry_weight[head];
-    end
-  end
+  // Output groups
+  a_out_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_out_valid |-> !mask_bad)
+  else $error("L1 output mask %b is not a prefix", l1_out_mask);
+
+  a_token_last :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_out_valid |-> !token_bad)
+  else $error("L1 token is not the last record of its group");
+
+  a_frame_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_out_valid |-> !tag_bad)
+  else $error("L1 record carries the wrong frame tag");
+
+  // Entries
+  a_unique_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
+  else $error("L1 holds two open entries for one subpixel");
+
+  a_merge_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) !count_bad)
+  else $error("L1 entry holds no contribution or more than %0d", MERGE_MAX);
+
+  a_used_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_entries == used && used <= ENTRIES)
+  else $error("L1 entry count %0d differs from valid entries %0d", used, valid_entries);
 
   a_token_flushes :
-  assert property (@(posedge clk) disable iff (!rst_n) group_accept && group_eor |-> used == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) token_go |-> used < RECORDS)
   else $error("L1 passed a token with %0d entries held", used);
 
-  a_evict_oldest :
+  // Nothing lost or duplicated
+  a_contributions_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      evict |-> entry_valid[head] ##1 l1_out_valid && !l1_out_data[68] &&
-      l1_out_data[25:0] == evicted_addr && l1_out_data[41:26] == evicted_weight)
-  else $error("L1 evicted other than its oldest entry");
+                   merged_count == resident_count + pending_count + read_count)
+  else
+    $error(
+        "L1 contributions lost or duplicated: merged %0d, held %0d, pending %0d, read %0d",
+        merged_count,
+        resident_count,
+        pending_count,
+        read_count
+    );
+
+  a_weight_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   merged_weight == resident_weight + pending_weight + read_weight)
+  else $error("L1 weight lost or duplicated");
+
+  a_groups_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   groups_in - groups_done <= 3 && (next_valid || group_valid || groups_in == groups_done))
+  else $error("L1 groups lost: %0d in, %0d merged or passed", groups_in, groups_done);
+
+  a_records_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   groups_read - groups_out <= 2 && records_read >= records_out &&
+                   (l1_out_valid || (groups_read == groups_out && records_read == records_out)))
+  else $error("L1 output records lost or duplicated: %0d read, %0d out", records_read, records_out);
+
+  a_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_bad)
+  else $error("L1 read an entry out of allocation order");
 
 endmodule

@@ -1,7 +1,9 @@
 // Render L1 subpixel cache
 module amv_l1_cache #(
-    parameter integer ENTRIES = 32,
-    parameter integer ENTRY_W = 5
+    parameter integer ENTRIES   = 64,
+    parameter integer ENTRY_W   = 6,
+    parameter integer RESERVE   = 24,
+    parameter integer MERGE_MAX = 8
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -9,9 +11,10 @@ module amv_l1_cache #(
     output wire             l1_in_ready,
     input  wire [     23:0] l1_in_mask,
     input  wire [   1655:0] l1_in_data,
-    output reg              l1_out_valid,
+    output wire             l1_out_valid,
     input  wire             l1_out_ready,
-    output reg  [     68:0] l1_out_data,
+    output wire [      3:0] l1_out_mask,
+    output wire [    279:0] l1_out_data,
     output wire [ENTRY_W:0] l1_level
 );
 
@@ -20,78 +23,108 @@ module amv_l1_cache #(
   `include "amv_render.vh"
 
   localparam integer LANES = AMV_GROUP_LANES;
-  localparam integer LANE_W = 5;
   localparam integer ADDR_W = AMV_PANEL_Y_W + AMV_SUBPIX_X_W;
   localparam integer COUNT_W = 4;
-  localparam integer SLICE_W = LANES + LANES * AMV_CONTRIB_W;
+  localparam integer LEVEL_W = (ENTRY_W + 1 > 5) ? ENTRY_W + 1 : 5;
+  localparam integer RANK_W = LEVEL_W;
+  localparam integer RECORDS = AMV_L1_OUT_RECORDS;
+  localparam integer PEND_W = 3;
+  localparam integer SLICE_IN_W = LANES + LANES * AMV_CONTRIB_W;
+  localparam integer SLICE_OUT_W = RECORDS + AMV_L1_OUT_W;
   localparam integer BLOCK_LANES = 6;
   localparam integer BLOCKS = LANES / BLOCK_LANES;
+  localparam [LEVEL_W-1:0] EVICT_LEVEL = ENTRIES[LEVEL_W-1:0] - RESERVE[LEVEL_W-1:0];
+  localparam [LEVEL_W-1:0] ENTRY_COUNT = ENTRIES[LEVEL_W-1:0];
+  localparam [LEVEL_W-1:0] RECORD_COUNT = RECORDS[LEVEL_W-1:0];
+  localparam [COUNT_W-1:0] COUNT_LAST = MERGE_MAX[COUNT_W-1:0] - 1'b1;
 
-  // Entries, oldest at the head
-  reg  [             ENTRIES-1:0] entry_valid;
-  reg  [              ADDR_W-1:0] entry_addr        [0:ENTRIES-1];
-  reg  [        AMV_WEIGHT_W-1:0] entry_weight      [0:ENTRIES-1];
-  reg  [         AMV_VALUE_W-1:0] entry_value       [0:ENTRIES-1];
-  reg  [             COUNT_W-1:0] entry_count       [0:ENTRIES-1];
-  reg  [             ENTRY_W-1:0] head;
-  reg  [               ENTRY_W:0] used;
+  // Entries in allocation order from head to tail
+  reg     [            ENTRIES-1:0] entry_valid;
+  reg     [             ADDR_W-1:0] entry_addr         [0:ENTRIES-1];
+  reg     [       AMV_WEIGHT_W-1:0] entry_weight       [0:ENTRIES-1];
+  reg     [        AMV_VALUE_W-1:0] entry_value        [0:ENTRIES-1];
+  reg     [            COUNT_W-1:0] entry_count        [0:ENTRIES-1];
+  reg     [            ENTRY_W-1:0] head;
+  reg     [            ENTRY_W-1:0] tail;
+  reg     [              ENTRY_W:0] used;
 
-  // Compare stage: the next group against the entries and the group being merged
-  wire                            next_valid;
-  wire [               LANES-1:0] next_mask;
-  wire [LANES*AMV_CONTRIB_W-1:0] next_data;
-  wire                            next_take;
-  reg  [             ENTRIES-1:0] next_hit          [0:LANES-1];
-  reg  [               LANES-1:0] next_miss;
-  reg  [               LANES-1:0] next_fresh;
-  reg  [             ENTRIES-1:0] next_resident_hit      [0:LANES-1];
-  reg  [                     2:0] block_count       [0:BLOCKS-1];
-  reg  [                     2:0] block_below       [0:LANES-1];
-  reg  [               ENTRY_W:0] block_base        [0:BLOCKS];
-  reg  [             ENTRIES-1:0] next_entry_hit;
-  reg  [              LANE_W-1:0] next_entry_lane   [0:ENTRIES-1];
-  reg  [        AMV_WEIGHT_W-1:0] next_entry_weight [0:ENTRIES-1];
-  reg  [         AMV_VALUE_W-1:0] next_entry_value  [0:ENTRIES-1];
-  reg  [               ENTRY_W:0] next_below        [0:LANES-1];
-  reg  [               ENTRY_W:0] next_miss_count;
-  reg  [             ENTRY_W-1:0] group_slot        [0:LANES-1];
+  // Evicted entries waiting to be read into the output slice
+  reg                               pend_valid;
+  reg     [            ENTRY_W-1:0] pend_base;
+  reg     [             PEND_W-1:0] pend_count;
+  reg                               pend_token;
+  reg     [      AMV_PANEL_Y_W-1:0] pend_row;
+  reg                               pend_tag;
+  reg                               frame_tag;
 
-  // Merge stage: the group whose hits and misses are known
-  reg                             group_valid;
+  // Compare stage
+  wire                              next_valid;
+  wire    [              LANES-1:0] next_mask;
+  wire    [LANES*AMV_CONTRIB_W-1:0] next_data;
+  wire                              next_take;
+  wire    [              LANES-1:0] compare_mask;
+  wire    [LANES*AMV_CONTRIB_W-1:0] compare_data;
+  reg     [            ENTRIES-1:0] entry_leave;
+  reg     [            ENTRIES-1:0] entry_live;
+  reg     [            ENTRIES-1:0] resident_hit       [  0:LANES-1];
+  reg     [            ENTRIES-1:0] lane_hit           [  0:LANES-1];
+  reg     [              LANES-1:0] fresh_match        [  0:LANES-1];
+  reg     [              LANES-1:0] lane_fresh;
+  reg     [              LANES-1:0] lane_resident;
+  reg     [              LANES-1:0] compare_miss;
+  reg     [                    2:0] block_count        [ 0:BLOCKS-1];
+  reg     [                    2:0] block_below        [  0:LANES-1];
+  reg     [             RANK_W-1:0] block_base         [   0:BLOCKS];
+  reg     [             RANK_W-1:0] compare_below      [  0:LANES-1];
+  reg     [             RANK_W-1:0] compare_miss_count;
+  reg     [            ENTRIES-1:0] compare_entry_hit;
+  reg     [       AMV_WEIGHT_W-1:0] compare_weight     [0:ENTRIES-1];
+  reg     [        AMV_VALUE_W-1:0] compare_value      [0:ENTRIES-1];
 
-  // The mask of the merged group is read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg  [               LANES-1:0] group_mask;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg  [LANES*AMV_CONTRIB_W-1:0] group_data;
-  reg  [               LANES-1:0] group_miss;
-  reg  [             ENTRIES-1:0] group_entry_hit;
-  reg  [              LANE_W-1:0] group_entry_lane  [0:ENTRIES-1];
-  reg  [        AMV_WEIGHT_W-1:0] group_entry_weight[0:ENTRIES-1];
-  reg  [         AMV_VALUE_W-1:0] group_entry_value [0:ENTRIES-1];
-  reg  [               ENTRY_W:0] group_below       [0:LANES-1];
-  reg  [               ENTRY_W:0] group_miss_count;
+  // Merge stage
+  reg                               group_valid;
+  reg                               group_stale;
+  reg     [              LANES-1:0] group_mask;
+  reg     [LANES*AMV_CONTRIB_W-1:0] group_data;
+  reg     [              LANES-1:0] group_miss;
+  reg     [            ENTRIES-1:0] group_entry_hit;
+  reg     [       AMV_WEIGHT_W-1:0] group_entry_weight [0:ENTRIES-1];
+  reg     [        AMV_VALUE_W-1:0] group_entry_value  [0:ENTRIES-1];
+  reg     [             RANK_W-1:0] group_below        [  0:LANES-1];
+  reg     [             RANK_W-1:0] group_miss_count;
+  reg     [            ENTRY_W-1:0] group_slot         [  0:LANES-1];
 
-  wire                            group_eor;
-  wire [       AMV_PANEL_Y_W-1:0] group_token_row;
-  reg                             full_hit;
-  wire [               ENTRY_W:0] free_count;
-  wire                            out_free;
-  reg                             group_accept;
-  reg                             group_merge;
-  reg                             evict;
-  wire                            victim_hit;
-  wire [              LANE_W-1:0] victim_lane;
+  wire                              group_eor;
+  wire    [      AMV_PANEL_Y_W-1:0] group_token_row;
+  wire    [            LEVEL_W-1:0] held;
+  wire    [            LEVEL_W-1:0] free_count;
+  wire                              fits;
+  wire                              group_merge;
+  wire                              token_go;
+  wire                              group_accept;
+  wire                              group_load;
+  wire                              out_room;
+  wire                              slice_ready;
+  wire                              pend_read;
+  wire                              mark_open;
+  reg     [             PEND_W-1:0] mark_count;
+  wire    [            LEVEL_W-1:0] used_wide;
 
-  integer lane;
-  integer other;
-  integer entry;
-  integer block;
-  integer member;
+  // Output slice input
+  reg     [            RECORDS-1:0] read_mask;
+  reg     [       AMV_L1_OUT_W-1:0] read_data;
+  reg     [            ENTRY_W-1:0] read_index;
+
+  integer                           lane;
+  integer                           other;
+  integer                           entry;
+  integer                           block;
+  integer                           member;
+  integer                           record;
 
   // Hold the incoming group in a skid buffer
   amv_reg_slice #(
-      .WIDTH(SLICE_W)
+      .WIDTH(SLICE_IN_W)
   ) u_in_slice (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -103,183 +136,204 @@ module amv_l1_cache #(
       .out_data ({next_mask, next_data})
   );
 
-  // Find where the merged group allocates its misses
+  // Admission and eviction
+  assign group_eor = group_data[AMV_CONTRIB_EOR_BIT];
+  assign group_token_row = group_data[AMV_CONTRIB_ROW_LSB+:AMV_PANEL_Y_W];
+  assign used_wide = {{(LEVEL_W - ENTRY_W - 1) {1'b0}}, used};
+  assign held = used_wide + {{(LEVEL_W - PEND_W) {1'b0}}, pend_count};
+  assign free_count = ENTRY_COUNT - held;
+  assign fits = group_miss_count <= free_count;
+  assign out_room = slice_ready;
+  assign pend_read = pend_valid & out_room;
+  assign mark_open = ~pend_valid | out_room;
+
+  assign group_merge = group_valid & ~group_eor & ~group_stale & fits;
+  assign token_go = group_valid & group_eor & mark_open & (used_wide < RECORD_COUNT);
+  assign group_accept = group_merge | token_go;
+  assign group_load = ~group_valid | group_accept | group_stale;
+  assign next_take = ~group_valid | group_accept;
+
+  // A token flushes the cache and a group that does not fit makes room. Otherwise entries
+  // leave only while fewer than RESERVE are free, so that the next group rarely waits.
   always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      group_slot[lane] = head + used[ENTRY_W-1:0] + group_below[lane][ENTRY_W-1:0];
+    mark_count = {PEND_W{1'b0}};
+    if (mark_open) begin
+      if (group_valid && (group_eor || (!group_stale && !fits))) begin
+        mark_count = (used_wide > RECORD_COUNT) ? RECORDS[PEND_W-1:0] : used_wide[PEND_W-1:0];
+      end else if (used_wide > EVICT_LEVEL) begin
+        mark_count = (used_wide - EVICT_LEVEL > RECORD_COUNT) ? RECORDS[PEND_W-1:0] :
+            used_wide[PEND_W-1:0] - EVICT_LEVEL[PEND_W-1:0];
+      end
     end
   end
 
-  // Match the next group against the entries, and against the misses that the merged group
-  // allocates if it is accepted in this cycle. The result is only kept when that happens.
+  // Find the entries that leave in this cycle
+  always @(*) begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      entry_leave[entry] = ({1'b0, entry[ENTRY_W-1:0] - head} < {{(ENTRY_W + 1 - PEND_W) {1'b0}}, mark_count});
+    end
+  end
+
+  // Keep entries that will be full after this cycle's merge out of the compare
+  always @(*) begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      entry_live[entry] = entry_valid[entry] & ~entry_leave[entry] &
+          ((entry_count[entry] < COUNT_LAST) |
+           ((entry_count[entry] == COUNT_LAST) & ~(group_merge & group_entry_hit[entry])));
+    end
+  end
+
+  // Compare a waiting group again, since entries it hit may have left
+  assign compare_mask = group_stale ? group_mask : next_mask;
+  assign compare_data = group_stale ? group_data : next_data;
+
+  // Match against the entries
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      next_fresh[lane] = 1'b0;
-      next_hit[lane] = next_resident_hit[lane];
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        resident_hit[lane][entry] = compare_mask[lane] & entry_live[entry] &
+            (entry_addr[entry] == compare_data[lane*AMV_CONTRIB_W+:ADDR_W]);
+      end
+      lane_resident[lane] = |resident_hit[lane];
+    end
+  end
+
+  // Match against the misses that the merge stage allocates in this cycle
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      group_slot[lane] = tail + group_below[lane][ENTRY_W-1:0];
+    end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (other = 0; other < LANES; other = other + 1) begin
-        if (group_valid && next_mask[lane] && group_miss[other] &&
-            group_data[other*AMV_CONTRIB_W+:ADDR_W] == next_data[lane*AMV_CONTRIB_W+:ADDR_W]) begin
-          next_fresh[lane] = 1'b1;
-          next_hit[lane][group_slot[other]] = 1'b1;
+        fresh_match[lane][other] = group_merge & group_miss[other] & compare_mask[lane] &
+            (group_data[other*AMV_CONTRIB_W+:ADDR_W] == compare_data[lane*AMV_CONTRIB_W+:ADDR_W]);
+      end
+      lane_fresh[lane] = |fresh_match[lane];
+    end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      lane_hit[lane] = resident_hit[lane];
+      for (other = 0; other < LANES; other = other + 1) begin
+        if (fresh_match[lane][other]) begin
+          lane_hit[lane][group_slot[other]] = 1'b1;
         end
       end
     end
   end
 
-  // Rank the misses in lane order, six lanes to a block so that no adder chain runs through
-  // all 24 lanes
+  // Rank the misses in lane order, six lanes to a block to keep the adder chain short
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      next_miss[lane] = next_mask[lane] & ~next_fresh[lane] & ~(|next_resident_hit[lane]);
+      compare_miss[lane] = compare_mask[lane] & ~lane_fresh[lane] & ~lane_resident[lane];
     end
     for (block = 0; block < BLOCKS; block = block + 1) begin
       block_count[block] = 3'd0;
       for (member = 0; member < BLOCK_LANES; member = member + 1) begin
         block_below[block*BLOCK_LANES+member] = block_count[block];
-        block_count[block] = block_count[block] + {2'b00, next_miss[block*BLOCK_LANES+member]};
+        block_count[block] = block_count[block] + {2'b00, compare_miss[block*BLOCK_LANES+member]};
       end
     end
-    block_base[0] = {(ENTRY_W + 1) {1'b0}};
+    block_base[0] = {RANK_W{1'b0}};
     for (block = 1; block <= BLOCKS; block = block + 1) begin
-      block_base[block] = block_base[block-1] + {{(ENTRY_W - 2) {1'b0}}, block_count[block-1]};
+      block_base[block] = block_base[block-1] + {{(RANK_W - 3) {1'b0}}, block_count[block-1]};
     end
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      next_below[lane] = block_base[lane/BLOCK_LANES] +
-          {{(ENTRY_W - 2) {1'b0}}, block_below[lane]};
+      compare_below[lane] = block_base[lane/BLOCK_LANES] + {{(RANK_W - 3) {1'b0}}, block_below[lane]};
     end
-    next_miss_count = block_base[BLOCKS];
-  end
-
-  // Keep the entry compare apart from the bypass for the miss test
-  always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        next_resident_hit[lane][entry] = next_mask[lane] & entry_valid[entry] &
-            (entry_addr[entry] == next_data[lane*AMV_CONTRIB_W+:ADDR_W]);
-      end
-    end
+    compare_miss_count = block_base[BLOCKS];
   end
 
   // Select the lane that merges into each entry
   always @(*) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      next_entry_hit[entry] = 1'b0;
-      next_entry_lane[entry] = {LANE_W{1'b0}};
-      next_entry_weight[entry] = {AMV_WEIGHT_W{1'b0}};
-      next_entry_value[entry] = {AMV_VALUE_W{1'b0}};
+      compare_entry_hit[entry] = 1'b0;
+      compare_weight[entry] = {AMV_WEIGHT_W{1'b0}};
+      compare_value[entry] = {AMV_VALUE_W{1'b0}};
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (next_hit[lane][entry]) begin
-          next_entry_hit[entry] = 1'b1;
-          next_entry_lane[entry] = next_entry_lane[entry] | lane[LANE_W-1:0];
-          next_entry_weight[entry] = next_entry_weight[entry] |
-              next_data[lane*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:AMV_WEIGHT_W];
-          next_entry_value[entry] = next_entry_value[entry] |
-              next_data[lane*AMV_CONTRIB_W+AMV_CONTRIB_VALUE_LSB+:AMV_VALUE_W];
+        if (lane_hit[lane][entry]) begin
+          compare_entry_hit[entry] = 1'b1;
+          compare_weight[entry] = compare_weight[entry] |
+              compare_data[lane*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:AMV_WEIGHT_W];
+          compare_value[entry] = compare_value[entry] |
+              compare_data[lane*AMV_CONTRIB_W+AMV_CONTRIB_VALUE_LSB+:AMV_VALUE_W];
         end
       end
     end
   end
 
-  // Accept the merged group, or evict the oldest entry to make room
-  assign group_eor = group_data[AMV_CONTRIB_EOR_BIT];
-  assign group_token_row = group_data[AMV_CONTRIB_ROW_LSB+:AMV_PANEL_Y_W];
-  assign free_count = ENTRIES[ENTRY_W:0] - used;
-  assign out_free = ~l1_out_valid | l1_out_ready;
-
-  always @(*) begin
-    full_hit = 1'b0;
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      if (group_entry_hit[entry] && entry_count[entry] == AMV_L1_MERGE_MAX[COUNT_W-1:0]) begin
-        full_hit = 1'b1;
-      end
-    end
-  end
-
-  // Merge without waiting on the output, which only tokens and evictions need
-  always @(*) begin
-    group_merge = group_valid & ~group_eor & (group_miss_count <= free_count) & ~full_hit;
-  end
-
-  always @(*) begin
-    group_accept = 1'b0;
-    evict = 1'b0;
-    if (group_valid) begin
-      if (group_eor) begin
-        evict = out_free & (used != {(ENTRY_W + 1) {1'b0}});
-        group_accept = out_free & (used == {(ENTRY_W + 1) {1'b0}});
-      end else if (group_miss_count <= free_count && !full_hit) begin
-        group_accept = 1'b1;
-      end else begin
-        evict = out_free;
-      end
-    end
-  end
-
-  assign next_take = ~group_valid | group_accept;
-
-  // Move the next group into the merge stage
+  // Load the merge stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_valid <= 1'b0;
-    end else if (next_take) begin
-      group_valid <= next_valid;
+      group_stale <= 1'b0;
+    end else if (group_load) begin
+      group_valid <= group_stale | next_valid;
+      group_stale <= 1'b0;
+    end else if (group_valid && !group_eor) begin
+      group_stale <= 1'b1;
     end
   end
-
-  // A lane whose entry is evicted while its group waits becomes a miss
-  assign victim_hit = group_valid & evict & group_entry_hit[head];
-  assign victim_lane = group_entry_lane[head];
 
   always @(posedge clk) begin
-    if (next_take) begin
-      group_mask       <= next_mask;
-      group_data       <= next_data;
-      group_miss       <= next_miss;
-      group_entry_hit  <= next_entry_hit;
-      group_miss_count <= next_miss_count;
+    if (group_load) begin
+      group_mask       <= compare_mask;
+      group_data       <= compare_data;
+      group_miss       <= compare_miss;
+      group_entry_hit  <= compare_entry_hit;
+      group_miss_count <= compare_miss_count;
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        group_entry_lane[entry]   <= next_entry_lane[entry];
-        group_entry_weight[entry] <= next_entry_weight[entry];
-        group_entry_value[entry]  <= next_entry_value[entry];
+        group_entry_weight[entry] <= compare_weight[entry];
+        group_entry_value[entry]  <= compare_value[entry];
       end
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        group_below[lane] <= next_below[lane];
-      end
-    end else if (victim_hit) begin
-      group_miss[victim_lane] <= 1'b1;
-      group_entry_hit[head] <= 1'b0;
-      group_miss_count <= group_miss_count + 1'b1;
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (lane > victim_lane) begin
-          group_below[lane] <= group_below[lane] + 1'b1;
-        end
+        group_below[lane] <= compare_below[lane];
       end
     end
   end
 
-  // Merge hits and fill misses
+  // Update the entry order and the evicted group
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid <= {ENTRIES{1'b0}};
       head <= {ENTRY_W{1'b0}};
+      tail <= {ENTRY_W{1'b0}};
       used <= {(ENTRY_W + 1) {1'b0}};
+      pend_valid <= 1'b0;
+      pend_count <= {PEND_W{1'b0}};
+      pend_token <= 1'b0;
+      frame_tag <= 1'b0;
     end else begin
+      entry_valid <= entry_valid & ~entry_leave;
       if (group_merge) begin
-        used <= used + group_miss_count;
         for (lane = 0; lane < LANES; lane = lane + 1) begin
           if (group_miss[lane]) begin
             entry_valid[group_slot[lane]] <= 1'b1;
           end
         end
+        tail <= tail + group_miss_count[ENTRY_W-1:0];
       end
-      if (evict) begin
-        entry_valid[head] <= 1'b0;
-        head <= head + 1'b1;
-        used <= used - 1'b1;
+      head <= head + {{(ENTRY_W - PEND_W) {1'b0}}, mark_count};
+      used <= used - {{(ENTRY_W + 1 - PEND_W) {1'b0}}, mark_count} +
+          (group_merge ? group_miss_count[ENTRY_W:0] : {(ENTRY_W + 1) {1'b0}});
+      if (mark_open) begin
+        pend_valid <= (mark_count != {PEND_W{1'b0}}) | token_go;
+        pend_count <= mark_count;
+        pend_token <= token_go;
+      end
+      if (token_go && group_token_row == AMV_TOKEN_FRAME_END[AMV_PANEL_Y_W-1:0]) begin
+        frame_tag <= ~frame_tag;
       end
     end
   end
 
+  always @(posedge clk) begin
+    if (mark_open) begin
+      pend_base <= head;
+      pend_row  <= group_token_row;
+      pend_tag  <= frame_tag;
+    end
+  end
+
+  // Merge hits and fill misses
   always @(posedge clk) begin
     if (group_merge) begin
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
@@ -302,25 +356,46 @@ module amv_l1_cache #(
     end
   end
 
-  // Output register: evicted entries, then the token
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      l1_out_valid <= 1'b0;
-    end else if (out_free) begin
-      l1_out_valid <= evict | (group_accept & group_eor);
+  // Read the evicted entries, oldest first, and the token behind them
+  always @(*) begin
+    read_mask  = {RECORDS{1'b0}};
+    read_data  = {AMV_L1_OUT_W{1'b0}};
+    read_index = pend_base;
+    for (record = 0; record < RECORDS; record = record + 1) begin
+      read_index = pend_base + record[ENTRY_W-1:0];
+      if (record[PEND_W-1:0] < pend_count) begin
+        read_mask[record] = 1'b1;
+        read_data[record*AMV_ACC_REC_W+:AMV_ACC_REC_W] = {
+          pend_tag, 1'b0, entry_value[read_index], entry_weight[read_index], entry_addr[read_index]
+        };
+      end else if (pend_token && record[PEND_W-1:0] == pend_count) begin
+        read_mask[record] = 1'b1;
+        read_data[record*AMV_ACC_REC_W+:AMV_ACC_REC_W] = {
+          pend_tag,
+          1'b1,
+          {AMV_VALUE_W{1'b0}},
+          {AMV_WEIGHT_W{1'b0}},
+          pend_row,
+          {AMV_SUBPIX_X_W{1'b0}}
+        };
+      end
     end
   end
 
-  always @(posedge clk) begin
-    if (evict) begin
-      l1_out_data <= {1'b0, entry_value[head], entry_weight[head], entry_addr[head]};
-    end else if (group_accept && group_eor) begin
-      l1_out_data <= {
-        1'b1, {AMV_VALUE_W{1'b0}}, {AMV_WEIGHT_W{1'b0}}, group_token_row, {AMV_SUBPIX_X_W{1'b0}}
-      };
-    end
-  end
+  // Hold the output groups in a skid buffer, so that eviction never waits on l1_out_ready
+  amv_reg_slice #(
+      .WIDTH(SLICE_OUT_W)
+  ) u_out_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pend_read),
+      .in_ready (slice_ready),
+      .in_data  ({read_mask, read_data}),
+      .out_valid(l1_out_valid),
+      .out_ready(l1_out_ready),
+      .out_data ({l1_out_mask, l1_out_data})
+  );
 
-  assign l1_level = used;
+  assign l1_level = held[ENTRY_W:0];
 
 endmodule
