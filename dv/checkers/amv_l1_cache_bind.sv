@@ -27,10 +27,14 @@ bind amv_l1_cache amv_l1_cache_checker #(
     .group_data  (group_data),
     .group_miss  (group_miss),
     .group_slot  (group_slot),
+    .evict_valid (evict_valid),
+    .evict_base  (evict_base),
+    .evict_count (evict_count),
     .pend_valid  (pend_valid),
     .pend_read   (pend_read),
     .pend_base   (pend_base),
     .pend_count  (pend_count),
     .read_mask   (read_mask),
-    .used        (used)
+    .used        (used),
+    .l1_level    (l1_level)
 );

@@ -26,12 +26,16 @@ module amv_l1_cache_checker #(
     input logic [     1655:0] group_data,
     input logic [       23:0] group_miss,
     input logic [ENTRY_W-1:0] group_slot  [     24],
+    input logic               evict_valid,
+    input logic [ENTRY_W-1:0] evict_base,
+    input logic [        2:0] evict_count,
     input logic               pend_valid,
     input logic               pend_read,
     input logic [ENTRY_W-1:0] pend_base,
     input logic [        2:0] pend_count,
     input logic [        3:0] read_mask,
-    input logic [  ENTRY_W:0] used
+    input logic [  ENTRY_W:0] used,
+    input logic [  ENTRY_W:0] l1_level
 );
 
   localparam int LANES = 24;
@@ -46,6 +50,8 @@ module amv_l1_cache_checker #(
   logic [     63:0] resident_weight;
   logic [     63:0] pending_count;
   logic [     63:0] pending_weight;
+  logic [     63:0] read_group_count;
+  logic [     63:0] read_group_weight;
   logic [     63:0] group_count;
   logic [     63:0] group_weight;
   logic [ENTRY_W:0] valid_entries;
@@ -75,12 +81,20 @@ module amv_l1_cache_checker #(
 
   // Sum the evicted entries not yet read and the group being merged
   always_comb begin
-    pending_count  = '0;
+    pending_count = '0;
     pending_weight = '0;
+    read_group_count = '0;
+    read_group_weight = '0;
     for (int index = 0; index < RECORDS; index++) begin
+      if (evict_valid && index < evict_count) begin
+        pending_count += entry_count[ENTRY_W'(evict_base+index)];
+        pending_weight += entry_weight[ENTRY_W'(evict_base+index)];
+      end
       if (pend_valid && index < pend_count) begin
         pending_count += entry_count[ENTRY_W'(pend_base+index)];
         pending_weight += entry_weight[ENTRY_W'(pend_base+index)];
+        read_group_count += entry_count[ENTRY_W'(pend_base+index)];
+        read_group_weight += entry_weight[ENTRY_W'(pend_base+index)];
       end
     end
     group_count  = '0;
@@ -123,8 +137,8 @@ module amv_l1_cache_checker #(
         merged_weight <= merged_weight + group_weight;
       end
       if (pend_read) begin
-        read_count   <= read_count + pending_count;
-        read_weight  <= read_weight + pending_weight;
+        read_count   <= read_count + read_group_count;
+        read_weight  <= read_weight + read_group_weight;
         groups_read  <= groups_read + 1;
         records_read <= records_read + $countones(read_mask);
       end
@@ -250,6 +264,11 @@ module amv_l1_cache_checker #(
   a_used_matches :
   assert property (@(posedge clk) disable iff (!rst_n) valid_entries == used && used <= ENTRIES)
   else $error("L1 entry count %0d differs from valid entries %0d", used, valid_entries);
+
+  a_level_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1_level == used + (evict_valid ? evict_count : 0) + (pend_valid ? pend_count : 0))
+  else $error("L1 level %0d differs from the entries held", l1_level);
 
   a_token_flushes :
   assert property (@(posedge clk) disable iff (!rst_n) token_go |-> used < RECORDS)

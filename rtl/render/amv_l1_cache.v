@@ -48,7 +48,13 @@ module amv_l1_cache #(
   reg     [            ENTRY_W-1:0] tail;
   reg     [              ENTRY_W:0] used;
 
-  // Evicted entries waiting to be read into the output slice
+  // Evicted entries, held one cycle and then read into the output slice
+  reg                               evict_valid;
+  reg     [            ENTRY_W-1:0] evict_base;
+  reg     [             PEND_W-1:0] evict_count;
+  reg                               evict_token;
+  reg     [      AMV_PANEL_Y_W-1:0] evict_row;
+  reg                               evict_tag;
   reg                               pend_valid;
   reg     [            ENTRY_W-1:0] pend_base;
   reg     [             PEND_W-1:0] pend_count;
@@ -64,7 +70,6 @@ module amv_l1_cache #(
   wire                              next_take;
   wire    [              LANES-1:0] compare_mask;
   wire    [LANES*AMV_CONTRIB_W-1:0] compare_data;
-  reg     [            ENTRIES-1:0] entry_leave;
   reg     [            ENTRIES-1:0] entry_live;
   reg     [            ENTRIES-1:0] resident_hit       [  0:LANES-1];
   reg     [            ENTRIES-1:0] lane_hit           [  0:LANES-1];
@@ -96,8 +101,7 @@ module amv_l1_cache #(
 
   wire                              group_eor;
   wire    [      AMV_PANEL_Y_W-1:0] group_token_row;
-  wire    [            LEVEL_W-1:0] held;
-  wire    [            LEVEL_W-1:0] free_count;
+  reg     [            LEVEL_W-1:0] free_count;
   wire                              fits;
   wire                              group_merge;
   wire                              token_go;
@@ -106,9 +110,11 @@ module amv_l1_cache #(
   wire                              out_room;
   wire                              slice_ready;
   wire                              pend_read;
+  wire                              pend_load;
   wire                              mark_open;
   reg     [             PEND_W-1:0] mark_count;
   wire    [            LEVEL_W-1:0] used_wide;
+  wire    [            LEVEL_W-1:0] mark_wide;
 
   // Output slice input
   reg     [            RECORDS-1:0] read_mask;
@@ -140,12 +146,12 @@ module amv_l1_cache #(
   assign group_eor = group_data[AMV_CONTRIB_EOR_BIT];
   assign group_token_row = group_data[AMV_CONTRIB_ROW_LSB+:AMV_PANEL_Y_W];
   assign used_wide = {{(LEVEL_W - ENTRY_W - 1) {1'b0}}, used};
-  assign held = used_wide + {{(LEVEL_W - PEND_W) {1'b0}}, pend_count};
-  assign free_count = ENTRY_COUNT - held;
   assign fits = group_miss_count <= free_count;
   assign out_room = slice_ready;
+  assign mark_wide = {{(LEVEL_W - PEND_W) {1'b0}}, mark_count};
   assign pend_read = pend_valid & out_room;
-  assign mark_open = ~pend_valid | out_room;
+  assign pend_load = ~pend_valid | out_room;
+  assign mark_open = ~evict_valid | pend_load;
 
   assign group_merge = group_valid & ~group_eor & ~group_stale & fits;
   assign token_go = group_valid & group_eor & mark_open & (used_wide < RECORD_COUNT);
@@ -167,23 +173,18 @@ module amv_l1_cache #(
     end
   end
 
-  // Find the entries that leave in this cycle
+  // An entry evicted in this cycle stays in the compare, since a hit on it merges before it is
+  // read. Behind a token every entry belongs to the previous row segment, so none is compared.
+  // Entries that will be full after this cycle's merge are left out as well.
   always @(*) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      entry_leave[entry] = ({1'b0, entry[ENTRY_W-1:0] - head} < {{(ENTRY_W + 1 - PEND_W) {1'b0}}, mark_count});
-    end
-  end
-
-  // Keep entries that will be full after this cycle's merge out of the compare
-  always @(*) begin
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      entry_live[entry] = entry_valid[entry] & ~entry_leave[entry] &
+      entry_live[entry] = entry_valid[entry] & ~(group_valid & group_eor) &
           ((entry_count[entry] < COUNT_LAST) |
            ((entry_count[entry] == COUNT_LAST) & ~(group_merge & group_entry_hit[entry])));
     end
   end
 
-  // Compare a waiting group again, since entries it hit may have left
+  // Compare a waiting group again, since entries that it hit may have been evicted
   assign compare_mask = group_stale ? group_mask : next_mask;
   assign compare_data = group_stale ? group_data : next_data;
 
@@ -297,12 +298,20 @@ module amv_l1_cache #(
       head <= {ENTRY_W{1'b0}};
       tail <= {ENTRY_W{1'b0}};
       used <= {(ENTRY_W + 1) {1'b0}};
+      free_count <= ENTRY_COUNT;
+      evict_valid <= 1'b0;
+      evict_count <= {PEND_W{1'b0}};
+      evict_token <= 1'b0;
       pend_valid <= 1'b0;
       pend_count <= {PEND_W{1'b0}};
       pend_token <= 1'b0;
       frame_tag <= 1'b0;
     end else begin
-      entry_valid <= entry_valid & ~entry_leave;
+      for (record = 0; record < RECORDS; record = record + 1) begin
+        if (record[PEND_W-1:0] < mark_count) begin
+          entry_valid[head+record[ENTRY_W-1:0]] <= 1'b0;
+        end
+      end
       if (group_merge) begin
         for (lane = 0; lane < LANES; lane = lane + 1) begin
           if (group_miss[lane]) begin
@@ -311,13 +320,21 @@ module amv_l1_cache #(
         end
         tail <= tail + group_miss_count[ENTRY_W-1:0];
       end
-      head <= head + {{(ENTRY_W - PEND_W) {1'b0}}, mark_count};
-      used <= used - {{(ENTRY_W + 1 - PEND_W) {1'b0}}, mark_count} +
+      head <= head + mark_wide[ENTRY_W-1:0];
+      used <= used - mark_wide[ENTRY_W:0] +
           (group_merge ? group_miss_count[ENTRY_W:0] : {(ENTRY_W + 1) {1'b0}});
+      free_count <= free_count -
+          (group_merge ? group_miss_count : {LEVEL_W{1'b0}}) +
+          (pend_read ? {{(LEVEL_W - PEND_W) {1'b0}}, pend_count} : {LEVEL_W{1'b0}});
       if (mark_open) begin
-        pend_valid <= (mark_count != {PEND_W{1'b0}}) | token_go;
-        pend_count <= mark_count;
-        pend_token <= token_go;
+        evict_valid <= (mark_count != {PEND_W{1'b0}}) | token_go;
+        evict_count <= mark_count;
+        evict_token <= token_go;
+      end
+      if (pend_load) begin
+        pend_valid <= evict_valid;
+        pend_count <= evict_valid ? evict_count : {PEND_W{1'b0}};
+        pend_token <= evict_valid & evict_token;
       end
       if (token_go && group_token_row == AMV_TOKEN_FRAME_END[AMV_PANEL_Y_W-1:0]) begin
         frame_tag <= ~frame_tag;
@@ -327,9 +344,14 @@ module amv_l1_cache #(
 
   always @(posedge clk) begin
     if (mark_open) begin
-      pend_base <= head;
-      pend_row  <= group_token_row;
-      pend_tag  <= frame_tag;
+      evict_base <= head;
+      evict_row  <= group_token_row;
+      evict_tag  <= frame_tag;
+    end
+    if (pend_load) begin
+      pend_base <= evict_base;
+      pend_row  <= evict_row;
+      pend_tag  <= evict_tag;
     end
   end
 
@@ -396,6 +418,6 @@ module amv_l1_cache #(
       .out_data ({l1_out_mask, l1_out_data})
   );
 
-  assign l1_level = held[ENTRY_W:0];
+  assign l1_level = ENTRY_COUNT[ENTRY_W:0] - free_count[ENTRY_W:0];
 
 endmodule
