@@ -31,6 +31,8 @@ module amv_l1_cache #(
   localparam integer PEND_W = 3;
   localparam integer SLICE_IN_W = LANES + LANES * AMV_CONTRIB_W;
   localparam integer SLICE_OUT_W = RECORDS + AMV_L1_OUT_W;
+  localparam integer VALUE_LOW_W = 13;
+  localparam integer VALUE_HIGH_W = AMV_VALUE_W - VALUE_LOW_W;
   localparam integer BLOCK_LANES = 6;
   localparam integer BLOCKS = LANES / BLOCK_LANES;
   localparam [LEVEL_W-1:0] EVICT_LEVEL = ENTRIES[LEVEL_W-1:0] - RESERVE[LEVEL_W-1:0];
@@ -42,7 +44,9 @@ module amv_l1_cache #(
   reg     [            ENTRIES-1:0] entry_valid;
   reg     [             ADDR_W-1:0] entry_addr         [0:ENTRIES-1];
   reg     [       AMV_WEIGHT_W-1:0] entry_weight       [0:ENTRIES-1];
-  reg     [        AMV_VALUE_W-1:0] entry_value        [0:ENTRIES-1];
+  reg     [        VALUE_LOW_W-1:0] entry_value_low    [0:ENTRIES-1];
+  reg     [       VALUE_HIGH_W-1:0] entry_value_high   [0:ENTRIES-1];
+  reg     [            ENTRIES-1:0] entry_value_carry;
   reg     [            COUNT_W-1:0] entry_count        [0:ENTRIES-1];
   reg     [            ENTRY_W-1:0] head;
   reg     [            ENTRY_W-1:0] tail;
@@ -355,14 +359,19 @@ module amv_l1_cache #(
     end
   end
 
-  // Merge hits and fill misses
+  // Merge hits and fill misses. The value sum is kept as two halves and the carry between them,
+  // which is added one merge later or when the entry is read, so that no adder spans 26 bits.
   always @(posedge clk) begin
     if (group_merge) begin
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
         if (group_entry_hit[entry]) begin
           entry_weight[entry] <= entry_weight[entry] + group_entry_weight[entry];
-          entry_value[entry]  <= entry_value[entry] + group_entry_value[entry];
-          entry_count[entry]  <= entry_count[entry] + 1'b1;
+          {entry_value_carry[entry], entry_value_low[entry]} <=
+              {1'b0, entry_value_low[entry]} + {1'b0, group_entry_value[entry][VALUE_LOW_W-1:0]};
+          entry_value_high[entry] <= entry_value_high[entry] +
+              group_entry_value[entry][AMV_VALUE_W-1:VALUE_LOW_W] +
+              {{(VALUE_HIGH_W - 1) {1'b0}}, entry_value_carry[entry]};
+          entry_count[entry] <= entry_count[entry] + 1'b1;
         end
       end
       for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -370,8 +379,11 @@ module amv_l1_cache #(
           entry_addr[group_slot[lane]] <= group_data[lane*AMV_CONTRIB_W+:ADDR_W];
           entry_weight[group_slot[lane]] <=
               group_data[lane*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:AMV_WEIGHT_W];
-          entry_value[group_slot[lane]] <=
-              group_data[lane*AMV_CONTRIB_W+AMV_CONTRIB_VALUE_LSB+:AMV_VALUE_W];
+          entry_value_low[group_slot[lane]] <=
+              group_data[lane*AMV_CONTRIB_W+AMV_CONTRIB_VALUE_LSB+:VALUE_LOW_W];
+          entry_value_high[group_slot[lane]] <=
+              group_data[lane*AMV_CONTRIB_W+AMV_CONTRIB_VALUE_LSB+VALUE_LOW_W+:VALUE_HIGH_W];
+          entry_value_carry[group_slot[lane]] <= 1'b0;
           entry_count[group_slot[lane]] <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
         end
       end
@@ -388,7 +400,12 @@ module amv_l1_cache #(
       if (record[PEND_W-1:0] < pend_count) begin
         read_mask[record] = 1'b1;
         read_data[record*AMV_ACC_REC_W+:AMV_ACC_REC_W] = {
-          pend_tag, 1'b0, entry_value[read_index], entry_weight[read_index], entry_addr[read_index]
+          pend_tag,
+          1'b0,
+          entry_value_high[read_index] + {{(VALUE_HIGH_W - 1) {1'b0}}, entry_value_carry[read_index]},
+          entry_value_low[read_index],
+          entry_weight[read_index],
+          entry_addr[read_index]
         };
       end else if (pend_token && record[PEND_W-1:0] == pend_count) begin
         read_mask[record] = 1'b1;

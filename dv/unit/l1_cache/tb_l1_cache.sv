@@ -80,6 +80,8 @@ module tb_l1_cache;
   int full_entry_cycles;
   int frame_ends_out;
   int level_peak;
+  int release_cycle;
+  bit first_group_pending;
 
   // Watchdog
   always @(posedge clk) begin
@@ -102,6 +104,13 @@ module tb_l1_cache;
   function automatic void take_group(logic [LANES-1:0] mask, logic [LANES*CONTRIB_W-1:0] data);
     logic [25:0] seen[$];
     groups_in++;
+    if (first_group_pending) begin
+      first_group_pending = 1'b0;
+      if (cycle - release_cycle > 2) begin
+        report_error($sformatf(
+                     "first group after reset taken %0d cycles late", cycle - release_cycle));
+      end
+    end
     if (data[68]) begin
       token_rows.push_back(int'(data[25:14]));
       tokens_in++;
@@ -352,6 +361,7 @@ module tb_l1_cache;
     send_mask.delete();
     send_data.delete();
     rst_n <= 1'b1;
+    release_cycle = cycle;
     in_sums.delete();
     out_sums.delete();
     token_rows.delete();
@@ -439,6 +449,7 @@ module tb_l1_cache;
     reset_block();
 
     // Offer a group in the first cycle after the reset, then run on to the end of the frame
+    first_group_pending = 1'b1;
     queue_random(3000);
     @(posedge clk);
     stall_percent = 10;
@@ -466,7 +477,7 @@ module tb_l1_cache;
     $display("l1_cache: %0d cycles with a full entry, peak level %0d", full_entry_cycles,
              level_peak);
     if (output_groups[4] == 0 || tokens_sharing == 0 || tokens_at_full == 0 || full_entry_cycles == 0 ||
-        frame_ends_out < 2) begin
+        frame_ends_out < 2 || first_group_pending) begin
       report_error("traffic missed a case");
     end
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
