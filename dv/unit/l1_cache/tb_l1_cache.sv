@@ -78,6 +78,7 @@ module tb_l1_cache;
   int tokens_sharing;
   int tokens_at_full;
   int full_entry_cycles;
+  int recompares;
   int frame_ends_out;
   int level_peak;
   int release_cycle;
@@ -269,6 +270,7 @@ module tb_l1_cache;
         end
       end
       if (int'(level) > level_peak) level_peak = int'(level);
+      if (dut.group_stale) recompares++;
     end
   end
 
@@ -474,10 +476,10 @@ module tb_l1_cache;
              output_groups[2], output_groups[3], output_groups[4]);
     $display("l1_cache: %0d tokens shared a group with records, %0d met %0d or more entries held",
              tokens_sharing, tokens_at_full, ENTRIES - RESERVE);
-    $display("l1_cache: %0d cycles with a full entry, peak level %0d", full_entry_cycles,
-             level_peak);
+    $display("l1_cache: %0d cycles with a full entry, %0d groups compared again, peak level %0d",
+             full_entry_cycles, recompares, level_peak);
     if (output_groups[4] == 0 || tokens_sharing == 0 || tokens_at_full == 0 || full_entry_cycles == 0 ||
-        frame_ends_out < 2 || first_group_pending) begin
+        frame_ends_out < 2 || first_group_pending || recompares == 0) begin
       report_error("traffic missed a case");
     end
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
