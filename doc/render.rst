@@ -182,24 +182,120 @@ at frame start.
 L1 cache
 --------
 
-Each unit's cache holds 32 entries. An entry holds a subpixel (row and column),
-its weight and value sums and the number of contributions merged into it (1 to
-8). Entries are kept in allocation order, and eviction always takes the oldest.
-The cache never holds two entries for one subpixel.
+Each unit's cache (``amv_l1_cache``) merges the contributions of nearby splats
+that fall on the same subpixel, so that fewer records reach the window. It
+holds 64 entries in a ring in allocation order, from the oldest (the head) to
+the newest (the tail). An entry holds a subpixel (row and column), its weight
+and value sums and the number of contributions merged into it (1 to 8). An
+entry with 8 contributions is full. It takes no further contribution and
+waits for its turn to leave, and a later contribution to its subpixel takes a
+new entry. The cache never holds two entries that are not full for one
+subpixel. Eight contributions of at most 8191 keep the weight sum within 16
+bits and the value sum within 26.
 
-Groups are taken whole. A lane hits when an entry holds its subpixel. The
-group is accepted when the misses fit into the free entries and no lane hits
-an entry that already holds 8 contributions. Then every hit adds its weight
-and value to the entry and counts one more contribution, and the misses take
-new entries in lane order, lowest lane first. When the group is not accepted,
-the oldest entry is evicted, and the test is made again on the next cycle.
-At most one entry is evicted a cycle. Eight contributions of at most 8191 keep
-the weight sum within 16 bits and the value sum within 26.
+Groups pass through a compare stage and a merge stage, one group a cycle. The
+compare stage matches every lane against the entries in the ring that are not
+full, and against the new entries of the group in the merge stage. While the
+merge stage holds a token, every entry belongs to the row segment before it,
+so no entry is matched. A lane hits when one of them holds its subpixel, and misses
+otherwise. In the merge stage a group is accepted when its misses fit into
+the free entries, which are those neither held in the ring nor waiting to be
+read out. Every hit then adds its weight and value to its entry and counts
+one more contribution, and the misses take new entries at the tail in lane
+order, lowest lane first. A group that does not fit waits and is compared
+again in the next cycle, because entries that it hit may have left.
 
-A token group evicts every entry, oldest first, and then leaves the cache as
-a token record (end-of-row bit set, the token's row, weight and value zero). A
-cache does not evict for any other reason, so its output follows from its
-input alone. The cache emits one record a cycle.
+Eviction
+~~~~~~~~
+
+Entries leave from the head, oldest first, up to four a cycle. Evicted
+entries leave the ring at once and pass as one group through an evict stage
+and a read stage, one cycle each, into the output buffer (two groups of four
+records). They stay in their places until the read stage reads them. A group
+compared in the cycle of an eviction can therefore still hit an evicted
+entry, and its merge reaches the entry before the entry is read. In each
+cycle the cache evicts n entries, where h is the number held in the ring:
+
+=================================================  ======================
+Condition, first that applies                      n
+=================================================  ======================
+The evict stage holds a group that cannot move     0
+on to the read stage
+The merge stage holds a token, or a group that     min(4, h)
+does not fit (not in the cycle it is compared
+again)
+h > 40, so fewer than 24 entries would be free     min(4, h - 40)
+for the next group
+Otherwise                                          0
+=================================================  ======================
+
+Eviction ahead of need keeps room for a whole group of 24 misses, so that in
+steady state a group is accepted every cycle while old entries leave. A token
+waits in the merge stage until at most three entries are held. It then leaves
+with them as the last record of their output group, so every record of a row
+segment is ahead of its token. A token record has the end-of-row bit set, the
+token's row, and zero in the column, weight and value fields. The cache does
+not evict for any other reason.
+
+The output follows from the input and from the cycles in which
+``l1_out_ready`` was low, not from the input alone. The window's sums do not
+depend on the order of records, so only the rules above and the place of
+tokens are guaranteed.
+
+Ports and parameters
+~~~~~~~~~~~~~~~~~~~~
+
+================  =====  =====  ==============================================
+Port              Dir    Width  Description
+================  =====  =====  ==============================================
+``clk``           in     1      Core clock
+``rst_n``         in     1      Reset, asynchronous assertion
+``l1_in_valid``   in     1      Group from the EWA unit
+``l1_in_ready``   out    1      Group taken, low during reset
+``l1_in_mask``    in     24     Lanes in use
+``l1_in_data``    in     1656   One ``AMV_CONTRIB`` record a lane
+``l1_out_valid``  out    1      Output group valid
+``l1_out_ready``  in     1      Output group taken
+``l1_out_mask``   out    4      Records present, a prefix
+``l1_out_data``   out    280    Four accumulation records, record 0 oldest
+``l1_level``      out    7      Entries held, including evicted entries not
+                                yet read out
+================  =====  =====  ==============================================
+
+=============  =======  ======================================================
+Parameter      Default  Meaning
+=============  =======  ======================================================
+``ENTRIES``    64       Entries, a power of two
+``ENTRY_W``    6        log2 of ``ENTRIES``
+``RESERVE``    24       Free entries that eviction keeps for the next group
+``MERGE_MAX``  8        Contributions that make an entry full
+=============  =======  ======================================================
+
+The formal harness reduces ``ENTRIES``, ``RESERVE`` and ``MERGE_MAX``. The
+product uses the defaults, since 8 contributions is the limit of the record's
+weight field.
+
+Rate
+~~~~
+
+``make unit-l1_cache`` sends a stream built by the render model for unit 0 at
+full size (two source row pairs of views 0, 4 and 8, 3840x2160 panel, N = 9,
+``SIGMA2_DISP`` 351) through the cache with an always-ready sink.
+
+=========================  ==============
+Figure                     Measured
+=========================  ==============
+Splats                     11,520
+Contributions a splat      12.9
+Groups a splat             1.0
+Records a splat            4.62
+Groups a cycle             0.861
+=========================  ==============
+
+Each subpixel of a row pair leaves exactly once, which is the least possible
+because a token flushes the cache. The output's four records a cycle then
+limit the unit to about 0.86 splats a cycle, against the 0.62 that full rate
+needs.
 
 Accumulation records
 ~~~~~~~~~~~~~~~~~~~~

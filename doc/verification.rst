@@ -75,8 +75,8 @@ Test                     Covers
 ``frame_writer``         Frame writer bursts once all beats are buffered
 ``grid_sample``          Grid sampler against the saliency model, clamped edges,
                          a reset in mid-frame
-``l1_cache``             L1 cache against a scoreboard, merges, evictions and
-                         tokens
+``l1_cache``             L1 cache against per-subpixel sums between tokens,
+                         full-size rate, backpressure, a reset in mid-traffic
 ``ldlt_engine``          LDLT engine at bands 3, 19, 40 and 109, gaps,
                          backpressure, a reset and a pivot failure
 ``matcher``              Hamming matcher against the analysis model
@@ -171,25 +171,33 @@ PASS or FAIL per task. A failed or unfinished proof fails the run.
 L1 cache
 ~~~~~~~~
 
-The harness runs the cache at 4 entries, with three lanes of each group in use
-over four subpixels and 4-bit weights and values. A reference cache in the
-harness applies the specification to every group that the cache takes and to
-every eviction.
+The harness runs the cache at 8 entries with ``RESERVE`` 3 and ``MERGE_MAX``
+2, so that eviction ahead of need and full entries are reached within the
+depth. Three lanes of each group are used, over four subpixels with 4-bit
+weights and values, and token row 3 stands for the frame end. The harness
+checks the output against the specification, not against a model of the
+eviction rules. It keeps the weight and value still owed to every subpixel,
+for the row segment at the output and the one behind it, and it assumes that
+a token is offered only when no other token is inside the cache.
 
-===================  ==========================================================
-Property             Meaning
-===================  ==========================================================
-``p_unique``         No two valid entries hold one subpixel
-``p_out_record``     Every output record is the reference's oldest entry, with
-                     its weight and value sums, or the token with its row.
-                     Together with ``p_out_expected`` this gives the order of
-                     results and that no weight is lost or duplicated.
-``p_accept_legal``   A group is taken only when its misses fit and no hit entry
-                     is full, and a token only when the cache is empty
-``p_evict_legal``    An entry is evicted only for a token or a group that does
-                     not fit
-``p_level``          The level output matches the reference
-===================  ==========================================================
+=====================  ========================================================
+Property               Meaning
+=====================  ========================================================
+``p_unique``           No two valid entries that are not full hold one subpixel
+``p_merge_limit``      Every valid entry holds 1 to ``MERGE_MAX`` contributions
+``p_prefix``           The output mask is a prefix
+``p_token_last``       A token is the last record of its output group
+``p_tag``              Every record carries the number of frame-end tokens
+                       already out, modulo 2
+``p_address``          Every record is for a subpixel that was sent
+``p_sums``             No output group gives a subpixel more weight than it is
+                       owed, and a token leaves only when the records of its
+                       group pay every subpixel's weight and value in full
+``p_token_row``        A token leaves with the row it came in with
+=====================  ========================================================
+
+The first two properties are the ``unique`` task and the others the ``model``
+task.
 
 Window
 ~~~~~~
@@ -304,8 +312,8 @@ two-core machine. A bounded proof states its depth in clock cycles from reset
 =====================  ============  ===========  ==============================
 Property file          Task          Proof        Result
 =====================  ============  ===========  ==============================
-``amv_l1_cache``       unique        BMC 10       pass, 36 s
-``amv_l1_cache``       model         BMC 10       pass, 207 s
+``amv_l1_cache``       unique        BMC 12       pass, 256 s
+``amv_l1_cache``       model         BMC 10       pass, 284 s
 ``amv_window_bank``    bounded       BMC 16       pass, 214 s
 ``amv_window``         ownership     PDR          undecided
 ``amv_window``         conservation  PDR          undecided
@@ -327,8 +335,12 @@ dropped. The FIFO now resets both sides from the combined, synchronized reset.
 On the new design the prove task had proved three of its five properties with
 no counterexample when its run was stopped, so it counts as undecided.
 
-Full proofs of the L1 cache (both tasks) and of the guard (both tasks) did not
-finish within 30 minutes, so they run bounded. The window proofs need more than
+Full proofs of the guard (both tasks) did not finish within 30 minutes, so
+they run bounded. The L1 cache proofs are bounded as well, and a full proof of the
+cache was not tried. A token taken at the input in cycle 2 after reset
+leaves the output in cycle 7 at the earliest, behind the records of a group
+taken in cycle 1, so the model task at depth 10 covers the first row segment
+and the start of the second. The window proofs need more than
 the 144 cycles of the clearing sweep after reset before the first contribution
 is taken, which rules out a bounded proof, and neither PDR nor k-induction
 finished within 30 minutes. The window properties are therefore checked in
@@ -502,16 +514,13 @@ removed the line of M27, so the row left the table and M31 was drawn from the
 window's lines in its place. The same frame kills M31 (late count decremented)
 and the fault of M27 on the rewritten line.
 
+M26 (the L1 cache's head pointer reset to all ones) was waived while the
+cache addressed its entries only relative to the head, so that the fault
+rotated the entries and changed no output. The rebuilt cache keeps its own
+tail pointer, so with the fault its first eviction reads an entry that was
+never written, and ``unit-l1_cache`` kills it.
+
 Waivers
 ~~~~~~~
 
-=====  ==================================================================
-Row    Reason
-=====  ==================================================================
-M26    The L1 cache addresses its entries only relative to the head
-       pointer, so a head that resets to all ones holds entry i of the
-       original in entry i - 1 and no output changes. A miter that asserts
-       this rotation did not finish. SMT k-induction ran for 15 to 30
-       minutes without an answer at 32 and at 8 entries, and the
-       bit-level model of the full-size miter has about 4.5 million gates.
-=====  ==================================================================
+No row is waived.
