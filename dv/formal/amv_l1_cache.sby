@@ -4,7 +4,8 @@ model
 
 [options]
 mode bmc
-depth 10
+unique: depth 12
+model: depth 10
 
 [engines]
 abc bmc3
