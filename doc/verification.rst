@@ -336,15 +336,16 @@ On the new design the prove task had proved three of its five properties with
 no counterexample when its run was stopped, so it counts as undecided.
 
 Full proofs of the guard (both tasks) did not finish within 30 minutes, so
-they run bounded. The L1 cache proofs are bounded as well, and a full proof of the
-cache was not tried. A token taken at the input in cycle 2 after reset
-leaves the output in cycle 7 at the earliest, behind the records of a group
-taken in cycle 1, so the model task at depth 10 covers the first row segment
-and the start of the second. With a planted fault that let the group behind
-a token hit the entries flushed with it, the model task failed at cycle 9.
+they run bounded. The L1 cache proofs are bounded as well, and a full proof of
+the cache was not tried. A record passes six registers from the input to the
+output (input buffer, merge stage, entry, evict and read stages, output
+buffer), so the model task at depth 10 sees only a few row segments leave.
+With a planted fault that let the group behind a token hit the entries
+flushed with it, the model task failed at cycle 9.
 
-The window proofs need more than the 144 cycles of the clearing sweep after reset before the first contribution
-is taken, which rules out a bounded proof, and neither PDR nor k-induction
+The window proofs need more than the 144 cycles of the clearing sweep after
+reset before the first contribution is taken, which rules out a bounded
+proof, and neither PDR nor k-induction
 finished within 30 minutes. The window properties are therefore checked in
 simulation only for now, by ``amv_window_checker`` and
 ``amv_window_bank_checker``.
