@@ -337,9 +337,10 @@ no counterexample when its run was stopped, so it counts as undecided.
 
 Full proofs of the guard (both tasks) did not finish within 30 minutes, so
 they run bounded. The L1 cache proofs are bounded as well, and a full proof of
-the cache was not tried. A record passes six registers from the input to the
-output (input buffer, merge stage, entry, evict and read stages, output
-buffer), so the model task at depth 10 sees only a few row segments leave.
+the cache was not tried. A contribution takes at least six cycles from the
+input to the output (input buffer, merge stage, entry, evict and read stages,
+output buffer), so the model task at depth 10 sees only a few row segments
+leave.
 With a planted fault that let the group behind a token hit the entries
 flushed with it, the model task failed at cycle 9.
 
