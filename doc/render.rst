@@ -195,10 +195,10 @@ bits and the value sum within 26.
 
 Groups pass through a compare stage and a merge stage, one group a cycle. The
 compare stage matches every lane against the entries in the ring that are not
-full, and against the new entries of the group in the merge stage. While the
+full, and against the new entries of the group in the merge stage. A lane
+hits when one of them holds its subpixel, and misses otherwise. While the
 merge stage holds a token, every entry belongs to the row segment before it,
-so no entry is matched. A lane hits when one of them holds its subpixel, and misses
-otherwise. In the merge stage a group is accepted when its misses fit into
+so no entry is matched. In the merge stage a group is accepted when its misses fit into
 the free entries, which are those neither held in the ring nor waiting to be
 read out. Every hit then adds its weight and value to its entry and counts
 one more contribution, and the misses take new entries at the tail in lane
@@ -234,8 +234,9 @@ steady state a group is accepted every cycle while old entries leave. A token
 waits in the merge stage until at most three entries are held. It then leaves
 with them as the last record of their output group, so every record of a row
 segment is ahead of its token. A token record has the end-of-row bit set, the
-token's row, and zero in the column, weight and value fields. The cache does
-not evict for any other reason.
+token's row, and zero in the column, weight and value fields. A frame-end
+token carries the frame tag of the frame that it ends, like the records ahead
+of it. The cache does not evict for any other reason.
 
 The output follows from the input and from the cycles in which
 ``l1_out_ready`` was low, not from the input alone. The window's sums do not
