@@ -28,5 +28,6 @@ bind amv_render_stage amv_render_stage_checker u_render_stage_checker (
     .pixel_record  ({pixel_eol, pixel_sof, pixel_data}),
     .merged_valid  (merged_valid),
     .merged_ready  (merged_ready),
+    .merged_mask   (merged_mask),
     .merged_data   (merged_data)
 );

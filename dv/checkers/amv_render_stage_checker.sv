@@ -27,7 +27,8 @@ module amv_render_stage_checker (
     input logic [ 33:0] pixel_record,
     input logic [  3:0] merged_valid,
     input logic [  3:0] merged_ready,
-    input logic [275:0] merged_data
+    input logic [ 15:0] merged_mask,
+    input logic [1119:0] merged_data
 );
 
   // Every splat weight is accounted for once at the frame end
@@ -105,13 +106,13 @@ module amv_render_stage_checker (
 
   for (genvar unit = 0; unit < 4; unit++) begin : g_merged
     amv_valid_ready_checker #(
-        .WIDTH(69)
+        .WIDTH(4 + 280)
     ) u_merged (
         .clk  (clk),
         .rst_n(rst_n),
         .valid(merged_valid[unit]),
         .ready(merged_ready[unit]),
-        .data (merged_data[69*unit+:69])
+        .data ({merged_mask[4*unit+:4], merged_data[280*unit+:280]})
     );
   end
 

@@ -51,13 +51,13 @@ module amv_render_stage (
   `include "amv_render.vh"
 
   parameter integer PANEL_W_MAX = AMV_PANEL_W_MAX;
-  parameter integer WINDOW_ADDR_W = 16;
+  parameter integer WINDOW_ADDR_W = 15;
 
   localparam integer UNITS = AMV_RENDER_UNITS;
   localparam integer SUM_W = AMV_SUM_COUNTER_W;
   localparam integer HALF_W = SUM_W / 2;
   localparam integer COUNT_W = 32;
-  localparam integer STEP_W = 3;
+  localparam integer STEP_W = 6;
   localparam integer GROUP_W = AMV_GROUP_DATA_W;
   localparam integer LANES = AMV_GROUP_LANES;
 
@@ -175,7 +175,8 @@ module amv_render_stage (
   // Merged contributions
   wire [UNITS-1:0] merged_valid;
   wire [UNITS-1:0] merged_ready;
-  wire [UNITS*AMV_CONTRIB_W-1:0] merged_data;
+  wire [UNITS*AMV_L1_OUT_RECORDS-1:0] merged_mask;
+  wire [UNITS*AMV_L1_OUT_W-1:0] merged_data;
 
   // Window toward the normalizer
   wire [AMV_PANEL_Y_W-1:0] win_retire_row;
@@ -365,7 +366,8 @@ module amv_render_stage (
           .l1_in_data  (group_data[index*GROUP_W+:GROUP_W]),
           .l1_out_valid(merged_valid[index]),
           .l1_out_ready(merged_ready[index]),
-          .l1_out_data (merged_data[index*AMV_CONTRIB_W+:AMV_CONTRIB_W]),
+          .l1_out_mask (merged_mask[index*AMV_L1_OUT_RECORDS+:AMV_L1_OUT_RECORDS]),
+          .l1_out_data (merged_data[index*AMV_L1_OUT_W+:AMV_L1_OUT_W]),
           .l1_level    ()
       );
     end
@@ -386,10 +388,12 @@ module amv_render_stage (
       .win_retire_grant(1'b0),
       .win_discard     (1'b0),
       .win_discard_done(),
+      .win_out_wait    (),
       .win_frame_done  (win_frame_done),
       .win_retire_row  (win_retire_row),
       .win_in_valid    (merged_valid),
       .win_in_ready    (merged_ready),
+      .win_in_mask     (merged_mask),
       .win_in_data     (merged_data),
       .win_out_valid   (retired_valid),
       .win_out_ready   (retired_ready),
@@ -472,8 +476,8 @@ module amv_render_stage (
     end
   end
 
-  // Pass drop counts on one at a time. The window adds at most four a cycle, so the low three bits
-  // of its count give the step exactly.
+  // Pass drop counts on one at a time. The window adds at most one a bank in a cycle, 32 in all,
+  // so the low six bits of its count give the step exactly.
   assign late_step = win_count_late[STEP_W-1:0] - late_seen;
   assign early_step = win_count_early[STEP_W-1:0] - early_seen;
   assign rs_cnt_late_inc = |late_pending;

@@ -132,7 +132,7 @@ module tb_render_stage;
 
   amv_render_stage #(
       .PANEL_W_MAX  (PANEL_W),
-      .WINDOW_ADDR_W(13)
+      .WINDOW_ADDR_W(12)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
