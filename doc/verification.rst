@@ -340,9 +340,9 @@ they run bounded. The L1 cache proofs are bounded as well, and a full proof of
 the cache was not tried. A contribution takes at least six cycles from the
 input to the output (input buffer, merge stage, entry, evict and read stages,
 output buffer), so the model task at depth 10 sees only a few row segments
-leave.
-With a planted fault that let the group behind a token hit the entries
-flushed with it, the model task failed at cycle 9.
+leave. A run of the model task to depth 12 had not finished cycle 10 after
+30 minutes and was stopped. With a planted fault that let the group behind a
+token hit the entries flushed with it, the model task failed at cycle 9.
 
 The window proofs need more than the 144 cycles of the clearing sweep after
 reset before the first contribution is taken, which rules out a bounded
