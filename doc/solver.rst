@@ -13,8 +13,10 @@ Operators
 ==================  =======  ===================================================
 Module              Latency  Structure
 ==================  =======  ===================================================
-amv_mul_24x24       3        Four 12x12 partial products, halves summed apart,
-                             carries of the lower half added last
+amv_mul_24x24       3        Nine 8x8 partial products, halves summed apart,
+                             carries of the lower half added last. With
+                             ``COPY_INPUTS`` set, a first stage of operand copies
+                             (one pair for each partial product) makes it 4.
 amv_fp_mul          4        amv_mul_24x24, then amv_fp_prod_pack
 amv_fp_pack         3        Magnitude, leading zero bytes, leading zero bits
                              and pack (parameters IN_W and FRAC)
@@ -41,7 +43,9 @@ Scalar product
 Each lane multiplies its operands exactly, aligns the 48-bit product to the
 accumulator (LSB 2^-48) with one right shift, truncates the magnitude and then
 applies the sign as a one's complement plus a carry into the lowest segment.
-The addend is one more leaf. The leaves enter a binary tree of
+The lane registers its significands only inside the multiplier, where every
+partial product has its own copy (``COPY_INPUTS``), so that no operand bit drives
+the recoding of several products. The addend is one more leaf. The leaves enter a binary tree of
 partial-carry-save adders with 8-bit segments, each of which keeps a two-bit
 carry for the segment above, and the tree is registered after every second
 level. Two stages then resolve the saved carries with a carry prefix over the

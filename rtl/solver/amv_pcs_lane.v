@@ -25,41 +25,44 @@ module amv_pcs_lane #(
   localparam integer SHIFT_W = 8;
   localparam integer SHIFT_BASE = WIDE_W - 2;
 
-  reg  [        31:0] a_s0;
-  reg  [        31:0] b_s0;
-  reg                 negate_s0;
-  reg  [EXP_SUM_W-1:0] exp_sum_s1;
-  reg  [EXP_SUM_W-1:0] exp_sum_s2;
-  reg  [EXP_SUM_W-1:0] exp_sum_s3;
-  reg  [         2:1] pipe_sign;
-  reg  [         2:1] pipe_zero;
-  reg  [         2:1] pipe_term_sign;
-  reg                 sign_s3;
-  reg                 zero_s3;
-  reg                 term_sign_s3;
+  reg  [31:AMV_FP_MAN_W] a_s0;
+  reg  [31:AMV_FP_MAN_W] b_s0;
+  reg                    negate_s0;
+  reg  [  EXP_SUM_W-1:0] exp_sum_s1;
+  reg  [  EXP_SUM_W-1:0] exp_sum_s2;
+  reg  [  EXP_SUM_W-1:0] exp_sum_s3;
+  reg  [            2:1] pipe_sign;
+  reg  [            2:1] pipe_zero;
+  reg  [            2:1] pipe_term_sign;
+  reg                    sign_s3;
+  reg                    zero_s3;
+  reg                    term_sign_s3;
 
-  wire [ PRODUCT_W-1:0] product_s3;
-  wire [   SHIFT_W-1:0] shift_right;
-  wire [    WIDE_W-1:0] aligned;
-  wire [     MAG_W-1:0] magnitude;
-  wire [    TREE_W-1:0] magnitude_ext;
-  wire                  term_overflow;
-  wire                  term_active;
-  wire [          31:0] product_word;
-  wire                  product_overflow;
-  wire                  unused_aligned_high;
+  wire [  PRODUCT_W-1:0] product_s3;
+  wire [    SHIFT_W-1:0] shift_right;
+  wire [     WIDE_W-1:0] aligned;
+  wire [      MAG_W-1:0] magnitude;
+  wire [     TREE_W-1:0] magnitude_ext;
+  wire                   term_overflow;
+  wire                   term_active;
+  wire [           31:0] product_word;
+  wire                   product_overflow;
+  wire                   unused_aligned_high;
 
-  // Register the operands
+  // Register the sign, zero and exponent fields
   always @(posedge clk) begin
-    a_s0 <= in_a;
-    b_s0 <= in_b;
+    a_s0 <= in_a[31:AMV_FP_MAN_W];
+    b_s0 <= in_b[31:AMV_FP_MAN_W];
     negate_s0 <= in_negate;
   end
 
-  amv_mul_24x24 u_mul (
+  // The multiplier registers its own copies of the significands in step with a_s0 and b_s0
+  amv_mul_24x24 #(
+      .COPY_INPUTS(1)
+  ) u_mul (
       .clk    (clk),
-      .a      (a_s0[AMV_FP_MAN_W-1:0]),
-      .b      (b_s0[AMV_FP_MAN_W-1:0]),
+      .a      (in_a[AMV_FP_MAN_W-1:0]),
+      .b      (in_b[AMV_FP_MAN_W-1:0]),
       .product(product_s3)
   );
 
