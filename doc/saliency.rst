@@ -29,7 +29,8 @@ Module               Job
 ``amv_sobel``        3x3 Sobel magnitude on a luma row stream
 ``amv_box_filter``   9-tap separable box filter on an extended row stream (one a view)
 ``amv_grid_sample``  Bilinear sampling at the grid vertices (one a view)
-``amv_sal_mul``      Two-stage multiplier used by the modules above
+``amv_sal_mul``      Two-stage multiplier used by the modules above, with a
+                     carry select on the upper half of the final sum
 ===================  ==================================================================
 
 Frame inputs

@@ -8,11 +8,18 @@ module amv_fft_mul (
 );
 
   localparam integer LOW_W = 9;
+  localparam integer P_W = 40;
+  localparam integer UPPER_W = P_W - LOW_W;
+  localparam integer MID_W = UPPER_W / 2;
+  localparam integer TOP_W = UPPER_W - MID_W;
 
-  wire signed [ 9:0] b_low;
-  wire signed [ 8:0] b_high;
-  reg signed  [39:0] low_s1;
-  reg signed  [39:0] high_s1;
+  wire signed [        9:0] b_low;
+  wire signed [        8:0] b_high;
+  reg signed  [       39:0] low_s1;
+  reg signed  [UPPER_W-1:0] high_s1;
+  wire        [    MID_W:0] mid_sum;
+  wire        [  TOP_W-1:0] top_sum;
+  wire        [  TOP_W-1:0] top_sum_carry;
 
   // Split the twiddle so each stage holds half of the array
   assign b_low  = {1'b0, b[LOW_W-1:0]};
@@ -26,10 +33,15 @@ module amv_fft_mul (
     end
   end
 
-  // Add the shifted upper half
+  // Add the shifted upper half in two segments, the top one for both carries
+  // in, so that no carry runs across the whole product width in this stage
+  assign mid_sum = {1'b0, low_s1[LOW_W+:MID_W]} + {1'b0, high_s1[0+:MID_W]};
+  assign top_sum = low_s1[P_W-1-:TOP_W] + high_s1[UPPER_W-1-:TOP_W];
+  assign top_sum_carry = low_s1[P_W-1-:TOP_W] + high_s1[UPPER_W-1-:TOP_W] + 1'b1;
+
   always @(posedge clk) begin
     if (en) begin
-      product <= low_s1 + (high_s1 <<< LOW_W);
+      product <= {mid_sum[MID_W] ? top_sum_carry : top_sum, mid_sum[MID_W-1:0], low_s1[LOW_W-1:0]};
     end
   end
 
