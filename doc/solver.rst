@@ -13,7 +13,7 @@ Operators
 ==================  =======  ===================================================
 Module              Latency  Structure
 ==================  =======  ===================================================
-amv_mul_24x24       3        Nine 8x8 partial products, halves summed apart,
+amv_mul_24x24       3        Four 12x12 partial products, halves summed apart,
                              carries of the lower half added last. With
                              ``COPY_INPUTS`` set, a first stage of operand copies
                              (one pair for each partial product) makes it 4.
@@ -44,11 +44,11 @@ Each lane multiplies its operands exactly, aligns the 48-bit product to the
 accumulator (LSB 2^-48) with one right shift, truncates the magnitude and then
 applies the sign as a one's complement plus a carry into the lowest segment.
 The lane registers its significands only inside the multiplier, where every
-partial product has its own copy (``COPY_INPUTS``), so that no operand bit drives
-the recoding of several products. The addend is one more leaf. The leaves enter a binary tree of
-partial-carry-save adders with 8-bit segments, each of which keeps a two-bit
-carry for the segment above, and the tree is registered after every second
-level. Two stages then resolve the saved carries with a carry prefix over the
+partial product has its own copy (``COPY_INPUTS``), so that no operand bit
+drives the recoding of two products. The addend is one more leaf. The leaves
+enter a binary tree of partial-carry-save adders with 8-bit segments, each of
+which keeps a two-bit carry for the segment above, and the tree is registered
+after every second level. Two stages then resolve the saved carries with a carry prefix over the
 segments, and ``amv_fp_pack`` normalizes the 96-bit sum. The sum is exact, so
 the result does not depend on the lane order or the segmentation.
 
