@@ -249,11 +249,93 @@ change. The multipliers of
 ``amv_asm_core`` went from +37 ps to +3 ps when only its data queue changed,
 and the FFT twiddle multipliers of ``amv_qft_stripe`` had more than +28 ps in
 one run after the change and -25 ps in the next, so a module figure within
-that spread says little. The paths to look at next are the lane multipliers
-(``amv_mul_24x24``, first stage) and the second stage of ``amv_sal_mul``, which
-adds its two partial products over the whole product width in one cycle. The binner's
-figure comes from its configuration ports, which are static registers inside
-the build.
+that spread says little. The binner's figure comes from its configuration
+ports, which are static registers inside the build.
+
+Multiplier stages
+~~~~~~~~~~~~~~~~~
+
+After these fixes the latest paths of five modules lay in two multipliers:
+
+* In the lane multiplier (``amv_mul_24x24``, first stage) each operand
+  register bit drove the recoding of two 12x12 products, and its fan-out took
+  about 340 ps of the stage.
+* In ``amv_sal_mul`` and ``amv_fft_mul`` the second stage added the shifted
+  upper product with one carry across the product width, which synthesis built
+  as a chain of about 26 full adders.
+
+Both were restructured, with the same latency and bit-exact results:
+
+* The scalar-product lane passes its significands straight to
+  ``amv_mul_24x24`` with ``COPY_INPUTS`` set. The multiplier registers a
+  separate copy of the operand halves for each of its four products, in the
+  cycle in which the lane registers the exponents and signs.
+* ``amv_sal_mul`` and ``amv_fft_mul`` add the middle segment of the upper half,
+  form the top segment for a carry in of 0 and of 1, and let the middle carry
+  choose.
+
+The runs were made as above, at the slow corner on two threads, with
+``amv_pcs_dot`` again run from a copy of the script without the RAM wrapper
+step. The figures before the change are those of the previous table.
+
+====================  ==========  ==========  ==============================================
+Module                Before      After       Latest path after the change
+====================  ==========  ==========  ==============================================
+``amv_ldlt_engine``   +8 ps       +2 ps       Lane multiplier, first stage, from a copy
+``amv_pcs_dot``       -33 ps      +15 ps      Lane multiplier, first stage, from a copy
+``amv_back_sub``      -15 ps      -107 ps     Input port ``aborting`` to ``columns_left``
+                                              (lane multiplier +3 ps)
+``amv_saliency``      -1 ps       +22 ps      Phase normalization scaling multiplier, first
+                                              stage
+``amv_qft_stripe``    0 ps        -12 ps      FFT twiddle multiply, first stage
+====================  ==========  ==========  ==============================================
+
+None of the modules reaches +50 ps. Synthesis keeps no margin of its own. It
+builds each path only as fast as the period requires and spends the time left
+on area, so a module's worst slack tends to stay within a few tens of
+picoseconds of zero even where the RTL shortens its latest path. The lane
+multiplier alone (``amv_pcs_lane``) met the clock with 232 ps to spare after the
+change, but the same logic ended at +15 ps inside ``amv_pcs_dot``.
+
+To see what each form allows, the modules were also synthesized from a copy of
+the constraints with the clock uncertainty raised from 60 ps to 110 ps, which
+asks for 50 ps more on every path. The table gives the worst slack of these
+runs against the real constraints, that is their own figure plus 50 ps.
+
+====================  ==========  ==========  ==============================================
+Module                Before      After       Latest path after the change
+====================  ==========  ==========  ==============================================
+``amv_ldlt_engine``   +4 ps       +49 ps      Lane multiplier, first stage, from a copy
+``amv_pcs_dot``       +57 ps      +51 ps      Lane multiplier, first stage, from a copy
+``amv_back_sub``      -70 ps      +14 ps      Input port ``aborting`` to ``columns_left``
+                                              (lane multiplier +50 ps)
+``amv_saliency``      +34 ps      +56 ps      FFT twiddle multiply, first stage
+``amv_qft_stripe``    +5 ps       +19 ps      Squarer multiply, first stage
+====================  ==========  ==========  ==============================================
+
+Before the change, the lane multiplier was the latest path of all three solver
+modules in these runs, and in ``amv_back_sub`` it still missed the real clock
+by 70 ps. After the change the multiplier reaches about +50 ps in each of
+them when the constraints ask for it. The margin can therefore be
+had, but only by asking synthesis for it, for example with 50 ps more clock
+uncertainty or a path margin on the multiplier stages in
+``syn/constraints.sdc``. That is a change of the constraints for every module
+and was not made here.
+
+Two kinds of path stay short of +50 ps in those runs. The input ``aborting``
+of ``amv_back_sub`` reaches a 15-bit decrement of ``columns_left`` behind the
+667 ps port budget, so its figure depends on how late that signal is inside the
+build, which a module run does not show. In the
+stripe unit the first stages of the FFT twiddle multiply and of the squarers
+are the latest. Each twiddle table register drives two multipliers, and a
+register copy for each of them, as the phase normalization has for its
+reciprocal, is the next step there.
+
+The copies cost registers. ``amv_pcs_dot`` grew from 45,767 um2 and 51,391
+registers to 47,712 um2 and 56,613 registers, and ``amv_ldlt_engine`` from
+91,134 um2 to 93,633 um2. A form with nine 8x8 products and a copy for each
+reached +12 ps in ``amv_pcs_dot`` and +91 ps in ``amv_ldlt_engine``, but for
+53,432 um2 and 99,539 um2, and it was dropped.
 
 Area
 ----
@@ -272,6 +354,8 @@ Registers of one engine         490,628           75,633
 Macros of one engine            0                 128
 ==============================  ================  ================
 
-The lane banks alone shrink by about 362,000 um2, which is about 41% of the
+These figures were taken before the operand copies of the lane multipliers,
+which add 2,499 um2 to one engine (see *Multiplier stages*). The lane banks
+alone shrink by about 362,000 um2, which is about 41% of the
 inline build's last full-run area. The engine's record RAMs went from 963 um2
 to 186 um2 each, and ``amv_asm_feeder`` from 12,303 um2 to 8,049 um2.
