@@ -327,15 +327,21 @@ of ``amv_back_sub`` reaches a 15-bit decrement of ``columns_left`` behind the
 667 ps port budget, so its figure depends on how late that signal is inside the
 build, which a module run does not show. In the
 stripe unit the first stages of the FFT twiddle multiply and of the squarers
-are the latest. Each twiddle table register drives two multipliers, and a
-register copy for each of them, as the phase normalization has for its
-reciprocal, is the next step there.
+are the latest. A register copy of the twiddle for each multiplier was tried
+and was not kept, because the first stage of the twiddle multiply stayed the
+latest path, at -12 ps in the normal run and +9 ps when 50 ps more were asked
+for. That stage forms a 22 x 10 product in one cycle. A third stage in the
+twiddle multiply, which makes every FFT stage one cycle longer, is the next
+step there.
 
 The copies cost registers. ``amv_pcs_dot`` grew from 45,767 um2 and 51,391
 registers to 47,712 um2 and 56,613 registers, and ``amv_ldlt_engine`` from
 91,134 um2 to 93,633 um2. A form with nine 8x8 products and a copy for each
 reached +12 ps in ``amv_pcs_dot`` and +91 ps in ``amv_ldlt_engine``, but for
-53,432 um2 and 99,539 um2, and it was dropped.
+53,432 um2 and 99,539 um2, and it was dropped. Asked for 50 ps more, that form
+reached +54 ps in ``amv_ldlt_engine`` and +100 ps in ``amv_back_sub``, so it is
+the one to take if the lane multiplier must keep more margin than the copies
+give.
 
 Area
 ----
