@@ -293,9 +293,10 @@ Module                Before      After       Latest path after the change
 None of the modules reaches +50 ps. Synthesis keeps no margin of its own. It
 builds each path only as fast as the period requires and spends the time left
 on area, so a module's worst slack tends to stay within a few tens of
-picoseconds of zero even where the RTL shortens its latest path. The lane
-multiplier alone (``amv_pcs_lane``) met the clock with 232 ps to spare after the
-change, but the same logic ended at +15 ps inside ``amv_pcs_dot``.
+picoseconds of zero even where the RTL shortens its latest path. In a trial
+with nine 8x8 products, described below, the lane alone (``amv_pcs_lane``) met
+the clock with 232 ps to spare, but the same logic ended at +12 ps inside
+``amv_pcs_dot``.
 
 To see what each form allows, the modules were also synthesized from a copy of
 the constraints with the clock uncertainty raised from 60 ps to 110 ps, which
