@@ -42,7 +42,8 @@ From                   To                      Record           Contents
                                                                 RGB, view, end-of-row token, source view
 ``amv_ewa_unit``       ``amv_l1_cache``        ``AMV_CONTRIB``  Subpixel column, panel row, integer
                                                                 weight, weight times code, end-of-row
-``amv_l1_cache``       ``amv_window``          ``AMV_CONTRIB``  Merged contributions, end-of-row tokens
+``amv_l1_cache``       ``amv_window``          ``AMV_ACC_REC``  Up to four merged contributions or
+                                                                tokens a cycle, each with its frame tag
 ``amv_window``         ``amv_normalize``       sums             Weight and value sums of a retired row
 ``amv_normalize``      writer or panel FIFO    32-bit pixel     {2'b0, R, G, B}, start of frame, end of
                                                                 line
