@@ -112,3 +112,45 @@ plan as it stood and was fixed as shown.
      - Mixed register set
      - A write to any shadow register clears a pending commit.
      - Unit test ``ctrl_regs`` (the mixed-set case) and top-level test ``commit``.
+
+Review of the accumulation rate and the inline data path
+--------------------------------------------------------
+
+The render rate was raised to four L1 records a cycle into a 32-bank window,
+and the inline build's data path was laid down, so the changed plan was
+reviewed again in the same way. Five more cases failed, and each was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 30 30
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R11
+     - Retiring a row only when every unit has passed it makes late splats impossible, so zero late splats holds by construction. At a delay of 10 lines, rows of wide splats put unit 0 behind, and the output waits inside an active line, seen only as an underrun.
+     - Hidden missed target
+     - The retire rule is kept, the cycles in which a granted row waits for the render units are counted in ``CNT_OUT_WAIT``, and the inline target is zero late splats and zero waits with a sink paced at the panel rate.
+     - Unit test ``window`` compares the wait cycles with its own model in both retire modes. Top-level tests ``delay_min`` and ``delay_max`` read the late, early and wait counters with a panel-rate sink, and ``make inline-target`` does the same at 1080p geometry.
+   * - R12
+     - An early start of frame arrives while unit 0 is mid-row and its L1 still holds entries, which leave after the window clear and land in the next frame.
+     - Data corruption
+     - Each unit stops at a splat boundary, flushes its L1 behind a frame-end token, and the window clears its live rows only behind all four tokens. Records carry a frame tag, and a checker asserts that none reaches a bank after its frame's clear.
+     - Unit test ``window`` (early end with records in flight, then a full frame, weight sums per frame) with the frame-tag assertion in ``amv_window_checker``, unit test ``l1_cache`` (tag toggling at frame-end tokens) and top-level test ``early_sof``.
+   * - R13
+     - Half-resolution input at one pixel a cycle completes rows early, and at the largest delay about 960 splats of unit 0 reach beyond the window and are dropped as early.
+     - Data loss
+     - A unit starts a source row only when that row's reach fits in the window, in both builds.
+     - Top-level test ``full_rate`` at a delay of 16 lines with input at one pixel a cycle, zero early count.
+   * - R14
+     - The early-end clear takes 17.3 k cycles at 32 banks, and a stalled input during it makes the next frame late.
+     - Missed target after an error
+     - The input keeps flowing into a source-line buffer sized for the clear, the render lag and the warp band fetch.
+     - Top-level test ``early_sof``: an early start of frame followed by a complete frame at a delay of 10 lines, zero late splats and zero output waits in the second frame.
+   * - R15
+     - At five records a splat and four records a cycle the three-view unit needs 81 % of each input line, not the 65 % the budget said.
+     - Budget overstated
+     - Budget corrected, and the rate is measured at full-size geometry with every stall included.
+     - ``make unit-render_stage-full``, which reports cycles per input line of the three-view unit against 8,889.
