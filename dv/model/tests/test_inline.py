@@ -1,0 +1,146 @@
+"""Inline frame schedule and output pacing"""
+
+import numpy as np
+
+from amv_model import inline, render, warp_interp as wi
+
+SIZE = (320, 180)
+STEP = 0x2000
+
+
+def frames(count, **changes):
+    out = [inline.InputFrame(size=SIZE) for _ in range(count)]
+    for index, fields in changes.items():
+        for name, value in fields.items():
+            setattr(out[int(index[1:])], name, value)
+    return out
+
+
+def test_geometry_lags_two_frames():
+    plans = inline.schedule(frames(5))
+    assert inline.warp_lag(plans) == [None, None, 2, 2, 2]
+    assert [plan.solves for plan in plans] == [None, 0, 1, 2, 3]
+    assert all(plan.rendered and not plan.truncated for plan in plans)
+
+
+def test_solve_slots_avoid_newest_and_rendered():
+    plans = inline.schedule(frames(6))
+
+    # No warp yet: slot 0, then 1 beside newest 0, then 2 beside newest 1 and rendered 0 ...
+    assert [plan.solve_slot for plan in plans] == [None, 0, 1, 0, 1, 0]
+    assert [plan.warp_slot for plan in plans] == [None, None, 0, 1, 0, 1]
+    for plan in plans[2:]:
+        assert plan.solve_slot != plan.warp_slot
+
+
+def test_truncated_frame_is_rendered_but_never_solved():
+    plans = inline.schedule(frames(4, f1={"cut": 90}))
+    assert plans[1].truncated and plans[1].rendered
+    assert plans[2].solves is None
+    assert plans[3].solves == 2
+
+    # Frame 3 still renders with the warp of frame 0
+    assert plans[3].warp_from == 0
+
+
+def test_failed_solve_keeps_last_good_warp():
+    plans = inline.schedule(frames(5, f1={"solve_fails": True}))
+    assert [plan.warp_from for plan in plans] == [None, None, 0, 0, 2]
+
+
+def test_size_change_gives_identity_warp():
+    plans = inline.schedule(frames(5, f2={"size": (160, 90)}, f3={"size": (160, 90)},
+                                   f4={"size": (160, 90)}))
+    assert plans[2].warp_from is None
+    assert plans[3].warp_from is None
+    assert plans[4].warp_from == 2
+
+
+def test_config_error_frame_takes_its_slot_only():
+    plans = inline.schedule(frames(4, f1={"config_error": 5}))
+    assert not plans[1].rendered
+    assert plans[1].solves == 0
+    assert plans[2].solves is None
+    assert plans[3].warp_from == 0
+
+
+def test_delay_range():
+    assert inline.delay_error(10, STEP, 15) == 0
+    assert inline.delay_error(16, STEP, 15) == 0
+    assert inline.delay_error(9, STEP, 15) == inline.CODE_DELAY
+    assert inline.delay_error(17, STEP, 15) == inline.CODE_DELAY
+    assert inline.delay_error(12, STEP, 33) == inline.CODE_DELAY
+
+    # At a step of 1.0 the same rows need 20 to 32 lines
+    assert inline.delay_error(20, 0x1000, 15) == 0
+    assert inline.delay_error(16, 0x1000, 15) == inline.CODE_DELAY
+
+
+def test_grant_rule():
+    # Rows 0 and 1 with D lines received, two more a line, every row once the frame is in
+    assert inline.grant_line(0, 10, STEP, 180) == 10
+    assert inline.grant_line(1, 10, STEP, 180) == 10
+    assert inline.grant_line(2, 10, STEP, 180) == 11
+    assert inline.grant_line(359, 10, STEP, 180) == 180
+    for row in range(360):
+        line = inline.grant_line(row, 12, STEP, 180)
+        assert line >= 12 or line == 180
+        if line < 180:
+            assert row * 4096 < (line - 12 + 1) * STEP
+            assert not row * 4096 < (line - 12) * STEP
+
+
+def test_render_slack_of_the_supported_range():
+    # A margin of 15 rows leaves one line of render lag at the smallest delay with a panel-rate
+    # sink, and a sixteenth row leaves one line
+    assert inline.render_slack(10, 15, STEP, 1080, 2160, paced=True) == 1.5
+    assert inline.render_slack(10, 16, STEP, 1080, 2160, paced=True) == 1.0
+    assert inline.render_slack(16, 15, STEP, 1080, 2160, paced=True) == 7.5
+
+    # An always-ready sink is granted the last rows with the last input line
+    assert inline.render_slack(10, 15, STEP, 1080, 2160) == 0
+
+    # and the throttle holds nothing back at the largest delay up to a margin of 19 rows
+    assert inline.throttle_slack(16, 19, STEP, 1080, 2160) == 0
+    assert inline.throttle_slack(16, 20, STEP, 1080, 2160) < 0
+
+
+def test_truncated_rows():
+    rows = inline.truncated_rows(90, 10, 8, STEP, 180, 360)
+
+    # Granted: rows below 2 (90 - 9); retired: rows 8 below the nominal row 180
+    assert rows == min(2 * (90 - 9), 180 - 8)
+    assert inline.truncated_rows(5, 10, 8, STEP, 180, 360) == 0
+
+
+def test_row_reach_of_identity_warp():
+    cfg = wi.WarpConfig(width=32, height=12, grid_cols=4, grid_rows=3, recip_x=6553 * 1,
+                        recip_y=11915, step_x=STEP, step_y=STEP)
+    texture = wi.random_texture(3, cfg)
+    jobs = wi.interpolate(cfg, None, texture, texture, valid=False)
+    reach = inline.row_reach(jobs, STEP, 351, 24)
+
+    # Splats sit on their nominal row, so the reach is the footprint's row count
+    first, last = inline.job_rows([job for job in jobs[0] if not job.eor], 351)
+    assert reach.above == reach.below == int((last - first).max()) // 2
+    assert 1 <= reach.above <= inline.ROW_REACH
+
+    # and every contribution lies inside it
+    ctx = render.RenderContext(16, 24, render.Lattice(1, 3, 2, 9), 351)
+    line = 0
+    for job in jobs[0]:
+        if job.eor:
+            line += 1
+            continue
+        for lanes in render.ewa_passes(job, ctx):
+            for lane in lanes:
+                if lane is not None:
+                    nominal = inline.nominal_row(STEP, line)
+                    assert nominal - reach.above <= lane.row <= nominal + reach.below
+
+
+def test_weight_sums():
+    sums = inline.full_frame_sums(1234)
+    assert sums.balanced() and sums.retired == 1234
+    assert not inline.WeightSums(emitted=10, retired=4, discarded=5).balanced()
+    assert np.isclose(inline.WeightSums(10, 4, 1, 0, 5).balanced(), True)
