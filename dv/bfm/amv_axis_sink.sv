@@ -28,6 +28,12 @@ module amv_axis_sink #(
   int report_limit = 10;
   bit verbose = 1'b0;
 
+  // Panel pacing: at most pace_pixels transfers in every pace_period cycles, off at zero
+  int pace_period = 0;
+  int pace_pixels = 0;
+  int pace_cycle = 0;
+  int pace_taken = 0;
+
   // Results
   int error_count = 0;
   int mismatches = 0;
@@ -151,7 +157,18 @@ module amv_axis_sink #(
         end
       end
 
-      tready <= ready_percent >= 100 || $urandom_range(99, 0) < ready_percent;
+      // Pace or randomize ready
+      if (pace_period > 0) begin
+        if (tvalid === 1'b1 && tready) pace_taken++;
+        pace_cycle++;
+        if (pace_cycle >= pace_period) begin
+          pace_cycle = 0;
+          pace_taken = 0;
+        end
+        tready <= pace_taken < pace_pixels;
+      end else begin
+        tready <= ready_percent >= 100 || $urandom_range(99, 0) < ready_percent;
+      end
     end
   end
 
