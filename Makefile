@@ -110,6 +110,29 @@ synth: tools-check
 	  $(call SYN_RUN,$$top,rtl/$$top.f,$(BUILD)/synth/$$top) || { tail -n 30 $(BUILD)/synth/$$top/synth.log; exit 1; }; \
 	done
 
+# Inline tests with video, with their expected files from the model; renders are kept between tests
+INLINE_VIDEO_TESTS := frames sink_random delay_min delay_max input_gaps full_rate early_sof \
+	core_reset_video panel_reset_video config_error
+
+$(addprefix inline-,$(INLINE_VIDEO_TESTS)): inline-%: tools-check
+	@rm -rf $(BUILD)/inline/$* && mkdir -p $(BUILD)/inline/$*
+	@$(PYTHON) dv/tb/gen_inline.py $(BUILD)/inline/$* $* --cache $(BUILD)/inline/model_cache \
+	  > $(BUILD)/inline/$*/gen.log 2>&1 || { cat $(BUILD)/inline/$*/gen.log; exit 1; }
+	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/$*,$(SEED),+test=$*) \
+	  && grep -q "TEST PASSED" $(BUILD)/inline/$*/sim.log \
+	  || { tail -n 40 $(BUILD)/inline/$*/sim.log; exit 1; }
+
+# Inline target at 1080p geometry over the first 64 input lines at the smallest and largest delay,
+# outside the regular suite because it simulates two full frames first; reports delay, late splats
+# and output waits
+inline-target: tools-check
+	@rm -rf $(BUILD)/inline/target && mkdir -p $(BUILD)/inline/target
+	@$(PYTHON) dv/tb/gen_inline.py $(BUILD)/inline/target target > $(BUILD)/inline/target/gen.log 2>&1 \
+	  || { cat $(BUILD)/inline/target/gen.log; exit 1; }
+	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/target,$(SEED),+test=target) \
+	  ; grep "target:" $(BUILD)/inline/target/sim.log; grep -q "TEST PASSED" $(BUILD)/inline/target/sim.log \
+	  || { tail -n 40 $(BUILD)/inline/target/sim.log; exit 1; }
+
 # One top-level test of the inline build
 inline-%: tools-check
 	@rm -rf $(BUILD)/inline/$* && mkdir -p $(BUILD)/inline/$*

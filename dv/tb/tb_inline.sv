@@ -9,8 +9,6 @@ module tb_inline;
   `include "amv_regs.vh"
   `include "amv_fp.vh"
 
-  localparam realtime CLOCK_HALF = 0.8335;
-  localparam realtime PANEL_HALF = 0.842;
   localparam realtime EDGE_OFFSET = 0.4;
   localparam logic [31:0] ALL = 32'hFFFF_FFFF;
 
@@ -19,7 +17,9 @@ module tb_inline;
     logic [31:0] reset;
   } register_t;
 
-  // Clocks, resets and DUT ports
+  // Clocks, resets and DUT ports. Half periods are 600 and 594 MHz unless a test changes them.
+  realtime clock_half = 0.8335;
+  realtime panel_half = 0.842;
   logic clk = 1'b0;
   logic panel_clk = 1'b0;
   logic rst_n = 1'b1;
@@ -89,6 +89,7 @@ module tb_inline;
   longint cycle = 0;
   longint panel_cycle = 0;
   longint timeout_cycles = 400_000;
+  bit timeout_given = 1'b0;
   int errors = 0;
   int vin_taken = 0;
   register_t registers[$];
@@ -98,8 +99,8 @@ module tb_inline;
   longint panel_release_cycle = -100;
   longint apb_done_cycle = -1;
 
-  always #(CLOCK_HALF) clk = ~clk;
-  always #(PANEL_HALF) panel_clk = ~panel_clk;
+  always #(clock_half) clk = ~clk;
+  always #(panel_half) panel_clk = ~panel_clk;
 
   always @(posedge clk) cycle <= cycle + 1;
   always @(posedge panel_clk) panel_cycle <= panel_cycle + 1;
@@ -232,7 +233,6 @@ module tb_inline;
       .tready(vin_tready)
   );
 
-  // The render path is not in the core yet, so the panel must stay silent
   amv_axis_sink #(
       .NAME("vout")
   ) sink (
@@ -248,7 +248,8 @@ module tb_inline;
   // Watchdog
   always @(posedge clk) begin
     if (cycle > timeout_cycles) begin
-      $fatal(1, "tb: watchdog expired after %0d cycles in test %s", cycle, test_name);
+      $fatal(1, "tb: watchdog expired after %0d cycles in test %s, %0d input pixels taken, %0d panel pixels, vin_tvalid %b vin_tready %b",
+             cycle, test_name, vin_taken, sink.pixels_received, vin_tvalid, vin_tready);
     end
   end
 
@@ -493,13 +494,766 @@ module tb_inline;
   endtask
 
   //----------------------------------------------------------------------------
+  // Video tests, with expected files from dv/tb/gen_inline.py in the build folder
+
+  localparam logic [31:0] ENABLE = 32'h1 << AMV_CTRL_ENABLE_BIT;
+  localparam logic [31:0] PENDING = 32'h1;
+  localparam logic [31:0] WARP_VALID = 32'h1 << AMV_STATUS_WARP_VALID_BIT;
+  localparam logic [31:0] TRUNCATED_BIT = 32'h1 << AMV_IRQ_TRUNCATED_BIT;
+  localparam logic [31:0] CONFIG_ERROR_BIT = 32'h1 << AMV_IRQ_CONFIG_ERROR_BIT;
+  localparam int CODE_TOLERANCE = 2;
+  localparam real SUBPIXEL_SHARE = 99.0;
+  localparam int MISS_REPORT = 20;
+
+  typedef enum int {
+    PACE_LINES,
+    PACE_GAPS,
+    PACE_FULL
+  } pacing_t;
+
+  typedef struct {
+    int input_frame;
+    int cut_line;
+    int cut_pixel;
+    string name;
+    int rows_max;
+    longint emitted;
+  } frame_plan_t;
+
+  typedef struct {
+    longint emitted;
+    longint retired;
+    longint late;
+    longint early;
+    longint discarded;
+    longint count_late;
+    longint count_early;
+    longint out_wait;
+  } sums_t;
+
+  longint meta_values[string];
+  frame_plan_t plans[$];
+  pacing_t pacing = PACE_LINES;
+  logic [31:0] input_pixels[$];
+
+  // Input side bookkeeping
+  longint vin_sof_cycle[$];
+  realtime vin_sof_time[$];
+  int vin_lines = 0;
+  int vin_lines_at_vout_sof[$];
+  realtime vout_sof_time[$];
+  logic vin_first_valid = 1'bx;
+  logic vin_first_taken = 1'bx;
+
+  // Output frames as the panel port delivers them
+  logic [31:0] out_pixels[int][$];
+  int out_frames = 0;
+  int out_rows[int];
+  int out_flag_errors[int];
+  bit out_closed[int];
+  int out_pixels_in_row = 0;
+  bit vout_offered = 1'b0;
+  bit keep_pixels = 1'b1;
+  longint vout_transfers = 0;
+
+  function automatic longint meta(input string key);
+    if (!meta_values.exists(key)) begin
+      fail($sformatf("meta.txt has no %s", key));
+      return 0;
+    end
+    return meta_values[key];
+  endfunction
+
+  function automatic int open_file(input string name);
+    int fd = $fopen({build_dir, "/", name}, "r");
+    if (fd == 0) fail($sformatf("cannot open %s/%s, which dv/tb/gen_inline.py writes", build_dir, name));
+    return fd;
+  endfunction
+
+  // Next line that is neither empty nor a comment
+  function automatic bit next_line(input int fd, output string line);
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() > 1 && line.substr(0, 1) != "//") return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void read_words(input string name, ref logic [31:0] words[$]);
+    int fd;
+    string line;
+    logic [31:0] value;
+    words.delete();
+    fd = open_file(name);
+    if (fd == 0) return;
+    while (next_line(fd, line)) if ($sscanf(line, "%h", value) == 1) words.push_back(value);
+    $fclose(fd);
+  endfunction
+
+  function automatic void load_meta();
+    int fd;
+    string key;
+    longint value;
+    fd = open_file("meta.txt");
+    if (fd != 0) begin
+      while ($fscanf(fd, "%s %d", key, value) == 2) meta_values[key] = value;
+      $fclose(fd);
+    end
+  endfunction
+
+  function automatic void load_plan();
+    int fd;
+    string key;
+    string line;
+    longint value;
+    frame_plan_t plan;
+    load_meta();
+    sink.strict = 1'b0;
+    fd = open_file("frames.txt");
+    if (fd != 0) begin
+      while (next_line(fd, line)) begin
+        if ($sscanf(line, "%d %d %d %s %d %d", plan.input_frame, plan.cut_line, plan.cut_pixel,
+                    plan.name, plan.rows_max, plan.emitted) == 6) begin
+          plans.push_back(plan);
+        end
+      end
+      $fclose(fd);
+    end
+    $display("video: %0d frames planned, delay %0d lines, margin %0d rows", plans.size(),
+             meta("delay"), meta("margin"));
+  endfunction
+
+  // Input monitor: start of frame times and lines since the last one
+  always @(posedge clk) begin
+    if (vin_tvalid === 1'b1 && vin_tready === 1'b1) begin
+      if (vin_tuser === 1'b1) begin
+        vin_sof_cycle.push_back(cycle);
+        vin_sof_time.push_back($realtime);
+        vin_lines = 0;
+      end
+      if (vin_tlast === 1'b1) vin_lines++;
+    end
+
+    // Edge 3 after the release samples the first cycle after the reset
+    if (release_cycle > 0 && cycle - release_cycle == 2) begin
+      vin_first_valid = vin_tvalid;
+      vin_first_taken = vin_tvalid === 1'b1 && vin_tready === 1'b1;
+    end
+  end
+
+  // Output monitor: frames split at each start of frame, rows counted by tlast
+  always @(posedge panel_clk) begin
+    if (panel_rst_n !== 1'b1) begin
+      vout_offered <= 1'b0;
+    end else begin
+      if (vout_tvalid === 1'b1 && vout_tuser === 1'b1 && !vout_offered) begin
+        vout_sof_time.push_back($realtime);
+        vin_lines_at_vout_sof.push_back(vin_lines);
+      end
+      vout_offered <= vout_tvalid === 1'b1 && !(vout_tready === 1'b1);
+      if (vout_tvalid === 1'b1 && vout_tready === 1'b1) begin
+        vout_transfers++;
+        if (vout_tuser === 1'b1) begin
+          if (out_frames > 0) out_closed[out_frames-1] = 1'b1;
+          out_frames++;
+          out_rows[out_frames-1] = 0;
+          out_flag_errors[out_frames-1] = 0;
+          out_pixels_in_row = 0;
+        end
+        if (out_frames > 0 && !out_closed.exists(out_frames - 1)) begin
+          automatic int frame = out_frames - 1;
+          if (keep_pixels) out_pixels[frame].push_back(vout_tdata);
+          out_pixels_in_row++;
+          if ((out_pixels_in_row == meta("panel_w")) != (vout_tlast === 1'b1)) begin
+            out_flag_errors[frame]++;
+          end
+          if (vout_tlast === 1'b1 || out_pixels_in_row == meta("panel_w")) begin
+            out_rows[frame]++;
+            out_pixels_in_row = 0;
+            if (out_rows[frame] == meta("panel_h")) out_closed[frame] = 1'b1;
+          end
+        end else begin
+          fail($sformatf("panel pixel 0x%h outside an output frame", vout_tdata));
+        end
+      end
+    end
+  end
+
+  // Scratch base, microcode, shadow set and commit, then enable
+  task automatic video_configure();
+    int fd;
+    string line;
+    logic [15:0] offset;
+    logic [31:0] value;
+    logic [39:0] scratch = 40'(meta("scratch"));
+
+    reg_write(AMV_REG_SCRATCH_LO, scratch[31:0]);
+    reg_write(AMV_REG_SCRATCH_HI, {24'd0, scratch[39:32]});
+    fd = open_file("program.hex");
+    if (fd != 0) begin
+      logic [63:0] instruction;
+      int index = 0;
+      while (next_line(fd, line)) begin
+        if ($sscanf(line, "%h", instruction) == 1) begin
+          reg_write(AMV_PROG_BASE + 16'(8 * index), instruction[31:0]);
+          reg_write(AMV_PROG_BASE + 16'(8 * index + 4), instruction[63:32]);
+          index++;
+        end
+      end
+      $fclose(fd);
+    end
+    fd = open_file("registers.txt");
+    if (fd != 0) begin
+      while (next_line(fd, line)) begin
+        if ($sscanf(line, "%h %h", offset, value) == 2) reg_write(offset, value);
+      end
+      $fclose(fd);
+    end
+    reg_write(AMV_REG_COMMIT, PENDING);
+    reg_write(AMV_REG_IRQ_STATUS, 32'h3FF);
+    reg_write(AMV_REG_CTRL, ENABLE);
+    $display("video: program, scratch base and shadow set written, block enabled");
+  endtask
+
+  // Wait until a cycle count, or return at once when it has passed
+  task automatic wait_until(input longint target);
+    while (cycle < target) @(posedge clk);
+  endtask
+
+  // Send input frame index, or lines first_line .. last_line - 1 of it without a start of frame.
+  // A cut line stops the frame before pixel cut_pixel of that line, with no end of line.
+  task automatic send_input(input int index, input int first_line, input int last_line,
+                            input int cut_line, input int cut_pixel);
+    int width = 2 * int'(meta("view_w"));
+    longint period = meta("line_period");
+    longint line_start;
+    if (first_line == 0) read_words($sformatf("in_%0d.hex", index), input_pixels);
+    if (input_pixels.size() < last_line * width) begin
+      fail($sformatf("input frame %0d holds %0d pixels, %0d needed", index, input_pixels.size(),
+                     last_line * width));
+      return;
+    end
+    source.valid_percent = pacing == PACE_GAPS ? 60 : 100;
+    source.max_gap = 3;
+    for (int line = first_line; line < last_line; line++) begin
+      line_start = cycle;
+      for (int x = 0; x < width; x++) begin
+        if (line == cut_line && x == cut_pixel) begin
+          $display("video: input frame %0d cut at line %0d pixel %0d", index, line, x);
+          return;
+        end
+        source.send_pixel(input_pixels[line*width+x], line == 0 && x == 0, x == width - 1);
+      end
+      if (line % 45 == 0) $display("video: input frame %0d line %0d sent at cycle %0d", index, line, cycle);
+      if (pacing != PACE_FULL) begin
+        source.idle(0);
+        wait_until(line_start + period);
+      end
+    end
+    source.idle(0);
+  endtask
+
+  // Vertical blanking after a complete frame
+  task automatic blank_lines(input int lines);
+    if (pacing != PACE_FULL) repeat (lines * int'(meta("line_period"))) @(posedge clk);
+  endtask
+
+  task automatic read_sum(input logic [15:0] addr, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(addr, low);
+    reg_read(addr + 16'h4, high);
+    value = longint'({high[15:0], low});
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    logic slverr;
+    apb.read(addr, data, slverr);
+    if (slverr !== 1'b0) fail($sformatf("read of 0x%h answered with pslverr", addr));
+  endtask
+
+  task automatic read_sums(output sums_t sums);
+    logic [31:0] value;
+    read_sum(AMV_REG_SUM_EMITTED_LO, sums.emitted);
+    read_sum(AMV_REG_SUM_RETIRED_LO, sums.retired);
+    read_sum(AMV_REG_SUM_LATE_LO, sums.late);
+    read_sum(AMV_REG_SUM_EARLY_LO, sums.early);
+    read_sum(AMV_REG_SUM_DISCARD_LO, sums.discarded);
+    reg_read(AMV_REG_CNT_LATE, value);
+    sums.count_late = value;
+    reg_read(AMV_REG_CNT_EARLY, value);
+    sums.count_early = value;
+    reg_read(AMV_REG_CNT_OUT_WAIT, value);
+    sums.out_wait = value;
+  endtask
+
+  // Wait for output frame number frame to close, polling in core cycles
+  task automatic wait_output(input int frame, input longint max_cycles, output bit closed);
+    longint start = cycle;
+    closed = 1'b0;
+    while (cycle - start < max_cycles) begin
+      if (out_closed.exists(frame)) begin
+        closed = 1'b1;
+        return;
+      end
+      repeat (100) @(posedge clk);
+    end
+    fail($sformatf("output frame %0d not complete after %0d cycles (%0d frames started, %0d panel pixels)",
+                   frame, max_cycles, out_frames, vout_transfers));
+  endtask
+
+  // Output frame against the bit-accurate model, subpixels against float64
+  task automatic check_frame(input int frame, input frame_plan_t plan, input bit whole_rows_only);
+    logic [31:0] expected[$];
+    logic [31:0] reference[$];
+    int width = int'(meta("panel_w"));
+    int height = int'(meta("panel_h"));
+    int rows = out_rows.exists(frame) ? out_rows[frame] : 0;
+    int pixels = out_pixels.exists(frame) ? out_pixels[frame].size() : 0;
+    int wrong = 0;
+    int near = 0;
+    int misses = 0;
+    real share;
+
+    read_words({"out_", plan.name, ".hex"}, expected);
+    read_words({"float_", plan.name, ".hex"}, reference);
+    if (expected.size() != width * height || reference.size() != width * height) begin
+      fail($sformatf("expected files of %s hold %0d and %0d pixels", plan.name, expected.size(),
+                     reference.size()));
+      return;
+    end
+    if (whole_rows_only) pixels = rows * width;
+    if (plan.cut_line < 0 && !whole_rows_only && rows != height) begin
+      fail($sformatf("output frame %0d has %0d rows, expected %0d", frame, rows, height));
+    end
+    if (plan.cut_line >= 0 && rows > plan.rows_max) begin
+      fail($sformatf("truncated output frame %0d has %0d rows, at most %0d can be complete", frame,
+                     rows, plan.rows_max));
+    end
+    if (out_flag_errors.exists(frame) && out_flag_errors[frame] != 0) begin
+      fail($sformatf("output frame %0d: %0d pixels with tlast misplaced", frame, out_flag_errors[frame]));
+    end
+    for (int index = 0; index < pixels; index++) begin
+      logic [31:0] got = out_pixels[frame][index];
+      if (got !== expected[index]) begin
+        if (wrong < 8) begin
+          $display("video: output frame %0d pixel (%0d, %0d) is 0x%h, model 0x%h", frame,
+                   index % width, index / width, got, expected[index]);
+        end
+        wrong++;
+      end
+      for (int channel = 0; channel < 3; channel++) begin
+        int code = int'(got[10*(2-channel)+:10]);
+        int model = int'(reference[index][10*(2-channel)+:10]);
+        if (code - model <= CODE_TOLERANCE && model - code <= CODE_TOLERANCE) begin
+          near++;
+        end else begin
+          if (misses < MISS_REPORT) begin
+            $display("video: miss in frame %0d: row %0d subpixel %0d is %0d, float64 %0d", frame,
+                     index / width, 3 * (index % width) + channel, code, model);
+          end
+          misses++;
+        end
+      end
+    end
+    share = pixels == 0 ? 0.0 : 100.0 * real'(near) / real'(3 * pixels);
+    $display("video: output frame %0d (%s): %0d rows, %0d pixels wrong, %.3f%% of subpixels within %0d codes of float64, %0d misses",
+             frame, plan.name, rows, wrong, share, CODE_TOLERANCE, misses);
+    if (wrong != 0) fail($sformatf("%0d pixels of output frame %0d differ from the model", wrong, frame));
+    if (pixels != 0 && share < SUBPIXEL_SHARE) begin
+      fail($sformatf("output frame %0d: %.3f%% of subpixels within %0d codes", frame, share,
+                     CODE_TOLERANCE));
+    end
+  endtask
+
+  // Weight sums of one output frame and the drop counters since the last frame
+  task automatic check_sums(input int frame, input frame_plan_t plan, input sums_t previous,
+                            output sums_t current, input bit expect_no_wait);
+    read_sums(current);
+    $display("video: frame %0d weight: emitted %0d, retired %0d, late %0d, early %0d, discarded %0d; CNT_LATE +%0d, CNT_EARLY +%0d, CNT_OUT_WAIT +%0d",
+             frame, current.emitted, current.retired, current.late, current.early, current.discarded,
+             current.count_late - previous.count_late, current.count_early - previous.count_early,
+             current.out_wait - previous.out_wait);
+    if (current.emitted != current.retired + current.late + current.early + current.discarded) begin
+      fail($sformatf("frame %0d: weight sums do not add up", frame));
+    end
+    if (current.late != 0 || current.count_late != previous.count_late) fail($sformatf("frame %0d: late splats", frame));
+    if (current.early != 0 || current.count_early != previous.count_early) fail($sformatf("frame %0d: early splats", frame));
+    if (plan.cut_line < 0) begin
+      if (current.emitted != plan.emitted) begin
+        fail($sformatf("frame %0d: emitted weight %0d, model %0d", frame, current.emitted, plan.emitted));
+      end
+      if (current.discarded != 0) fail($sformatf("frame %0d: weight discarded in a complete frame", frame));
+    end
+    if (expect_no_wait && current.out_wait != previous.out_wait) begin
+      fail($sformatf("frame %0d: CNT_OUT_WAIT rose by %0d", frame, current.out_wait - previous.out_wait));
+    end
+  endtask
+
+  // Output delay of output frame frame in input lines, at the ports
+  task automatic check_delay(input int frame, input int input_frame);
+    real lines;
+    real period = 2.0 * clock_half * real'(meta("line_period"));
+    if (vout_sof_time.size() <= frame || vin_sof_time.size() <= input_frame) begin
+      fail($sformatf("no output start of frame %0d to measure", frame));
+      return;
+    end
+    lines = (vout_sof_time[frame] - vin_sof_time[input_frame]) / period;
+    $display("video: output frame %0d starts %.2f input lines after its input start of frame, %0d lines received (delay %0d)",
+             frame, lines, vin_lines_at_vout_sof[frame], meta("delay"));
+    if (vin_lines_at_vout_sof[frame] != meta("delay")) begin
+      fail($sformatf("output frame %0d started with %0d input lines received, OUT_DELAY is %0d",
+                     frame, vin_lines_at_vout_sof[frame], meta("delay")));
+    end
+  endtask
+
+  // A watchdog given on the command line wins over the test's own
+  function automatic void set_timeout(input longint value);
+    if (!timeout_given) timeout_cycles = value;
+  endfunction
+
+  function automatic longint frame_cycles();
+    return (meta("view_h") + meta("blank_lines")) * meta("line_period");
+  endfunction
+
+  // Send every planned frame, then check each output frame as it closes
+  task automatic run_frames(input bit measure_delay, input bit expect_no_wait);
+    sums_t previous;
+    sums_t current;
+    bit closed;
+    int errors_before = errors + apb.error_count;
+    set_timeout(cycle + (plans.size() + 1) * 2 * frame_cycles());
+    read_sums(previous);
+    fork
+      begin
+        fork
+          foreach (plans[i]) begin
+            send_input(plans[i].input_frame, 0, int'(meta("view_h")), plans[i].cut_line,
+                       plans[i].cut_pixel);
+            if (plans[i].cut_line < 0) blank_lines(int'(meta("blank_lines")));
+          end
+        join_none
+        foreach (plans[i]) begin
+          wait_output(i, 2 * frame_cycles(), closed);
+          if (!closed) break;
+
+          // A cut frame closes with the next output start of frame, after its discard has ended
+          repeat (200) @(posedge clk);
+          check_frame(i, plans[i], 1'b0);
+          check_sums(i, plans[i], previous, current, expect_no_wait && plans[i].cut_line < 0);
+          if (measure_delay) check_delay(i, i);
+          previous = current;
+        end
+
+        // Stop the input when an output frame is missing, since it may never be taken
+        if (errors + apb.error_count != errors_before) disable fork;
+        else wait fork;
+      end
+    join
+  endtask
+
+  task automatic video_setup();
+    load_plan();
+    sink.strict = 1'b0;
+    video_configure();
+  endtask
+
+  task automatic check_counters(input int frames_in, input int truncated);
+    reg_expect(AMV_REG_CNT_TRUNCATED, 32'(truncated));
+    reg_expect(AMV_REG_CNT_DEADLINE, 32'h0);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0);
+    reg_expect(AMV_REG_CNT_FRAMES_IN, 32'(frames_in));
+  endtask
+
+  task automatic test_frames();
+    video_setup();
+    run_frames(1'b0, 1'b0);
+    check_counters(plans.size(), 0);
+  endtask
+
+  task automatic test_sink_random();
+    sink.ready_percent = 70;
+    video_setup();
+    run_frames(1'b0, 1'b0);
+    check_counters(plans.size(), 0);
+  endtask
+
+  task automatic test_delay();
+    load_plan();
+    sink.pace_period = int'(meta("panel_period"));
+    sink.pace_pixels = int'(meta("panel_w"));
+    video_configure();
+    run_frames(1'b1, 1'b1);
+    check_counters(plans.size(), 0);
+  endtask
+
+  task automatic test_input_gaps();
+    pacing = PACE_GAPS;
+    video_setup();
+    run_frames(1'b0, 1'b0);
+    check_counters(plans.size(), 0);
+  endtask
+
+  task automatic test_full_rate();
+    pacing = PACE_FULL;
+    video_setup();
+    run_frames(1'b0, 1'b0);
+    check_counters(plans.size(), 0);
+  endtask
+
+  task automatic test_early_sof();
+    load_plan();
+    sink.pace_period = int'(meta("panel_period"));
+    sink.pace_pixels = int'(meta("panel_w"));
+    video_configure();
+    run_frames(1'b0, 1'b1);
+    check_counters(plans.size(), 1);
+    apb.read_expect(AMV_REG_IRQ_STATUS, TRUNCATED_BIT, TRUNCATED_BIT, 1'b0);
+  endtask
+
+  // Core reset in mid-frame with video flowing, an APB read and a pixel in the first cycle after
+  task automatic test_core_reset_video();
+    int reset_line = int'(meta("delay")) + 20;
+    int height = int'(meta("view_h"));
+    sums_t previous;
+    sums_t current;
+    bit closed;
+    logic [31:0] data;
+    logic slverr;
+    int rows_before;
+    video_setup();
+    set_timeout(5 * frame_cycles());
+
+    $display("core_reset_video: frame 0 up to line %0d, output flowing", reset_line);
+    send_input(plans[0].input_frame, 0, reset_line, -1, -1);
+    rows_before = out_rows.exists(0) ? out_rows[0] : 0;
+    if (rows_before == 0) fail("no output row before the core reset");
+    fork
+      send_input(plans[0].input_frame, reset_line, height, -1, -1);
+      begin
+        repeat (200) @(posedge clk);
+        core_reset(12);
+        apb.read(AMV_REG_ID, data, slverr);
+        if (slverr !== 1'b0 || data !== AMV_ID_VALUE) begin
+          fail($sformatf("read in the first cycle after the reset returned 0x%h with pslverr %b", data, slverr));
+        end
+      end
+    join
+    $display("core_reset_video: input valid %b and taken %b in the first cycle after the reset",
+             vin_first_valid, vin_first_taken);
+    if (vin_first_valid !== 1'b1 || vin_first_taken !== 1'b1) fail("no input pixel taken in the first cycle after the reset");
+    check_reset_values("after the core reset");
+    blank_lines(int'(meta("blank_lines")));
+
+    $display("core_reset_video: configured again, frame 1 renders with no warp");
+    video_configure();
+    read_sums(previous);
+    fork
+      send_input(plans[1].input_frame, 0, height, -1, -1);
+      begin
+        wait_output(out_frames, 3 * frame_cycles(), closed);
+        if (closed) begin
+          repeat (200) @(posedge clk);
+          check_frame(out_frames - 1, plans[1], 1'b0);
+          check_sums(out_frames - 1, plans[1], previous, current, 1'b0);
+        end
+      end
+    join
+    check_frame(0, plans[0], 1'b1);
+    check_counters(1, 0);
+  endtask
+
+  // Panel reset in mid-frame with video flowing; output resumes at the next frame
+  task automatic test_panel_reset_video();
+    int reset_line = int'(meta("delay")) + 20;
+    int height = int'(meta("view_h"));
+    sums_t previous;
+    sums_t current;
+    bit closed;
+    logic [31:0] discarded;
+    longint transfers;
+    video_setup();
+    set_timeout(5 * frame_cycles());
+    read_sums(previous);
+
+    $display("panel_reset_video: frame 0 up to line %0d, then a panel reset", reset_line);
+    send_input(plans[0].input_frame, 0, reset_line, -1, -1);
+    fork
+      send_input(plans[0].input_frame, reset_line, height, -1, -1);
+      begin
+        repeat (100) @(posedge clk);
+        panel_reset(20);
+        @(posedge panel_clk);
+        #(EDGE_OFFSET / 2);
+        if (vout_tvalid !== 1'b0 || vout_tready !== 1'b1) begin
+          fail($sformatf("first panel cycle after the reset: vout_tvalid %b, vout_tready %b",
+                         vout_tvalid, vout_tready));
+        end
+        transfers = vout_transfers;
+        reg_expect(AMV_REG_ID, AMV_ID_VALUE);
+      end
+    join
+    if (vout_transfers != transfers) fail("panel pixels after the panel reset before the next frame");
+    reg_read(AMV_REG_CNT_OUT_DISCARD, discarded);
+    $display("panel_reset_video: CNT_OUT_DISCARD %0d after frame 0", discarded);
+    if (discarded == 0) fail("no output pixel discarded after the panel reset");
+    blank_lines(int'(meta("blank_lines")));
+
+    fork
+      send_input(plans[1].input_frame, 0, height, -1, -1);
+      begin
+        wait_output(1, 3 * frame_cycles(), closed);
+        if (closed) begin
+          repeat (200) @(posedge clk);
+          check_frame(1, plans[1], 1'b0);
+          check_sums(1, plans[1], previous, current, 1'b0);
+        end
+      end
+    join
+    check_frame(0, plans[0], 1'b1);
+    check_counters(2, 0);
+  endtask
+
+  // Out-of-range delay or margin and top/bottom input: the frame is not started
+  task automatic config_error_frame(input string what, input logic [15:0] addr,
+                                    input logic [31:0] value, input int code, output bit taken);
+    logic [31:0] restore;
+    logic [31:0] frames_in;
+    logic [31:0] info;
+    logic [31:0] status;
+    int starts;
+    longint transfers = vout_transfers;
+    reg_read(addr, restore);
+    reg_read(AMV_REG_CNT_FRAMES_IN, frames_in);
+    reg_write(addr, value);
+    reg_write(AMV_REG_COMMIT, PENDING);
+    reg_write(AMV_REG_IRQ_STATUS, 32'h3FF);
+    taken = 1'b0;
+    starts = vin_sof_cycle.size();
+    fork
+      send_input(0, 0, int'(meta("view_h")), -1, -1);
+      repeat (3 * frame_cycles()) @(posedge clk);
+    join_any
+
+    // A start of frame that is not taken stays presented, as the stream rules require
+    disable fork;
+    if (vin_sof_cycle.size() == starts) begin
+      fail($sformatf("%s: the start of frame was not taken in %0d cycles", what, 3 * frame_cycles()));
+      return;
+    end
+    source.idle(0);
+    taken = 1'b1;
+    repeat (2000) @(posedge clk);
+    reg_read(AMV_REG_ERROR_INFO, info);
+    reg_read(AMV_REG_STATUS, status);
+    $display("config_error: %s gives code %0d, STATUS 0x%h", what, info[15:8], status);
+    if (info[15:8] != 8'(code)) fail($sformatf("%s: ERROR_INFO code %0d, expected %0d", what, info[15:8], code));
+    apb.read_expect(AMV_REG_IRQ_STATUS, CONFIG_ERROR_BIT, CONFIG_ERROR_BIT, 1'b0);
+    reg_expect(AMV_REG_CNT_FRAMES_IN, frames_in);
+    if (vout_transfers != transfers) fail($sformatf("%s: panel pixels from a frame that did not start", what));
+    reg_write(addr, restore);
+  endtask
+
+  task automatic test_config_error();
+    int delay;
+    int margin;
+    bit taken;
+    pacing = PACE_FULL;
+    video_setup();
+    delay = int'(meta("delay"));
+    margin = int'(meta("margin"));
+    set_timeout(16 * frame_cycles());
+    config_error_frame("delay below the range", AMV_REG_OUT_DELAY,
+                       32'(meta("delay_low")) | 32'(margin) << 16, AMV_CFG_DELAY, taken);
+    if (taken) begin
+      config_error_frame("delay above the range", AMV_REG_OUT_DELAY,
+                         32'(meta("delay_high")) | 32'(margin) << 16, AMV_CFG_DELAY, taken);
+    end
+    if (taken) begin
+      config_error_frame("margin above 32 rows", AMV_REG_OUT_DELAY,
+                         32'(delay) | 32'(meta("margin_high")) << 16, AMV_CFG_DELAY, taken);
+    end
+    if (taken) config_error_frame("top/bottom input", AMV_REG_IN_FORMAT, 32'h5, AMV_CFG_PACKING, taken);
+  endtask
+
+  //----------------------------------------------------------------------------
+  // Target run at 1080p geometry, outside the regular suite
+
+  task automatic poll_status(input logic [31:0] mask, input longint max_cycles, input string what);
+    logic [31:0] status;
+    longint start = cycle;
+    forever begin
+      reg_read(AMV_REG_STATUS, status);
+      if ((status & mask) == mask) return;
+      if (cycle - start > max_cycles) begin
+        fail($sformatf("%s not reached after %0d cycles", what, max_cycles));
+        return;
+      end
+      repeat (2000) @(posedge clk);
+    end
+  endtask
+
+  // One frame of the target: the first lines at the 1080p line rate, then the counters
+  task automatic target_frame(input int index, input int delay, input int output_frame);
+    sums_t previous;
+    sums_t current;
+    int lines = int'(meta("target_lines"));
+    read_sums(previous);
+    send_input(index, 0, lines, -1, -1);
+    read_sums(current);
+    $display("target: delay %0d lines: output frame %0d, late %0d, early %0d, CNT_OUT_WAIT %0d over the first %0d input lines",
+             delay, output_frame, current.count_late - previous.count_late,
+             current.count_early - previous.count_early, current.out_wait - previous.out_wait, lines);
+    meta_values["delay"] = delay;
+    check_delay(output_frame, index);
+    if (current.count_late != previous.count_late) fail($sformatf("delay %0d: late splats", delay));
+    if (current.count_early != previous.count_early) fail($sformatf("delay %0d: early splats", delay));
+    if (current.out_wait != previous.out_wait) fail($sformatf("delay %0d: the output waited on the render", delay));
+  endtask
+
+  task automatic test_target();
+    int height = int'(meta("view_h"));
+    int margin;
+    keep_pixels = 1'b0;
+    sink.strict = 1'b0;
+    margin = int'(meta("margin"));
+    set_timeout(80_000_000);
+    video_configure();
+
+    // Frames 0 and 1 render one view at full input rate, so that the solve of frame 0 is ready soon
+    reg_write(AMV_REG_VIEW_CFG, 32'(meta("view_cfg_first")));
+    reg_write(AMV_REG_COMMIT, PENDING);
+    pacing = PACE_FULL;
+    for (int index = 0; index < 2; index++) begin
+      $display("target: frame %0d, %0d lines at one pixel a cycle", index, height);
+      send_input(index, 0, height, -1, -1);
+    end
+    reg_write(AMV_REG_VIEW_CFG, 32'(meta("view_cfg")));
+    reg_write(AMV_REG_COMMIT, PENDING);
+    poll_status(WARP_VALID, 20_000_000, "a complete warp of frame 0");
+    repeat (20_000) @(posedge clk);
+
+    // Frames 2 and 3 at the line rate into a sink paced at the panel rate
+    pacing = PACE_LINES;
+    sink.pace_period = int'(meta("panel_period"));
+    sink.pace_pixels = int'(meta("panel_w"));
+    target_frame(2, int'(meta("delay")), 2);
+    reg_write(AMV_REG_OUT_DELAY, 32'(meta("delay_second")) | 32'(margin) << 16);
+    reg_write(AMV_REG_COMMIT, PENDING);
+    target_frame(3, int'(meta("delay_second")), 3);
+    reg_expect(AMV_REG_CNT_DEADLINE, 32'h0);
+  endtask
+
+  //----------------------------------------------------------------------------
   // Run
 
   initial begin
     longint value;
     if (!$value$plusargs("test=%s", test_name)) test_name = "reg_reset";
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/tb";
-    if ($value$plusargs("timeout=%d", value)) timeout_cycles = value;
+    if ($value$plusargs("timeout=%d", value)) begin
+      timeout_cycles = value;
+      timeout_given  = 1'b1;
+    end
     $display("tb_inline: test %s, build folder %s, watchdog %0d cycles", test_name, build_dir,
              timeout_cycles);
     build_register_map();
@@ -530,15 +1284,32 @@ module tb_inline;
       "reg_reset": test_reg_reset();
       "panel_reset": test_panel_reset();
       "core_reset": test_core_reset();
+      "frames": test_frames();
+      "sink_random": begin
+        panel_half = 1.25;
+        test_sink_random();
+      end
+      "delay_min", "delay_max": test_delay();
+      "input_gaps": test_input_gaps();
+      "full_rate": test_full_rate();
+      "early_sof": test_early_sof();
+      "core_reset_video": test_core_reset_video();
+      "panel_reset_video": test_panel_reset_video();
+      "config_error": test_config_error();
+      "target": begin
+        load_meta();
+        test_target();
+      end
       default: $fatal(1, "tb: unknown test %s", test_name);
     endcase
 
-    // Summary
+    // Summary; a test without a frame must leave the panel silent
+    if (meta_values.size() != 0 && errors == 0) poll_status(32'h1, 2 * frame_cycles(), "STATUS.IDLE at the end");
     repeat (20) @(posedge clk);
     dram.check_idle();
     errors += apb.error_count + dram.error_count + sink.error_count;
-    if (sink.pixels_received != 0)
-      fail($sformatf("%0d panel pixels without a render", sink.pixels_received));
+    if (meta_values.size() == 0 && sink.pixels_received != 0)
+      fail($sformatf("%0d panel pixels without an input frame", sink.pixels_received));
     $display("tb_inline: %s ran %0d APB accesses and %0d input pixels in %0d cycles, %0d errors",
              test_name, apb.access_count, vin_taken, cycle, errors);
     if (errors != 0) $fatal(1, "TEST FAILED: %s", test_name);

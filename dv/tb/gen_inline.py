@@ -1,0 +1,370 @@
+#!/usr/bin/env python3
+"""Expected files of the inline top-level tests"""
+
+import argparse
+import hashlib
+import os
+import sys
+import time
+from concurrent.futures import ProcessPoolExecutor
+from dataclasses import dataclass
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import gen_e2e as e2e  # noqa: E402
+from amv_model import clips, hexfile, microcode, render, warp_interp  # noqa: E402
+from amv_model import inline  # noqa: E402
+
+VIEW_W = e2e.VIEW_W
+VIEW_H = e2e.VIEW_H
+PANEL_W = e2e.PANEL_W
+PANEL_H = e2e.PANEL_H
+STEP_Y = 0x2000
+
+# A 1080p input line is 8,889 core cycles, so a line of the 320-pixel clip takes a sixth of that
+LINE_PERIOD = 8889 * VIEW_W // 1920
+BLANK_LINES = 24
+
+# Panel line at 594 MHz for 1080p60 (4,400 cycles), scaled to the clip panel
+PANEL_PERIOD = 4400 * PANEL_W // 3840
+
+DELAY_MIN = 10
+DELAY_MAX = 16
+DELAY_DEFAULT = 12
+
+
+@dataclass
+class Case:
+    """Input frames of one test: clip frame, early start of frame, delay."""
+
+    clips: tuple
+    delay: int = DELAY_DEFAULT
+    cut: tuple = None
+    reset_frame: int = None
+
+
+# The early start of frame comes in the middle of line 90, halfway through the render
+TESTS = {
+    "frames": Case(clips=(0, 1, 2, 3)),
+    "sink_random": Case(clips=(0, 1, 2)),
+    "delay_min": Case(clips=(0, 1), delay=DELAY_MIN),
+    "delay_max": Case(clips=(0, 1), delay=DELAY_MAX),
+    "input_gaps": Case(clips=(0, 1)),
+    "full_rate": Case(clips=(0, 1), delay=DELAY_MAX),
+    "early_sof": Case(clips=(0, 1), delay=DELAY_MIN, cut=(0, 90, 300)),
+    "core_reset_video": Case(clips=(0, 1), reset_frame=0),
+    "panel_reset_video": Case(clips=(0, 1), reset_frame=0),
+    "config_error": Case(clips=(0,)),
+}
+
+
+def render_words(words):
+    """Register words that the render reads, for the cache key."""
+    names = ("IN_SIZE", "GRID_SIZE", "GRID_RECIP", "VIEW_CFG", "PANEL_SIZE", "PANEL_STEP",
+             "LATTICE", "SIGMA2_DISP", "ZERO_CODE") + tuple(f"VIEW_K{v}" for v in range(9))
+    return tuple(words[name] for name in names)
+
+
+def cache_path(cache, key):
+    digest = hashlib.sha1(repr(key).encode()).hexdigest()[:20]
+    return os.path.join(cache, f"render_{digest}.npz")
+
+
+def identity_solve():
+    return e2e.Solve([[0] * (e2e.GRID_COLS * e2e.GRID_ROWS)] * 4, None, True, 0)
+
+
+def render_job(frame, words, result, path):
+    """Render one frame, or load it from the cache."""
+    if path and os.path.exists(path):
+        data = np.load(path)
+        return (data["codes"], data["float_codes"], int(data["emitted"]), float(data["share"]),
+                data["reach"].tolist(), data["passes"].tolist())
+    codes, float_codes, emitted, share = e2e.render_frame(frame, words, result)
+    cfg = warp_interp.WarpConfig.from_registers(words, scratch=e2e.SCRATCH, slot=result.slot)
+    valid = not result.failed
+    problems = np.array(result.words, dtype=np.int64).reshape(4, e2e.GRID_COLS, e2e.GRID_ROWS)
+    jobs = warp_interp.interpolate(cfg, problems if valid else None, frame.left, frame.right,
+                                   valid=valid)
+    reach = inline.row_reach(jobs, STEP_Y, words["SIGMA2_DISP"], PANEL_H)
+    passes = np.bincount(inline.splat_passes(jobs[0][:4 * VIEW_W * 3], render.RenderContext(
+        PANEL_W, PANEL_H, render.Lattice.from_word(words["LATTICE"]), words["SIGMA2_DISP"])))
+    if path:
+        temporary = path + f".{os.getpid()}.npz"
+        np.savez(temporary, codes=codes, float_codes=float_codes, emitted=emitted, share=share,
+                 reach=np.array([reach.above, reach.below]), passes=passes)
+        os.replace(temporary, path)
+    return codes, float_codes, emitted, share, [reach.above, reach.below], passes.tolist()
+
+
+def frame_misses(codes, float_codes):
+    return render.compare_frames(np.asarray(codes).reshape(PANEL_H, 3 * PANEL_W),
+                                 np.asarray(float_codes).reshape(PANEL_H, 3 * PANEL_W),
+                                 e2e.CODE_TOLERANCE)
+
+
+class Generator:
+    def __init__(self, folder, cache, jobs):
+        self.folder = folder
+        self.cache = cache
+        self.jobs = jobs
+        self.words = e2e.register_words()
+        self.views = None
+
+    def path(self, name):
+        return os.path.join(self.folder, name)
+
+    def clip_frames(self, count):
+        if self.views is None or len(self.views) < count:
+            self.views = e2e.clip_views(max(count, 4))
+        return [e2e.make_frame(index, self.views[index], False) for index in range(count)]
+
+    def solves(self, frames, plans):
+        """Warps of the frames that the plans solve, in slot order, from the model."""
+        scene = e2e.SceneCut()
+        results = {}
+        previous = None
+        needed = {plan.warp_from for plan in plans if plan.warp_from is not None}
+        if not needed:
+            return results
+        for plan in plans:
+            frame = frames[plan.frame]
+            if plan.frame > max(needed):
+                break
+            e2e.analyse(frame, self.words, plan.frame % 2)
+            frame.cut = scene.check(frame.thumbs, self.words["SCENE_CUT"])
+            e2e.log_frame(frame)
+        for plan in plans:
+            if plan.solves is None or plan.solves > max(needed):
+                continue
+            frame = frames[plan.solves]
+            result = e2e.solve(frame, self.words, previous, plan.solve_slot, True)
+            e2e.log_solve(frame, result, True)
+            if not result.failed:
+                previous = result
+            results[plan.solves] = result
+        return results
+
+    def write_common(self, delay, margin):
+        program = microcode.load_program(e2e.PROGRAM)
+        hexfile.write_words(self.path("program.hex"), program, "microcode image", 64)
+        words = dict(self.words, OUT_DELAY=delay | margin << 16)
+        with open(self.path("registers.txt"), "w") as handle:
+            handle.write("// shadow register offset and value\n")
+            for name, value in words.items():
+                handle.write(f"{e2e.register_offset(name):04x} {value:08x}\n")
+
+    def run(self, test):
+        case = TESTS[test]
+        frames = self.clip_frames(max(case.clips) + 1)
+        stream = [frames[index] for index in case.clips]
+
+        # Slot plan; a core reset starts the schedule again, so its frame renders with no warp
+        inputs = [inline.InputFrame(size=(VIEW_W, VIEW_H)) for _ in stream]
+        if case.cut is not None:
+            inputs[case.cut[0]].cut = case.cut[1]
+        plans = inline.schedule(inputs)
+        if case.reset_frame is not None and test == "core_reset_video":
+            plans = plans[:case.reset_frame + 1] + inline.schedule(inputs[case.reset_frame + 1:])
+        print(f"gen: {test}: clip frames {list(case.clips)}, delay {case.delay} lines, "
+              f"warp lag {inline.warp_lag(plans)}", flush=True)
+        if test == "config_error":
+            plans = []
+        results = self.solves(stream, plans)
+
+        # Renders, from the cache where they were made before
+        names, tasks = [], []
+        for plan in plans:
+            frame = stream[plan.frame]
+            source = None if plan.warp_from is None else case.clips[plan.warp_from]
+            result = identity_solve() if source is None else results[plan.warp_from]
+            name = f"f{frame.index}" + ("_id" if source is None else f"_w{source}")
+            key = (frame.index, source, render_words(self.words),
+                   None if source is None else tuple(map(tuple, result.words)))
+            names.append(name)
+            tasks.append((frame, self.words, result, cache_path(self.cache, key)))
+        with ProcessPoolExecutor(max_workers=self.jobs) as pool:
+            outputs = list(pool.map(render_job, *zip(*tasks))) if tasks else []
+
+        # Margin from the reach of every rendered frame
+        above = max([out[4][0] for out in outputs], default=0)
+        below = max([out[4][1] for out in outputs], default=0)
+        margin = max(above, below + 1) if outputs else 8
+        render_slack = inline.render_slack(case.delay, margin, STEP_Y, VIEW_H, PANEL_H, paced=True)
+        throttle = inline.throttle_slack(case.delay, margin, STEP_Y, VIEW_H, PANEL_H)
+        print(f"gen: rows reached above {above}, below {below}, margin {margin}, render slack at the panel rate "
+              f"{render_slack} lines, throttle slack {throttle} rows", flush=True)
+        if inline.delay_error(case.delay, STEP_Y, margin):
+            raise SystemExit(f"gen: delay {case.delay} with margin {margin} is out of range")
+
+        # Expected frames and the frame list
+        self.write_common(case.delay, margin)
+        for index, frame in enumerate(stream):
+            hexfile.write_words(self.path(f"in_{index}.hex"),
+                                np.concatenate([frame.left, frame.right], axis=1).ravel(),
+                                f"input frame {index} (clip frame {frame.index}), "
+                                f"{2 * VIEW_W}x{VIEW_H}")
+        lines = ["// input frame, cut line, cut pixel, expected output, most rows, emitted weight"]
+        for plan, name, out in zip(plans, names, outputs):
+            codes, float_codes, emitted, share, _, passes = out
+            hexfile.write_words(self.path(f"out_{name}.hex"), e2e.pixel_words(codes),
+                                "bit-accurate panel frame, row by row")
+            hexfile.write_words(self.path(f"float_{name}.hex"), e2e.pixel_words(float_codes),
+                                "float64 EWA panel frame, row by row")
+            compare = frame_misses(codes, float_codes)
+            rows = PANEL_H
+            cut_line, cut_pixel = -1, -1
+            if plan.truncated:
+                cut_line, cut_pixel = case.cut[1], case.cut[2]
+                rows = inline.truncated_rows(cut_line, case.delay, margin, STEP_Y, VIEW_H, PANEL_H)
+            lines.append(f"{plan.frame} {cut_line} {cut_pixel} {name} {rows} {emitted}")
+            print(f"gen: frame {plan.frame} renders {name}: emitted weight {emitted}, "
+                  f"{rows} rows, model within {e2e.CODE_TOLERANCE} codes of float64 "
+                  f"{share * 100:.3f}% ({compare.miss_count} misses), passes per splat of "
+                  f"unit 0 in the first rows {passes}", flush=True)
+        if test == "config_error":
+            lines.append("0 -1 -1 none 0 0")
+        with open(self.path("frames.txt"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+
+        meta = dict(view_w=VIEW_W, view_h=VIEW_H, panel_w=PANEL_W, panel_h=PANEL_H,
+                    scratch=e2e.SCRATCH, delay=case.delay, margin=margin, step_y=STEP_Y,
+                    line_period=LINE_PERIOD, blank_lines=BLANK_LINES, panel_period=PANEL_PERIOD,
+                    frames=len(stream), delay_low=DELAY_MIN - 1, delay_high=DELAY_MAX + 1,
+                    margin_high=inline.MARGIN_MAX + 1, render_slack=render_slack)
+        with open(self.path("meta.txt"), "w") as handle:
+            for key, value in meta.items():
+                handle.write(f"{key} {int(value)}\n")
+
+
+# Target run at 1080p geometry
+
+TARGET_W = 1920
+TARGET_H = 1080
+TARGET_PANEL_W = 3840
+TARGET_PANEL_H = 2160
+TARGET_GRID = (192, 108)
+TARGET_LINES = 64
+TARGET_SEND_LINES = 96
+TARGET_LINE_PERIOD = 8889
+TARGET_PANEL_PERIOD = 4400
+TARGET_KEYSTONE = 11.0
+
+def target_words(views):
+    words = e2e.register_words()
+    cols, rows = TARGET_GRID
+    words.update({
+        "IN_SIZE": TARGET_W | TARGET_H << 16,
+        "IN_FORMAT": 0,
+        "ANA_STEP": e2e.fixed(TARGET_W / 512, 12) | e2e.fixed(TARGET_H / 288, 12) << 16,
+        "GRID_SIZE": cols | rows << 16,
+        "GRID_STEP": e2e.fixed(TARGET_W / (cols - 1), 8) | e2e.fixed(TARGET_H / (rows - 1), 8) << 16,
+        "GRID_RECIP": e2e.fixed((cols - 1) / TARGET_W, 16) | e2e.fixed((rows - 1) / TARGET_H, 16) << 16,
+        "MATCH_CFG": 64 | 4 << 16 | 2 << 24,
+        "VIEW_CFG": views | 4096 << 16,
+        "PANEL_SIZE": TARGET_PANEL_W | TARGET_PANEL_H << 16,
+    })
+    return words
+
+
+def target_right(left, shift):
+    height, width = left.shape[:2]
+    y, x = np.mgrid[0:height, 0:width].astype(float)
+    disparity, vertical = shift.fields(x, y, width, height)
+    sampled = clips.bilinear(left, x + disparity, y - vertical)
+    return np.clip(np.floor(sampled + 0.5), 0, 255).astype(np.uint8)
+
+
+def target_reach(words):
+    """Reach and splat passes of the first rows under the warp that the known shift implies.
+
+    The solved warp takes each view halfway toward the other, so half the known
+    disparity and vertical shift stand in for it here.
+    """
+    cols, rows = TARGET_GRID
+    cfg = warp_interp.WarpConfig.from_registers(dict(words, IN_SIZE=TARGET_W | TARGET_LINES << 16))
+    shift = clips.Shift(near=36.0, far=12.0, keystone=TARGET_KEYSTONE)
+    column, row = np.meshgrid(np.arange(cols), np.arange(rows), indexing="ij")
+    x = column * TARGET_W / (cols - 1)
+    y = row * TARGET_H / (rows - 1)
+    disparity, vertical = shift.fields(x, y, TARGET_W, TARGET_H)
+    displacement = np.stack([-disparity / 2, vertical / 2, disparity / 2, -vertical / 2])
+    problems = warp_interp.warp_words(displacement)
+    texture = np.zeros((TARGET_LINES, TARGET_W), dtype=np.int64)
+    jobs = warp_interp.interpolate(cfg, problems, texture, texture)
+    reach = inline.row_reach(jobs, STEP_Y, words["SIGMA2_DISP"], TARGET_PANEL_H)
+    ctx = render.RenderContext(TARGET_PANEL_W, TARGET_PANEL_H,
+                               render.Lattice.from_word(words["LATTICE"]), words["SIGMA2_DISP"])
+    passes = {}
+    for line in (0, TARGET_LINES // 2, TARGET_LINES - 1):
+        start = line * (3 * TARGET_W + 1)
+        passes[line] = np.bincount(inline.splat_passes(jobs[0][start:start + 3 * TARGET_W], ctx))
+    return reach, passes
+
+
+def generate_target(folder):
+    start = time.time()
+    lefts = clips.source_frames(e2e.SOURCE, 4, TARGET_W, TARGET_H, "1920x1080")
+    shift = clips.Shift(near=36.0, far=12.0, keystone=TARGET_KEYSTONE)
+    for index, left in enumerate(lefts):
+        packed = clips.pack_frame(left, target_right(left, shift)).astype(np.int64)
+        lines = TARGET_H if index < 2 else TARGET_SEND_LINES
+        hexfile.write_words(os.path.join(folder, f"in_{index}.hex"), packed[:lines].ravel(),
+                            f"target input frame {index}, {2 * TARGET_W}x{lines}")
+        print(f"gen: target frame {index} written, {lines} lines", flush=True)
+
+    words = target_words(9)
+    reach, passes = target_reach(words)
+    margin = max(reach.above, reach.below + 1)
+    print(f"gen: target rows reached above {reach.above}, below {reach.below}, margin {margin}",
+          flush=True)
+    for line, counts in passes.items():
+        print(f"gen: target line {line}: splats of unit 0 by passes {counts.tolist()}", flush=True)
+    for delay in (DELAY_MIN, DELAY_MAX):
+        slack = inline.render_slack(delay, margin, STEP_Y, TARGET_H, TARGET_PANEL_H, paced=True)
+        throttle = inline.throttle_slack(delay, margin, STEP_Y, TARGET_H, TARGET_PANEL_H)
+        print(f"gen: target delay {delay}: render slack at the panel rate {slack} lines, throttle slack {throttle} "
+              f"rows", flush=True)
+
+    program = microcode.load_program(e2e.PROGRAM)
+    hexfile.write_words(os.path.join(folder, "program.hex"), program, "microcode image", 64)
+    with open(os.path.join(folder, "registers.txt"), "w") as handle:
+        handle.write("// shadow register offset and value\n")
+        for name, value in dict(words, OUT_DELAY=DELAY_MIN | margin << 16).items():
+            handle.write(f"{e2e.register_offset(name):04x} {value:08x}\n")
+    meta = dict(view_w=TARGET_W, view_h=TARGET_H, panel_w=TARGET_PANEL_W,
+                panel_h=TARGET_PANEL_H, scratch=e2e.SCRATCH, delay=DELAY_MIN,
+                delay_second=DELAY_MAX, margin=margin, step_y=STEP_Y,
+                line_period=TARGET_LINE_PERIOD, panel_period=TARGET_PANEL_PERIOD, blank_lines=45,
+                target_lines=TARGET_LINES, send_lines=TARGET_SEND_LINES,
+                view_cfg_first=target_words(1)["VIEW_CFG"], view_cfg=words["VIEW_CFG"])
+    with open(os.path.join(folder, "meta.txt"), "w") as handle:
+        for key, value in meta.items():
+            handle.write(f"{key} {int(value)}\n")
+    print(f"gen: target files written in {time.time() - start:.1f} s", flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folder")
+    parser.add_argument("test", choices=sorted(TESTS) + ["target"])
+    parser.add_argument("--cache", help="folder that keeps model renders between tests")
+    parser.add_argument("--jobs", type=int, default=min(2, os.cpu_count() or 1))
+    args = parser.parse_args()
+    os.makedirs(args.folder, exist_ok=True)
+    if args.cache:
+        os.makedirs(args.cache, exist_ok=True)
+    start = time.time()
+    if args.test == "target":
+        generate_target(args.folder)
+        return
+    Generator(args.folder, args.cache, args.jobs).run(args.test)
+    print(f"gen: {args.test} written in {time.time() - start:.1f} s", flush=True)
+
+
+if __name__ == "__main__":
+    main()
