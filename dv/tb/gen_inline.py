@@ -2,6 +2,7 @@
 """Expected files of the inline top-level tests"""
 
 import argparse
+import fcntl
 import hashlib
 import os
 import sys
@@ -79,7 +80,19 @@ def identity_solve():
 
 
 def render_job(frame, words, result, path):
-    """Render one frame, or load it from the cache."""
+    """Render one frame, or load it from the cache.
+
+    Tests that run at the same time wait on one lock per render, so that each
+    render is made once.
+    """
+    if not path:
+        return render_fresh(frame, words, result, None)
+    with open(path + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        return render_fresh(frame, words, result, path)
+
+
+def render_fresh(frame, words, result, path):
     if path and os.path.exists(path):
         data = np.load(path)
         return (data["codes"], data["float_codes"], int(data["emitted"]), float(data["share"]),
@@ -169,7 +182,14 @@ class Generator:
             inputs[case.cut[0]].cut = case.cut[1]
         plans = inline.schedule(inputs)
         if case.reset_frame is not None and test == "core_reset_video":
-            plans = plans[:case.reset_frame + 1] + inline.schedule(inputs[case.reset_frame + 1:])
+            after = inline.schedule(inputs[case.reset_frame + 1:])
+            for plan in after:
+                plan.frame += case.reset_frame + 1
+                if plan.warp_from is not None:
+                    plan.warp_from += case.reset_frame + 1
+                if plan.solves is not None:
+                    plan.solves += case.reset_frame + 1
+            plans = plans[:case.reset_frame + 1] + after
         print(f"gen: {test}: clip frames {list(case.clips)}, delay {case.delay} lines, "
               f"warp lag {inline.warp_lag(plans)}", flush=True)
         if test == "config_error":

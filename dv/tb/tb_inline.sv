@@ -534,6 +534,7 @@ module tb_inline;
   longint meta_values[string];
   frame_plan_t plans[$];
   pacing_t pacing = PACE_LINES;
+  bit check_line_rate = 1'b0;
   logic [31:0] input_pixels[$];
 
   // Input side bookkeeping
@@ -544,6 +545,7 @@ module tb_inline;
   realtime vout_sof_time[$];
   logic vin_first_valid = 1'bx;
   logic vin_first_taken = 1'bx;
+  longint vin_first_offset = -1;
 
   // Output frames as the panel port delivers them
   logic [31:0] out_pixels[int][$];
@@ -634,6 +636,11 @@ module tb_inline;
     end
 
     // Edge 3 after the release samples the first cycle after the reset
+    if (release_cycle > 0 && cycle - release_cycle == 2) vin_first_offset = -1;
+    if (vin_first_offset < 0 && release_cycle > 0 && cycle - release_cycle >= 2
+        && vin_tvalid === 1'b1 && vin_tready === 1'b1) begin
+      vin_first_offset = cycle - release_cycle;
+    end
     if (release_cycle > 0 && cycle - release_cycle == 2) begin
       vin_first_valid = vin_tvalid;
       vin_first_taken = vin_tvalid === 1'b1 && vin_tready === 1'b1;
@@ -726,6 +733,8 @@ module tb_inline;
     int width = 2 * int'(meta("view_w"));
     longint period = meta("line_period");
     longint line_start;
+    int held = 0;
+    bit cut = 1'b0;
     if (first_line == 0) read_words($sformatf("in_%0d.hex", index), input_pixels);
     if (input_pixels.size() < last_line * width) begin
       fail($sformatf("input frame %0d holds %0d pixels, %0d needed", index, input_pixels.size(),
@@ -739,17 +748,26 @@ module tb_inline;
       for (int x = 0; x < width; x++) begin
         if (line == cut_line && x == cut_pixel) begin
           $display("video: input frame %0d cut at line %0d pixel %0d", index, line, x);
-          return;
+          cut = 1'b1;
+          break;
         end
         source.send_pixel(input_pixels[line*width+x], line == 0 && x == 0, x == width - 1);
       end
+      if (cut) break;
       if (line % 45 == 0) $display("video: input frame %0d line %0d sent at cycle %0d", index, line, cycle);
+
+      // Count lines that the input held past their period; line 0 may wait for the slot start
+      if (pacing != PACE_FULL && line > 0 && cycle - line_start > period) held++;
       if (pacing != PACE_FULL) begin
         source.idle(0);
         wait_until(line_start + period);
       end
     end
     source.idle(0);
+    if (check_line_rate && held != 0) begin
+      fail($sformatf("input frame %0d: %0d lines held longer than their period of %0d cycles", index,
+                     held, period));
+    end
   endtask
 
   // Vertical blanking after a complete frame
@@ -797,8 +815,8 @@ module tb_inline;
       end
       repeat (100) @(posedge clk);
     end
-    fail($sformatf("output frame %0d not complete after %0d cycles (%0d frames started, %0d panel pixels)",
-                   frame, max_cycles, out_frames, vout_transfers));
+    fail($sformatf("output frame %0d not complete after %0d cycles (%0d output frames started, %0d panel pixels, %0d input frames started, %0d input pixels)",
+                   frame, max_cycles, out_frames, vout_transfers, vin_sof_cycle.size(), vin_taken));
   endtask
 
   // Output frame against the bit-accurate model, subpixels against float64
@@ -921,8 +939,9 @@ module tb_inline;
     sums_t current;
     bit closed;
     int errors_before = errors + apb.error_count;
-    set_timeout(cycle + (plans.size() + 1) * 2 * frame_cycles());
+    set_timeout(cycle + (plans.size() + 1) * 3 * frame_cycles());
     read_sums(previous);
+    check_line_rate = 1'b1;
     fork
       begin
         fork
@@ -933,7 +952,7 @@ module tb_inline;
           end
         join_none
         foreach (plans[i]) begin
-          wait_output(i, 2 * frame_cycles(), closed);
+          wait_output(i, 3 * frame_cycles(), closed);
           if (!closed) break;
 
           // A cut frame closes with the next output start of frame, after its discard has ended
@@ -1012,8 +1031,8 @@ module tb_inline;
 
   // Core reset in mid-frame with video flowing, an APB read and a pixel in the first cycle after
   task automatic test_core_reset_video();
-    int reset_line = int'(meta("delay")) + 20;
-    int height = int'(meta("view_h"));
+    int reset_line;
+    int height;
     sums_t previous;
     sums_t current;
     bit closed;
@@ -1021,6 +1040,8 @@ module tb_inline;
     logic slverr;
     int rows_before;
     video_setup();
+    reset_line = int'(meta("delay")) + 20;
+    height = int'(meta("view_h"));
     set_timeout(5 * frame_cycles());
 
     $display("core_reset_video: frame 0 up to line %0d, output flowing", reset_line);
@@ -1038,8 +1059,8 @@ module tb_inline;
         end
       end
     join
-    $display("core_reset_video: input valid %b and taken %b in the first cycle after the reset",
-             vin_first_valid, vin_first_taken);
+    $display("core_reset_video: input valid %b and taken %b in the first cycle after the reset, first pixel taken at edge %0d after the release",
+             vin_first_valid, vin_first_taken, vin_first_offset + 1);
     if (vin_first_valid !== 1'b1 || vin_first_taken !== 1'b1) fail("no input pixel taken in the first cycle after the reset");
     check_reset_values("after the core reset");
     blank_lines(int'(meta("blank_lines")));
@@ -1064,14 +1085,16 @@ module tb_inline;
 
   // Panel reset in mid-frame with video flowing; output resumes at the next frame
   task automatic test_panel_reset_video();
-    int reset_line = int'(meta("delay")) + 20;
-    int height = int'(meta("view_h"));
+    int reset_line;
+    int height;
     sums_t previous;
     sums_t current;
     bit closed;
     logic [31:0] discarded;
     longint transfers;
     video_setup();
+    reset_line = int'(meta("delay")) + 20;
+    height = int'(meta("view_h"));
     set_timeout(5 * frame_cycles());
     read_sums(previous);
 
