@@ -117,9 +117,115 @@ described in ``dv/README.rst``. They cover the register map (``reg_reset``,
 configuration errors (``config_error``), shadow registers (``commit``), the
 descriptor queue (``desc_queue``), resets (``core_reset``, ``core_reset_desc``,
 ``por``) and the end-to-end runs against the model (``e2e_bins``, ``e2e_warp``,
-``e2e_nomatch``, ``e2e_frames``, ``e2e_baseline2``, ``e2e_axi_error``). The
-inline build has its own testbench, ``tb_inline``, with ``reg_reset``,
-``panel_reset`` and ``core_reset`` (``dv/tb/tests_inline.txt``).
+``e2e_nomatch``, ``e2e_frames``, ``e2e_baseline2``, ``e2e_axi_error``).
+
+Inline tests
+~~~~~~~~~~~~
+
+The inline build has its own testbench, ``tb_inline``, with its tests listed
+in ``dv/tb/tests_inline.txt``. You run one with ``make inline-<test>``, which
+first writes the expected files with ``dv/tb/gen_inline.py``. The generator
+keeps its renders in ``build/inline/model_cache``, because one clip frame
+takes about two minutes in the render model on an idle machine, so the first
+test after a change of the model takes longest.
+
+The video tests stream 320x180 side-by-side clip frames of ``testsrc2`` with
+the known disparity and keystone of ``amv_model.clips`` (11 pixels scaled to
+the clip) into a 640x360 panel with nine views and a 32x18 grid. The input is
+paced at the 1080p line rate scaled to the clip (1,481 core cycles a line and
+24 blank lines a frame) unless a test says otherwise. The expected frames come
+from ``amv_model.inline.schedule``, which gives each frame its warp (the
+identity for the first two frames, then the warp of the frame two before),
+and from the bit-accurate warp interpolation and render models. The margin
+``OUT_DELAY[21:16]`` is set to the largest row reach of the rendered
+footprints (plus one row below), so no contribution can be late or early by
+construction of the retire rule and the window throttle.
+
+Every complete output frame is checked as follows:
+
+* every pixel against the bit-accurate model, and every ``tlast`` in place;
+* at least 99% of 10-bit subpixels within 2 codes of the float64 EWA model,
+  with the first 20 misses listed in the log;
+* ``SUM_EMITTED`` against the model and equal to ``SUM_RETIRED``, with no late,
+  early or discarded weight, and no change of ``CNT_LATE`` or ``CNT_EARLY``.
+
+A truncated output frame may deliver any number of complete rows up to the
+bound of ``truncated_rows``, each equal to the model, and its weight sums must
+add up. The sums are read after each output frame, when they hold that frame's
+values.
+
+=====================  ============================================================
+Test                   Stimulus and checks beyond the above
+=====================  ============================================================
+``frames``             Four frames at a delay of 12 lines, the last two rendered
+                       with the solved warps of the first two, always-ready sink
+``sink_random``        Three frames into a sink with 70% random ``tready``, panel
+                       clock at 400 MHz (core 600 MHz)
+``delay_min``,         Two frames at 10 and 16 lines into a sink paced at the
+``delay_max``          panel rate (640 pixels in every 733 panel cycles). The
+                       delay is measured at the ports from the input start of frame
+                       to the output start of frame, and the input lines received
+                       by then must equal ``OUT_DELAY[5:0]``. ``CNT_OUT_WAIT``
+                       must not rise.
+``input_gaps``         Two frames with random gaps in the input (60% valid, up to
+                       3 idle cycles)
+``full_rate``          Two frames at one pixel a cycle with no blanking, at a
+                       delay of 16 lines, so that the window throttle holds the
+                       render (no early splat, R13)
+``early_sof``          A start of frame in line 90 at pixel 300, then a complete
+                       frame, at 10 lines into a panel-rate sink. Weight sums of
+                       both frames, ``TRUNCATED`` and ``CNT_TRUNCATED``, and no
+                       output wait in the second frame (R12, R14).
+``core_reset_video``   A core reset in mid-frame with the output flowing, an APB
+                       read and an input pixel in the first cycle after it, then
+                       the next frame rendered with no warp
+``panel_reset_video``  A panel reset in mid-frame with the output flowing, no
+                       panel pixel until the next frame, ``CNT_OUT_DISCARD``
+                       counting, then the next frame checked
+``config_error``       Delays of 9 and 17 lines, a margin of 33 rows and
+                       top/bottom input: each frame is refused with its code in
+                       ``ERROR_INFO``, no panel pixel and no change of
+                       ``CNT_FRAMES_IN``
+=====================  ============================================================
+
+The model shows a limit of the zero-wait rule. Once the last input line of a
+frame has arrived, every remaining row may be granted, and the last rows wait
+for the render of the last source rows. With an always-ready sink any render
+lag at the end of a frame therefore counts in ``CNT_OUT_WAIT``. A sink paced at
+the panel rate takes those rows one at a time, which leaves at least 1.5 lines
+of slack at a delay of 10 lines and a margin of 15 rows (``make model-test``,
+``test_inline.py``). The tests that require no output wait use that sink.
+
+``make inline-target`` runs outside the regular suite. It streams two
+complete 1080p side-by-side frames (1920-pixel views, keystone of 11 pixels)
+at one pixel a cycle with one view, so that the solve of the first gives a
+192x108 warp with vertical displacements of up to 5.5 source pixels. It then
+sends the first 64 lines of two more frames at the 1080p line rate (8,889
+cycles) with nine views into a 3840x2160 panel and a sink paced at the panel
+rate (3,840 pixels in every 4,400 panel cycles), at delays of 10 and 16 lines.
+For each it reports the output delay, the late and early splats and
+``CNT_OUT_WAIT`` over those lines, and requires the delay to equal the
+programmed one and the three counts to stay at zero. It does not compare
+pixels. The margin is taken from the reach of the footprints under the warp
+that the known shift implies, because the solve at this size is too slow for
+the model. It comes to 15 rows above and below the nominal row, so the margin
+is 16 rows. At nine views and the default anti-aliasing almost every splat of
+these lines takes two passes of the EWA unit (the generator counts them per
+line), which is the wide splat of review finding R11. No line has wider
+splats than that.
+
+Inline results
+~~~~~~~~~~~~~~
+
+The analysis and render paths of the inline build are not integrated yet, so
+every video test fails on the design as it stands and is listed in
+``dv/known_failures.txt``. The tests build and run, and each fails because no
+output frame appears, except ``config_error``, in which the first refused frame
+reports code 5 and the next start of frame is never taken. Inside a frame the
+input takes one line every 4,096 core cycles, so the clip frames arrive slower
+than their 1,481-cycle line period, and no second start of frame has been taken
+in any run without a core reset in between. ``make inline-target`` builds and starts, but has not been run to
+its end.
 
 Cover points
 ------------

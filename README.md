@@ -116,7 +116,9 @@ the weaknesses found so far.
 | Render rate | Missed budget | Each L1 cache emits one record a cycle, about 5 records a splat, so the render unit with three views reaches 0.16 splats a cycle against the 0.62 the full rate needs (`make unit-render_stage`). A 1080p frame with nine views would take about 39 M cycles against 10 M. The L1 output and the window input need to take two or more records a cycle per unit. |
 | Core clock, memory-to-memory build | Missed timing | `make synth` first found the window's discarded-weight sum adding all 16 banks in one cycle, 1,481 ps short of the 1,667 ps period. The weight sums are now pipelined. Synthesized alone, the window's worst slack went from -1,463 ps to -486 ps, on a path from its output ready port under the constraints' port budget, and its 48-bit accumulation stage holds about 1.44 ns of logic, above the 1.2 ns stage target. A second full `make synth` gives -226 ps, on a path from a saliency stripe RAM's read data into the squarer in `amv_qft_stripe`, which needs a register behind the RAM wrapper. |
 | Core clock, inline build | Missed timing | `make synth` gives a worst slack of -29 ps at the LDLT lanes' read enable, -16 ps at `vin_tready`, which depends on `vin_tuser` through logic, and -7 ps in the scalar product's adder tree. |
-| Inline build | Not built | The inline build has its video ports, stream input and panel output path, but its analysis and render paths are not integrated, so it renders nothing yet. The output delay target and zero late splats are not measured. |
+| Inline build | Not built | The inline build has its video ports, stream input and panel output path, but its analysis and render paths are not integrated, so it renders nothing yet. The output delay target and zero late splats are not measured, and `make inline-target` has not been run to its end. |
+| Inline video tests | Failing | The video tests of `tb_inline` (`make inline-frames`, `inline-sink_random`, `inline-delay_min`, `inline-delay_max`, `inline-input_gaps`, `inline-full_rate`, `inline-early_sof`, `inline-core_reset_video`, `inline-panel_reset_video`) see no output frame. Inside a frame the input takes one line every 4,096 cycles at 320x180 (and at 1920x1080), slower than the 1,481-cycle line of the clip tests, and a second start of frame is not taken after a complete frame, a frame refused with a configuration error (`make inline-config_error`) or a start of frame in mid-row. After a core reset the first input pixel is taken one cycle late. |
+| Inline output wait at a frame end | Open | Once the last input line of a frame has arrived, every remaining row may be granted at once. With an always-ready sink the last rows then wait for the render of the last source rows, so any render lag counts in `CNT_OUT_WAIT`. The zero-wait target holds only with a sink paced at the panel rate, which the model (`amv_model.inline.render_slack`) gives at least one line of slack. |
 | Inline retirement | Open | The inline output path paces retirement by the input line count. The window does not check the render units' progress in the inline build, so an output delay that does not cover the render lag would retire rows early. |
 | Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal`: the window's full proofs and the write arbiter's progress proof do not finish within their limit, and the L1 cache and port guard proofs are bounded at 10 and 16 cycles. |
