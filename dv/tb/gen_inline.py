@@ -70,8 +70,18 @@ def render_words(words):
     return tuple(words[name] for name in names)
 
 
+def model_digest():
+    """Digest of the model sources that a render depends on, so that a changed model renders again."""
+    digest = hashlib.sha1()
+    for path in ("dv/model/amv_model/render.py", "dv/model/amv_model/warp_interp.py",
+                 "dv/model/amv_model/inline.py", "dv/tb/gen_e2e.py", "dv/tb/gen_inline.py"):
+        with open(os.path.join(ROOT, path), "rb") as handle:
+            digest.update(handle.read())
+    return digest.hexdigest()
+
+
 def cache_path(cache, key):
-    digest = hashlib.sha1(repr(key).encode()).hexdigest()[:20]
+    digest = hashlib.sha1(repr((model_digest(), key)).encode()).hexdigest()[:20]
     return os.path.join(cache, f"render_{digest}.npz")
 
 

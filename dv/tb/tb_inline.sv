@@ -624,7 +624,7 @@ module tb_inline;
              meta("delay"), meta("margin"));
   endfunction
 
-  // Input monitor: start of frame times and lines since the last one
+  // Record input starts of frame and count the lines since the last one
   always @(posedge clk) begin
     if (vin_tvalid === 1'b1 && vin_tready === 1'b1) begin
       if (vin_tuser === 1'b1) begin
@@ -647,7 +647,7 @@ module tb_inline;
     end
   end
 
-  // Output monitor: frames split at each start of frame, rows counted by tlast
+  // Collect output frames, split at each start of frame, and count their rows
   always @(posedge panel_clk) begin
     if (panel_rst_n !== 1'b1) begin
       vout_offered <= 1'b0;
@@ -756,7 +756,7 @@ module tb_inline;
       if (cut) break;
       if (line % 45 == 0) $display("video: input frame %0d line %0d sent at cycle %0d", index, line, cycle);
 
-      // Count lines that the input held past their period; line 0 may wait for the slot start
+      // Count lines that the input held past their period. Line 0 may wait for the slot start.
       if (pacing != PACE_FULL && line > 0 && cycle - line_start > period) held++;
       if (pacing != PACE_FULL) begin
         source.idle(0);
@@ -1083,7 +1083,7 @@ module tb_inline;
     check_counters(1, 0);
   endtask
 
-  // Panel reset in mid-frame with video flowing; output resumes at the next frame
+  // Panel reset in mid-frame with video flowing, output resuming at the next frame
   task automatic test_panel_reset_video();
     int reset_line;
     int height;
@@ -1136,7 +1136,7 @@ module tb_inline;
     check_counters(2, 0);
   endtask
 
-  // Out-of-range delay or margin and top/bottom input: the frame is not started
+  // Refuse a frame with an out-of-range delay or margin, or with top/bottom input
   task automatic config_error_frame(input string what, input logic [15:0] addr,
                                     input logic [31:0] value, input int code, output bit taken);
     logic [31:0] restore;
@@ -1215,7 +1215,7 @@ module tb_inline;
     end
   endtask
 
-  // One frame of the target: the first lines at the 1080p line rate, then the counters
+  // Send the first lines of a target frame at the 1080p line rate, then read the counters
   task automatic target_frame(input int index, input int delay, input int output_frame);
     sums_t previous;
     sums_t current;
@@ -1242,7 +1242,7 @@ module tb_inline;
     set_timeout(80_000_000);
     video_configure();
 
-    // Frames 0 and 1 render one view at full input rate, so that the solve of frame 0 is ready soon
+    // Render one view in frames 0 and 1 at full input rate, so that the solve of frame 0 is ready soon
     reg_write(AMV_REG_VIEW_CFG, 32'(meta("view_cfg_first")));
     reg_write(AMV_REG_COMMIT, PENDING);
     pacing = PACE_FULL;
@@ -1255,7 +1255,7 @@ module tb_inline;
     poll_status(WARP_VALID, 20_000_000, "a complete warp of frame 0");
     repeat (20_000) @(posedge clk);
 
-    // Frames 2 and 3 at the line rate into a sink paced at the panel rate
+    // Send frames 2 and 3 at the line rate into a sink paced at the panel rate
     pacing = PACE_LINES;
     sink.pace_period = int'(meta("panel_period"));
     sink.pace_pixels = int'(meta("panel_w"));
@@ -1326,7 +1326,7 @@ module tb_inline;
       default: $fatal(1, "tb: unknown test %s", test_name);
     endcase
 
-    // Summary; a test without a frame must leave the panel silent
+    // Summary. A test without a frame must leave the panel silent.
     if (meta_values.size() != 0 && errors == 0) poll_status(32'h1, 2 * frame_cycles(), "STATUS.IDLE at the end");
     repeat (20) @(posedge clk);
     dram.check_idle();
