@@ -149,6 +149,11 @@ Every complete output frame is checked as follows:
 * ``SUM_EMITTED`` against the model and equal to ``SUM_RETIRED``, with no late,
   early or discarded weight, and no change of ``CNT_LATE`` or ``CNT_EARLY``.
 
+In ``frames``, ``delay_min``, ``delay_max``, ``input_gaps`` and ``early_sof``
+no input line after line 0 of a frame may be held past its period, because the
+input must not stall a stream at the 1080p rate. Line 0 may wait for its slot
+to start.
+
 A truncated output frame may deliver any number of complete rows up to the
 bound of ``truncated_rows``, each equal to the model, and its weight sums must
 add up. The sums are read after each output frame, when they hold that frame's

@@ -941,7 +941,6 @@ module tb_inline;
     int errors_before = errors + apb.error_count;
     set_timeout(cycle + (plans.size() + 1) * 3 * frame_cycles());
     read_sums(previous);
-    check_line_rate = 1'b1;
     fork
       begin
         fork
@@ -985,10 +984,12 @@ module tb_inline;
 
   task automatic test_frames();
     video_setup();
+    check_line_rate = 1'b1;
     run_frames(1'b0, 1'b0);
     check_counters(plans.size(), 0);
   endtask
 
+  // A sink slower than the output may hold the input, so the line rate is not checked
   task automatic test_sink_random();
     sink.ready_percent = 70;
     video_setup();
@@ -1001,6 +1002,7 @@ module tb_inline;
     sink.pace_period = int'(meta("panel_period"));
     sink.pace_pixels = int'(meta("panel_w"));
     video_configure();
+    check_line_rate = 1'b1;
     run_frames(1'b1, 1'b1);
     check_counters(plans.size(), 0);
   endtask
@@ -1008,6 +1010,7 @@ module tb_inline;
   task automatic test_input_gaps();
     pacing = PACE_GAPS;
     video_setup();
+    check_line_rate = 1'b1;
     run_frames(1'b0, 1'b0);
     check_counters(plans.size(), 0);
   endtask
@@ -1024,6 +1027,7 @@ module tb_inline;
     sink.pace_period = int'(meta("panel_period"));
     sink.pace_pixels = int'(meta("panel_w"));
     video_configure();
+    check_line_rate = 1'b1;
     run_frames(1'b0, 1'b1);
     check_counters(plans.size(), 1);
     apb.read_expect(AMV_REG_IRQ_STATUS, TRUNCATED_BIT, TRUNCATED_BIT, 1'b0);
