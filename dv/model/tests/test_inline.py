@@ -144,3 +144,30 @@ def test_weight_sums():
     assert sums.balanced() and sums.retired == 1234
     assert not inline.WeightSums(emitted=10, retired=4, discarded=5).balanced()
     assert np.isclose(inline.WeightSums(10, 4, 1, 0, 5).balanced(), True)
+
+
+def test_row_reach_bounds_every_contribution_of_a_warp():
+    cfg = wi.WarpConfig(width=32, height=12, grid_cols=4, grid_rows=3, recip_x=6553,
+                        recip_y=11915, step_x=STEP, step_y=STEP)
+    displacement = wi.smooth_warp(5, cfg, amplitude=3.0, keystone=2.0)
+    texture = wi.random_texture(4, cfg)
+    jobs = wi.interpolate(cfg, wi.warp_words(displacement), texture, texture)
+    reach = inline.row_reach(jobs, STEP, 351, 24)
+
+    # The keystone moves rows, so the reach exceeds the footprint on one side at least
+    identity = inline.row_reach(wi.interpolate(cfg, None, texture, texture, valid=False),
+                                STEP, 351, 24)
+    assert reach.margin() > identity.margin()
+
+    ctx = render.RenderContext(16, 24, render.Lattice(1, 3, 2, 9), 351)
+    for unit in jobs:
+        line = 0
+        for job in unit:
+            if job.eor:
+                line += 1
+                continue
+            nominal = inline.nominal_row(STEP, line)
+            for lanes in render.ewa_passes(job, ctx):
+                for lane in lanes:
+                    if lane is not None:
+                        assert nominal - reach.above <= lane.row <= nominal + reach.below
