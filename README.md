@@ -119,6 +119,10 @@ the weaknesses found so far.
 | Inline build | Not built | The inline build has its video ports, stream input, analysis path and panel output path, but its render path is not integrated, so it renders nothing yet. The output delay target and zero late splats are not measured. |
 | Inline analysis rate | Not measured | The analysis of a 1080p side-by-side stream is argued to keep pace from the saliency unit's measured rate (`doc/analysis.rst`), but no full-size inline run has checked it. |
 | Inline padding | Weakness | After an early start of frame the stream input pads the rest of the frame at one pixel a cycle with `vin_tready` low, up to one frame's worth of cycles, so a source that cannot wait loses pixels of the next frame. |
+| Core clock, inline build | Missed timing | `make synth` gives a worst slack of -29 ps at the LDLT lanes' read enable, -16 ps at `vin_tready`, which depends on `vin_tuser` through logic, and -7 ps in the scalar product's adder tree. |
+| Inline build | Not built | The inline build has its video ports, stream input and panel output path, but its analysis and render paths are not integrated, so it renders nothing yet. The output delay target and zero late splats are not measured, and `make inline-target` has not been run to its end. |
+| Inline video tests | Failing | The video tests of `tb_inline` (`make inline-frames`, `inline-sink_random`, `inline-delay_min`, `inline-delay_max`, `inline-input_gaps`, `inline-full_rate`, `inline-early_sof`, `inline-core_reset_video`, `inline-panel_reset_video`) see no output frame. Inside a frame the input takes one line every 4,096 cycles at 320x180 (and at 1920x1080), slower than the 1,481-cycle line of the clip tests, and a second start of frame is not taken after a complete frame, a frame refused with a configuration error (`make inline-config_error`) or a start of frame in mid-row. After a core reset the first input pixel is taken one cycle late. |
+| Inline output wait at a frame end | Open | Once the last input line of a frame has arrived, every remaining row may be granted at once. With an always-ready sink the last rows then wait for the render of the last source rows, so any render lag counts in `CNT_OUT_WAIT`. The zero-wait target holds only with a sink paced at the panel rate, which the model (`amv_model.inline.render_slack`) gives at least one line of slack. |
 | Inline retirement | Open | The inline output path paces retirement by the input line count. The window does not check the render units' progress in the inline build, so an output delay that does not cover the render lag would retire rows early. |
 | Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal`: the window's full proofs and the write arbiter's progress proof do not finish within their limit, and the L1 cache and port guard proofs are bounded at 10 and 16 cycles. |
