@@ -146,8 +146,11 @@ test after a change of the model takes longest.
 The video tests stream 320x180 side-by-side clip frames of ``testsrc2`` with
 the known disparity and keystone of ``amv_model.clips`` (11 pixels scaled to
 the clip) into a 640x360 panel with nine views and a 32x18 grid. The input is
-paced at the 1080p line rate scaled to the clip (1,481 core cycles a line and
-24 blank lines a frame) unless a test says otherwise. The expected frames come
+paced at the frame period that the analysis of a 256x144 image needs (its
+saliency takes 1,048,576 cycles a frame), which is 5,200 core cycles a line
+with 24 blank lines a frame, unless a test says otherwise. The panel-rate sink
+takes a panel row in 2,573 panel cycles, the 1080p60 ratio of panel line to
+input line. The expected frames come
 from ``amv_model.inline.schedule``, which gives each frame its warp (the
 identity for the first two frames, then the warp of the frame two before),
 and from the bit-accurate warp interpolation and render models. The margin

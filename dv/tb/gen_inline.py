@@ -26,12 +26,15 @@ PANEL_W = e2e.PANEL_W
 PANEL_H = e2e.PANEL_H
 STEP_Y = 0x2000
 
-# A 1080p input line is 8,889 core cycles, so a line of the 320-pixel clip takes a sixth of that
-LINE_PERIOD = 8889 * VIEW_W // 1920
+# Pace the clip at the frame period its analysis needs. The saliency of a 256x144 analysis image
+# takes 2 x 16 x 4 x 2 x 256 x 32 = 1,048,576 cycles a frame, which is 5,140 cycles for each of the
+# 204 lines of a frame with its blanking, so a line of the clip takes 5,200 core cycles.
+LINE_PERIOD = 5200
 BLANK_LINES = 24
 
-# Panel line at 594 MHz for 1080p60 (4,400 cycles), scaled to the clip panel
-PANEL_PERIOD = 4400 * PANEL_W // 3840
+# Panel line at the same ratio to the input line as at 1080p60 (4,400 panel cycles to 8,889 core
+# cycles), two panel rows an input line
+PANEL_PERIOD = LINE_PERIOD * 4400 // 8889
 
 DELAY_MIN = 10
 DELAY_MAX = 16
