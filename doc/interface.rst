@@ -423,6 +423,13 @@ lines. Only side-by-side input is accepted. The supported delay range for
 1080p input is 10 to 16 lines, and a value outside the range for the
 programmed vertical scale is a configuration error (code 5 below).
 
+The analysis of a frame sets the shortest frame period that the input can
+keep. Its saliency takes 2 x 16 x 4 x 2 x 32 x Wa core cycles a frame, where
+Wa is the analysis width (4.2 M cycles at 512 and 1.05 M at 256). A stream
+that delivers frames faster than that is held with ``vin_tready`` low inside
+its frames. At the 1080p60 rate (10.0 M core cycles a frame) the input is
+never held.
+
 Rows leave at the pace the output stream takes them, but a row is retired only
 when every render unit has passed the last source row that can reach it, that
 is, when the row plus the vertical margin ``OUT_DELAY[21:16]`` lies above the
@@ -432,14 +439,14 @@ memory-to-memory build. Each core cycle in which the output has been granted a
 row and that row waits for a render unit counts once in ``CNT_OUT_WAIT``. With
 a sink paced at the panel rate and a delay inside the supported range, a render
 at full rate leaves ``CNT_OUT_WAIT``, ``CNT_LATE`` and ``CNT_EARLY`` at zero.
+``vout_tvalid`` stays low while a row waits, so a sink that is always ready
+cannot take a row before its last contributions have arrived.
 
 An input frame that ends early (an early start of frame) ends its output frame
 early too. The render units stop at a splat boundary, the rows still live in
 the window are cleared into ``SUM_DISCARD``, and the output frame carries no
 further rows. The input keeps flowing meanwhile, and the next output frame
 starts ``OUT_DELAY`` lines after the next input start of frame, complete.
-``vout_tvalid`` stays low until then, so a sink that is always ready cannot
-take a row before its last contributions have arrived.
 
 Bin and map sets
 ~~~~~~~~~~~~~~~~
