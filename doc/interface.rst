@@ -103,7 +103,9 @@ Core reset alone
   descriptor queue empty, no warp valid. ``apb_pready`` is low during the reset
   and an APB access that was in progress when it was asserted ends with
   ``apb_pready`` high in the first cycle after the reset ends, with read data
-  zero and ``apb_pslverr`` high. ``vin_tready`` is low. The AXI port guard
+  zero and ``apb_pslverr`` high. ``vin_tready`` is low during the reset and in
+  the first cycle after it, so a pixel offered in that cycle is taken in the
+  second. The AXI port guard
   finishes the transactions already presented on the AXI port, as *AXI master
   and clock crossing* describes, and accepts no new request from the core until
   none is outstanding. An APB access in the first cycle after the reset ends is

@@ -272,6 +272,9 @@ module tb_inline;
       if (vin_tready !== 1'b0)
         fail($sformatf("vin_tready is %b inside the core reset", vin_tready));
     end
+    if (por_n === 1'b1 && rst_n === 1'b1 && cycle - release_cycle == 2 && vin_tready !== 1'b0) begin
+      fail($sformatf("vin_tready is %b in the first cycle after the core reset", vin_tready));
+    end
   end
 
   always @(posedge panel_clk) begin
@@ -1065,7 +1068,10 @@ module tb_inline;
     join
     $display("core_reset_video: input valid %b and taken %b in the first cycle after the reset, first pixel taken at edge %0d after the release",
              vin_first_valid, vin_first_taken, vin_first_offset + 1);
-    if (vin_first_valid !== 1'b1 || vin_first_taken !== 1'b1) fail("no input pixel taken in the first cycle after the reset");
+    // The stream input's ready is low in the first cycle after the reset and rises at its end
+    if (vin_first_valid !== 1'b1 || vin_first_taken !== 1'b0 || vin_first_offset != 3) begin
+      fail("the input pixel offered in the first cycle after the reset was not taken in the second");
+    end
     check_reset_values("after the core reset");
     blank_lines(int'(meta("blank_lines")));
 
