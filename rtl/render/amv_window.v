@@ -144,6 +144,7 @@ module amv_window #(
   reg     [               ADDR_W-1:0] retire_addr;
   reg     [               ADDR_W-1:0] retire_addr_next;
   reg                                 row_allowed;
+  reg                                 frame_open;
   reg                                 retire_issue;
   reg     [                BANKS-1:0] retire_hit;
   reg     [                BANKS-1:0] retire_first;
@@ -283,19 +284,28 @@ module amv_window #(
   assign row_allowed_next = (retire_row_next < cfg_panel_h) & token_clear_next &
       (cfg_m2m | (granted_rows > retire_row_next));
 
+  // Retire nothing before the first frame start, because the frame settings are not yet valid
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open <= 1'b0;
+    end else if (win_frame_start) begin
+      frame_open <= 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_allowed <= 1'b0;
     end else if (win_frame_start) begin
       row_allowed <= 1'b0;
     end else begin
-      row_allowed <= row_allowed_next;
+      row_allowed <= row_allowed_next & frame_open;
     end
   end
 
   // Count the cycles in which a granted row waits only on the tokens
   assign token_clear = {1'b0, retire_row} + {7'd0, cfg_margin} < {1'b0, token_min};
-  assign row_waiting = !cfg_m2m && state == STATE_RUN && alive && retire_pixel == {ROW_W{1'b0}} &&
+  assign row_waiting = frame_open && !cfg_m2m && state == STATE_RUN && alive && retire_pixel == {ROW_W{1'b0}} &&
       retire_row < cfg_panel_h && granted_rows > retire_row && !token_clear;
 
   always @(posedge clk or negedge rst_n) begin
@@ -381,7 +391,9 @@ module amv_window #(
       if (sweeping) begin
         sel_entry[bank] <= {{(ENTRY_W - ADDR_W) {1'b0}}, sweep_addr};
       end else if (bank_clear[bank]) begin
-        sel_entry[bank] <= {1'b0, retire_row, {(WEIGHT_W + VALUE_W) {1'b0}}, retire_bank_addr[bank]};
+        sel_entry[bank] <= {
+          1'b0, retire_row, {(WEIGHT_W + VALUE_W) {1'b0}}, retire_bank_addr[bank]
+        };
       end else begin
         sel_entry[bank] <= head_data[(pick_unit[bank]*BANKS+bank)*ENTRY_W+:ENTRY_W];
       end
