@@ -137,6 +137,19 @@ unit-analysis_stage-full: tools-check
 	  || { tail -n 40 $(BUILD)/unit/analysis_stage_full/sim.log; exit 1; }
 	@grep "full:" $(BUILD)/unit/analysis_stage_full/sim.log
 
+# Full-size render rate on a band of 1080p side-by-side rows into a 3840-wide panel; reports the
+# cycles per input line of the three-view unit, its stalls, the records per splat and the bank load
+unit-render_stage-full: tools-check
+	@rm -rf $(BUILD)/unit/render_stage_full && mkdir -p $(BUILD)/unit/render_stage_full
+	@$(PYTHON) dv/unit/render_stage/gen.py $(BUILD)/unit/render_stage_full --full > $(BUILD)/unit/render_stage_full/gen.log 2>&1 \
+	  || { cat $(BUILD)/unit/render_stage_full/gen.log; exit 1; }
+	@{ cat dv/unit/render_stage/files.f; echo dv/unit/render_stage/tb_render_stage_full.sv; } \
+	  > $(BUILD)/unit/render_stage_full/files.f
+	@$(call SIM_RUN,$(BUILD)/unit/render_stage_full/files.f,tb_render_stage_full,$(BUILD)/unit/render_stage_full,$(SEED),+full) \
+	  && grep -q "TEST PASSED" $(BUILD)/unit/render_stage_full/sim.log \
+	  || { tail -n 60 $(BUILD)/unit/render_stage_full/sim.log; exit 1; }
+	@grep "full:" $(BUILD)/unit/render_stage_full/sim.log
+
 # Formal proofs at small sizes, every property of dv/formal
 formal:
 	@$(PYTHON) dv/formal/run.py --build $(BUILD)/formal

@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Stimulus and expected frames for the render stage test."""
 
+import argparse
 import sys
+import time
 from pathlib import Path
 
 import numpy as np
@@ -32,12 +34,36 @@ OUT_STRIDE = PANEL_W * 4 + 256
 WORD_IN_FORMAT = 1
 WORD_ZERO_CODE = 30
 
+# Full-size band: 1080p side-by-side views into a 3840-wide panel at twice the view scale. The
+# panel is cut to the rows that the band reaches, so the retire of empty rows does not dominate.
+FULL_VIEW_W = 1920
+FULL_VIEW_H = 24
+FULL_SOURCE_H = 1080
+FULL_GRID_W = 192
+FULL_GRID_H = 108
+FULL_PANEL_W = 3840
+FULL_PANEL_H = 2 * FULL_VIEW_H + 16
+FULL_MARGIN = 16
+FULL_KEYSTONE = 5.5
+FULL_DISPARITY = 24.0
+
 
 def fixed(value, frac):
     return int(round(value * (1 << frac)))
 
 
-def config(positions, sources, baseline, slot, margin=MARGIN):
+def config(positions, sources, baseline, slot, margin=MARGIN, full=False):
+    if full:
+        return WarpConfig(
+            width=FULL_VIEW_W, height=FULL_VIEW_H, grid_cols=FULL_GRID_W,
+            grid_rows=FULL_GRID_H,
+            recip_x=fixed((FULL_GRID_W - 1) / FULL_VIEW_W, 16),
+            recip_y=fixed((FULL_GRID_H - 1) / FULL_SOURCE_H, 16),
+            views=len(positions), baseline=fixed(baseline, 12),
+            positions=[fixed(p, 12) for p in positions], sources=list(sources),
+            step_x=fixed(FULL_PANEL_W / FULL_VIEW_W, 12),
+            step_y=fixed(2160 / FULL_SOURCE_H, 12),
+            margin=margin, scratch=SCRATCH, slot=slot)
     return WarpConfig(
         width=VIEW_W, height=VIEW_H, grid_cols=GRID_W, grid_rows=GRID_H,
         recip_x=min(fixed((GRID_W - 1) / VIEW_W, 16), 0xFFFF),
@@ -48,10 +74,10 @@ def config(positions, sources, baseline, slot, margin=MARGIN):
         margin=margin, scratch=SCRATCH, slot=slot)
 
 
-def register_set(cfg):
+def register_set(cfg, panel_w, panel_h):
     lattice = LATTICE.a | LATTICE.b << 4 | LATTICE.c << 8 | LATTICE.n << 12
     words = cfg.register_set({
-        "PANEL_SIZE": PANEL_W | PANEL_H << 16,
+        "PANEL_SIZE": panel_w | panel_h << 16,
         "LATTICE": lattice,
         "SIGMA2_DISP": SIGMA2_DISP,
     })
@@ -60,11 +86,11 @@ def register_set(cfg):
     return words
 
 
-def random_warp(rng, spread_x, spread_y, shift_y=0.0):
+def random_warp(rng, spread_x, spread_y, shift_y=0.0, grid=(GRID_W, GRID_H)):
     """Displacements [problem, column, row] in view pixels: a tilt plus noise."""
-    warp = np.zeros((4, GRID_W, GRID_H))
-    cols = np.linspace(-1.0, 1.0, GRID_W)[:, None]
-    rows = np.linspace(-1.0, 1.0, GRID_H)[None, :]
+    warp = np.zeros((4, *grid))
+    cols = np.linspace(-1.0, 1.0, grid[0])[:, None]
+    rows = np.linspace(-1.0, 1.0, grid[1])[None, :]
     for problem in range(4):
         spread = spread_x if problem % 2 == 0 else spread_y
         tilt = rng.uniform(-spread, spread, size=2)
@@ -75,7 +101,33 @@ def random_warp(rng, spread_x, spread_y, shift_y=0.0):
     return warp
 
 
-def view_pair(source):
+def keystone_warp(rng):
+    """Full-size displacements [problem, column, row] in view pixels.
+
+    Horizontal: a smooth disparity field. Vertical: a keystone that reaches
+    FULL_KEYSTONE at the corners, opposite in the two views, plus noise.
+    """
+    warp = np.zeros((4, FULL_GRID_W, FULL_GRID_H))
+    across = np.linspace(-1.0, 1.0, FULL_GRID_W)[:, None]
+    down = np.linspace(-1.0, 1.0, FULL_GRID_H)[None, :]
+    for source in range(2):
+        sign = 1.0 if source == 0 else -1.0
+        phase = rng.uniform(0.0, 2.0 * np.pi, 2)
+        wave = np.sin(3.0 * across + phase[0]) * np.cos(2.0 * down + phase[1])
+        warp[2 * source] = sign * FULL_DISPARITY * (0.5 + 0.5 * wave)
+        keystone = sign * FULL_KEYSTONE * across * down
+        noise = rng.normal(0.0, 0.1, keystone.shape)
+        warp[2 * source + 1] = np.clip(keystone + noise, -FULL_KEYSTONE, FULL_KEYSTONE)
+    return warp
+
+
+def view_pair(source, full=False):
+    if full:
+        left = clips.source_frames(source, 1, FULL_VIEW_W, FULL_SOURCE_H, "1920x1080")[0]
+        left = left[:FULL_VIEW_H]
+        right = np.roll(left, -8, axis=1)
+        packed = clips.pack_frame(left, right).astype(np.int64)
+        return packed[:, :FULL_VIEW_W], packed[:, FULL_VIEW_W:], packed
     left = clips.source_frames(source, 1)[0]
     right = clips.right_view(left, clips.Shift())
     packed = clips.pack_frame(left, right).astype(np.int64)
@@ -88,9 +140,9 @@ def write_hex(path, words, header, width=32):
     path.write_text("\n".join(lines) + "\n")
 
 
-def pixel_words(codes):
+def pixel_words(codes, panel_w, panel_h):
     """{2'b0, R, G, B} words of a (rows, 3 x width) code array."""
-    codes = np.asarray(codes, dtype=np.int64).reshape(PANEL_H, PANEL_W, 3)
+    codes = np.asarray(codes, dtype=np.int64).reshape(panel_h, panel_w, 3)
     return (codes[..., 0] << 20 | codes[..., 1] << 10 | codes[..., 2]).ravel()
 
 
@@ -98,19 +150,26 @@ def write_case(out, index, case, rng):
     cfg = case["cfg"]
     valid = case["valid"]
     drops = case.get("drops", False)
-    displacement = random_warp(rng, *case["spread"], case.get("shift_y", 0.0))
+    full = case.get("full", False)
+    panel_w, panel_h = (FULL_PANEL_W, FULL_PANEL_H) if full else (PANEL_W, PANEL_H)
+    if full:
+        displacement = keystone_warp(rng)
+    else:
+        displacement = random_warp(rng, *case["spread"], case.get("shift_y", 0.0))
     words = warp_interp.warp_words(displacement)
-    left, right, packed = view_pair(case["source"])
+    left, right, packed = view_pair(case["source"], full)
 
     # Bit-accurate path
+    begin = time.time()
     jobs = warp_interp.interpolate(cfg, words if valid else None, left, right, valid=valid)
-    ctx = render.RenderContext(PANEL_W, PANEL_H, LATTICE, SIGMA2_DISP, ZERO_CODE)
+    ctx = render.RenderContext(panel_w, panel_h, LATTICE, SIGMA2_DISP, ZERO_CODE)
     flat = [job for unit in jobs for job in unit]
     weight, value, emitted = render.render_fixed(flat, ctx)
     codes = render.normalize_fixed(weight, value, ZERO_CODE)
+    print(f"gen: case {index} bit-accurate model took {time.time() - begin:.0f} s", flush=True)
 
-    # Float64 EWA of the same warp words
-    if drops:
+    # Float64 EWA of the same warp words, left out at full size for its run time
+    if drops or full:
         float_disp = None
     elif valid:
         clamped = np.vectorize(warp_interp.clamp_word)(words)
@@ -120,52 +179,69 @@ def write_case(out, index, case, rng):
     if float_disp is not None:
         splats = warp_interp.float_splats(cfg, float_disp, left, right)
         float_weight, float_value = render.render_float(
-            splats, PANEL_W, PANEL_H, LATTICE, SIGMA2_DISP / 256.0)
+            splats, panel_w, panel_h, LATTICE, SIGMA2_DISP / 256.0)
         float_codes = render.normalize_float(float_weight, float_value, ZERO_CODE)
         share = f"{100.0 * render.compare_frames(codes, float_codes).share:.3f}%"
     else:
         float_codes = codes
-        share = "not compared, since the window drops contributions"
+        share = "not compared"
 
     prefix = out / f"case{index}"
-    context = [IN_ADDR >> 32, IN_ADDR & 0xFFFF_FFFF, IN_STRIDE,
-               OUT_ADDR >> 32, OUT_ADDR & 0xFFFF_FFFF, OUT_STRIDE,
+    context = [IN_ADDR >> 32, IN_ADDR & 0xFFFF_FFFF, 2 * cfg.width * 4 + 128,
+               OUT_ADDR >> 32, OUT_ADDR & 0xFFFF_FFFF, panel_w * 4 + 256,
                cfg.slot, int(valid), SCRATCH >> 32, SCRATCH & 0xFFFF_FFFF,
-               emitted >> 32, emitted & 0xFFFF_FFFF, case["reset_after"], int(drops)]
+               emitted >> 32, emitted & 0xFFFF_FFFF, case["reset_after"], int(drops),
+               panel_w, panel_h, cfg.width, cfg.height, int(float_disp is not None),
+               sum(1 for job in jobs[0] if not job.eor)]
     write_hex(Path(f"{prefix}_ctx.hex"), context,
               "input address hi lo, stride, output address hi lo, stride, warp slot, "
-              "valid, scratch hi lo, emitted weight hi lo, reset after cycles, drops expected")
-    write_hex(Path(f"{prefix}_set.hex"), register_set(cfg), "shadow word 0 to 30")
+              "valid, scratch hi lo, emitted weight hi lo, reset after cycles, drops expected, "
+              "panel width, height, view width, height, float64 compared, unit 0 splats")
+    write_hex(Path(f"{prefix}_set.hex"), register_set(cfg, panel_w, panel_h),
+              "shadow word 0 to 30")
     write_hex(Path(f"{prefix}_input.hex"), packed.ravel(), "side-by-side frame, row by row")
     for problem in range(4):
-        column_words = np.zeros((GRID_W, warp_interp.ROW_WORDS), dtype=np.int64)
-        column_words[:, :GRID_H] = words[problem]
+        column_words = np.zeros((cfg.grid_cols, warp_interp.ROW_WORDS), dtype=np.int64)
+        column_words[:, :cfg.grid_rows] = words[problem]
         write_hex(Path(f"{prefix}_warp{problem}.hex"), column_words.ravel(),
                   f"problem {problem}, 112 words a column")
-    write_hex(Path(f"{prefix}_expected.hex"), pixel_words(codes), "bit-accurate panel frame")
-    write_hex(Path(f"{prefix}_float.hex"), pixel_words(float_codes), "float64 EWA panel frame")
-    print(f"gen: case {index} {case['name']}: {case['source']}, warp "
-          f"{'valid' if valid else 'absent'}, {[len(unit) for unit in jobs]} jobs per unit, "
+    write_hex(Path(f"{prefix}_expected.hex"), pixel_words(codes, panel_w, panel_h),
+              "bit-accurate panel frame")
+    write_hex(Path(f"{prefix}_float.hex"), pixel_words(float_codes, panel_w, panel_h),
+              "float64 EWA panel frame")
+    print(f"gen: case {index} {case['name']}: {case['source']}, {cfg.width}x{cfg.height} views, "
+          f"warp {'valid' if valid else 'absent'}, {[len(unit) for unit in jobs]} jobs per unit, "
           f"emitted weight {emitted}, model within 2 codes of float64 {share}", flush=True)
 
 
 def main():
-    out = Path(sys.argv[1])
+    parser = argparse.ArgumentParser(description="Write the render stage test cases.")
+    parser.add_argument("out")
+    parser.add_argument("--full", action="store_true",
+                        help="one full-size band for the rate measurement")
+    args = parser.parse_args()
+    out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(SEED)
     nine = [i / 8 for i in range(9)]
     sources = [0, 0, 0, 0, 0, 1, 1, 1, 1]
     extrapolated = [-0.5, 0.0, 0.25, 0.5, 1.0, 0.5, 0.75, 1.0, 1.5]
-    cases = [
-        dict(name="warp", source="testsrc2", valid=True, spread=(6.0, 3.0), reset_after=0,
-             cfg=config(nine, sources, 1.0, 1)),
-        dict(name="absent", source="mandelbrot", valid=False, spread=(6.0, 3.0), reset_after=0,
-             cfg=config(nine, sources, 1.0, 0)),
-        dict(name="twice_baseline", source="smptehdbars", valid=True, spread=(6.0, 1.5),
-             reset_after=150000, cfg=config(extrapolated, sources, 2.0, 2)),
-        dict(name="drops", source="testsrc2", valid=True, spread=(6.0, 2.0), shift_y=8.0,
-             drops=True, reset_after=0, cfg=config(extrapolated, sources, 2.0, 0, margin=0)),
-    ]
+    if args.full:
+        cases = [
+            dict(name="full", source="testsrc2", valid=True, reset_after=0, full=True,
+                 cfg=config(nine, sources, 1.0, 1, margin=FULL_MARGIN, full=True)),
+        ]
+    else:
+        cases = [
+            dict(name="warp", source="testsrc2", valid=True, spread=(6.0, 3.0), reset_after=0,
+                 cfg=config(nine, sources, 1.0, 1)),
+            dict(name="absent", source="mandelbrot", valid=False, spread=(6.0, 3.0),
+                 reset_after=0, cfg=config(nine, sources, 1.0, 0)),
+            dict(name="twice_baseline", source="smptehdbars", valid=True, spread=(6.0, 1.5),
+                 reset_after=150000, cfg=config(extrapolated, sources, 2.0, 2)),
+            dict(name="drops", source="testsrc2", valid=True, spread=(6.0, 2.0), shift_y=8.0,
+                 drops=True, reset_after=0, cfg=config(extrapolated, sources, 2.0, 0, margin=0)),
+        ]
     for index, case in enumerate(cases):
         write_case(out, index, case, rng)
     (out / "cases.txt").write_text(f"{len(cases)}\n")

@@ -1,18 +1,17 @@
 // Render stage testbench
 `timescale 1ns / 1ps
 
-module tb_render_stage;
+module tb_render_stage #(
+    parameter int PANEL_W_MAX   = 640,
+    parameter int WINDOW_ADDR_W = 13
+);
 
   `include "amv_axi.vh"
+  `include "amv_sizes.vh"
+  `include "amv_if.vh"
 
-  localparam int PANEL_W = 640;
-  localparam int PANEL_H = 360;
-  localparam int VIEW_W = 320;
-  localparam int VIEW_H = 180;
-  localparam int PIXELS = PANEL_W * PANEL_H;
   localparam int SET_WORDS = 31;
-  localparam int CONTEXT_WORDS = 14;
-  localparam int COLUMN_WORDS = 32 * 112;
+  localparam int CONTEXT_WORDS = 20;
   localparam int FRAME_CYCLES_MAX = 4000000;
   localparam int TOLERANCE = 2;
   localparam int SHARE_TARGET_PPM = 990000;
@@ -99,6 +98,12 @@ module tb_render_stage;
   logic [1:0] m_bresp;
 
   // Case data
+  int panel_w;
+  int panel_h;
+  int view_w;
+  int view_h;
+  bit float_compared;
+  int unit0_splats_model;
   logic [31:0] context_words[CONTEXT_WORDS];
   logic [31:0] expected[$];
   logic [31:0] reference[$];
@@ -131,8 +136,8 @@ module tb_render_stage;
   always #0.833 clk = ~clk;
 
   amv_render_stage #(
-      .PANEL_W_MAX  (PANEL_W),
-      .WINDOW_ADDR_W(13)
+      .PANEL_W_MAX  (PANEL_W_MAX),
+      .WINDOW_ADDR_W(WINDOW_ADDR_W)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -305,6 +310,228 @@ module tb_render_stage;
     end
   end
 
+  // Rate monitor of the full-size band
+  localparam int UNITS = AMV_RENDER_UNITS;
+  localparam int LANES = 24;
+  localparam int GROUP_W = LANES * 69;
+  localparam int ROWS_MAX = 64;
+  localparam int RATE_ROWS = 16;
+  localparam int LINE_TARGET = 8889;
+  localparam int FRAME_TARGET = 10000000;
+  localparam int PANEL_ROWS_FULL = 2160;
+  localparam int VIEW_ROWS_FULL = 1080;
+  localparam int CAUSES = 11;
+  localparam string CAUSE_NAME[CAUSES] = '{
+      "job taken",
+      "extra raster pass",
+      "L1 flush",
+      "window backpressure",
+      "L1 eviction",
+      "retire throttle",
+      "warp band wait",
+      "texture wait",
+      "other unit full",
+      "row start and pipeline",
+      "other"
+  };
+
+  bit full;
+  int rate_first;
+  int rate_last;
+  bit measuring;
+  bit l1_flushing;
+  longint cause_cycles[CAUSES];
+  longint token_cycle[UNITS][ROWS_MAX];
+  int tokens_seen[UNITS];
+  longint unit_splats[UNITS];
+  longint l1_records[UNITS];
+  longint unit_groups;
+  longint unit_lanes;
+  longint unit_passes;
+  longint extra_passes;
+  longint wide_splats;
+  longint window_cycles;
+  longint window_records;
+  longint window_retires;
+
+  function automatic int popcount(input logic [LANES-1:0] mask);
+    popcount = 0;
+    for (int lane = 0; lane < LANES; lane++) popcount += int'(mask[lane]);
+  endfunction
+
+  // Clear the counts at each start
+  task automatic clear_rate();
+    foreach (cause_cycles[i]) cause_cycles[i] = 0;
+    for (int unit = 0; unit < UNITS; unit++) begin
+      tokens_seen[unit] = 0;
+      unit_splats[unit] = 0;
+      l1_records[unit]  = 0;
+    end
+    unit_groups = 0;
+    unit_lanes = 0;
+    unit_passes = 0;
+    extra_passes = 0;
+    wide_splats = 0;
+    window_cycles = 0;
+    window_records = 0;
+    window_retires = 0;
+    l1_flushing = 1'b0;
+  endtask
+
+  // Find why unit 0 took no job this cycle
+  function automatic int unit0_cause();
+    logic in_valid;
+    logic in_ready;
+    in_valid = dut.splat_valid[0];
+    in_ready = dut.splat_ready[0];
+    if (in_valid && in_ready) return 0;
+    if (in_valid) begin
+      if (dut.g_unit[0].u_ewa.pipe_en && dut.g_unit[0].u_ewa.u_raster.head_valid &&
+          !dut.g_unit[0].u_ewa.u_raster.head_last)
+        return 1;
+      if (!dut.g_unit[0].u_ewa.pipe_en) begin
+        if (l1_flushing) return 2;
+        if (dut.merged_valid[0] && !dut.merged_ready[0]) return 3;
+        return 4;
+      end
+      return 10;
+    end
+    case (dut.u_warp_interp.state)
+      3'd3: begin
+        if (!dut.u_warp_interp.throttle_ok) return 5;
+        if (!dut.u_warp_interp.band_ok) return 6;
+        return 9;
+      end
+      3'd4: begin
+        if (!dut.u_warp_interp.tex_valid) return 7;
+        if (!dut.u_warp_interp.credit_ok) return 8;
+        return 9;
+      end
+      3'd2, 3'd5: return 9;
+      default: return 10;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (full && rst_n && busy) begin
+      // Tokens and splats at the unit inputs
+      for (int unit = 0; unit < UNITS; unit++) begin
+        if (dut.splat_valid[unit] && dut.splat_ready[unit]) begin
+          if (dut.splat_data[unit*AMV_SPLAT_W+AMV_SPLAT_EOR_BIT]) begin
+            if (tokens_seen[unit] < ROWS_MAX) token_cycle[unit][tokens_seen[unit]] = cycle;
+            tokens_seen[unit]++;
+          end else begin
+            unit_splats[unit]++;
+          end
+        end
+        if (dut.merged_valid[unit] && dut.merged_ready[unit] &&
+            !dut.merged_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_EOR_BIT]) begin
+          l1_records[unit]++;
+        end
+      end
+
+      // Groups, lanes and passes of unit 0
+      if (dut.group_valid[0] && dut.group_ready[0]) begin
+        if (dut.group_data[AMV_CONTRIB_EOR_BIT] && dut.group_mask[LANES-1:0] == '0) begin
+          l1_flushing = 1'b1;
+        end else begin
+          unit_groups++;
+          unit_lanes += popcount(dut.group_mask[LANES-1:0]);
+        end
+      end
+      if (dut.merged_valid[0] && dut.merged_ready[0] &&
+          dut.merged_data[AMV_CONTRIB_EOR_BIT]) begin
+        l1_flushing = 1'b0;
+      end
+      if (dut.g_unit[0].u_ewa.pipe_en && dut.g_unit[0].u_ewa.u_raster.head_valid &&
+          !dut.g_unit[0].u_ewa.u_raster.head_token) begin
+        unit_passes++;
+        if (!dut.g_unit[0].u_ewa.u_raster.head_last) extra_passes++;
+        if (!dut.g_unit[0].u_ewa.u_raster.head_last &&
+            dut.g_unit[0].u_ewa.u_raster.row_base == 5'd0) begin
+          wide_splats++;
+        end
+      end
+
+      // Stalls and bank load between the tokens of the measured rows
+      measuring = tokens_seen[0] > rate_first && tokens_seen[0] <= rate_last;
+      if (measuring) begin
+        cause_cycles[unit0_cause()]++;
+        window_cycles++;
+        for (int unit = 0; unit < UNITS; unit++) begin
+          if (dut.merged_valid[unit] && dut.merged_ready[unit] &&
+              !dut.merged_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_EOR_BIT]) begin
+            window_records++;
+          end
+        end
+        if (dut.retired_valid && dut.retired_ready) window_retires += 3;
+      end
+    end
+  end
+
+  task automatic start_rate();
+    rate_first = (view_h - RATE_ROWS) / 2 - 1;
+    if (rate_first < 0) $fatal(1, "the full-size band needs at least %0d rows", RATE_ROWS + 1);
+    rate_last = rate_first + RATE_ROWS;
+    clear_rate();
+  endtask
+
+  // Report the rate figures of the band
+  task automatic report_rate(input int frame_total);
+    longint all_splats;
+    longint all_records;
+    longint line_cycles[UNITS];
+    longint frame_estimate;
+    real bank_load;
+    all_splats  = 0;
+    all_records = 0;
+    for (int unit = 0; unit < UNITS; unit++) begin
+      all_splats += unit_splats[unit];
+      all_records += l1_records[unit];
+      if (tokens_seen[unit] != view_h) begin
+        $error("full: unit %0d passed %0d tokens, %0d rows", unit, tokens_seen[unit], view_h);
+        errors++;
+        line_cycles[unit] = 0;
+      end else begin
+        line_cycles[unit] =
+            (token_cycle[unit][rate_last] - token_cycle[unit][rate_first]) / RATE_ROWS;
+      end
+    end
+    if (unit_splats[0] != longint'(unit0_splats_model)) begin
+      $error("full: unit 0 took %0d splats, model %0d", unit_splats[0], unit0_splats_model);
+      errors++;
+    end
+    $display("full: %0dx%0d views, %0d source rows, panel %0d wide cut to %0d rows", view_w,
+             view_h, view_h, panel_w, panel_h);
+    $display("full: unit 0 cycles per input line %0d over source rows %0d to %0d, target %0d",
+             line_cycles[0], rate_first + 1, rate_last, LINE_TARGET);
+    for (int unit = 1; unit < UNITS; unit++) begin
+      $display("full: unit %0d cycles per input line %0d", unit, line_cycles[unit]);
+    end
+    $display("full: unit 0 cycles per input line by cause:");
+    foreach (cause_cycles[i]) begin
+      $display("full:   %s %0d", CAUSE_NAME[i], cause_cycles[i] / RATE_ROWS);
+    end
+    $display("full: unit 0 splats %0d, %0d per input line, %0.3f a cycle", unit_splats[0],
+             unit_splats[0] / view_h,
+             real'(unit_splats[0]) / real'(view_h) / real'(line_cycles[0]));
+    $display("full: records per splat %0.2f for unit 0, %0.2f for all units",
+             real'(l1_records[0]) / real'(unit_splats[0]), real'(all_records) / real'(all_splats));
+    $display(
+        "full: unit 0 passes per splat %0.3f, %0d splats wider than one pass, %0.1f lanes emitted per group",
+        real'(unit_passes) / real'(unit_splats[0]), wide_splats,
+        real'(unit_lanes) / real'(unit_groups));
+    bank_load = real'(window_records + window_retires) /
+        real'(longint'(AMV_WINDOW_BANKS) * window_cycles);
+    $display(
+        "full: bank load %0.3f (%0d records and %0d retires over %0d banks and %0d cycles)",
+        bank_load, window_records, window_retires, AMV_WINDOW_BANKS, window_cycles);
+    frame_estimate = longint'(frame_total) +
+        longint'(VIEW_ROWS_FULL - view_h) * line_cycles[0];
+    $display("full: band frame %0d cycles, m2m frame estimate %0d cycles against %0d", frame_total,
+             frame_estimate, FRAME_TARGET);
+  endtask
+
   // Read a hex file with a one-line header
   task automatic read_hex(input string path, ref logic [31:0] words[$]);
     int fd;
@@ -340,6 +567,13 @@ module tb_render_stage;
     scratch = {context_words[8][7:0], context_words[9]};
     expected_emitted = {context_words[10][15:0], context_words[11]};
     drops = context_words[13][0];
+    panel_w = int'(context_words[14]);
+    panel_h = int'(context_words[15]);
+    view_w = int'(context_words[16]);
+    view_h = int'(context_words[17]);
+    float_compared = context_words[18][0];
+    unit0_splats_model = int'(context_words[19]);
+    if (panel_w > PANEL_W_MAX) $fatal(1, "panel width %0d above %0d", panel_w, PANEL_W_MAX);
 
     read_hex({prefix, "_set.hex"}, words);
     if (words.size() != SET_WORDS) $fatal(1, "%s_set.hex holds %0d words", prefix, words.size());
@@ -353,25 +587,25 @@ module tb_render_stage;
 
     // Input frame, row by row at its stride
     read_hex({prefix, "_input.hex"}, words);
-    if (words.size() != 2 * VIEW_W * VIEW_H)
+    if (words.size() != 2 * view_w * view_h)
       $fatal(1, "input frame holds %0d pixels", words.size());
-    for (int row = 0; row < VIEW_H; row++) begin
-      for (int x = 0; x < 2 * VIEW_W; x++) begin
-        dram.write32(in_addr + row * in_stride + 4 * x, words[row*2*VIEW_W+x]);
+    for (int row = 0; row < view_h; row++) begin
+      for (int x = 0; x < 2 * view_w; x++) begin
+        dram.write32(in_addr + row * in_stride + 4 * x, words[row*2*view_w+x]);
       end
     end
 
     // Warp slot, every column padded to 112 words
     for (int problem = 0; problem < 4; problem++) begin
       read_hex($sformatf("%s_warp%0d.hex", prefix, problem), words);
-      if (words.size() != COLUMN_WORDS)
+      if (words.size() % 112 != 0)
         $fatal(1, "warp problem %0d holds %0d words", problem, words.size());
       region = scratch + WARP_BASE + SLOT_BYTES * warp_slot + PROBLEM_BYTES * problem;
       foreach (words[i]) dram.write32(region + 4 * i, words[i]);
     end
 
     // Output area and the gaps between its rows
-    for (int row = 0; row < PANEL_H; row++) begin
+    for (int row = 0; row < panel_h; row++) begin
       for (int word = 0; word < out_stride / 4; word++) begin
         dram.write32(out_addr + row * out_stride + 4 * word, SENTINEL);
       end
@@ -380,7 +614,7 @@ module tb_render_stage;
     if (drops) return;
     read_hex({prefix, "_expected.hex"}, expected);
     read_hex({prefix, "_float.hex"}, reference);
-    if (expected.size() != PIXELS || reference.size() != PIXELS) begin
+    if (expected.size() != panel_w * panel_h || reference.size() != panel_w * panel_h) begin
       $fatal(1, "expected frames hold %0d and %0d pixels", expected.size(), reference.size());
     end
   endtask
@@ -437,10 +671,10 @@ module tb_render_stage;
     gap_miss   = 0;
     near_miss  = 0;
     subpixels  = 0;
-    for (int row = 0; row < PANEL_H; row++) begin
-      for (int x = 0; x < PANEL_W; x++) begin
+    for (int row = 0; row < panel_h; row++) begin
+      for (int x = 0; x < panel_w; x++) begin
         got  = dram.read32(out_addr + row * out_stride + 4 * x);
-        want = expected[row*PANEL_W+x];
+        want = expected[row*panel_w+x];
         if (got !== want) begin
           if (exact_miss < LIST_MAX) begin
             $display("%s: pixel (%0d, %0d) is %08h, model %08h", name, x, row, got, want);
@@ -451,7 +685,7 @@ module tb_render_stage;
           int code;
           int ref_code;
           code = int'(got[20-10*channel+:10]);
-          ref_code = int'(reference[row*PANEL_W+x][20-10*channel+:10]);
+          ref_code = int'(reference[row*panel_w+x][20-10*channel+:10]);
           subpixels++;
           if (code - ref_code > TOLERANCE || ref_code - code > TOLERANCE) begin
             if (near_miss < LIST_MAX) begin
@@ -462,15 +696,24 @@ module tb_render_stage;
           end
         end
       end
-      for (int word = PANEL_W; word < out_stride / 4; word++) begin
+      for (int word = panel_w; word < out_stride / 4; word++) begin
         if (dram.read32(out_addr + row * out_stride + 4 * word) !== SENTINEL) gap_miss++;
       end
     end
     ppm = int'((longint'(subpixels - near_miss) * 1000000) / subpixels);
+    if (!float_compared) begin
+      ppm = -1;
+      near_miss = 0;
+    end
     share_ppm.push_back(ppm);
-    $display(
-        "%s: %0d pixels differ from the bit-accurate model, %0d.%04d%% of subpixels within %0d codes of the float64 model (%0d misses)",
-        name, exact_miss, ppm / 10000, ppm % 10000, TOLERANCE, near_miss);
+    if (float_compared) begin
+      $display(
+          "%s: %0d pixels differ from the bit-accurate model, %0d.%04d%% of subpixels within %0d codes of the float64 model (%0d misses)",
+          name, exact_miss, ppm / 10000, ppm % 10000, TOLERANCE, near_miss);
+    end else begin
+      $display("%s: %0d pixels differ from the bit-accurate model, float64 model not compared",
+               name, exact_miss);
+    end
     if (exact_miss != 0) begin
       $error("%s: %0d pixels differ from the bit-accurate model", name, exact_miss);
       errors++;
@@ -479,7 +722,7 @@ module tb_render_stage;
       $error("%s: %0d words written outside the frame", name, gap_miss);
       errors++;
     end
-    if (ppm < SHARE_TARGET_PPM) begin
+    if (float_compared && ppm < SHARE_TARGET_PPM) begin
       $error("%s: share within %0d codes below 99%%", name, TOLERANCE);
       errors++;
     end
@@ -547,6 +790,7 @@ module tb_render_stage;
     event_base  = late_events;
     sums_before = sums_count;
     frame_begin = cycle;
+    if (full) start_rate();
     pulse_start();
     if (reset_after > 0) begin
       reset_mid_frame(reset_after);
@@ -568,6 +812,7 @@ module tb_render_stage;
       check_frame(name);
     end
     dram.check_idle();
+    if (full) report_rate(cycle - frame_begin);
   endtask
 
   initial begin
@@ -577,6 +822,7 @@ module tb_render_stage;
     int reset_after;
 
     if (!$value$plusargs("build=%s", dir)) dir = "build/unit/render_stage";
+    full = $test$plusargs("full");
     $display("tb_render_stage: cases from %s", dir);
     fd = $fopen({dir, "/cases.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/cases.txt", dir);
@@ -590,6 +836,12 @@ module tb_render_stage;
       logic [31:0] words[$];
       read_hex($sformatf("%s/case%0d_ctx.hex", dir, index), words);
       reset_after = int'(words[12]);
+      if (full) begin
+        // Let the window clear its banks after the reset, so that the band starts at once
+        repeat (3 * PANEL_W_MAX * 48 / AMV_WINDOW_BANKS + 64) @(posedge clk);
+        run_case(dir, index, reset_after, 90, 12);
+        continue;
+      end
       case (index % 3)
         0: run_case(dir, index, reset_after, 70, 40);
         1: run_case(dir, index, reset_after, 35, 90);
@@ -600,7 +852,8 @@ module tb_render_stage;
     $display("Cycles per frame:");
     foreach (frame_cycles[i]) begin
       if (share_ppm[i] < 0) begin
-        $display("  %s: %0d cycles, frame not compared", frame_names[i], frame_cycles[i]);
+        $display("  %s: %0d cycles, not compared with the float64 model", frame_names[i],
+                 frame_cycles[i]);
       end else begin
         $display("  %s: %0d cycles, %0d.%04d%% within %0d codes", frame_names[i], frame_cycles[i],
                  share_ppm[i] / 10000, share_ppm[i] % 10000, TOLERANCE);
