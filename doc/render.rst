@@ -136,10 +136,22 @@ candidates are k = klo + d(l) + N j for j = 0 .. M-1, with::
    RP = floor(24 / M)                     rows per pass
    P  = ceil((2 ry + 1) / RP)             passes
 
-The unit evaluates 24 lanes per cycle. In pass p (0 .. P-1), lane i (0 .. 23)
-takes box row rr = p RP + floor(i / M) and candidate j = i mod M, and is used
-when i < RP M and rr <= 2 ry. Its subpixel is column k in row
-l = lc - ry + rr. A splat of P passes holds the unit input for P cycles.
+Only the candidates with k <= khi can emit. Box row rr (0 .. 2 ry) holds
+c(rr) of them, the number of j in 0 .. M-1 with d(l) + N j <= 2 rx, which is M
+or M - 1. The unit evaluates 24 lanes per cycle, and the lanes are laid out in
+one of two ways.
+
+* Packed, when the c(rr) add up to 24 or fewer. The splat takes one pass. Lane
+  i takes the i-th candidate with k <= khi, counted row by row from row 0 and
+  by j within a row, and the lanes above the last candidate are unused.
+* By rows, otherwise. In pass p (0 .. P-1), lane i takes box row
+  rr = p RP + floor(i / M) and candidate j = i mod M, and is used when
+  i < RP M and rr <= 2 ry.
+
+A lane's subpixel is column k in row l = lc - ry + rr. A splat of P passes
+holds the unit input for P cycles. At N = 9 and the default anti-aliasing a
+box has 9 rows and M = 3, so laid out by rows it takes two passes. Packed, it
+holds 21 to 24 candidates and takes one, unless B is a multiple of 9.
 
 Weight and value
 ~~~~~~~~~~~~~~~~

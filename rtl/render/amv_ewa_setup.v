@@ -13,6 +13,8 @@ module amv_ewa_setup (
     input  wire [ 12:0] cfg_row_max,
     input  wire [ 19:0] cfg_sigma_floor,
     input  wire [119:0] cfg_candidates,
+    input  wire [ 35:0] cfg_inverse,
+    input  wire [ 59:0] cfg_row_step,
     output wire         set_out_valid,
     output wire         set_out_token,
     output wire [ 11:0] set_out_token_row,
@@ -52,6 +54,10 @@ module amv_ewa_setup (
   localparam integer RECIP_W = 17;
   localparam integer RX_MAX = 23;
   localparam integer RY_MAX = 7;
+  localparam integer BOX_ROWS = 2 * RY_MAX + 1;
+  localparam integer SPAN_W = 9;
+  localparam integer SLACK_W = 6;
+  localparam [4:0] LANE_UNUSED = 5'd31;
   localparam integer SIGMA_I2 = 623;
   localparam integer CONIC_MAX = (1 << 20) - 1;
   localparam integer NORM_MAX = 65535;
@@ -441,6 +447,7 @@ module amv_ewa_setup (
   reg  [COL_W-1:0] col_low_s11;
   reg  [ROW_W-1:0] row_low_s11;
   reg  [      4:0] cands_s11;
+  reg  [      4:0] rx_s11;
 
   amv_render_delay #(
       .WIDTH(COL_W + ROW_W),
@@ -457,6 +464,7 @@ module amv_ewa_setup (
       col_low_s11 <= kc_s10 - {11'd0, rx_s10};
       row_low_s11 <= lc_s10 - {12'd0, ry_s10};
       cands_s11   <= cfg_candidates[rx_s10*5+:5];
+      rx_s11      <= rx_s10;
     end
   end
 
@@ -749,11 +757,229 @@ module amv_ewa_setup (
     end
   endgenerate
 
+  // Find the room the last candidate of a row leaves in the box
+  reg  [SLACK_W-1:0] slack_s12;
+  reg  [        4:0] cands_s12;
+  wire [SLACK_W-1:0] slack_s20;
+  wire [        4:0] cands_s20;
+  wire [        2:0] ry_s20;
+  wire [        3:0] view_s18;
+
   always @(posedge clk) begin
     if (set_en) begin
-      set_out_lane_row      <= lane_row_table;
-      set_out_lane_cand     <= lane_cand_table;
-      set_out_rows_per_pass <= rows_per_pass(cands_s25);
+      slack_s12 <= {rx_s11, 1'b0} - cfg_views * (cands_s11 - 5'd1);
+      cands_s12 <= cands_s11;
+    end
+  end
+
+  amv_render_delay #(
+      .WIDTH(SLACK_W + 5),
+      .DEPTH(8)
+  ) u_delay_slack (
+      .clk(clk),
+      .en (set_en),
+      .d  ({slack_s12, cands_s12}),
+      .q  ({slack_s20, cands_s20})
+  );
+
+  amv_render_delay #(
+      .WIDTH(3),
+      .DEPTH(10)
+  ) u_delay_rows (
+      .clk(clk),
+      .en (set_en),
+      .d  (ry_s10),
+      .q  (ry_s20)
+  );
+
+  amv_render_delay #(
+      .WIDTH(4),
+      .DEPTH(17)
+  ) u_delay_view (
+      .clk(clk),
+      .en (set_en),
+      .d  (view_s1),
+      .q  (view_s18)
+  );
+
+  // Find the first candidate of every box row, as the lanes do
+  reg [4:0] view_sum_s19[0:BOX_ROWS-1];
+  reg [3:0] view_s19;
+  reg [3:0] delta_s20[0:BOX_ROWS-1];
+  reg [3:0] delta_next[0:BOX_ROWS-1];
+  reg [BOX_ROWS-1:0] short_s21;
+  reg [BOX_ROWS-1:0] short_next;
+  reg [4:0] cands_s21;
+  reg [2:0] ry_s21;
+  reg [3:0] row_view;
+  reg [4:0] view_gap;
+  reg [3:0] first;
+  integer box_row;
+
+  always @(posedge clk) begin
+    if (set_en) begin
+      for (box_row = 0; box_row < BOX_ROWS; box_row = box_row + 1) begin
+        view_sum_s19[box_row] <= {1'b0, view_low_s18} + {1'b0, cfg_row_step[box_row*4+:4]};
+      end
+      view_s19 <= view_s18;
+    end
+  end
+
+  always @(*) begin
+    for (box_row = 0; box_row < BOX_ROWS; box_row = box_row + 1) begin
+      row_view = (view_sum_s19[box_row] >= {1'b0, cfg_views}) ?
+          view_sum_s19[box_row][3:0] - cfg_views : view_sum_s19[box_row][3:0];
+      view_gap = {1'b0, view_s19} - {1'b0, row_view};
+      delta_next[box_row] = view_gap[4] ? view_gap[3:0] + cfg_views : view_gap[3:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (set_en) begin
+      for (box_row = 0; box_row < BOX_ROWS; box_row = box_row + 1) begin
+        delta_s20[box_row] <= delta_next[box_row];
+      end
+    end
+  end
+
+  // Mark the rows whose last candidate falls outside the box
+  always @(*) begin
+    for (box_row = 0; box_row < BOX_ROWS; box_row = box_row + 1) begin
+      first = (delta_s20[box_row] < 4'd9) ? cfg_inverse[delta_s20[box_row]*4+:4] : 4'd0;
+      short_next[box_row] = {2'b00, first} > slack_s20;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (set_en) begin
+      short_s21 <= short_next;
+      cands_s21 <= cands_s20;
+      ry_s21    <= ry_s20;
+    end
+  end
+
+  // Count the lanes ahead of every row
+  reg [SPAN_W-1:0] span_s22[1:BOX_ROWS];
+  reg [SPAN_W-1:0] span_next[1:BOX_ROWS];
+  reg [2:0] ry_s22;
+  reg [3:0] short_ahead;
+
+  always @(*) begin
+    short_ahead = 4'd0;
+    for (box_row = 1; box_row <= BOX_ROWS; box_row = box_row + 1) begin
+      short_ahead = short_ahead + {3'd0, short_s21[box_row-1]};
+      span_next[box_row] = box_row[3:0] * cands_s21 - {5'd0, short_ahead};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (set_en) begin
+      for (box_row = 1; box_row <= BOX_ROWS; box_row = box_row + 1) begin
+        span_s22[box_row] <= span_next[box_row];
+      end
+      ry_s22 <= ry_s21;
+    end
+  end
+
+  // Compare every lane with the row starts. A used lane lies below lane 24, so the row start that
+  // it subtracts fits five bits.
+  reg [4:0] span_s23[1:BOX_ROWS];
+  reg [SPAN_W-1:0] total_s23;
+  reg [2:0] ry_s23;
+  reg [BOX_ROWS-2:0] before_s23[0:LANES-1];
+  integer pack_lane;
+
+  always @(posedge clk) begin
+    if (set_en) begin
+      for (pack_lane = 0; pack_lane < LANES; pack_lane = pack_lane + 1) begin
+        for (box_row = 1; box_row < BOX_ROWS; box_row = box_row + 1) begin
+          before_s23[pack_lane][box_row-1] <= (box_row <= {ry_s22, 1'b0}) &&
+              (span_s22[box_row] <= pack_lane[SPAN_W-1:0]);
+        end
+      end
+      for (box_row = 1; box_row <= BOX_ROWS; box_row = box_row + 1) begin
+        span_s23[box_row] <= span_s22[box_row][4:0];
+      end
+      total_s23 <= span_s22[{ry_s22, 1'b1}];
+      ry_s23    <= ry_s22;
+    end
+  end
+
+  // Give every lane its row
+  reg [4:0] span_s24[0:BOX_ROWS];
+  reg [SPAN_W-1:0] total_s24;
+  reg [2:0] ry_s24;
+  reg [3:0] pack_row_s24[0:LANES-1];
+  reg [3:0] pack_row_next[0:LANES-1];
+  reg [3:0] rows_before;
+
+  always @(*) begin
+    for (pack_lane = 0; pack_lane < LANES; pack_lane = pack_lane + 1) begin
+      rows_before = 4'd0;
+      for (box_row = 0; box_row < BOX_ROWS - 1; box_row = box_row + 1) begin
+        rows_before = rows_before + {3'd0, before_s23[pack_lane][box_row]};
+      end
+      pack_row_next[pack_lane] = rows_before;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (set_en) begin
+      for (pack_lane = 0; pack_lane < LANES; pack_lane = pack_lane + 1) begin
+        pack_row_s24[pack_lane] <= pack_row_next[pack_lane];
+      end
+      span_s24[0] <= 5'd0;
+      for (box_row = 1; box_row <= BOX_ROWS; box_row = box_row + 1) begin
+        span_s24[box_row] <= span_s23[box_row];
+      end
+      total_s24 <= total_s23;
+      ry_s24    <= ry_s23;
+    end
+  end
+
+  // Give every lane its candidate
+  reg [LANES*5-1:0] pack_row_s25;
+  reg [LANES*5-1:0] pack_cand_s25;
+  reg [LANES*5-1:0] pack_row_final;
+  reg [LANES*5-1:0] pack_cand_final;
+  reg pack_fits_s25;
+  reg [4:0] box_rows_s25;
+  reg [4:0] lane_start;
+
+  always @(*) begin
+    for (pack_lane = 0; pack_lane < LANES; pack_lane = pack_lane + 1) begin
+      lane_start = span_s24[pack_row_s24[pack_lane]];
+      if (pack_lane[SPAN_W-1:0] < total_s24) begin
+        pack_row_final[pack_lane*5+:5]  = {1'b0, pack_row_s24[pack_lane]};
+        pack_cand_final[pack_lane*5+:5] = pack_lane[4:0] - lane_start;
+      end else begin
+        pack_row_final[pack_lane*5+:5]  = LANE_UNUSED;
+        pack_cand_final[pack_lane*5+:5] = 5'd0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (set_en) begin
+      pack_row_s25  <= pack_row_final;
+      pack_cand_s25 <= pack_cand_final;
+      pack_fits_s25 <= total_s24 <= LANES[SPAN_W-1:0];
+      box_rows_s25  <= {1'b0, ry_s24, 1'b1};
+    end
+  end
+
+  // Pack one pass when the candidates fit, else give every row the same lanes
+  always @(posedge clk) begin
+    if (set_en) begin
+      if (pack_fits_s25) begin
+        set_out_lane_row      <= pack_row_s25;
+        set_out_lane_cand     <= pack_cand_s25;
+        set_out_rows_per_pass <= box_rows_s25;
+      end else begin
+        set_out_lane_row      <= lane_row_table;
+        set_out_lane_cand     <= lane_cand_table;
+        set_out_rows_per_pass <= rows_per_pass(cands_s25);
+      end
     end
   end
 

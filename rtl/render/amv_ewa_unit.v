@@ -126,6 +126,8 @@ module amv_ewa_unit (
       .cfg_row_max          (cfg_row_max),
       .cfg_sigma_floor      (cfg_sigma_floor),
       .cfg_candidates       (lat_candidates),
+      .cfg_inverse          (lat_inverse),
+      .cfg_row_step         (lat_row_step),
       .set_out_valid        (set_valid),
       .set_out_token        (set_token),
       .set_out_token_row    (set_token_row),

@@ -430,21 +430,37 @@ def ewa_passes(job, ctx):
     khi = kc + setup.rx
     per_row = 1 + sum(1 for j in range(1, COLUMN_REACH + 1)
                       if n * j <= 2 * setup.rx)
-    rows_per_pass = LANES // per_row
-    passes = -(-(2 * setup.ry + 1) // rows_per_pass)
+    rows = 2 * setup.ry + 1
     codes = job.rgb
 
+    def first_of(rr):
+        row = lc - setup.ry + rr
+        return (job.view - lattice.a * klo - lattice.b * row
+                - lattice.c) * _inverse_mod(lattice.a, n) % n
+
+    # Pack the candidates inside the box into one pass when they fit,
+    # otherwise give every row per_row lanes
+    inside = [(rr, j) for rr in range(rows) for j in range(per_row)
+              if first_of(rr) + n * j <= 2 * setup.rx]
+    if len(inside) <= LANES:
+        layout = [inside]
+    else:
+        rows_per_pass = LANES // per_row
+        passes = -(-rows // rows_per_pass)
+        layout = [[(p * rows_per_pass + i // per_row, i % per_row)
+                   if p * rows_per_pass + i // per_row < rows else None
+                   for i in range(rows_per_pass * per_row)]
+                  for p in range(passes)]
+
     out = []
-    for p in range(passes):
+    for slots in layout:
         lanes = [None] * LANES
-        for i in range(rows_per_pass * per_row):
-            rr = p * rows_per_pass + i // per_row
-            if rr > 2 * setup.ry:
+        for i, slot in enumerate(slots):
+            if slot is None:
                 continue
-            j = i % per_row
+            rr, j = slot
             row = lc - setup.ry + rr
-            first = (job.view - lattice.a * klo - lattice.b * row
-                     - lattice.c) * _inverse_mod(lattice.a, n) % n
+            first = first_of(rr)
             k = klo + first + n * j
 
             dx = 64 * (k - kc) - setup.fx
