@@ -185,13 +185,15 @@ A token of 4095 ends the unit's frame, as *Render and accumulation* describes.
 Row throttle
 ~~~~~~~~~~~~
 
-In the memory-to-memory build the unit starts row pair y only when
+In both builds the unit starts row pair y only when
 
    ``min((SY y) >> 12, 4094) + MG < win_retire_row + 48``
 
-where ``win_retire_row`` is the window's next row to retire. Rows are retired
-only behind tokens of finished rows, so the throttle cannot deadlock. The
-inline build has no throttle.
+where ``win_retire_row`` is the window's next row to retire. In the memory to
+memory build rows are retired only behind tokens of finished rows, so the
+throttle cannot deadlock. In the inline build the output pacing retires rows,
+and the throttle keeps a row whose input arrived early from reaching past the
+window, where its contributions would be dropped as early.
 
 Warp fetch
 ----------
@@ -254,7 +256,8 @@ Port                      Dir    Width  Description
                                         ``rresp``, ``rlast``)
 ========================  =====  =====  ============================================
 
-The parameter ``INLINE`` (0 or 1) selects the build. A start while the unit is
+The parameter ``INLINE`` (0 or 1) names the build and changes nothing in the
+unit. A start while the unit is
 busy is ignored. ``tex_ready`` and ``rd_arvalid`` are low during a core reset
 and in the first cycle after it. A core reset in mid-frame drops the frame. The
 AXI port guard absorbs the read beats still outstanding, so the next frame

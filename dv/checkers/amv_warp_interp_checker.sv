@@ -91,7 +91,7 @@ module amv_warp_interp_checker #(
 
   a_row_throttle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      INLINE == 0 && state == ST_ROW_WAIT ##1 state == ST_PIXELS |->
+      state == ST_ROW_WAIT ##1 state == ST_PIXELS |->
       13'($past(
       row_nominal
   )) + 13'($past(

@@ -10,6 +10,7 @@ localparam integer AMV_AXI_DATA_W = 256;
 localparam integer AMV_AXI_STRB_W = 32;
 localparam integer AMV_AXI_ID_W = 4;
 localparam integer AMV_AXI_LEN_W = 8;
+localparam integer AMV_AXI_RESP_W = 2;
 localparam integer AMV_AXI_BEAT_BYTES = 32;
 localparam integer AMV_AXI_BURST_MAX = 16;
 localparam [2:0] AMV_AXI_SIZE_32B = 3'd5;

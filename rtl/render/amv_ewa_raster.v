@@ -1,78 +1,121 @@
 // Render rasterizer and lane array
 module amv_ewa_raster (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         ras_en,
-    output wire         ras_take,
-    input  wire [  3:0] cfg_views,
-    input  wire [ 35:0] cfg_inverse,
-    input  wire [ 59:0] cfg_row_step,
-    input  wire [ 13:0] cfg_col_count,
-    input  wire [ 11:0] cfg_row_count,
-    input  wire         set_valid,
-    input  wire         set_token,
-    input  wire [ 11:0] set_token_row,
-    input  wire         set_kill,
-    input  wire [  3:0] set_view,
-    input  wire [ 29:0] set_rgb,
-    input  wire [ 15:0] set_col_low,
-    input  wire [ 14:0] set_row_low,
-    input  wire [  4:0] set_rx,
-    input  wire [  2:0] set_ry,
-    input  wire [  5:0] set_fx,
-    input  wire [  5:0] set_fy,
-    input  wire [  3:0] set_view_low,
-    input  wire [  1:0] set_colour_low,
-    input  wire [  4:0] set_rows_per_pass,
-    input  wire [119:0] set_lane_row,
-    input  wire [119:0] set_lane_cand,
-    input  wire [ 19:0] set_ca,
-    input  wire [ 20:0] set_cb,
-    input  wire [ 19:0] set_cc,
-    input  wire [ 15:0] set_nf,
-    output wire         ras_group_valid,
-    output wire         ras_group_token,
-    output wire [ 11:0] ras_group_token_row,
-    output wire [ 23:0] ras_group_emit,
-    output wire [311:0] ras_group_weight,
-    output wire [551:0] ras_group_value,
-    output wire [383:0] ras_group_col,
-    output wire [287:0] ras_group_row,
-    output wire         ras_sum_valid,
-    output wire [ 17:0] ras_sum_weight
+    clk,
+    rst_n,
+    ras_en,
+    ras_take,
+    cfg_views,
+    cfg_inverse,
+    cfg_row_step,
+    cfg_col_count,
+    cfg_row_count,
+    set_valid,
+    set_token,
+    set_token_row,
+    set_kill,
+    set_view,
+    set_rgb,
+    set_col_low,
+    set_row_low,
+    set_rx,
+    set_ry,
+    set_fx,
+    set_fy,
+    set_view_low,
+    set_colour_low,
+    set_rows_per_pass,
+    set_lane_row,
+    set_lane_cand,
+    set_ca,
+    set_cb,
+    set_cc,
+    set_nf,
+    ras_group_valid,
+    ras_group_token,
+    ras_group_token_row,
+    ras_group_emit,
+    ras_group_weight,
+    ras_group_value,
+    ras_group_col,
+    ras_group_row,
+    ras_sum_valid,
+    ras_sum_weight
 );
 
+  `include "amv_sizes.vh"
+  `include "amv_regs.vh"
   `include "amv_render.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire ras_en;
+  output wire ras_take;
+  input wire [AMV_LATTICE_FIELD_W-1:0] cfg_views;
+  input wire [AMV_LAT_INVERSE_W-1:0] cfg_inverse;
+  input wire [AMV_LAT_ROW_STEP_W-1:0] cfg_row_step;
+  input wire [AMV_COL_COUNT_W-1:0] cfg_col_count;
+  input wire [AMV_PANEL_Y_W-1:0] cfg_row_count;
+  input wire set_valid;
+  input wire set_token;
+  input wire [AMV_PANEL_Y_W-1:0] set_token_row;
+  input wire set_kill;
+  input wire [AMV_VIEW_ID_W-1:0] set_view;
+  input wire [AMV_PIXEL_W-1:0] set_rgb;
+  input wire [AMV_BOX_COL_W-1:0] set_col_low;
+  input wire [AMV_BOX_ROW_W-1:0] set_row_low;
+  input wire [AMV_BOX_RX_W-1:0] set_rx;
+  input wire [AMV_BOX_RY_W-1:0] set_ry;
+  input wire [AMV_BOX_FRAC_W-1:0] set_fx;
+  input wire [AMV_BOX_FRAC_W-1:0] set_fy;
+  input wire [AMV_VIEW_ID_W-1:0] set_view_low;
+  input wire [AMV_COLOUR_W-1:0] set_colour_low;
+  input wire [AMV_LANE_INDEX_W-1:0] set_rows_per_pass;
+  input wire [AMV_LANE_TABLE_W-1:0] set_lane_row;
+  input wire [AMV_LANE_TABLE_W-1:0] set_lane_cand;
+  input wire [AMV_CONIC_W-1:0] set_ca;
+  input wire [AMV_CONIC_CROSS_W-1:0] set_cb;
+  input wire [AMV_CONIC_W-1:0] set_cc;
+  input wire [AMV_NORM_W-1:0] set_nf;
+  output wire ras_group_valid;
+  output wire ras_group_token;
+  output wire [AMV_PANEL_Y_W-1:0] ras_group_token_row;
+  output wire [AMV_GROUP_LANES-1:0] ras_group_emit;
+  output wire [AMV_GROUP_WEIGHT_W-1:0] ras_group_weight;
+  output wire [AMV_GROUP_VALUE_W-1:0] ras_group_value;
+  output wire [AMV_GROUP_COL_W-1:0] ras_group_col;
+  output wire [AMV_GROUP_ROW_W-1:0] ras_group_row;
+  output wire ras_sum_valid;
+  output wire [AMV_PASS_WEIGHT_W-1:0] ras_sum_weight;
 
   localparam integer LANES = AMV_GROUP_LANES;
   localparam integer LAST = 23;
 
   // Hold the splat for its passes
-  reg          head_valid;
-  reg          head_token;
-  reg  [ 11:0] head_token_row;
-  reg          head_kill;
-  reg  [  3:0] head_view;
-  reg  [ 29:0] head_rgb;
-  reg  [ 15:0] head_col_low;
-  reg  [ 14:0] head_row_low;
-  reg  [  4:0] head_rx;
-  reg  [  2:0] head_ry;
-  reg  [  5:0] head_fx;
-  reg  [  5:0] head_fy;
-  reg  [  3:0] head_view_low;
-  reg  [  1:0] head_colour_low;
-  reg  [  4:0] head_rows_per_pass;
-  reg  [119:0] head_lane_row;
-  reg  [119:0] head_lane_cand;
-  reg  [ 19:0] head_ca;
-  reg  [ 20:0] head_cb;
-  reg  [ 19:0] head_cc;
-  reg  [ 15:0] head_nf;
-  reg  [  4:0] row_base;
+  reg                          head_valid;
+  reg                          head_token;
+  reg  [    AMV_PANEL_Y_W-1:0] head_token_row;
+  reg                          head_kill;
+  reg  [    AMV_VIEW_ID_W-1:0] head_view;
+  reg  [      AMV_PIXEL_W-1:0] head_rgb;
+  reg  [    AMV_BOX_COL_W-1:0] head_col_low;
+  reg  [    AMV_BOX_ROW_W-1:0] head_row_low;
+  reg  [     AMV_BOX_RX_W-1:0] head_rx;
+  reg  [     AMV_BOX_RY_W-1:0] head_ry;
+  reg  [   AMV_BOX_FRAC_W-1:0] head_fx;
+  reg  [   AMV_BOX_FRAC_W-1:0] head_fy;
+  reg  [    AMV_VIEW_ID_W-1:0] head_view_low;
+  reg  [     AMV_COLOUR_W-1:0] head_colour_low;
+  reg  [ AMV_LANE_INDEX_W-1:0] head_rows_per_pass;
+  reg  [ AMV_LANE_TABLE_W-1:0] head_lane_row;
+  reg  [ AMV_LANE_TABLE_W-1:0] head_lane_cand;
+  reg  [      AMV_CONIC_W-1:0] head_ca;
+  reg  [AMV_CONIC_CROSS_W-1:0] head_cb;
+  reg  [      AMV_CONIC_W-1:0] head_cc;
+  reg  [       AMV_NORM_W-1:0] head_nf;
+  reg  [ AMV_LANE_INDEX_W-1:0] row_base;
 
-  wire [  5:0] next_base;
-  wire         head_last;
+  wire [                  5:0] next_base;
+  wire                         head_last;
 
   assign next_base = {1'b0, row_base} + {1'b0, head_rows_per_pass};
   assign head_last = head_kill | head_token | (next_base > {2'b00, head_ry, 1'b0});
@@ -118,27 +161,27 @@ module amv_ewa_raster (
   end
 
   // Issue one pass to the lanes
-  reg                   valid_r1;
-  reg                   token_r1;
-  reg     [       11:0] token_row_r1;
-  reg     [LANES*6-1:0] lane_rr_r1;
-  reg     [LANES*5-1:0] lane_cand_r1;
-  reg     [  LANES-1:0] lane_ok_r1;
-  reg     [        3:0] view_r1;
-  reg     [       29:0] rgb_r1;
-  reg     [       15:0] col_low_r1;
-  reg     [       14:0] row_low_r1;
-  reg     [        4:0] rx_r1;
-  reg     [        2:0] ry_r1;
-  reg     [        5:0] fx_r1;
-  reg     [        5:0] fy_r1;
-  reg     [        3:0] view_low_r1;
-  reg     [        1:0] colour_low_r1;
-  reg     [       19:0] ca_r1;
-  reg     [       20:0] cb_r1;
-  reg     [       19:0] cc_r1;
-  reg     [       15:0] nf_r1;
-  integer               lane;
+  reg                             valid_r1;
+  reg                             token_r1;
+  reg     [    AMV_PANEL_Y_W-1:0] token_row_r1;
+  reg     [          LANES*6-1:0] lane_rr_r1;
+  reg     [          LANES*5-1:0] lane_cand_r1;
+  reg     [            LANES-1:0] lane_ok_r1;
+  reg     [    AMV_VIEW_ID_W-1:0] view_r1;
+  reg     [      AMV_PIXEL_W-1:0] rgb_r1;
+  reg     [    AMV_BOX_COL_W-1:0] col_low_r1;
+  reg     [    AMV_BOX_ROW_W-1:0] row_low_r1;
+  reg     [     AMV_BOX_RX_W-1:0] rx_r1;
+  reg     [     AMV_BOX_RY_W-1:0] ry_r1;
+  reg     [   AMV_BOX_FRAC_W-1:0] fx_r1;
+  reg     [   AMV_BOX_FRAC_W-1:0] fy_r1;
+  reg     [    AMV_VIEW_ID_W-1:0] view_low_r1;
+  reg     [     AMV_COLOUR_W-1:0] colour_low_r1;
+  reg     [      AMV_CONIC_W-1:0] ca_r1;
+  reg     [AMV_CONIC_CROSS_W-1:0] cb_r1;
+  reg     [      AMV_CONIC_W-1:0] cc_r1;
+  reg     [       AMV_NORM_W-1:0] nf_r1;
+  integer                         lane;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,16 +218,16 @@ module amv_ewa_raster (
   end
 
   // Delay splat fields to their stage
-  wire [ 3:0] view_r2;
-  wire [15:0] col_low_r4;
-  wire [ 4:0] rx_r4;
-  wire [ 1:0] colour_low_r4;
-  wire [ 5:0] fx_r5;
-  wire [19:0] ca_r9;
-  wire [20:0] cb_r9;
-  wire [19:0] cc_r9;
-  wire [15:0] nf_r16;
-  wire [29:0] rgb_r19;
+  wire [AMV_VIEW_ID_W-1:0] view_r2;
+  wire [AMV_BOX_COL_W-1:0] col_low_r4;
+  wire [AMV_BOX_RX_W-1:0] rx_r4;
+  wire [AMV_COLOUR_W-1:0] colour_low_r4;
+  wire [AMV_BOX_FRAC_W-1:0] fx_r5;
+  wire [AMV_CONIC_W-1:0] ca_r9;
+  wire [AMV_CONIC_CROSS_W-1:0] cb_r9;
+  wire [AMV_CONIC_W-1:0] cc_r9;
+  wire [AMV_NORM_W-1:0] nf_r16;
+  wire [AMV_PIXEL_W-1:0] rgb_r19;
 
   amv_render_delay #(
       .WIDTH(4),
@@ -296,14 +339,14 @@ module amv_ewa_raster (
   endgenerate
 
   // Carry pass flags beside the lanes
-  reg  [LAST:2] valid_pipe;
-  wire          token_r23;
-  wire [  11:0] token_row_r23;
-  wire [  15:0] col_low_r23;
+  reg  [           LAST:2] valid_pipe;
+  wire                     token_r23;
+  wire [AMV_PANEL_Y_W-1:0] token_row_r23;
+  wire [AMV_BOX_COL_W-1:0] col_low_r23;
 
   // Rows of the panel fit 12 bits, so the top of the origin row is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  14:0] row_low_r23;
+  wire [AMV_BOX_ROW_W-1:0] row_low_r23;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin

@@ -1,45 +1,84 @@
 // Render splat setup
 module amv_ewa_setup (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         set_en,
-    input  wire         set_in_valid,
-    input  wire [139:0] set_in_data,
-    input  wire [  3:0] cfg_views,
-    input  wire [  3:0] cfg_step_a,
-    input  wire [  3:0] cfg_step_b,
-    input  wire [  3:0] cfg_offset,
-    input  wire [ 14:0] cfg_col_max,
-    input  wire [ 12:0] cfg_row_max,
-    input  wire [ 19:0] cfg_sigma_floor,
-    input  wire [119:0] cfg_candidates,
-    input  wire [ 35:0] cfg_inverse,
-    input  wire [ 59:0] cfg_row_step,
-    output wire         set_out_valid,
-    output wire         set_out_token,
-    output wire [ 11:0] set_out_token_row,
-    output wire         set_out_kill,
-    output wire [  3:0] set_out_view,
-    output wire [ 29:0] set_out_rgb,
-    output wire [ 15:0] set_out_col_low,
-    output wire [ 14:0] set_out_row_low,
-    output wire [  4:0] set_out_rx,
-    output wire [  2:0] set_out_ry,
-    output wire [  5:0] set_out_fx,
-    output wire [  5:0] set_out_fy,
-    output wire [  3:0] set_out_view_low,
-    output wire [  1:0] set_out_colour_low,
-    output reg  [  4:0] set_out_rows_per_pass,
-    output reg  [119:0] set_out_lane_row,
-    output reg  [119:0] set_out_lane_cand,
-    output reg  [ 19:0] set_out_ca,
-    output reg  [ 20:0] set_out_cb,
-    output reg  [ 19:0] set_out_cc,
-    output reg  [ 15:0] set_out_nf
+    clk,
+    rst_n,
+    set_en,
+    set_in_valid,
+    set_in_data,
+    cfg_views,
+    cfg_step_a,
+    cfg_step_b,
+    cfg_offset,
+    cfg_col_max,
+    cfg_row_max,
+    cfg_sigma_floor,
+    cfg_candidates,
+    cfg_inverse,
+    cfg_row_step,
+    set_out_valid,
+    set_out_token,
+    set_out_token_row,
+    set_out_kill,
+    set_out_view,
+    set_out_rgb,
+    set_out_col_low,
+    set_out_row_low,
+    set_out_rx,
+    set_out_ry,
+    set_out_fx,
+    set_out_fy,
+    set_out_view_low,
+    set_out_colour_low,
+    set_out_rows_per_pass,
+    set_out_lane_row,
+    set_out_lane_cand,
+    set_out_ca,
+    set_out_cb,
+    set_out_cc,
+    set_out_nf
 );
 
+  `include "amv_sizes.vh"
+  `include "amv_regs.vh"
   `include "amv_if.vh"
   `include "amv_render.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire set_en;
+  input wire set_in_valid;
+  input wire [AMV_SPLAT_W-1:0] set_in_data;
+  input wire [AMV_LATTICE_FIELD_W-1:0] cfg_views;
+  input wire [AMV_LATTICE_FIELD_W-1:0] cfg_step_a;
+  input wire [AMV_LATTICE_FIELD_W-1:0] cfg_step_b;
+  input wire [AMV_LATTICE_FIELD_W-1:0] cfg_offset;
+  input wire [AMV_COL_MAX_W-1:0] cfg_col_max;
+  input wire [AMV_ROW_MAX_W-1:0] cfg_row_max;
+  input wire [AMV_SIGMA_FLOOR_W-1:0] cfg_sigma_floor;
+  input wire [AMV_LAT_CANDIDATES_W-1:0] cfg_candidates;
+  input wire [AMV_LAT_INVERSE_W-1:0] cfg_inverse;
+  input wire [AMV_LAT_ROW_STEP_W-1:0] cfg_row_step;
+  output wire set_out_valid;
+  output wire set_out_token;
+  output wire [AMV_PANEL_Y_W-1:0] set_out_token_row;
+  output wire set_out_kill;
+  output wire [AMV_VIEW_ID_W-1:0] set_out_view;
+  output wire [AMV_PIXEL_W-1:0] set_out_rgb;
+  output wire [AMV_BOX_COL_W-1:0] set_out_col_low;
+  output wire [AMV_BOX_ROW_W-1:0] set_out_row_low;
+  output wire [AMV_BOX_RX_W-1:0] set_out_rx;
+  output wire [AMV_BOX_RY_W-1:0] set_out_ry;
+  output wire [AMV_BOX_FRAC_W-1:0] set_out_fx;
+  output wire [AMV_BOX_FRAC_W-1:0] set_out_fy;
+  output wire [AMV_VIEW_ID_W-1:0] set_out_view_low;
+  output wire [AMV_COLOUR_W-1:0] set_out_colour_low;
+  output reg [AMV_LANE_INDEX_W-1:0] set_out_rows_per_pass;
+  output reg [AMV_LANE_TABLE_W-1:0] set_out_lane_row;
+  output reg [AMV_LANE_TABLE_W-1:0] set_out_lane_cand;
+  output reg [AMV_CONIC_W-1:0] set_out_ca;
+  output reg [AMV_CONIC_CROSS_W-1:0] set_out_cb;
+  output reg [AMV_CONIC_W-1:0] set_out_cc;
+  output reg [AMV_NORM_W-1:0] set_out_nf;
 
   localparam integer LANES = AMV_GROUP_LANES;
   localparam integer LAST = 26;

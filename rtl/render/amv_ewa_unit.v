@@ -1,26 +1,42 @@
 // Render EWA unit
 module amv_ewa_unit (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ewa_frame_start,
-    input  wire [  11:0] ewa_panel_w,
-    input  wire [  11:0] ewa_panel_h,
-    input  wire [  15:0] ewa_lattice,
-    input  wire [  15:0] ewa_sigma2_disp,
-    input  wire          ewa_in_valid,
-    output wire          ewa_in_ready,
-    input  wire [ 139:0] ewa_in_data,
-    output reg           ewa_out_valid,
-    input  wire          ewa_out_ready,
-    output reg  [  23:0] ewa_out_mask,
-    output reg  [1655:0] ewa_out_data,
-    output reg  [  47:0] ewa_weight_sum
+    clk,
+    rst_n,
+    ewa_frame_start,
+    ewa_panel_w,
+    ewa_panel_h,
+    ewa_lattice,
+    ewa_sigma2_disp,
+    ewa_in_valid,
+    ewa_in_ready,
+    ewa_in_data,
+    ewa_out_valid,
+    ewa_out_ready,
+    ewa_out_mask,
+    ewa_out_data,
+    ewa_weight_sum
 );
 
   `include "amv_sizes.vh"
   `include "amv_if.vh"
   `include "amv_regs.vh"
   `include "amv_render.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire ewa_frame_start;
+  input wire [AMV_PANEL_X_W-1:0] ewa_panel_w;
+  input wire [AMV_PANEL_Y_W-1:0] ewa_panel_h;
+  input wire [AMV_LATTICE_W-1:0] ewa_lattice;
+  input wire [AMV_SIGMA2_W-1:0] ewa_sigma2_disp;
+  input wire ewa_in_valid;
+  output wire ewa_in_ready;
+  input wire [AMV_SPLAT_W-1:0] ewa_in_data;
+  output reg ewa_out_valid;
+  input wire ewa_out_ready;
+  output reg [AMV_GROUP_LANES-1:0] ewa_out_mask;
+  output reg [AMV_GROUP_DATA_W-1:0] ewa_out_data;
+  output reg [AMV_SUM_COUNTER_W-1:0] ewa_weight_sum;
 
   localparam integer LANES = AMV_GROUP_LANES;
   localparam integer FIELD_W = AMV_LATTICE_FIELD_W;
@@ -31,11 +47,11 @@ module amv_ewa_unit (
   reg [FIELD_W-1:0] cfg_step_a;
   reg [FIELD_W-1:0] cfg_step_b;
   reg [FIELD_W-1:0] cfg_offset;
-  reg [       13:0] cfg_col_count;
-  reg [       14:0] cfg_col_max;
-  reg [       11:0] cfg_row_count;
-  reg [       12:0] cfg_row_max;
-  reg [       19:0] cfg_sigma_floor;
+  reg [AMV_COL_COUNT_W-1:0] cfg_col_count;
+  reg [AMV_COL_MAX_W-1:0] cfg_col_max;
+  reg [AMV_PANEL_Y_W-1:0] cfg_row_count;
+  reg [AMV_ROW_MAX_W-1:0] cfg_row_max;
+  reg [AMV_SIGMA_FLOOR_W-1:0] cfg_sigma_floor;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -62,10 +78,10 @@ module amv_ewa_unit (
   end
 
   // Rebuild lattice tables each frame
-  wire         lat_ready;
-  wire [ 35:0] lat_inverse;
-  wire [ 59:0] lat_row_step;
-  wire [119:0] lat_candidates;
+  wire                            lat_ready;
+  wire [   AMV_LAT_INVERSE_W-1:0] lat_inverse;
+  wire [  AMV_LAT_ROW_STEP_W-1:0] lat_row_step;
+  wire [AMV_LAT_CANDIDATES_W-1:0] lat_candidates;
 
   amv_ewa_lattice u_lattice (
       .clk            (clk),
@@ -90,27 +106,27 @@ module amv_ewa_unit (
   assign ewa_in_ready = set_en & lat_ready;
 
   // Set up each splat
-  wire         set_valid;
-  wire         set_token;
-  wire [ 11:0] set_token_row;
-  wire         set_kill;
-  wire [  3:0] set_view;
-  wire [ 29:0] set_rgb;
-  wire [ 15:0] set_col_low;
-  wire [ 14:0] set_row_low;
-  wire [  4:0] set_rx;
-  wire [  2:0] set_ry;
-  wire [  5:0] set_fx;
-  wire [  5:0] set_fy;
-  wire [  3:0] set_view_low;
-  wire [  1:0] set_colour_low;
-  wire [  4:0] set_rows_per_pass;
-  wire [119:0] set_lane_row;
-  wire [119:0] set_lane_cand;
-  wire [ 19:0] set_ca;
-  wire [ 20:0] set_cb;
-  wire [ 19:0] set_cc;
-  wire [ 15:0] set_nf;
+  wire                         set_valid;
+  wire                         set_token;
+  wire [    AMV_PANEL_Y_W-1:0] set_token_row;
+  wire                         set_kill;
+  wire [    AMV_VIEW_ID_W-1:0] set_view;
+  wire [      AMV_PIXEL_W-1:0] set_rgb;
+  wire [    AMV_BOX_COL_W-1:0] set_col_low;
+  wire [    AMV_BOX_ROW_W-1:0] set_row_low;
+  wire [     AMV_BOX_RX_W-1:0] set_rx;
+  wire [     AMV_BOX_RY_W-1:0] set_ry;
+  wire [   AMV_BOX_FRAC_W-1:0] set_fx;
+  wire [   AMV_BOX_FRAC_W-1:0] set_fy;
+  wire [    AMV_VIEW_ID_W-1:0] set_view_low;
+  wire [     AMV_COLOUR_W-1:0] set_colour_low;
+  wire [ AMV_LANE_INDEX_W-1:0] set_rows_per_pass;
+  wire [ AMV_LANE_TABLE_W-1:0] set_lane_row;
+  wire [ AMV_LANE_TABLE_W-1:0] set_lane_cand;
+  wire [      AMV_CONIC_W-1:0] set_ca;
+  wire [AMV_CONIC_CROSS_W-1:0] set_cb;
+  wire [      AMV_CONIC_W-1:0] set_cc;
+  wire [       AMV_NORM_W-1:0] set_nf;
 
   amv_ewa_setup u_setup (
       .clk                  (clk),
@@ -152,16 +168,16 @@ module amv_ewa_unit (
   );
 
   // Rasterize the passes
-  wire         group_valid;
-  wire         group_token;
-  wire [ 11:0] group_token_row;
-  wire [ 23:0] group_emit;
-  wire [311:0] group_weight;
-  wire [551:0] group_value;
-  wire [383:0] group_col;
-  wire [287:0] group_row;
-  wire         sum_valid;
-  wire [ 17:0] sum_weight;
+  wire                          group_valid;
+  wire                          group_token;
+  wire [     AMV_PANEL_Y_W-1:0] group_token_row;
+  wire [   AMV_GROUP_LANES-1:0] group_emit;
+  wire [AMV_GROUP_WEIGHT_W-1:0] group_weight;
+  wire [ AMV_GROUP_VALUE_W-1:0] group_value;
+  wire [   AMV_GROUP_COL_W-1:0] group_col;
+  wire [   AMV_GROUP_ROW_W-1:0] group_row;
+  wire                          sum_valid;
+  wire [ AMV_PASS_WEIGHT_W-1:0] sum_weight;
 
   amv_ewa_raster u_raster (
       .clk                (clk),

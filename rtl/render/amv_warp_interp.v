@@ -1,39 +1,68 @@
 // Warp interpolation
 module amv_warp_interp #(
+    // The retire throttle applies in both builds, so the build no longer changes this unit
+    /* verilator lint_off UNUSEDPARAM */
     parameter integer INLINE = 0,
+    /* verilator lint_on UNUSEDPARAM */
     parameter integer FIFO_DEPTH = 32,
     parameter integer FIFO_ADDR_W = 5
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         wi_start,
-    input  wire [991:0] wi_set,
-    input  wire [  1:0] wi_warp_slot,
-    input  wire         wi_warp_valid,
-    input  wire [ 27:0] wi_scratch,
-    input  wire [ 11:0] wi_retire_row,
-    output reg          wi_done,
-    input  wire         tex_valid,
-    output wire         tex_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 31:0] tex_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [  3:0] splat_valid,
-    input  wire [  3:0] splat_ready,
-    output wire [559:0] splat_data,
-    output wire         rd_arvalid,
-    input  wire         rd_arready,
-    output wire [ 39:0] rd_araddr,
-    output wire [  7:0] rd_arlen,
-    input  wire         rd_rvalid,
-    input  wire [255:0] rd_rdata,
-    input  wire [  1:0] rd_rresp,
-    input  wire         rd_rlast
+    clk,
+    rst_n,
+    wi_start,
+    wi_set,
+    wi_warp_slot,
+    wi_warp_valid,
+    wi_scratch,
+    wi_retire_row,
+    wi_done,
+    tex_valid,
+    tex_ready,
+    tex_data,
+    splat_valid,
+    splat_ready,
+    splat_data,
+    rd_arvalid,
+    rd_arready,
+    rd_araddr,
+    rd_arlen,
+    rd_rvalid,
+    rd_rdata,
+    rd_rresp,
+    rd_rlast
 );
 
   `include "amv_sizes.vh"
   `include "amv_regs.vh"
   `include "amv_if.vh"
+  `include "amv_axi.vh"
+  `include "amv_render.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire wi_start;
+  input wire [AMV_SET_W-1:0] wi_set;
+  input wire [AMV_WARP_SLOT_W-1:0] wi_warp_slot;
+  input wire wi_warp_valid;
+  input wire [AMV_SCRATCH_PAGE_W-1:0] wi_scratch;
+  input wire [AMV_PANEL_Y_W-1:0] wi_retire_row;
+  output reg wi_done;
+  input wire tex_valid;
+  output wire tex_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [AMV_VID_DATA_W-1:0] tex_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [AMV_RENDER_UNITS-1:0] splat_valid;
+  input wire [AMV_RENDER_UNITS-1:0] splat_ready;
+  output wire [AMV_SPLATS_W-1:0] splat_data;
+  output wire rd_arvalid;
+  input wire rd_arready;
+  output wire [AMV_AXI_ADDR_W-1:0] rd_araddr;
+  output wire [AMV_AXI_LEN_W-1:0] rd_arlen;
+  input wire rd_rvalid;
+  input wire [AMV_AXI_DATA_W-1:0] rd_rdata;
+  input wire [AMV_AXI_RESP_W-1:0] rd_rresp;
+  input wire rd_rlast;
 
   localparam integer UNITS = AMV_RENDER_UNITS;
   localparam integer PHASES = 3;
@@ -366,8 +395,7 @@ module amv_warp_interp #(
   // Check the band and the window throttle
   assign band_ok = ~warp_valid | (wf_band_ready & (wf_band_row == cell_row));
   assign band_old = warp_valid & wf_band_ready & (wf_band_row < cell_row);
-  assign throttle_ok = (INLINE != 0) |
-      ({1'b0, row_nominal} + {7'd0, cfg_margin} < {1'b0, wi_retire_row} + 13'd48);
+  assign throttle_ok = {1'b0, row_nominal} + {7'd0, cfg_margin} < {1'b0, wi_retire_row} + 13'd48;
 
   // Check the credits of the units that take a job
   assign job_mask = slot_used[source][phase];
