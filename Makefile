@@ -145,7 +145,7 @@ unit-render_stage-full: tools-check
 	  || { cat $(BUILD)/unit/render_stage_full/gen.log; exit 1; }
 	@{ cat dv/unit/render_stage/files.f; echo dv/unit/render_stage/tb_render_stage_full.sv; } \
 	  > $(BUILD)/unit/render_stage_full/files.f
-	@$(call SIM_RUN,$(BUILD)/unit/render_stage_full/files.f,tb_render_stage_full,$(BUILD)/unit/render_stage_full,$(SEED),+full) \
+	@$(call SIM_RUN,$(BUILD)/unit/render_stage_full/files.f,tb_render_stage_full,$(BUILD)/unit/render_stage_full,$(SEED),+full $(FULL_PLUSARGS)) \
 	  && grep -q "TEST PASSED" $(BUILD)/unit/render_stage_full/sim.log \
 	  || { tail -n 60 $(BUILD)/unit/render_stage_full/sim.log; exit 1; }
 	@grep "full:" $(BUILD)/unit/render_stage_full/sim.log

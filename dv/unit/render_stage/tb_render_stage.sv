@@ -336,6 +336,7 @@ module tb_render_stage #(
   };
 
   bit full;
+  bit frontend;
   int rate_first;
   int rate_last;
   bit measuring;
@@ -526,10 +527,14 @@ module tb_render_stage #(
     $display(
         "full: bank load %0.3f (%0d records and %0d retires over %0d banks and %0d cycles)",
         bank_load, window_records, window_retires, AMV_WINDOW_BANKS, window_cycles);
-    frame_estimate = longint'(frame_total) +
-        longint'(VIEW_ROWS_FULL - view_h) * line_cycles[0];
-    $display("full: band frame %0d cycles, m2m frame estimate %0d cycles against %0d", frame_total,
-             frame_estimate, FRAME_TARGET);
+    if (frontend) begin
+      $display("full: front end only, %0d cycles to the last token of unit 0", frame_total);
+    end else begin
+      frame_estimate = longint'(frame_total) +
+          longint'(VIEW_ROWS_FULL - view_h) * line_cycles[0];
+      $display("full: band frame %0d cycles, m2m frame estimate %0d cycles against %0d",
+               frame_total, frame_estimate, FRAME_TARGET);
+    end
   endtask
 
   // Read a hex file with a one-line header
@@ -767,6 +772,32 @@ module tb_render_stage #(
     end
   endtask
 
+  // Measure the warp interpolation and render units alone. Every group is taken at once and the
+  // retire throttle is held open, so the frame cannot finish and only the emitted weight is checked.
+  task automatic run_frontend(input string name);
+    $assertoff(0, dut.g_unit[0].u_l1);
+    $assertoff(0, dut.g_unit[1].u_l1);
+    $assertoff(0, dut.g_unit[2].u_l1);
+    $assertoff(0, dut.g_unit[3].u_l1);
+    $assertoff(0, dut.u_window);
+    force dut.group_ready = '1;
+    force dut.win_retire_row = 12'd4000;
+    $display("[%0d] %s: groups taken at once and the throttle held open", cycle, name);
+    for (int unit = 0; unit < UNITS; unit++) begin
+      while (tokens_seen[unit] < view_h) @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    $display("%s: emitted %0d, model emitted %0d", name, dut.rs_sum_emitted, expected_emitted);
+    if (dut.rs_sum_emitted !== expected_emitted) begin
+      $error("%s: emitted weight %0d, model %0d", name, dut.rs_sum_emitted, expected_emitted);
+      errors++;
+    end
+    report_rate(int'(token_cycle[0][view_h-1]) - frame_begin);
+    frame_cycles.push_back(int'(token_cycle[0][view_h-1]) - frame_begin);
+    frame_names.push_back({name, " front end"});
+    share_ppm.push_back(-1);
+  endtask
+
   // One frame from start to done
   task automatic run_case(input string dir, input int index, input int reset_after,
                           input int ready_percent, input int latency_max);
@@ -792,6 +823,10 @@ module tb_render_stage #(
     frame_begin = cycle;
     if (full) start_rate();
     pulse_start();
+    if (frontend) begin
+      run_frontend(name);
+      return;
+    end
     if (reset_after > 0) begin
       reset_mid_frame(reset_after);
       name = {name, " after reset"};
@@ -823,6 +858,7 @@ module tb_render_stage #(
 
     if (!$value$plusargs("build=%s", dir)) dir = "build/unit/render_stage";
     full = $test$plusargs("full");
+    frontend = full && $test$plusargs("frontend");
     $display("tb_render_stage: cases from %s", dir);
     fd = $fopen({dir, "/cases.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/cases.txt", dir);
