@@ -31,6 +31,18 @@ localparam integer AMV_SIGMA_FLOOR_W = 20;
 localparam integer AMV_SCRATCH_PAGE_W = 28;
 localparam integer AMV_SPLATS_W = 4 * 140;
 
+// Warp interpolation fields
+localparam integer AMV_VIEW_FACTOR_W = 16;
+localparam integer AMV_PANEL_STEP_W = 16;
+localparam integer AMV_WARP_WORD_W = 24;
+localparam integer AMV_WARP_PAIR_W = 2 * AMV_WARP_WORD_W;
+localparam integer AMV_WARP_BAND_W = 4 * AMV_WARP_PAIR_W;
+localparam integer AMV_WARP_FRAC_W = 17;
+localparam integer AMV_WARP_STEP_W = 20;
+localparam integer AMV_WARP_POS_W = 27;
+localparam integer AMV_WARP_DISP_W = 30;
+localparam integer AMV_WARP_GRAD_W = 24;
+
 // Lattice tables: first-candidate offsets by view gap, row steps by box row, candidates per row
 localparam integer AMV_LATTICE_ENTRY_W = 4;
 localparam integer AMV_LAT_INVERSE_W = 9 * AMV_LATTICE_ENTRY_W;
@@ -43,6 +55,7 @@ localparam integer AMV_BOX_COL_W = 16;
 localparam integer AMV_BOX_ROW_W = 15;
 localparam integer AMV_BOX_RX_W = 5;
 localparam integer AMV_BOX_RY_W = 3;
+localparam integer AMV_BOX_SPAN_W = 4;
 localparam integer AMV_BOX_RR_W = 6;
 localparam integer AMV_BOX_FRAC_W = 6;
 localparam integer AMV_COLOUR_W = 2;

@@ -1,38 +1,75 @@
 // Render lane
 module amv_ewa_lane (
-    input  wire        clk,
-    input  wire        en,
-    input  wire [ 3:0] cfg_views,
-    input  wire [35:0] cfg_inverse,
-    input  wire [59:0] cfg_row_step,
-    input  wire [13:0] cfg_col_count,
-    input  wire [11:0] cfg_row_count,
-    input  wire [ 5:0] lane_rr_r1,
-    input  wire [ 4:0] lane_cand_r1,
-    input  wire        lane_ok_r1,
-    input  wire [ 3:0] view_low_r1,
-    input  wire [ 3:0] two_ry_r1,
-    input  wire [ 2:0] ry_r1,
-    input  wire [ 5:0] fy_r1,
-    input  wire [14:0] row_low_r1,
-    input  wire [ 3:0] view_r2,
-    input  wire [15:0] col_low_r4,
-    input  wire [ 4:0] rx_r4,
-    input  wire [ 1:0] colour_low_r4,
-    input  wire [ 5:0] fx_r5,
-    input  wire [19:0] ca_r9,
-    input  wire [20:0] cb_r9,
-    input  wire [19:0] cc_r9,
-    input  wire [15:0] nf_r16,
-    input  wire [29:0] rgb_r19,
-    output wire [12:0] lane_weight_r20,
-    output wire        lane_emit_r20,
-    output wire        lane_emit_r23,
-    output wire [12:0] lane_weight_r23,
-    output wire [22:0] lane_value_r23,
-    output wire [ 7:0] lane_off_r23,
-    output wire [ 5:0] lane_rr_r23
+    clk,
+    en,
+    cfg_views,
+    cfg_inverse,
+    cfg_row_step,
+    cfg_col_count,
+    cfg_row_count,
+    lane_rr_r1,
+    lane_cand_r1,
+    lane_ok_r1,
+    view_low_r1,
+    two_ry_r1,
+    ry_r1,
+    fy_r1,
+    row_low_r1,
+    view_r2,
+    col_low_r4,
+    rx_r4,
+    colour_low_r4,
+    fx_r5,
+    ca_r9,
+    cb_r9,
+    cc_r9,
+    nf_r16,
+    rgb_r19,
+    lane_weight_r20,
+    lane_emit_r20,
+    lane_emit_r23,
+    lane_weight_r23,
+    lane_value_r23,
+    lane_off_r23,
+    lane_rr_r23
 );
+
+  `include "amv_sizes.vh"
+  `include "amv_regs.vh"
+  `include "amv_render.vh"
+
+  input wire clk;
+  input wire en;
+  input wire [AMV_LATTICE_FIELD_W-1:0] cfg_views;
+  input wire [AMV_LAT_INVERSE_W-1:0] cfg_inverse;
+  input wire [AMV_LAT_ROW_STEP_W-1:0] cfg_row_step;
+  input wire [AMV_COL_COUNT_W-1:0] cfg_col_count;
+  input wire [AMV_PANEL_Y_W-1:0] cfg_row_count;
+  input wire [AMV_BOX_RR_W-1:0] lane_rr_r1;
+  input wire [AMV_LANE_INDEX_W-1:0] lane_cand_r1;
+  input wire lane_ok_r1;
+  input wire [AMV_VIEW_ID_W-1:0] view_low_r1;
+  input wire [AMV_BOX_SPAN_W-1:0] two_ry_r1;
+  input wire [AMV_BOX_RY_W-1:0] ry_r1;
+  input wire [AMV_BOX_FRAC_W-1:0] fy_r1;
+  input wire [AMV_BOX_ROW_W-1:0] row_low_r1;
+  input wire [AMV_VIEW_ID_W-1:0] view_r2;
+  input wire [AMV_BOX_COL_W-1:0] col_low_r4;
+  input wire [AMV_BOX_RX_W-1:0] rx_r4;
+  input wire [AMV_COLOUR_W-1:0] colour_low_r4;
+  input wire [AMV_BOX_FRAC_W-1:0] fx_r5;
+  input wire [AMV_CONIC_W-1:0] ca_r9;
+  input wire [AMV_CONIC_CROSS_W-1:0] cb_r9;
+  input wire [AMV_CONIC_W-1:0] cc_r9;
+  input wire [AMV_NORM_W-1:0] nf_r16;
+  input wire [AMV_PIXEL_W-1:0] rgb_r19;
+  output wire [AMV_LANE_WEIGHT_W-1:0] lane_weight_r20;
+  output wire lane_emit_r20;
+  output wire lane_emit_r23;
+  output wire [AMV_LANE_WEIGHT_W-1:0] lane_weight_r23;
+  output wire [AMV_LANE_VALUE_W-1:0] lane_value_r23;
+  output wire [AMV_LANE_OFF_W-1:0] lane_off_r23;
+  output wire [AMV_BOX_RR_W-1:0] lane_rr_r23;
 
   localparam [25:0] Q9_LIMIT = 26'd5184;
   localparam integer CODE_W = 10;

@@ -1,21 +1,33 @@
 // Subpixel normalizer
 module amv_normalize (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [ 9:0] cfg_zero_code,
-    input  wire        norm_in_valid,
-    output wire        norm_in_ready,
-    input  wire [175:0] norm_in_data,
-    output reg         norm_out_valid,
-    input  wire        norm_out_ready,
-    output reg  [31:0] norm_out_data,
-    output reg         norm_out_sof,
-    output reg         norm_out_eol
+    clk,
+    rst_n,
+    cfg_zero_code,
+    norm_in_valid,
+    norm_in_ready,
+    norm_in_data,
+    norm_out_valid,
+    norm_out_ready,
+    norm_out_data,
+    norm_out_sof,
+    norm_out_eol
 );
 
   `include "amv_sizes.vh"
   `include "amv_if.vh"
   `include "amv_render.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [AMV_CHANNEL_W-1:0] cfg_zero_code;
+  input wire norm_in_valid;
+  output wire norm_in_ready;
+  input wire [AMV_RSUM_W-1:0] norm_in_data;
+  output reg norm_out_valid;
+  input wire norm_out_ready;
+  output reg [AMV_VID_DATA_W-1:0] norm_out_data;
+  output reg norm_out_sof;
+  output reg norm_out_eol;
 
   localparam integer CHANNELS = 3;
   localparam integer CODE_W = AMV_CHANNEL_W;
@@ -25,10 +37,10 @@ module amv_normalize (
   localparam integer INTERP_LATENCY = 6;
   localparam integer STAGES = 12;
 
-  wire                 pipe_en;
-  reg                  norm_alive;
-  reg  [   STAGES-1:0] valid_pipe;
-  wire [          1:0] flags_out;
+  wire              pipe_en;
+  reg               norm_alive;
+  reg  [STAGES-1:0] valid_pipe;
+  wire [       1:0] flags_out;
 
   assign pipe_en = ~norm_out_valid | norm_out_ready;
   assign norm_in_ready = pipe_en & norm_alive;
@@ -59,26 +71,26 @@ module amv_normalize (
   genvar channel;
   generate
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_channel
-      wire [   AMV_WSUM_W-1:0] weight_in;
-      wire [   AMV_VSUM_W-1:0] value_in;
-      wire [             16:0] recip_s6;
-      wire [              4:0] msb_s6;
-      wire [   AMV_VSUM_W-1:0] value_s6;
-      wire                     zero_s6;
-      reg  [    PRODUCT_W-1:0] product_s7;
-      reg  [    PRODUCT_W-1:0] product_s8;
-      reg  [    PRODUCT_W-1:0] product_s9;
-      reg  [              4:0] msb_s7;
-      reg  [              4:0] msb_s8;
-      reg  [              4:0] msb_s9;
-      reg  [              4:0] msb_s10;
-      reg                      zero_s7;
-      reg                      zero_s8;
-      reg                      zero_s9;
-      reg                      zero_s10;
-      reg  [    PRODUCT_W-1:0] rounded_s10;
-      reg  [    PRODUCT_W-1:0] quotient;
-      reg  [       CODE_W-1:0] code_s11;
+      wire [AMV_WSUM_W-1:0] weight_in;
+      wire [AMV_VSUM_W-1:0] value_in;
+      wire [          16:0] recip_s6;
+      wire [           4:0] msb_s6;
+      wire [AMV_VSUM_W-1:0] value_s6;
+      wire                  zero_s6;
+      reg  [ PRODUCT_W-1:0] product_s7;
+      reg  [ PRODUCT_W-1:0] product_s8;
+      reg  [ PRODUCT_W-1:0] product_s9;
+      reg  [           4:0] msb_s7;
+      reg  [           4:0] msb_s8;
+      reg  [           4:0] msb_s9;
+      reg  [           4:0] msb_s10;
+      reg                   zero_s7;
+      reg                   zero_s8;
+      reg                   zero_s9;
+      reg                   zero_s10;
+      reg  [ PRODUCT_W-1:0] rounded_s10;
+      reg  [ PRODUCT_W-1:0] quotient;
+      reg  [    CODE_W-1:0] code_s11;
 
       assign weight_in = norm_in_data[channel*AMV_RSUM_SUB_W+:AMV_WSUM_W];
       assign value_in  = norm_in_data[channel*AMV_RSUM_SUB_W+AMV_WSUM_W+:AMV_VSUM_W];
@@ -124,8 +136,8 @@ module amv_normalize (
       always @(posedge clk) begin
         if (pipe_en) begin
           rounded_s10 <= product_s9 + ({{(PRODUCT_W - 1) {1'b0}}, 1'b1} << ({1'b0, msb_s9} + 6'd15));
-          msb_s10     <= msb_s9;
-          zero_s10    <= zero_s9;
+          msb_s10 <= msb_s9;
+          zero_s10 <= zero_s9;
         end
       end
 
@@ -164,8 +176,8 @@ module amv_normalize (
   always @(posedge clk) begin
     if (pipe_en) begin
       norm_out_data <= {2'b00, g_channel[0].code_s11, g_channel[1].code_s11, g_channel[2].code_s11};
-      norm_out_sof  <= flags_out[0];
-      norm_out_eol  <= flags_out[1];
+      norm_out_sof <= flags_out[0];
+      norm_out_eol <= flags_out[1];
     end
   end
 

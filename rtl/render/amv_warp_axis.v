@@ -1,18 +1,33 @@
 // Warp axis upsampling
 module amv_warp_axis (
-    input  wire        clk,
-    input  wire [47:0] wa_left,
-    input  wire [47:0] wa_right,
-    input  wire        wa_zero,
-    input  wire [16:0] wa_fx,
-    input  wire [16:0] wa_fy,
-    input  wire [19:0] wa_step_u,
-    input  wire [19:0] wa_step_v,
-    input  wire [15:0] wa_scale,
-    output reg  [29:0] wa_disp,
-    output wire [23:0] wa_grad_u,
-    output reg  [23:0] wa_grad_v
+    clk,
+    wa_left,
+    wa_right,
+    wa_zero,
+    wa_fx,
+    wa_fy,
+    wa_step_u,
+    wa_step_v,
+    wa_scale,
+    wa_disp,
+    wa_grad_u,
+    wa_grad_v
 );
+
+  `include "amv_render.vh"
+
+  input wire clk;
+  input wire [AMV_WARP_PAIR_W-1:0] wa_left;
+  input wire [AMV_WARP_PAIR_W-1:0] wa_right;
+  input wire wa_zero;
+  input wire [AMV_WARP_FRAC_W-1:0] wa_fx;
+  input wire [AMV_WARP_FRAC_W-1:0] wa_fy;
+  input wire [AMV_WARP_STEP_W-1:0] wa_step_u;
+  input wire [AMV_WARP_STEP_W-1:0] wa_step_v;
+  input wire [AMV_PANEL_STEP_W-1:0] wa_scale;
+  output reg [AMV_WARP_DISP_W-1:0] wa_disp;
+  output wire [AMV_WARP_GRAD_W-1:0] wa_grad_u;
+  output reg [AMV_WARP_GRAD_W-1:0] wa_grad_v;
 
   localparam integer DISP_W = 24;
   localparam integer FRAC_W = 17;

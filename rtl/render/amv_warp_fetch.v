@@ -2,32 +2,59 @@
 module amv_warp_fetch #(
     parameter integer OUTSTANDING_MAX = 16
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         wf_start,
-    input  wire [  1:0] wf_slot,
-    input  wire [ 27:0] wf_scratch,
-    input  wire [  7:0] wf_grid_w,
-    input  wire [  6:0] wf_row_last,
-    output wire         wf_busy,
-    output wire         wf_band_ready,
-    output wire [  6:0] wf_band_row,
-    input  wire         wf_band_release,
-    input  wire         wf_rd_en,
-    input  wire [  7:0] wf_rd_col,
-    input  wire         wf_rd_view,
-    output reg  [191:0] wf_rd_data,
-    output reg          rd_arvalid,
-    input  wire         rd_arready,
-    output reg  [ 39:0] rd_araddr,
-    output wire [  7:0] rd_arlen,
-    input  wire         rd_rvalid,
-    input  wire [255:0] rd_rdata,
-    input  wire [  1:0] rd_rresp,
-    input  wire         rd_rlast
+    clk,
+    rst_n,
+    wf_start,
+    wf_slot,
+    wf_scratch,
+    wf_grid_w,
+    wf_row_last,
+    wf_busy,
+    wf_band_ready,
+    wf_band_row,
+    wf_band_release,
+    wf_rd_en,
+    wf_rd_col,
+    wf_rd_view,
+    wf_rd_data,
+    rd_arvalid,
+    rd_arready,
+    rd_araddr,
+    rd_arlen,
+    rd_rvalid,
+    rd_rdata,
+    rd_rresp,
+    rd_rlast
 );
 
   `include "amv_axi.vh"
+  `include "amv_sizes.vh"
+  `include "amv_regs.vh"
+  `include "amv_render.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire wf_start;
+  input wire [AMV_WARP_SLOT_W-1:0] wf_slot;
+  input wire [AMV_SCRATCH_PAGE_W-1:0] wf_scratch;
+  input wire [AMV_GRID_X_W-1:0] wf_grid_w;
+  input wire [AMV_GRID_Y_W-1:0] wf_row_last;
+  output wire wf_busy;
+  output wire wf_band_ready;
+  output wire [AMV_GRID_Y_W-1:0] wf_band_row;
+  input wire wf_band_release;
+  input wire wf_rd_en;
+  input wire [AMV_GRID_X_W-1:0] wf_rd_col;
+  input wire wf_rd_view;
+  output reg [AMV_WARP_BAND_W-1:0] wf_rd_data;
+  output reg rd_arvalid;
+  input wire rd_arready;
+  output reg [AMV_AXI_ADDR_W-1:0] rd_araddr;
+  output wire [AMV_AXI_LEN_W-1:0] rd_arlen;
+  input wire rd_rvalid;
+  input wire [AMV_AXI_DATA_W-1:0] rd_rdata;
+  input wire [AMV_AXI_RESP_W-1:0] rd_rresp;
+  input wire rd_rlast;
 
   localparam integer DISP_W = 24;
   localparam integer PAIR_W = 2 * DISP_W;

@@ -1,27 +1,47 @@
 // Warp view lane
 module amv_warp_view (
-    input  wire         clk,
-    input  wire [ 15:0] wv_k,
-    input  wire [ 29:0] wv_disp_x,
-    input  wire [ 29:0] wv_disp_y,
-    input  wire [ 23:0] wv_grad_xu,
-    input  wire [ 23:0] wv_grad_xv,
-    input  wire [ 23:0] wv_grad_yu,
-    input  wire [ 23:0] wv_grad_yv,
-    input  wire [ 26:0] wv_pos_u,
-    input  wire [ 26:0] wv_pos_v,
-    input  wire [ 15:0] wv_scale_x,
-    input  wire [ 15:0] wv_scale_y,
-    input  wire [ 29:0] wv_rgb,
-    input  wire [  3:0] wv_view,
-    input  wire         wv_source,
-    input  wire         wv_token,
-    input  wire [ 11:0] wv_token_row,
-    output reg  [139:0] wv_splat
+    clk,
+    wv_k,
+    wv_disp_x,
+    wv_disp_y,
+    wv_grad_xu,
+    wv_grad_xv,
+    wv_grad_yu,
+    wv_grad_yv,
+    wv_pos_u,
+    wv_pos_v,
+    wv_scale_x,
+    wv_scale_y,
+    wv_rgb,
+    wv_view,
+    wv_source,
+    wv_token,
+    wv_token_row,
+    wv_splat
 );
 
   `include "amv_sizes.vh"
   `include "amv_if.vh"
+  `include "amv_render.vh"
+
+  input wire clk;
+  input wire [AMV_VIEW_FACTOR_W-1:0] wv_k;
+  input wire [AMV_WARP_DISP_W-1:0] wv_disp_x;
+  input wire [AMV_WARP_DISP_W-1:0] wv_disp_y;
+  input wire [AMV_WARP_GRAD_W-1:0] wv_grad_xu;
+  input wire [AMV_WARP_GRAD_W-1:0] wv_grad_xv;
+  input wire [AMV_WARP_GRAD_W-1:0] wv_grad_yu;
+  input wire [AMV_WARP_GRAD_W-1:0] wv_grad_yv;
+  input wire [AMV_WARP_POS_W-1:0] wv_pos_u;
+  input wire [AMV_WARP_POS_W-1:0] wv_pos_v;
+  input wire [AMV_PANEL_STEP_W-1:0] wv_scale_x;
+  input wire [AMV_PANEL_STEP_W-1:0] wv_scale_y;
+  input wire [AMV_PIXEL_W-1:0] wv_rgb;
+  input wire [AMV_VIEW_ID_W-1:0] wv_view;
+  input wire wv_source;
+  input wire wv_token;
+  input wire [AMV_PANEL_Y_W-1:0] wv_token_row;
+  output reg [AMV_SPLAT_W-1:0] wv_splat;
 
   localparam integer K_W = 16;
   localparam integer DISP_W = 30;
