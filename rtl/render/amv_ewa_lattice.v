@@ -1,18 +1,30 @@
 // Render lattice tables
 module amv_ewa_lattice (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         lat_frame_start,
-    input  wire [  3:0] lat_step_a,
-    input  wire [  3:0] lat_step_b,
-    input  wire [  3:0] lat_views,
-    output wire         lat_ready,
-    output reg  [ 35:0] lat_inverse,
-    output reg  [ 59:0] lat_row_step,
-    output reg  [119:0] lat_candidates
+    clk,
+    rst_n,
+    lat_frame_start,
+    lat_step_a,
+    lat_step_b,
+    lat_views,
+    lat_ready,
+    lat_inverse,
+    lat_row_step,
+    lat_candidates
 );
 
   `include "amv_regs.vh"
+  `include "amv_render.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire lat_frame_start;
+  input wire [AMV_LATTICE_FIELD_W-1:0] lat_step_a;
+  input wire [AMV_LATTICE_FIELD_W-1:0] lat_step_b;
+  input wire [AMV_LATTICE_FIELD_W-1:0] lat_views;
+  output wire lat_ready;
+  output reg [AMV_LAT_INVERSE_W-1:0] lat_inverse;
+  output reg [AMV_LAT_ROW_STEP_W-1:0] lat_row_step;
+  output reg [AMV_LAT_CANDIDATES_W-1:0] lat_candidates;
 
   localparam integer FIELD_W = AMV_LATTICE_FIELD_W;
   localparam integer STEP_W = 6;
