@@ -474,3 +474,91 @@ Every compared frame matches the bit-accurate model in every pixel, and every
 weight emitted is retired. The drop frame counts 727,935 late and 243,073
 early contributions. Cycles run from the start pulse to ``rs_done``, so unit 0
 renders about 0.16 splats a cycle at this size.
+
+Full-size rate
+~~~~~~~~~~~~~~
+
+``make unit-render_stage-full`` measures the render rate at full size. It
+renders the first 24 rows of a 1080p side-by-side frame (testsrc2, 1920-pixel
+view rows) into a 3840-wide panel with nine views, N = 9, ``SIGMA2_DISP`` at
+351 (1.37) and a margin of 16 rows. The frame passes through the texture read,
+the warp fetch and interpolation, the four render units, their L1 caches, the
+window, the normalizer and the frame writer, with the DRAM model at 90% ready
+and up to 12 cycles of latency. The warp is a 192x108 grid for the whole
+1080-row view. Its horizontal displacement is a smooth disparity field of up to
+24 view pixels, and its vertical displacement a keystone that reaches 5.5 view
+pixels at the corners, opposite in the two views. The panel is cut to 64 rows,
+which hold every contribution of the band, so that the retire of empty rows
+does not lengthen the run.
+
+The run checks every pixel of the written frame and the emitted weight against
+the bit-accurate model, checks that all of the emitted weight is retired with
+no late, early or discarded weight, and checks that unit 0 took the model's
+number of splats. It then prints these figures, each line with the prefix
+``full:``:
+
+* the cycles per input line of every unit, from the end-of-row token of source
+  row 3 to that of row 19, divided by 16;
+* the cycles per input line of unit 0 by cause (below);
+* records per splat leaving the L1 caches, and passes per splat of unit 0;
+* the bank load over the same rows, which is the records and retire operations
+  taken by the window per bank and cycle;
+* the retire path, which is the pixels retired and the cycles in which the
+  normalizer or the frame writer held the stage before it;
+* an m2m frame estimate, the cycles of the band plus 1,056 more input lines at
+  the measured rate.
+
+The run fails when unit 0 needs more than 8,889 cycles per input line or the
+frame estimate exceeds 10.0 M cycles. Each cycle of unit 0 is counted under
+the first cause that applies:
+
+=======================  ====================================================
+Cause                    Unit 0 in that cycle
+=======================  ====================================================
+Job taken                Takes a splat job
+Extra raster pass        Holds a splat for a second or later pass
+L1 flush                 Is held while its L1 evicts behind an end-of-row token
+Window backpressure      Is held while the window refuses its L1's record
+L1 eviction              Is held while its L1 evicts to make room
+Retire throttle          Has no job, because the row waits for the retire row
+Warp band wait           Has no job, because the row waits for its warp band
+Texture wait             Has no job, because the texture read is behind
+Other unit full          Has no job, because another unit's job FIFO is full
+Row start and pipeline   Has no job at a row start, a token or the pipeline fill
+=======================  ====================================================
+
+With ``FULL_PLUSARGS=+frontend`` the run measures the warp interpolation and
+the render units alone. Every group is taken as soon as it is offered and the
+retire throttle is held open. The frame then cannot finish, so only the emitted
+weight is checked against the model.
+
+The figures below are per input line of unit 0, which renders 5,760 splats in
+each. The first column was measured before the lanes were packed, when every
+splat at this geometry took two passes.
+
+=========================  ============  ============  ============
+Figure                     Two passes    Packed        Front end
+=========================  ============  ============  ============
+Cycles per input line      35,749        35,747        5,763
+Job taken                  5,761         5,761         5,761
+Extra raster pass          5,760         0             0
+L1 flush                   35            37            0
+Window backpressure        478           500           0
+L1 eviction                23,713        29,448        0
+Row start and pipeline     0             0             2
+Other causes               0             0             0
+Records per splat, unit 0  4.93          4.93          \-
+Records per splat, all     4.60          4.60          \-
+Passes per splat           2.000         1.000         1.000
+Bank load                  0.172         0.172         \-
+Band frame (cycles)        959,205       958,745       \-
+m2m frame estimate         38.7 M        38.7 M        \-
+=========================  ============  ============  ============
+
+Each L1 cache emits one record a cycle, and unit 0's cache emits 4.93 records
+a splat, about 28,400 a line, so the caches set the rate. Packing the lanes
+removed the second pass of every splat, and the cycles it saved went to L1
+eviction. On their own, the warp interpolation and render units take 5,763
+cycles per input line (0.999 splats a cycle), with no wait for texture or warp
+bands. The normalizer and the frame writer never held the window or the
+normalizer during the packed run (245,760 pixels retired).

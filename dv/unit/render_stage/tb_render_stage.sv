@@ -313,12 +313,10 @@ module tb_render_stage #(
   // Rate monitor of the full-size band
   localparam int UNITS = AMV_RENDER_UNITS;
   localparam int LANES = 24;
-  localparam int GROUP_W = LANES * 69;
   localparam int ROWS_MAX = 64;
   localparam int RATE_ROWS = 16;
   localparam int LINE_TARGET = 8889;
   localparam int FRAME_TARGET = 10000000;
-  localparam int PANEL_ROWS_FULL = 2160;
   localparam int VIEW_ROWS_FULL = 1080;
   localparam int CAUSES = 11;
   localparam string CAUSE_NAME[CAUSES] = '{
@@ -354,6 +352,11 @@ module tb_render_stage #(
   longint window_cycles;
   longint window_records;
   longint window_retires;
+  longint retired_pixels;
+  longint retire_first;
+  longint retire_last;
+  longint normalizer_holds;
+  longint writer_holds;
 
   function automatic int popcount(input logic [LANES-1:0] mask);
     popcount = 0;
@@ -376,6 +379,11 @@ module tb_render_stage #(
     window_cycles = 0;
     window_records = 0;
     window_retires = 0;
+    retired_pixels = 0;
+    retire_first = 0;
+    retire_last = 0;
+    normalizer_holds = 0;
+    writer_holds = 0;
     l1_flushing = 1'b0;
   endtask
 
@@ -454,6 +462,15 @@ module tb_render_stage #(
         end
       end
 
+      // Retire path toward the frame writer
+      if (dut.retired_valid && dut.retired_ready) begin
+        if (retired_pixels == 0) retire_first = cycle;
+        retire_last = cycle;
+        retired_pixels++;
+      end
+      if (dut.retired_valid && !dut.retired_ready) normalizer_holds++;
+      if (dut.pixel_valid && !dut.pixel_ready) writer_holds++;
+
       // Stalls and bank load between the tokens of the measured rows
       measuring = tokens_seen[0] > rate_first && tokens_seen[0] <= rate_last;
       if (measuring) begin
@@ -527,6 +544,16 @@ module tb_render_stage #(
     $display(
         "full: bank load %0.3f (%0d records and %0d retires over %0d banks and %0d cycles)",
         bank_load, window_records, window_retires, AMV_WINDOW_BANKS, window_cycles);
+    if (line_cycles[0] > LINE_TARGET) begin
+      $error("full: unit 0 takes %0d cycles per input line, target %0d", line_cycles[0],
+             LINE_TARGET);
+      errors++;
+    end
+    if (!frontend) begin
+      $display(
+          "full: retire path %0d pixels in %0d cycles, normalizer held the window %0d cycles, frame writer held the normalizer %0d cycles",
+          retired_pixels, retire_last - retire_first + 1, normalizer_holds, writer_holds);
+    end
     if (frontend) begin
       $display("full: front end only, %0d cycles to the last token of unit 0", frame_total);
     end else begin
@@ -534,6 +561,10 @@ module tb_render_stage #(
           longint'(VIEW_ROWS_FULL - view_h) * line_cycles[0];
       $display("full: band frame %0d cycles, m2m frame estimate %0d cycles against %0d",
                frame_total, frame_estimate, FRAME_TARGET);
+      if (frame_estimate > longint'(FRAME_TARGET)) begin
+        $error("full: the m2m frame estimate misses the frame period");
+        errors++;
+      end
     end
   endtask
 

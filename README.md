@@ -98,7 +98,8 @@ measurements below have targets of their own.
 | Analysis of one 1080p side-by-side frame at 512x288 | 10.0 M cycles | 4,573,165 cycles | `make unit-analysis_stage-full` |
 | Saliency of one 512x288 frame | 4.2 M cycles | 3,549,776 cycles | `make unit-saliency` |
 | Rendered 10-bit subpixels within 2 codes of a float64 EWA model, 640x360 panel, nine views | 99 % | 99.956 % to 100 % | `make unit-render_stage` |
-| Render rate of the unit with three views | 0.62 splats a cycle | 0.16 splats a cycle | `make unit-render_stage` |
+| Render cycles per 1080p input line of the unit with three views, 3840-wide panel, nine views | 8,889 cycles | 35,747 cycles (0.16 splats a cycle) | `make unit-render_stage-full` |
+| The same for the warp interpolation and render units alone | 8,889 cycles | 5,763 cycles (0.999 splats a cycle) | `make unit-render_stage-full FULL_PLUSARGS=+frontend` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
 | Core clock worst slack at the slow corner, memory-to-memory build | 0 ps | -226 ps | `make synth` |
 | Core clock worst slack at the slow corner, inline build | 0 ps | -29 ps | `make synth` |
@@ -113,7 +114,7 @@ the weaknesses found so far.
 
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
-| Render rate | Missed budget | Each L1 cache emits one record a cycle, about 5 records a splat, so the render unit with three views reaches 0.16 splats a cycle against the 0.62 the full rate needs (`make unit-render_stage`). A 1080p frame with nine views would take about 39 M cycles against 10 M. The L1 output and the window input need to take two or more records a cycle per unit. |
+| Render rate | Missed budget | Each L1 cache emits one record a cycle, and the unit with three views sends 4.93 records a splat through its cache, so at full size it takes 35,747 cycles per input line against 8,889 and a 1080p frame with nine views would take about 38.7 M cycles against 10 M (`make unit-render_stage-full`, which fails on both targets). The warp interpolation and render units alone take 5,763 cycles per line. The L1 output and the window input need to take several records a cycle per unit. |
 | Core clock, memory-to-memory build | Missed timing | `make synth` first found the window's discarded-weight sum adding all 16 banks in one cycle, 1,481 ps short of the 1,667 ps period. The weight sums are now pipelined. Synthesized alone, the window's worst slack went from -1,463 ps to -486 ps, on a path from its output ready port under the constraints' port budget, and its 48-bit accumulation stage holds about 1.44 ns of logic, above the 1.2 ns stage target. A second full `make synth` gives -226 ps, on a path from a saliency stripe RAM's read data into the squarer in `amv_qft_stripe`, which needs a register behind the RAM wrapper. |
 | Core clock, inline build | Missed timing | `make synth` gives a worst slack of -29 ps at the LDLT lanes' read enable, -16 ps at `vin_tready`, which depends on `vin_tuser` through logic, and -7 ps in the scalar product's adder tree. |
 | Inline build | Not built | The inline build has its video ports, stream input and panel output path, but its analysis and render paths are not integrated, so it renders nothing yet. The output delay target and zero late splats are not measured. |
