@@ -464,14 +464,14 @@ emitted weight is, together with the sums and the counter pulses.
 =====================  =================  ===========  ================  ========
 Frame                  Warp               Cycles       Within 2 codes    Misses
 =====================  =================  ===========  ================  ========
-testsrc2               Random             1,095,210    99.958%           288
-mandelbrot             Absent             1,118,427    100.000%          0
-smptehdbars, reset     Twice baseline     1,077,869    99.956%           305
-testsrc2, zero margin  Vertical 8 pixels  971,780      not compared      \-
+testsrc2               Random             1,094,619    99.958%           288
+mandelbrot             Absent             1,117,790    100.000%          0
+smptehdbars, reset     Twice baseline     1,075,381    99.956%           305
+testsrc2, zero margin  Vertical 8 pixels  967,793      not compared      \-
 =====================  =================  ===========  ================  ========
 
 Every compared frame matches the bit-accurate model in every pixel, and every
-weight emitted is retired. The drop frame counts 727,935 late and 243,073
+weight emitted is retired. The drop frame counts 726,017 late and 243,073
 early contributions. Cycles run from the start pulse to ``rs_done``, so unit 0
 renders about 0.16 splats a cycle at this size.
 

@@ -387,6 +387,21 @@ module tb_render_stage #(
     l1_flushing = 1'b0;
   endtask
 
+  // Read the L1 output port of one unit
+  function automatic bit l1_out_held(input int unit);
+    return dut.merged_valid[unit] && !dut.merged_ready[unit];
+  endfunction
+
+  function automatic int l1_out_records(input int unit);
+    if (!dut.merged_valid[unit] || !dut.merged_ready[unit]) return 0;
+    return int'(!dut.merged_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_EOR_BIT]);
+  endfunction
+
+  function automatic bit l1_out_token(input int unit);
+    return dut.merged_valid[unit] && dut.merged_ready[unit] &&
+        dut.merged_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_EOR_BIT];
+  endfunction
+
   // Find why unit 0 took no job this cycle
   function automatic int unit0_cause();
     logic in_valid;
@@ -400,7 +415,7 @@ module tb_render_stage #(
         return 1;
       if (!dut.g_unit[0].u_ewa.pipe_en) begin
         if (l1_flushing) return 2;
-        if (dut.merged_valid[0] && !dut.merged_ready[0]) return 3;
+        if (l1_out_held(0)) return 3;
         return 4;
       end
       return 10;
@@ -433,10 +448,7 @@ module tb_render_stage #(
             unit_splats[unit]++;
           end
         end
-        if (dut.merged_valid[unit] && dut.merged_ready[unit] &&
-            !dut.merged_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_EOR_BIT]) begin
-          l1_records[unit]++;
-        end
+        l1_records[unit] += l1_out_records(unit);
       end
 
       // Groups, lanes and passes of unit 0
@@ -448,10 +460,7 @@ module tb_render_stage #(
           unit_lanes += popcount(dut.group_mask[LANES-1:0]);
         end
       end
-      if (dut.merged_valid[0] && dut.merged_ready[0] &&
-          dut.merged_data[AMV_CONTRIB_EOR_BIT]) begin
-        l1_flushing = 1'b0;
-      end
+      if (l1_out_token(0)) l1_flushing = 1'b0;
       if (dut.g_unit[0].u_ewa.pipe_en && dut.g_unit[0].u_ewa.u_raster.head_valid &&
           !dut.g_unit[0].u_ewa.u_raster.head_token) begin
         unit_passes++;
@@ -476,12 +485,7 @@ module tb_render_stage #(
       if (measuring) begin
         cause_cycles[unit0_cause()]++;
         window_cycles++;
-        for (int unit = 0; unit < UNITS; unit++) begin
-          if (dut.merged_valid[unit] && dut.merged_ready[unit] &&
-              !dut.merged_data[unit*AMV_CONTRIB_W+AMV_CONTRIB_EOR_BIT]) begin
-            window_records++;
-          end
-        end
+        for (int unit = 0; unit < UNITS; unit++) window_records += l1_out_records(unit);
         if (dut.retired_valid && dut.retired_ready) window_retires += 3;
       end
     end
@@ -533,38 +537,36 @@ module tb_render_stage #(
     $display("full: unit 0 splats %0d, %0d per input line, %0.3f a cycle", unit_splats[0],
              unit_splats[0] / view_h,
              real'(unit_splats[0]) / real'(view_h) / real'(line_cycles[0]));
-    $display("full: records per splat %0.2f for unit 0, %0.2f for all units",
-             real'(l1_records[0]) / real'(unit_splats[0]), real'(all_records) / real'(all_splats));
     $display(
         "full: unit 0 passes per splat %0.3f, %0d splats wider than one pass, %0.1f lanes emitted per group",
         real'(unit_passes) / real'(unit_splats[0]), wide_splats,
         real'(unit_lanes) / real'(unit_groups));
-    bank_load = real'(window_records + window_retires) /
-        real'(longint'(AMV_WINDOW_BANKS) * window_cycles);
-    $display(
-        "full: bank load %0.3f (%0d records and %0d retires over %0d banks and %0d cycles)",
-        bank_load, window_records, window_retires, AMV_WINDOW_BANKS, window_cycles);
     if (line_cycles[0] > LINE_TARGET) begin
       $error("full: unit 0 takes %0d cycles per input line, target %0d", line_cycles[0],
              LINE_TARGET);
       errors++;
     end
-    if (!frontend) begin
-      $display(
-          "full: retire path %0d pixels in %0d cycles, normalizer held the window %0d cycles, frame writer held the normalizer %0d cycles",
-          retired_pixels, retire_last - retire_first + 1, normalizer_holds, writer_holds);
-    end
     if (frontend) begin
       $display("full: front end only, %0d cycles to the last token of unit 0", frame_total);
-    end else begin
-      frame_estimate = longint'(frame_total) +
-          longint'(VIEW_ROWS_FULL - view_h) * line_cycles[0];
-      $display("full: band frame %0d cycles, m2m frame estimate %0d cycles against %0d",
-               frame_total, frame_estimate, FRAME_TARGET);
-      if (frame_estimate > longint'(FRAME_TARGET)) begin
-        $error("full: the m2m frame estimate misses the frame period");
-        errors++;
-      end
+      return;
+    end
+
+    // Caches, window and retire path
+    $display("full: records per splat %0.2f for unit 0, %0.2f for all units",
+             real'(l1_records[0]) / real'(unit_splats[0]), real'(all_records) / real'(all_splats));
+    bank_load = real'(window_records + window_retires) /
+        real'(longint'(AMV_WINDOW_BANKS) * window_cycles);
+    $display("full: bank load %0.3f (%0d records and %0d retires over %0d banks and %0d cycles)",
+             bank_load, window_records, window_retires, AMV_WINDOW_BANKS, window_cycles);
+    $display(
+        "full: retire path %0d pixels in %0d cycles, normalizer held the window %0d cycles, frame writer held the normalizer %0d cycles",
+        retired_pixels, retire_last - retire_first + 1, normalizer_holds, writer_holds);
+    frame_estimate = longint'(frame_total) + longint'(VIEW_ROWS_FULL - view_h) * line_cycles[0];
+    $display("full: band frame %0d cycles, m2m frame estimate %0d cycles against %0d", frame_total,
+             frame_estimate, FRAME_TARGET);
+    if (frame_estimate > longint'(FRAME_TARGET)) begin
+      $error("full: the m2m frame estimate misses the frame period");
+      errors++;
     end
   endtask
 
