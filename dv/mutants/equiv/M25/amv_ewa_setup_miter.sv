@@ -12,7 +12,9 @@ module amv_ewa_setup_miter (
     input wire [ 14:0] cfg_col_max,
     input wire [ 12:0] cfg_row_max,
     input wire [ 19:0] cfg_sigma_floor,
-    input wire [119:0] cfg_candidates
+    input wire [119:0] cfg_candidates,
+    input wire [ 35:0] cfg_inverse,
+    input wire [ 59:0] cfg_row_step
 );
 
   localparam integer OUT_W = 427;
@@ -49,6 +51,8 @@ module amv_ewa_setup_miter (
       .cfg_row_max       (cfg_row_max),
       .cfg_sigma_floor   (cfg_sigma_floor),
       .cfg_candidates    (cfg_candidates),
+      .cfg_inverse       (cfg_inverse),
+      .cfg_row_step      (cfg_row_step),
       .set_out_valid     (gold_valid),
       .set_out_token     (gold_data[0]),
       .set_out_token_row (gold_data[12:1]),
@@ -86,6 +90,8 @@ module amv_ewa_setup_miter (
       .cfg_row_max       (cfg_row_max),
       .cfg_sigma_floor   (cfg_sigma_floor),
       .cfg_candidates    (cfg_candidates),
+      .cfg_inverse       (cfg_inverse),
+      .cfg_row_step      (cfg_row_step),
       .set_out_valid     (mutant_valid),
       .set_out_token     (mutant_data[0]),
       .set_out_token_row (mutant_data[12:1]),
