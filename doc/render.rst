@@ -532,9 +532,9 @@ the render units alone. Every group is taken as soon as it is offered and the
 retire throttle is held open. The frame then cannot finish, so only the emitted
 weight is checked against the model.
 
-The figures below are per input line of unit 0, which renders 5,760 splats in
-each. The first column was measured before the lanes were packed, when every
-splat at this geometry took two passes.
+The cycle figures below are per input line of unit 0, which renders 5,760
+splats in each. The first column was measured before the lanes were packed,
+when every splat at this geometry took two passes.
 
 =========================  ============  ============  ============
 Figure                     Two passes    Packed        Front end
