@@ -16,6 +16,7 @@ module amv_window #(
     input  wire          win_discard,
     output reg           win_discard_done,
     output reg           win_frame_done,
+    output reg           win_out_wait,
     output wire [  11:0] win_retire_row,
     input  wire [   3:0] win_in_valid,
     output wire [   3:0] win_in_ready,
@@ -91,6 +92,7 @@ module amv_window #(
   reg  [QUEUE_ADDR_W:0] credit        [0:BANKS-1];
   reg  [  ADDR_W-1:0]   sweep_addr;
   reg  [           2:0] drain_count;
+  reg  [           2:0] settle_count;
   reg                   init_sweep;
   reg                   sweep_done;
   reg                   join_frame_done;
@@ -98,6 +100,9 @@ module amv_window #(
   wire [     ROW_W-1:0] token_min;
   wire [     ROW_W-1:0] retire_row_next;
   wire                  row_allowed_next;
+  wire                  row_reached;
+  wire                  row_granted;
+  wire                  tokens_ended;
   reg                   row_allowed;
   reg                   retire_issue;
   reg  [     BANKS-1:0] retire_bank_hit;
@@ -141,7 +146,7 @@ module amv_window #(
   assign retire_last_pixel = cfg_panel_w - 1'b1;
   assign subpix_count = {cfg_panel_w, 1'b0} + {2'b00, cfg_panel_w};
   assign retire_subpix = {retire_pixel, 1'b0} + {2'b00, retire_pixel};
-  assign contributions_open = alive & (state == STATE_RUN);
+  assign contributions_open = alive & (state == STATE_RUN || state == STATE_DRAIN);
   assign win_retire_row = retire_row;
 
   // Lowest token row over the units
@@ -155,17 +160,23 @@ module amv_window #(
   // at worst a cycle late.
   assign retire_row_next = (retire_issue && retire_pixel == retire_last_pixel) ? retire_row + 1'b1 :
                            retire_row;
-  assign row_allowed_next = (retire_row_next < cfg_panel_h) &
-      (cfg_m2m ? ({1'b0, retire_row_next} + {7'd0, cfg_margin} < {1'b0, token_min}) :
-                 (granted_rows > retire_row_next));
+  // A row retires only behind every unit's token, and inline only once the output has granted it
+  assign row_reached = {1'b0, retire_row_next} + {7'd0, cfg_margin} < {1'b0, token_min};
+  assign row_granted = cfg_m2m | (granted_rows > retire_row_next);
+  assign row_allowed_next = (retire_row_next < cfg_panel_h) & row_reached & row_granted;
+  assign tokens_ended = (token_min == {ROW_W{1'b1}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_allowed <= 1'b0;
+      row_allowed  <= 1'b0;
+      win_out_wait <= 1'b0;
     end else if (win_frame_start) begin
-      row_allowed <= 1'b0;
+      row_allowed  <= 1'b0;
+      win_out_wait <= 1'b0;
     end else begin
       row_allowed <= row_allowed_next;
+      win_out_wait <= ~cfg_m2m & alive & (state == STATE_RUN) & (retire_row_next < cfg_panel_h) &
+          (granted_rows > retire_row_next) & ~row_reached;
     end
   end
 
@@ -333,6 +344,7 @@ module amv_window #(
       granted_rows <= {ROW_W{1'b0}};
       sweep_addr <= {ADDR_W{1'b0}};
       drain_count <= 3'd0;
+      settle_count <= 3'd0;
       sweep_done <= 1'b0;
       for (unit = 0; unit < UNITS; unit = unit + 1) begin
         token_row[unit] <= {ROW_W{1'b0}};
@@ -374,10 +386,17 @@ module amv_window #(
         STATE_RUN: begin
           if (win_discard) begin
             state <= STATE_DRAIN;
+            settle_count <= 3'd0;
           end
         end
         STATE_DRAIN: begin
-          if (retire_pixel == {ROW_W{1'b0}} && !retire_issue) begin
+          // Sweep once every unit's frame-end token is in and the last retire has left the banks
+          if (retire_pixel == {ROW_W{1'b0}} && !retire_issue && tokens_ended) begin
+            settle_count <= settle_count + 1'b1;
+          end else begin
+            settle_count <= 3'd0;
+          end
+          if (settle_count == 3'd7) begin
             state <= STATE_SWEEP;
             sweep_addr <= {ADDR_W{1'b0}};
           end

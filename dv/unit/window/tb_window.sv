@@ -173,6 +173,11 @@ module tb_window;
     return {1'b0, value, 16'(weight), 12'(row), 14'(column)};
   endfunction
 
+  // Token that ends a unit's frame
+  function automatic logic [68:0] end_token();
+    return {1'b1, 42'd0, 12'd4095, 14'd0};
+  endfunction
+
   // Drive the pulses from one process at the falling edge. Back-to-back pulses then never meet two
   // nonblocking writes of one signal in a time step, whose order Verilator does not keep once a task
   // has resumed from an event control.
@@ -254,6 +259,9 @@ module tb_window;
     wait (queue[0].size() == 0 && queue[1].size() == 0 && queue[2].size() == 0 && queue[3].size() == 0);
     repeat (20) @(posedge clk);
     pulse(2);
+    repeat (20) @(posedge clk);
+    $display("window: discard asked at cycle %0d, sending the frame-end tokens", cycle);
+    for (int unit = 0; unit < UNITS; unit++) queue[unit].push_back(end_token());
     @(posedge discard_done);
     check_sums("discarded frame", 1'b1);
     repeat (5) @(posedge clk);
@@ -273,6 +281,7 @@ module tb_window;
         repeat (10) queue[unit].push_back(contribution(row, $urandom_range(0, COLUMNS - 1)));
       end
     end
+    for (int unit = 0; unit < UNITS; unit++) queue[unit].push_back(end_token());
     wait (queue[0].size() == 0 && queue[1].size() == 0 && queue[2].size() == 0 && queue[3].size() == 0);
     repeat (20) @(posedge clk);
     for (int row = 0; row < PANEL_H; row++) begin
@@ -299,6 +308,7 @@ module tb_window;
     dropped_early = 0;
     dropped_late = 0;
     pulse(0);
+    for (int unit = 0; unit < UNITS; unit++) queue[unit].push_back(end_token());
     for (int row = 0; row < EARLY_GRANTS; row++) pulse(1);
     wait (pixels == EARLY_GRANTS * PANEL_W);
     repeat (20) @(posedge clk);
