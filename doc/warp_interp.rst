@@ -234,6 +234,7 @@ Port                      Dir    Width  Description
 ``clk``                   in     1      Core clock
 ``rst_n``                 in     1      Core reset, active low, asynchronous
 ``wi_start``              in     1      Render start pulse
+``wi_abort``              in     1      End the frame early, held until done
 ``wi_set``                in     992    Frame register set, stable until done
 ``wi_warp_slot``          in     2      Warp slot to read
 ``wi_warp_valid``         in     1      Warp valid, identity warp when clear
@@ -253,6 +254,11 @@ Port                      Dir    Width  Description
                                         ``arlen``, ``rvalid``, ``rdata``,
                                         ``rresp``, ``rlast``)
 ========================  =====  =====  ============================================
+
+While ``wi_abort`` is high the unit issues no further job and no further
+warp read. It then sends every unit the frame-end token (T = 4095), waits for
+its reads in flight and pulses ``wi_done``. The inline render stage raises it
+when the input frame ends early.
 
 The parameter ``INLINE`` (0 or 1) selects the build. A start while the unit is
 busy is ignored. ``tex_ready`` and ``rd_arvalid`` are low during a core reset

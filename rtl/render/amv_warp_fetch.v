@@ -5,6 +5,7 @@ module amv_warp_fetch #(
     input  wire         clk,
     input  wire         rst_n,
     input  wire         wf_start,
+    input  wire         wf_abort,
     input  wire [  1:0] wf_slot,
     input  wire [ 27:0] wf_scratch,
     input  wire [  7:0] wf_grid_w,
@@ -142,7 +143,10 @@ module amv_warp_fetch #(
       prob_off <= {OFFSET_W{1'b0}};
       col_off <= {OFFSET_W{1'b0}};
     end else begin
-      if (wf_start) begin
+      if (wf_abort) begin
+        frame_active <= 1'b0;
+        iss_active   <= 1'b0;
+      end else if (wf_start) begin
         frame_active <= 1'b1;
         next_row <= 7'd0;
         next_buf <= 1'b0;

@@ -7,6 +7,7 @@ module amv_warp_interp #(
     input  wire         clk,
     input  wire         rst_n,
     input  wire         wi_start,
+    input  wire         wi_abort,
     input  wire [991:0] wi_set,
     input  wire [  1:0] wi_warp_slot,
     input  wire         wi_warp_valid,
@@ -390,7 +391,7 @@ module amv_warp_interp #(
   end
 
   assign tex_rgb = tex_data[AMV_PIXEL_W-1:0];
-  assign pixel_issue = (state == ST_PIXELS) & tex_valid & credit_ok;
+  assign pixel_issue = (state == ST_PIXELS) & tex_valid & credit_ok & ~wi_abort;
   assign token_issue = (state == ST_TOKEN) & token_ok;
   assign tex_ready = pixel_issue & last_phase;
 
@@ -507,6 +508,13 @@ module amv_warp_interp #(
         end
         default: state <= ST_IDLE;
       endcase
+
+      // End the frame at the next job boundary with the frame-end token
+      if (wi_abort && (state == ST_ROW_CALC || state == ST_ROW_WAIT || state == ST_PIXELS)) begin
+        state <= ST_TOKEN;
+        row <= cfg_height - 11'd1;
+        token_row <= ROW_END;
+      end
     end
   end
 
@@ -574,6 +582,7 @@ module amv_warp_interp #(
       .clk            (clk),
       .rst_n          (rst_n),
       .wf_start       (fetch_start),
+      .wf_abort       (wi_abort),
       .wf_slot        (warp_slot),
       .wf_scratch     (wi_scratch),
       .wf_grid_w      (cfg_grid_w),

@@ -70,6 +70,7 @@ module tb_warp_interp;
       .clk          (clk),
       .rst_n        (rst_n),
       .wi_start     (start),
+      .wi_abort     (1'b0),
       .wi_set       (set_words),
       .wi_warp_slot (warp_slot),
       .wi_warp_valid(warp_valid),
