@@ -44,6 +44,7 @@ rtl/render/amv_exp_table.v
 rtl/render/amv_frame_writer.v
 rtl/render/amv_interp_table.v
 rtl/render/amv_l1_cache.v
+rtl/render/amv_line_buffer.v
 rtl/render/amv_normalize.v
 rtl/render/amv_render_delay.v
 rtl/render/amv_render_interp.v

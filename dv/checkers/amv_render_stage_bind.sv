@@ -17,6 +17,7 @@ bind amv_render_stage amv_render_stage_checker u_render_stage_checker (
     .tex_arvalid   (tex_arvalid),
     .fw_awvalid    (fw_awvalid),
     .fw_wvalid     (fw_wvalid),
+    .tex_flush     (wi_abort),
     .tex_valid     (tex_valid),
     .tex_ready     (tex_ready),
     .tex_data      (tex_data),

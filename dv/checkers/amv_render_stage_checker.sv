@@ -16,6 +16,7 @@ module amv_render_stage_checker (
     input logic         tex_arvalid,
     input logic         fw_awvalid,
     input logic         fw_wvalid,
+    input logic         tex_flush,
     input logic         tex_valid,
     input logic         tex_ready,
     input logic [ 31:0] tex_data,
@@ -72,12 +73,12 @@ module amv_render_stage_checker (
   ) |-> !wf_arvalid && !tex_arvalid && !fw_awvalid && !fw_wvalid)
   else $error("%m: AXI request during reset");
 
-  // Streams between the units
+  // Streams between the units; the texture stream is abandoned when an input frame ends early
   amv_valid_ready_checker #(
       .WIDTH(32)
   ) u_texture (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n && !tex_flush),
       .valid(tex_valid),
       .ready(tex_ready),
       .data (tex_data)

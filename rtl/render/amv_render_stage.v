@@ -1,4 +1,4 @@
-// Memory-to-memory render stage
+// Render stage
 module amv_render_stage (
     clk,
     rst_n,
@@ -41,7 +41,20 @@ module amv_render_stage (
     fw_wdata,
     fw_wstrb,
     fw_bvalid,
-    fw_bresp
+    fw_bresp,
+    vid_valid,
+    vid_ready,
+    vid_data,
+    vid_sof,
+    vid_eol,
+    vid_frame_abort,
+    out_retire_grant,
+    out_valid,
+    out_ready,
+    out_data,
+    out_sof,
+    out_eol,
+    out_wait
 );
 
   `include "amv_sizes.vh"
@@ -50,8 +63,11 @@ module amv_render_stage (
   `include "amv_if.vh"
   `include "amv_render.vh"
 
+  parameter integer INLINE = 0;
   parameter integer PANEL_W_MAX = AMV_PANEL_W_MAX;
   parameter integer WINDOW_ADDR_W = 16;
+  parameter integer LINE_DEPTH = 16384;
+  parameter integer LINE_ADDR_W = 14;
 
   localparam integer UNITS = AMV_RENDER_UNITS;
   localparam integer SUM_W = AMV_SUM_COUNTER_W;
@@ -126,6 +142,23 @@ module amv_render_stage (
   input wire fw_bvalid;
   input wire [1:0] fw_bresp;
 
+  // Frame stream of the inline build
+  input wire vid_valid;
+  output wire vid_ready;
+  input wire [AMV_VID_DATA_W-1:0] vid_data;
+  input wire vid_sof;
+  input wire vid_eol;
+  input wire vid_frame_abort;
+
+  // Panel output of the inline build
+  input wire out_retire_grant;
+  output wire out_valid;
+  input wire out_ready;
+  output wire [AMV_VID_DATA_W-1:0] out_data;
+  output wire out_sof;
+  output wire out_eol;
+  output wire out_wait;
+
   // Frame fields
   wire [AMV_VIEW_X_W-1:0] cfg_view_w;
   wire [AMV_VIEW_Y_W-1:0] cfg_view_h;
@@ -151,6 +184,7 @@ module amv_render_stage (
 
   // Unit done pulses
   wire wi_done;
+  wire wi_abort;
   wire tex_done;
   wire win_frame_done;
   wire fw_done;
@@ -176,6 +210,12 @@ module amv_render_stage (
   wire [UNITS-1:0] merged_valid;
   wire [UNITS-1:0] merged_ready;
   wire [UNITS*AMV_CONTRIB_W-1:0] merged_data;
+
+  // Window pacing and early end
+  wire win_grant;
+  wire win_discard;
+  wire win_discard_done;
+  wire win_out_wait;
 
   // Window toward the normalizer
   wire [AMV_PANEL_Y_W-1:0] win_retire_row;
@@ -264,7 +304,7 @@ module amv_render_stage (
       end else begin
         seen_warp <= seen_warp | wi_done;
         seen_texture <= seen_texture | tex_done;
-        seen_window <= seen_window | win_frame_done;
+        seen_window <= seen_window | win_frame_done | win_discard_done;
         seen_writer <= seen_writer | fw_done;
       end
       if (rs_busy && !frame_go && all_seen) begin
@@ -279,39 +319,204 @@ module amv_render_stage (
   assign all_seen = seen_warp & seen_texture & seen_window & seen_writer & ~rs_cnt_late_inc &
       ~rs_cnt_early_inc;
 
-  // Texture rows of the rendered frame
-  amv_frame_fetch u_texture (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ff_start     (frame_go),
-      .ff_addr      (cfg_in_addr),
-      .ff_stride    (cfg_in_stride),
-      .ff_view_w    (cfg_view_w),
-      .ff_view_h    (cfg_view_h),
-      .ff_top_bottom(cfg_top_bottom),
-      .ff_done      (tex_done),
-      .ff_error     (tex_error),
-      .ff_arvalid   (tex_arvalid),
-      .ff_arready   (tex_arready),
-      .ff_araddr    (tex_araddr),
-      .ff_arlen     (tex_arlen),
-      .ff_rvalid    (tex_rvalid),
-      .ff_rdata     (rd_rdata),
-      .ff_rresp     (rd_rresp),
-      .ff_out_valid (tex_valid),
-      .ff_out_ready (tex_ready),
-      .ff_out_data  (tex_data),
-      .ff_out_sof   (),
-      .ff_out_eol   ()
-  );
+  // Texture source and panel sink of the build
+  generate
+    if (INLINE != 0) begin : g_inline
+      reg frame_abort;
+      reg discard_pulse;
+      reg window_live;
+      reg [AMV_PANEL_Y_W:0] grants_held;
+      reg [AMV_PANEL_Y_W-1:0] rows_out;
+      reg output_done;
+      wire input_sof;
+      wire grant_pass;
+
+      // Stop the frame at an early end of the input frame
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          frame_abort   <= 1'b0;
+          discard_pulse <= 1'b0;
+        end else begin
+          discard_pulse <= 1'b0;
+          if (frame_go || rs_done) begin
+            frame_abort <= 1'b0;
+          end else if (vid_frame_abort && rs_busy && !frame_abort) begin
+            frame_abort   <= 1'b1;
+            discard_pulse <= 1'b1;
+          end
+        end
+      end
+
+      assign wi_abort = frame_abort;
+      assign win_discard = discard_pulse;
+
+      // Source lines from the frame stream
+      amv_line_buffer #(
+          .DEPTH (LINE_DEPTH),
+          .ADDR_W(LINE_ADDR_W)
+      ) u_lines (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .lb_in_valid (vid_valid),
+          .lb_in_ready (vid_ready),
+          .lb_in_data  (vid_data),
+          .lb_in_sof   (vid_sof),
+          .lb_in_eol   (vid_eol),
+          .lb_abort    (vid_frame_abort),
+          .lb_start    (frame_go),
+          .lb_stop     (rs_done | (vid_frame_abort & rs_busy)),
+          .lb_out_valid(tex_valid),
+          .lb_out_ready(tex_ready),
+          .lb_out_data (tex_data)
+      );
+
+      // Hold the output's row grants from its input start of frame until the window runs that
+      // frame, because an early end delays the next render start past the first grants
+      assign input_sof = vid_valid & vid_ready & vid_sof;
+      assign grant_pass = window_live & ~frame_abort & (grants_held != {(AMV_PANEL_Y_W + 1) {1'b0}});
+      assign win_grant = grant_pass;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          grants_held <= {(AMV_PANEL_Y_W + 1) {1'b0}};
+          window_live <= 1'b0;
+        end else begin
+          if (input_sof) begin
+            grants_held <= {{AMV_PANEL_Y_W{1'b0}}, out_retire_grant};
+          end else begin
+            grants_held <= grants_held + {{AMV_PANEL_Y_W{1'b0}}, out_retire_grant} -
+                {{AMV_PANEL_Y_W{1'b0}}, grant_pass};
+          end
+          if (frame_go) begin
+            window_live <= 1'b1;
+          end else if (rs_done) begin
+            window_live <= 1'b0;
+          end
+        end
+      end
+
+      // Count the rows that leave toward the panel
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rows_out <= {AMV_PANEL_Y_W{1'b0}};
+          output_done <= 1'b0;
+        end else begin
+          output_done <= 1'b0;
+          if (frame_go) begin
+            rows_out <= {AMV_PANEL_Y_W{1'b0}};
+          end else if (pixel_valid && pixel_ready && pixel_eol) begin
+            rows_out <= rows_out + 1'b1;
+            output_done <= rows_out == cfg_panel_h - 1'b1;
+          end
+        end
+      end
+
+      assign fw_done = output_done | win_discard_done;
+      assign tex_done = 1'b1;
+      assign tex_error = 1'b0;
+      assign fw_error = 1'b0;
+      assign out_valid = pixel_valid;
+      assign pixel_ready = out_ready;
+      assign out_data = pixel_data;
+      assign out_sof = pixel_sof;
+      assign out_eol = pixel_eol;
+      assign out_wait = win_out_wait;
+
+      // The texture and frame writer clients are idle in this build
+      wire unused_memory_inputs;
+      assign unused_memory_inputs = ^{tex_arready, tex_rvalid, fw_awready, fw_wready, fw_bvalid,
+                                      fw_bresp, cfg_view_w, cfg_view_h, cfg_top_bottom,
+                                      cfg_in_addr, cfg_in_stride, cfg_out_addr, cfg_out_stride};
+
+      assign tex_arvalid = 1'b0;
+      assign tex_araddr = {AMV_AXI_ADDR_W{1'b0}};
+      assign tex_arlen = {AMV_AXI_LEN_W{1'b0}};
+      assign fw_awvalid = 1'b0;
+      assign fw_awaddr = {AMV_AXI_ADDR_W{1'b0}};
+      assign fw_awlen = {AMV_AXI_LEN_W{1'b0}};
+      assign fw_wvalid = 1'b0;
+      assign fw_wdata = {AMV_AXI_DATA_W{1'b0}};
+      assign fw_wstrb = {AMV_AXI_STRB_W{1'b0}};
+    end else begin : g_m2m
+      // Texture rows of the rendered frame
+      amv_frame_fetch u_texture (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .ff_start     (frame_go),
+          .ff_addr      (cfg_in_addr),
+          .ff_stride    (cfg_in_stride),
+          .ff_view_w    (cfg_view_w),
+          .ff_view_h    (cfg_view_h),
+          .ff_top_bottom(cfg_top_bottom),
+          .ff_done      (tex_done),
+          .ff_error     (tex_error),
+          .ff_arvalid   (tex_arvalid),
+          .ff_arready   (tex_arready),
+          .ff_araddr    (tex_araddr),
+          .ff_arlen     (tex_arlen),
+          .ff_rvalid    (tex_rvalid),
+          .ff_rdata     (rd_rdata),
+          .ff_rresp     (rd_rresp),
+          .ff_out_valid (tex_valid),
+          .ff_out_ready (tex_ready),
+          .ff_out_data  (tex_data),
+          .ff_out_sof   (),
+          .ff_out_eol   ()
+      );
+
+      // Write the panel frame
+      amv_frame_writer u_writer (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .fw_start   (frame_go),
+          .fw_addr    (cfg_out_addr),
+          .fw_stride  (cfg_out_stride),
+          .fw_panel_w (cfg_panel_w),
+          .fw_panel_h (cfg_panel_h),
+          .fw_in_valid(pixel_valid),
+          .fw_in_ready(pixel_ready),
+          .fw_in_data (pixel_data),
+          .fw_in_sof  (pixel_sof),
+          .fw_in_eol  (pixel_eol),
+          .aw_valid   (fw_awvalid),
+          .aw_ready   (fw_awready),
+          .aw_addr    (fw_awaddr),
+          .aw_len     (fw_awlen),
+          .w_valid    (fw_wvalid),
+          .w_ready    (fw_wready),
+          .w_data     (fw_wdata),
+          .w_strb     (fw_wstrb),
+          .b_valid    (fw_bvalid),
+          .b_resp     (fw_bresp),
+          .fw_done    (fw_done),
+          .fw_error   (fw_error)
+      );
+
+      // The frame stream and panel output are idle in this build
+      wire unused_stream_inputs;
+      assign unused_stream_inputs = ^{vid_valid, vid_data, vid_sof, vid_eol, vid_frame_abort,
+                                      out_retire_grant, out_ready, win_out_wait};
+
+      assign wi_abort = 1'b0;
+      assign win_discard = 1'b0;
+      assign win_grant = 1'b0;
+      assign vid_ready = 1'b0;
+      assign out_valid = 1'b0;
+      assign out_data = {AMV_VID_DATA_W{1'b0}};
+      assign out_sof = 1'b0;
+      assign out_eol = 1'b0;
+      assign out_wait = 1'b0;
+    end
+  endgenerate
 
   // Warp fetch and interpolation
   amv_warp_interp #(
-      .INLINE(0)
+      .INLINE(INLINE)
   ) u_warp_interp (
       .clk          (clk),
       .rst_n        (rst_n),
       .wi_start     (frame_go),
+      .wi_abort     (wi_abort),
       .wi_set       (rs_set),
       .wi_warp_slot (rs_warp_slot),
       .wi_warp_valid(rs_warp_valid),
@@ -380,12 +585,13 @@ module amv_render_stage (
       .rst_n           (rst_n),
       .cfg_panel_w     (cfg_panel_w),
       .cfg_panel_h     (cfg_panel_h),
-      .cfg_m2m         (1'b1),
+      .cfg_m2m         (INLINE == 0),
       .cfg_margin      (cfg_margin),
       .win_frame_start (frame_go),
-      .win_retire_grant(1'b0),
-      .win_discard     (1'b0),
-      .win_discard_done(),
+      .win_retire_grant(win_grant),
+      .win_discard     (win_discard),
+      .win_discard_done(win_discard_done),
+      .win_out_wait    (win_out_wait),
       .win_frame_done  (win_frame_done),
       .win_retire_row  (win_retire_row),
       .win_in_valid    (merged_valid),
@@ -416,34 +622,6 @@ module amv_render_stage (
       .norm_out_data (pixel_data),
       .norm_out_sof  (pixel_sof),
       .norm_out_eol  (pixel_eol)
-  );
-
-  // Write the panel frame
-  amv_frame_writer u_writer (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .fw_start   (frame_go),
-      .fw_addr    (cfg_out_addr),
-      .fw_stride  (cfg_out_stride),
-      .fw_panel_w (cfg_panel_w),
-      .fw_panel_h (cfg_panel_h),
-      .fw_in_valid(pixel_valid),
-      .fw_in_ready(pixel_ready),
-      .fw_in_data (pixel_data),
-      .fw_in_sof  (pixel_sof),
-      .fw_in_eol  (pixel_eol),
-      .aw_valid   (fw_awvalid),
-      .aw_ready   (fw_awready),
-      .aw_addr    (fw_awaddr),
-      .aw_len     (fw_awlen),
-      .w_valid    (fw_wvalid),
-      .w_ready    (fw_wready),
-      .w_data     (fw_wdata),
-      .w_strb     (fw_wstrb),
-      .b_valid    (fw_bvalid),
-      .b_resp     (fw_bresp),
-      .fw_done    (fw_done),
-      .fw_error   (fw_error)
   );
 
   // Add the four emitted sums in 24-bit halves, the carries a stage later

@@ -20,6 +20,7 @@ rtl/render/amv_ewa_lane.v
 rtl/render/amv_ewa_raster.v
 rtl/render/amv_ewa_unit.v
 rtl/render/amv_l1_cache.v
+rtl/render/amv_line_buffer.v
 rtl/render/amv_window_bank.v
 rtl/render/amv_window.v
 rtl/render/amv_normalize.v

@@ -175,7 +175,20 @@ module tb_render_stage;
       .fw_wdata        (fw_wdata),
       .fw_wstrb        (fw_wstrb),
       .fw_bvalid       (cl_bvalid[AMV_WID_FRAME_WRITER]),
-      .fw_bresp        (cl_bresp)
+      .fw_bresp        (cl_bresp),
+      .vid_valid       (1'b0),
+      .vid_ready       (),
+      .vid_data        (32'd0),
+      .vid_sof         (1'b0),
+      .vid_eol         (1'b0),
+      .vid_frame_abort (1'b0),
+      .out_retire_grant(1'b0),
+      .out_valid       (),
+      .out_ready       (1'b0),
+      .out_data        (),
+      .out_sof         (),
+      .out_eol         (),
+      .out_wait        ()
   );
 
   amv_axi_rd_arb u_rd_arb (
