@@ -304,10 +304,7 @@ module amv_core (
   wire vid_eol;
   wire vid_frame_allow;
   wire vid_slot_sof;
-  // Early end of the input frame, read by the inline render once it is integrated
-  /* verilator lint_off UNUSEDSIGNAL */
   wire vid_frame_abort;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire ana_vid_ready;
   wire render_vid_ready;
 
@@ -572,87 +569,70 @@ module amv_core (
       .wr_bresp(wr_bresp)
   );
 
-  // Render stage (memory-to-memory build); the inline build's render path is not integrated yet
-  generate
-    if (INLINE == 0) begin : g_render
-      amv_render_stage u_render (
-          .clk(clk),
-          .rst_n(core_rst_n),
-          .rs_start(render_start),
-          .rs_set(render_set),
-          .rs_frame(render_frame),
-          .rs_warp_slot(render_warp_slot),
-          .rs_warp_valid(render_warp_valid),
-          .rs_scratch(scratch_base),
-          .rs_busy(render_busy),
-          .rs_done(render_done),
-          .rs_sums_load(render_sums_load),
-          .rs_sum_emitted(render_sum_emitted),
-          .rs_sum_retired(render_sum_retired),
-          .rs_sum_late(render_sum_late),
-          .rs_sum_early(render_sum_early),
-          .rs_sum_discard(render_sum_discard),
-          .rs_cnt_late_inc(render_late_inc),
-          .rs_cnt_early_inc(render_early_inc),
-          .rs_late_event(render_late_event),
-          .wf_arvalid(rd_arvalid[RD_WARP_FETCH]),
-          .wf_arready(rd_arready[RD_WARP_FETCH]),
-          .wf_araddr(rd_araddr[RD_WARP_FETCH*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
-          .wf_arlen(rd_arlen[RD_WARP_FETCH*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
-          .wf_rvalid(rd_rvalid[RD_WARP_FETCH]),
-          .tex_arvalid(rd_arvalid[RD_TEXTURE]),
-          .tex_arready(rd_arready[RD_TEXTURE]),
-          .tex_araddr(rd_araddr[RD_TEXTURE*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
-          .tex_arlen(rd_arlen[RD_TEXTURE*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
-          .tex_rvalid(rd_rvalid[RD_TEXTURE]),
-          .rd_rdata(rd_rdata),
-          .rd_rresp(rd_rresp),
-          .rd_rlast(rd_rlast),
-          .fw_awvalid(wr_awvalid[WR_FRAME_WRITER]),
-          .fw_awready(wr_awready[WR_FRAME_WRITER]),
-          .fw_awaddr(wr_awaddr[WR_FRAME_WRITER*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
-          .fw_awlen(wr_awlen[WR_FRAME_WRITER*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
-          .fw_wvalid(wr_wvalid[WR_FRAME_WRITER]),
-          .fw_wready(wr_wready[WR_FRAME_WRITER]),
-          .fw_wdata(wr_wdata[WR_FRAME_WRITER*AMV_AXI_DATA_W+:AMV_AXI_DATA_W]),
-          .fw_wstrb(wr_wstrb[WR_FRAME_WRITER*AMV_AXI_STRB_W+:AMV_AXI_STRB_W]),
-          .fw_bvalid(wr_bvalid[WR_FRAME_WRITER]),
-          .fw_bresp(wr_bresp)
-      );
-    end else begin : g_no_render
-      assign render_busy = 1'b0;
-      assign render_done = 1'b0;
-      assign render_sums_load = 1'b0;
-      assign render_sum_emitted = {AMV_SUM_COUNTER_W{1'b0}};
-      assign render_sum_retired = {AMV_SUM_COUNTER_W{1'b0}};
-      assign render_sum_late = {AMV_SUM_COUNTER_W{1'b0}};
-      assign render_sum_early = {AMV_SUM_COUNTER_W{1'b0}};
-      assign render_sum_discard = {AMV_SUM_COUNTER_W{1'b0}};
-      assign render_late_inc = 1'b0;
-      assign render_early_inc = 1'b0;
-      assign render_late_event = 1'b0;
-      assign rd_arvalid[RD_TEXTURE:RD_WARP_FETCH] = 2'b00;
-      assign rd_araddr[0+:2*AMV_AXI_ADDR_W] = {2 * AMV_AXI_ADDR_W{1'b0}};
-      assign rd_arlen[0+:2*AMV_AXI_LEN_W] = {2 * AMV_AXI_LEN_W{1'b0}};
-      assign wr_awvalid[WR_FRAME_WRITER] = 1'b0;
-      assign wr_awaddr[0+:AMV_AXI_ADDR_W] = {AMV_AXI_ADDR_W{1'b0}};
-      assign wr_awlen[0+:AMV_AXI_LEN_W] = {AMV_AXI_LEN_W{1'b0}};
-      assign wr_wvalid[WR_FRAME_WRITER] = 1'b0;
-      assign wr_wdata[0+:AMV_AXI_DATA_W] = {AMV_AXI_DATA_W{1'b0}};
-      assign wr_wstrb[0+:AMV_AXI_STRB_W] = {AMV_AXI_STRB_W{1'b0}};
-    end
-  endgenerate
+  // Render stage, from memory or from the frame stream. The stream pixel counts as valid for the
+  // render only when the analysis side takes it too, because the render's ready does not wait for it.
+  amv_render_stage #(
+      .INLINE(INLINE)
+  ) u_render (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .rs_start(render_start),
+      .rs_set(render_set),
+      .rs_frame(render_frame),
+      .rs_warp_slot(render_warp_slot),
+      .rs_warp_valid(render_warp_valid),
+      .rs_scratch(scratch_base),
+      .rs_busy(render_busy),
+      .rs_done(render_done),
+      .rs_sums_load(render_sums_load),
+      .rs_sum_emitted(render_sum_emitted),
+      .rs_sum_retired(render_sum_retired),
+      .rs_sum_late(render_sum_late),
+      .rs_sum_early(render_sum_early),
+      .rs_sum_discard(render_sum_discard),
+      .rs_cnt_late_inc(render_late_inc),
+      .rs_cnt_early_inc(render_early_inc),
+      .rs_late_event(render_late_event),
+      .wf_arvalid(rd_arvalid[RD_WARP_FETCH]),
+      .wf_arready(rd_arready[RD_WARP_FETCH]),
+      .wf_araddr(rd_araddr[RD_WARP_FETCH*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
+      .wf_arlen(rd_arlen[RD_WARP_FETCH*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
+      .wf_rvalid(rd_rvalid[RD_WARP_FETCH]),
+      .tex_arvalid(rd_arvalid[RD_TEXTURE]),
+      .tex_arready(rd_arready[RD_TEXTURE]),
+      .tex_araddr(rd_araddr[RD_TEXTURE*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
+      .tex_arlen(rd_arlen[RD_TEXTURE*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
+      .tex_rvalid(rd_rvalid[RD_TEXTURE]),
+      .rd_rdata(rd_rdata),
+      .rd_rresp(rd_rresp),
+      .rd_rlast(rd_rlast),
+      .fw_awvalid(wr_awvalid[WR_FRAME_WRITER]),
+      .fw_awready(wr_awready[WR_FRAME_WRITER]),
+      .fw_awaddr(wr_awaddr[WR_FRAME_WRITER*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
+      .fw_awlen(wr_awlen[WR_FRAME_WRITER*AMV_AXI_LEN_W+:AMV_AXI_LEN_W]),
+      .fw_wvalid(wr_wvalid[WR_FRAME_WRITER]),
+      .fw_wready(wr_wready[WR_FRAME_WRITER]),
+      .fw_wdata(wr_wdata[WR_FRAME_WRITER*AMV_AXI_DATA_W+:AMV_AXI_DATA_W]),
+      .fw_wstrb(wr_wstrb[WR_FRAME_WRITER*AMV_AXI_STRB_W+:AMV_AXI_STRB_W]),
+      .fw_bvalid(wr_bvalid[WR_FRAME_WRITER]),
+      .fw_bresp(wr_bresp),
+      .vid_valid(vid_valid & ana_vid_ready),
+      .vid_ready(render_vid_ready),
+      .vid_data(vid_data),
+      .vid_sof(vid_sof),
+      .vid_eol(vid_eol),
+      .vid_frame_abort(vid_frame_abort),
+      .out_retire_grant(out_retire_grant),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data(out_data),
+      .out_sof(out_sof),
+      .out_eol(out_eol),
+      .out_wait(render_out_wait)
+  );
 
   // Analysis stream consumer of the inline build
   assign ana_vid_ready = 1'b1;
-
-  // Render stream consumer and panel output of the inline build
-  assign render_vid_ready = 1'b1;
-  assign render_out_wait = 1'b0;
-  assign out_valid = 1'b0;
-  assign out_data = {AMV_VID_DATA_W{1'b0}};
-  assign out_sof = 1'b0;
-  assign out_eol = 1'b0;
 
   // Broadcast the frame stream to analysis and render
   assign vid_frame_allow = 1'b1;
