@@ -20,8 +20,13 @@ a delay of D lines, row R may be granted when::
 
    L >= D  and  R x 4096 < (L - D + 1) x PANEL_STEP[31:16]
 
-Once the last line of the frame (``IN_SIZE[26:16]``) has arrived, every
-remaining row up to ``PANEL_SIZE[27:16]`` may be granted.
+Once the last line of the frame (``IN_SIZE[26:16]``) has arrived, the pacing
+goes on as if lines kept arriving, one every L cycles, where L is the length
+of the frame's last line from the end of the line before it (at most 65,535
+cycles). The last rows of the frame therefore leave at the rate of the others,
+and are not granted ahead of the render of the last source rows. Every row up
+to ``PANEL_SIZE[27:16]`` is granted D lines after the last one, so the
+vertical blanking of the input must be at least D lines long.
 
 Only one granted row at a time is kept between the window and the FIFO. The
 next grant waits until the end-of-line pixel of the previous row has been
@@ -31,9 +36,17 @@ count. The grant is a one-cycle pulse, one cycle after the decision, and never
 in the cycle after ``po_frame_start``. A frame start clears the line count,
 the grant count and the open row.
 
-Note that the grant rule is the only protection against early retire in the
-inline build. The delay must cover the footprint reach and the render lag, so
-you keep ``OUT_DELAY`` within the range that the configuration check accepts.
+A grant is not enough on its own. The window retires a granted row only once
+every render unit has passed the last source row that can reach it, and the
+row waits meanwhile, counted in ``CNT_OUT_WAIT``. The grant rule therefore
+paces the output, and the window's token rule keeps late contributions out
+even with a sink that is always ready. You keep ``OUT_DELAY`` within the range
+that the configuration check accepts, so that a render at full rate never
+makes a granted row wait.
+
+When an input frame ends early, the render stage passes no further grant to
+the window, and the open row is closed by the next input start of frame. The
+output frame then ends after the rows already retired.
 
 Clock crossing and output
 -------------------------

@@ -43,6 +43,7 @@ module amv_panel_out (
   localparam integer COUNT_W = 4;
   localparam integer PENDING_W = 5;
   localparam integer PRIME_W = 4;
+  localparam integer PERIOD_W = 16;
 
   // Core clock side
   input wire clk;
@@ -101,7 +102,11 @@ module amv_panel_out (
   reg [ROW_W-1:0] rows_granted;
   reg row_open;
 
+  reg [PERIOD_W-1:0] line_timer;
+  reg [PERIOD_W-1:0] line_period;
   wire [LINE_W-1:0] line_count_next;
+  wire line_step;
+  wire virtual_line;
   wire delay_reached;
   wire [ALLOW_W-1:0] step_rows;
   wire [ALLOW_W-1:0] granted_rows;
@@ -154,10 +159,15 @@ module amv_panel_out (
   assign step_rows = {{(ALLOW_W - STEP_W) {1'b0}}, cfg_step_y};
   assign granted_rows = {{(ALLOW_W - ROW_W - FRAC_W) {1'b0}}, rows_granted, {FRAC_W{1'b0}}};
 
+  // Go on stepping at the period of the frame's last line once its lines are in, so that the last
+  // rows are not granted ahead of the render
+  assign virtual_line = input_done & (line_timer == line_period);
+  assign line_step = po_line_end | virtual_line;
+
   // Keep one row at a time between the window and the FIFO, so that a row starts its retire
   // only when the output is ready for it and its late contributions still count.
   assign grant_next = ~po_frame_start & ~row_open & (rows_granted < cfg_panel_h) &
-                      (input_done | (granted_rows < rows_allowed));
+                      (granted_rows < rows_allowed);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,22 +177,35 @@ module amv_panel_out (
       rows_granted <= {ROW_W{1'b0}};
       row_open <= 1'b0;
       po_retire_grant <= 1'b0;
+      line_timer <= {PERIOD_W{1'b0}};
+      line_period <= {PERIOD_W{1'b1}};
     end else begin
       po_retire_grant <= grant_next;
+
+      // Time each line, saturating
+      if (po_frame_start || line_step) begin
+        line_timer <= {PERIOD_W{1'b0}};
+      end else if (line_timer != {PERIOD_W{1'b1}}) begin
+        line_timer <= line_timer + 1'b1;
+      end
+      if (po_line_end && !po_frame_start) begin
+        line_period <= line_timer;
+      end
+
       if (po_frame_start) begin
         line_count   <= {LINE_W{1'b0}};
         rows_allowed <= (cfg_out_delay == {DELAY_W{1'b0}}) ? step_rows : {ALLOW_W{1'b0}};
         input_done   <= 1'b0;
         rows_granted <= {ROW_W{1'b0}};
       end else begin
-        if (po_line_end) begin
+        if (line_step) begin
           line_count <= line_count_next;
           if (delay_reached) begin
             rows_allowed <= rows_allowed + step_rows;
           end
-          if (line_count_next == cfg_view_h) begin
-            input_done <= 1'b1;
-          end
+        end
+        if (po_line_end && line_count_next == cfg_view_h) begin
+          input_done <= 1'b1;
         end
         if (grant_next) begin
           rows_granted <= rows_granted + 1'b1;
