@@ -157,11 +157,11 @@ Phase                                      Result (seed 1)
 Always-ready sink, full-rate source        3 frames exact, no underrun
 Always-ready sink, source at 45 %          3 frames exact, 1632 underruns matched
 Random sink at 60 %, source at 60 %        3 frames exact, underruns matched
-Panel reset of 7 cycles in mid-frame       249 discarded, 14 lost, next frame
+Panel reset of 7 cycles in mid-frame       251 discarded, 12 lost, next frame
                                            exact
 Panel reset across a frame start           528 discarded, resumes one frame
                                            later
-Panel reset of 1 cycle, slow source        164 discarded, 3 lost, underruns
+Panel reset of 1 cycle, slow source        165 discarded, 2 lost, underruns
                                            matched across the reset
 Core reset in mid-frame, frame start in    3 stale words, then the new frame
 its first cycle                            exact, nothing discarded

@@ -258,14 +258,16 @@ one to the late or early count.
 
 When a row may start its retire depends on the build.
 
-* Inline: each ``win_retire_grant`` pulse allows one more row. The output
-  pacing issues them.
 * Memory to memory: each unit's last token row T is kept (0 at frame start).
   Row R may start when R + margin < T for all four units, margin being
   ``OUT_DELAY[21:16]``. A unit may start a source row whose nominal panel
   row is Y only when Y + margin < ``win_retire_row`` + 48, where
   ``win_retire_row`` is the next row to retire. The retire row depends only on
   source rows already finished, so the two rules cannot deadlock.
+* Inline: the same token rule applies, and in addition each
+  ``win_retire_grant`` pulse allows one more row. The output pacing issues
+  them. ``win_out_wait`` is high in each cycle in which the next row has been
+  granted but the token rule holds it back.
 
 Once row PH - 1 has been retired and its last pixel has left, the window
 pulses ``win_frame_done``.
@@ -275,8 +277,10 @@ Frame end and discard
 
 ``win_frame_start`` sets every row counter and token row to zero and clears
 the per-frame sums. When a frame ends early, ``win_discard`` makes the window
-finish the row it is retiring, stop taking contributions, and then read and
-clear all 48 x 720 addresses of every bank, the banks in parallel. The weight
+finish the row it is retiring and start no other. It keeps taking
+contributions until every unit's frame-end token (row 4095) has arrived, waits
+eight cycles for the last retire to leave the banks, and then reads and
+clears all 48 x 720 addresses of every bank, the banks in parallel. The weight
 read goes into the discarded-weight sum, and the window pulses
 ``win_discard_done``. Contributions stay blocked until the next
 ``win_frame_start``.
@@ -321,14 +325,24 @@ where e = msb(W) and r = interp(RECIP) of W, as above.
 Render stage
 ------------
 
-``amv_render_stage`` is the render stage of the memory-to-memory build as one
-module for ``amv_core``. It reads the texture and the warp of the rendered
-frame from DRAM, renders it into the panel lattice and writes the panel frame
-back. Inside it, the texture engine (``amv_frame_fetch``, the texture side of
-the frame reader) feeds the warp interpolation, which hands splat jobs to the
-four EWA units by view number modulo 4. Each unit feeds its own L1 cache, the
-four caches feed the window, and the window hands retired rows through the
-normalizer to the frame writer.
+``amv_render_stage`` is the render path of either build as one module for
+``amv_core``, and the parameter ``INLINE`` selects the build. The warp
+interpolation hands splat jobs to the four EWA units by view number modulo 4.
+Each unit feeds its own L1 cache, the four caches feed the window, and the
+window hands retired rows to the normalizer. Only the texture source and the
+pixel sink differ between the builds:
+
+=========  ==========================================  ==========================
+Build      Texture source                              Pixel sink
+=========  ==========================================  ==========================
+m2m        ``amv_frame_fetch`` reads the rendered      ``amv_frame_writer``
+           frame (frame n-2 of the slot) from DRAM     writes the panel frame
+Inline     ``amv_line_buffer`` holds the last lines    ``out_*`` toward
+           of the frame stream                         ``amv_panel_out``
+=========  ==========================================  ==========================
+
+Both sources deliver the texture in the order of the frame stream, left view
+row y and then right view row y, one 32-bit pixel {2'b0, R, G, B} at a time.
 
 Frame flow
 ~~~~~~~~~~
@@ -341,24 +355,76 @@ base must hold until ``rs_done``. The stage takes these fields from them:
 =====================================  ===========================================
 Source                                 Use
 =====================================  ===========================================
-Descriptor input address and stride    Texture rows of the rendered frame (frame
-                                       n-2 in the slot)
+Descriptor input address and stride    Texture rows of the rendered frame (m2m)
 ``IN_SIZE``, ``IN_FORMAT[0]``          View size and packing of the texture
 Warp slot, validity, scratch base      Warp read, identity warp when not valid
 ``PANEL_SIZE``, ``LATTICE``,           Render units, window and frame writer
 ``SIGMA2_DISP``
-``OUT_DELAY[21:16]``                   Window margin of the retire throttle
+``OUT_DELAY[21:16]``                   Window margin of the retire rule
 ``ZERO_CODE``                          Normalizer
-Descriptor output address and stride   Panel frame
+Descriptor output address and stride   Panel frame (m2m)
 =====================================  ===========================================
 
-The window runs its memory-to-memory throttle, so a row is retired only
-behind the end-of-row tokens of all four units and a unit starts a source row
-only when its reach fits in the window. The stage pulses ``rs_done`` once the
-warp interpolation, the texture engine, the window and the frame writer have
-all reported the end of the frame, which is after the write response of the
-last burst. The discard sweep is not used, because a frame read from memory
-never ends early.
+A row is retired only behind the end-of-row tokens of all four units, that
+is, once the row plus the margin lies above every unit's last token row. In
+the m2m build this rule alone paces the retire. The stage pulses ``rs_done``
+once the warp interpolation, the texture engine, the window and the frame
+writer have all reported the end of the frame, which is after the write
+response of the last burst. A frame read from memory never ends early.
+
+Inline build
+~~~~~~~~~~~~
+
+The frame stream (``vid_*``) fills the line buffer, a FIFO of
+``LINE_DEPTH`` pixels behind ``amv_sync_fifo``. A pixel is taken whenever the
+buffer has room, so the input stalls only when the buffer is full. The buffer
+hands out only whole lines, so the warp interpolation starts source row y
+once line y has arrived and, as in m2m, once the warp band of that row has
+been fetched. At full size the buffer holds 16,384 pixels, about four
+1920-pixel line pairs. That covers the clear after an early end (about two
+input lines), the render lag and the warp band fetch, during which the next
+frame keeps arriving.
+
+The render of a frame starts at ``rs_start``, which the frame scheduler gives
+shortly after the input start of frame, together with the newest complete
+warp slot and its validity. The line buffer drops what is left of an earlier
+frame up to the first start-of-frame pixel, and passes the frame from there.
+It never passes a second start of frame, so the frame after it waits in the
+buffer until the next ``rs_start``.
+
+Rows leave at the pace of ``amv_panel_out``. Each ``out_retire_grant`` pulse
+allows one more row, and the window retires that row only when the retire
+rule above also holds. The stage counts the grants from the input start of
+frame and hands them to the window once the window runs that frame, because
+an early end can hold the next render start past the first grants of its
+frame. ``out_wait`` is high in each cycle in which a granted row waits for a
+render unit, and it drives ``CNT_OUT_WAIT``. The stage pulses ``rs_done``
+when the warp interpolation and the window have finished and the last row has
+left toward the panel output.
+
+Early end
+~~~~~~~~~
+
+``vid_frame_abort`` ends the rendered frame early. It is a one-cycle pulse,
+asserted after the last pixel of the ended frame has been taken and no later
+than the cycle in which the next start of frame is taken. In response:
+
+1. The line buffer stops the texture stream and drops the rest of the ended
+   frame, both what it holds and what still arrives up to the next start of
+   frame.
+2. The warp interpolation issues no further job, so every unit stops at a
+   splat boundary, and it sends each unit the frame-end token (row 4095). The
+   warp fetch issues no further read and waits for its reads in flight.
+3. Each L1 flushes at that token, so no entry of the frame is left behind.
+4. The window, told by ``win_discard``, finishes the row it is retiring,
+   starts no other, and takes contributions until the frame-end token of
+   every unit has arrived. It then clears every live row into
+   ``SUM_DISCARD`` and pulses ``win_discard_done``.
+5. The stage pulses ``rs_done`` with the sums of the truncated frame.
+
+The output frame carries the rows retired before the early end and no
+others, and the next frame renders in full. A pulse while the stage is idle
+only makes the line buffer drop the rest of the input frame.
 
 Weight sums and drop counts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -416,7 +482,21 @@ Port                       Dir    Width  Description
                                          ``awlen``, ``wvalid``, ``wready``,
                                          ``wdata``, ``wstrb``, ``bvalid``,
                                          ``bresp``)
+``vid_valid``              in     1      Frame stream pixel valid (inline)
+``vid_ready``              out    1      Frame stream pixel taken
+``vid_data``               in     32     Pixel {2'b0, R, G, B}
+``vid_sof``, ``vid_eol``   in     1      Start of frame, end of line
+``vid_frame_abort``        in     1      The input frame ended early (pulse)
+``out_retire_grant``       in     1      One more row may retire (pulse)
+``out_valid``              out    1      Normalized pixel valid (inline)
+``out_ready``              in     1      Normalized pixel taken
+``out_data``               out    32     Pixel {2'b0, R, G, B}
+``out_sof``, ``out_eol``   out    1      First pixel of the frame, last of a row
+``out_wait``               out    1      A granted row waits for a render unit
 =========================  =====  =====  =============================================
+
+The memory clients are idle in the inline build, and the ``vid_*`` and
+``out_*`` ports in the m2m build.
 
 =================  ========  ================================================
 Parameter          Default   Use
@@ -424,9 +504,13 @@ Parameter          Default   Use
 ``PANEL_W_MAX``    3840      Widest panel, sets the depth of the window banks
 ``WINDOW_ADDR_W``  16        Window bank address width, enough for
                              48 x 3 ``PANEL_W_MAX`` / 16 words
+``INLINE``         0         1 selects the inline build
+``LINE_DEPTH``     16384     Line buffer size in pixels (inline)
+``LINE_ADDR_W``    14        Line buffer address width
 =================  ========  ================================================
 
-A test with a 640x360 panel sets 640 and 13.
+A test with a 640x360 panel sets 640 and 13, and the inline test keeps four
+640-pixel lines (2560 and 12).
 
 Measured results
 ~~~~~~~~~~~~~~~~
@@ -455,7 +539,7 @@ Frame                  Warp               Cycles       Within 2 codes    Misses
 testsrc2               Random             1,095,210    99.958%           288
 mandelbrot             Absent             1,118,427    100.000%          0
 smptehdbars, reset     Twice baseline     1,077,869    99.956%           305
-testsrc2, zero margin  Vertical 8 pixels  971,780      not compared      \-
+testsrc2, zero margin  Vertical 8 pixels  971,782      not compared      \-
 =====================  =================  ===========  ================  ========
 
 Every compared frame matches the bit-accurate model in every pixel, and every

@@ -88,6 +88,9 @@ Test                     Covers
 ``regs_header``          Register block against the software header
 ``render_stage``         Three frames into a nine-view panel with random, absent
                          and twice-baseline warps, a reset in mid-frame
+``render_stage_inline``  Inline render from the frame stream through the panel
+                         output: delays of 10 and 16 lines, an early end with
+                         every L1 holding entries, a reset in mid-frame
 ``saliency``             Saliency maps of both views against the model and NumPy
 ``scene_cut``            Scene-cut detector, no comparison across a change of
                          view or grid size
