@@ -371,7 +371,8 @@ module amv_render_stage (
       );
 
       // Hold the output's row grants from its input start of frame until the window runs that
-      // frame, because an early end delays the next render start past the first grants
+      // frame, because an early end delays the next render start past the first grants. A grant
+      // in the cycle of the start of frame still belongs to the frame before.
       assign input_sof = vid_valid & vid_ready & vid_sof;
       assign grant_pass = window_live & ~frame_abort & (grants_held != {(AMV_PANEL_Y_W + 1) {1'b0}});
       assign win_grant = grant_pass;
@@ -382,7 +383,7 @@ module amv_render_stage (
           window_live <= 1'b0;
         end else begin
           if (input_sof) begin
-            grants_held <= {{AMV_PANEL_Y_W{1'b0}}, out_retire_grant};
+            grants_held <= {(AMV_PANEL_Y_W + 1) {1'b0}};
           end else begin
             grants_held <= grants_held + {{AMV_PANEL_Y_W{1'b0}}, out_retire_grant} -
                 {{AMV_PANEL_Y_W{1'b0}}, grant_pass};
