@@ -1,0 +1,88 @@
+#!/usr/bin/env python3
+"""Stimulus and expected frames for the inline render stage test."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "render_stage"))
+
+from amv_model import render, warp_interp  # noqa: E402
+import gen as m2m  # noqa: E402
+
+SEED = 23
+WORD_OUT_DELAY = 29
+WORD_PANEL_STEP = 26
+STEP_Y = 2 << 12
+MARGIN = 16
+
+
+def write_case(out, index, case, rng):
+    cfg = case["cfg"]
+    valid = case["valid"]
+    displacement = m2m.random_warp(rng, *case["spread"])
+    words = warp_interp.warp_words(displacement)
+    left, right, packed = m2m.view_pair(case["source"])
+
+    # Bit-accurate path of the whole frame
+    jobs = warp_interp.interpolate(cfg, words if valid else None, left, right, valid=valid)
+    ctx = render.RenderContext(m2m.PANEL_W, m2m.PANEL_H, m2m.LATTICE, m2m.SIGMA2_DISP,
+                               m2m.ZERO_CODE)
+    flat = [job for unit in jobs for job in unit]
+    weight, value, emitted = render.render_fixed(flat, ctx)
+    codes = render.normalize_fixed(weight, value, m2m.ZERO_CODE)
+
+    regs = m2m.register_set(cfg)
+    regs[WORD_OUT_DELAY] = (regs[WORD_OUT_DELAY] & ~0x3F) | case["delay"]
+    if (regs[WORD_PANEL_STEP] >> 16) != STEP_Y:
+        raise SystemExit("gen: the inline cases need a vertical step of 2")
+
+    prefix = out / f"case{index}"
+    context = [cfg.slot, int(valid), m2m.SCRATCH >> 32, m2m.SCRATCH & 0xFFFF_FFFF,
+               emitted >> 32, emitted & 0xFFFF_FFFF, case["delay"], case["abort_line"],
+               case["abort_pixel"], case["reset_after"]]
+    m2m.write_hex(Path(f"{prefix}_ctx.hex"), context,
+                  "warp slot, valid, scratch hi lo, emitted weight hi lo, delay lines, "
+                  "early end line and pixel (0 for a full frame), reset after cycles")
+    m2m.write_hex(Path(f"{prefix}_set.hex"), regs, "shadow word 0 to 30")
+    m2m.write_hex(Path(f"{prefix}_input.hex"), packed.ravel(), "side-by-side frame, row by row")
+    for problem in range(4):
+        column_words = np.zeros((m2m.GRID_W, warp_interp.ROW_WORDS), dtype=np.int64)
+        column_words[:, :m2m.GRID_H] = words[problem]
+        m2m.write_hex(Path(f"{prefix}_warp{problem}.hex"), column_words.ravel(),
+                      f"problem {problem}, 112 words a column")
+    m2m.write_hex(Path(f"{prefix}_expected.hex"), m2m.pixel_words(codes),
+                  "bit-accurate panel frame")
+    print(f"gen: case {index} {case['name']}: {case['source']}, warp "
+          f"{'valid' if valid else 'absent'}, delay {case['delay']} lines, "
+          f"{[len(unit) for unit in jobs]} jobs per unit, emitted weight {emitted}", flush=True)
+
+
+def main():
+    out = Path(sys.argv[1])
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(SEED)
+    nine = [i / 8 for i in range(9)]
+    sources = [0, 0, 0, 0, 0, 1, 1, 1, 1]
+    cases = [
+        dict(name="smallest delay", source="testsrc2", valid=True, spread=(6.0, 3.0), delay=10,
+             abort_line=0, abort_pixel=0, reset_after=0, cfg=m2m.config(nine, sources, 1.0, 1, MARGIN)),
+        dict(name="early end", source="mandelbrot", valid=True, spread=(6.0, 3.0), delay=10,
+             abort_line=98, abort_pixel=301, reset_after=0, cfg=m2m.config(nine, sources, 1.0, 2, MARGIN)),
+        dict(name="after early end", source="smptehdbars", valid=True, spread=(6.0, 1.5),
+             delay=10, abort_line=0, abort_pixel=0, reset_after=0,
+             cfg=m2m.config(nine, sources, 1.0, 0, MARGIN)),
+        dict(name="largest delay, reset", source="testsrc2", valid=False, spread=(6.0, 3.0),
+             delay=16, abort_line=0, abort_pixel=0, reset_after=300000,
+             cfg=m2m.config(nine, sources, 1.0, 1, MARGIN)),
+    ]
+    for index, case in enumerate(cases):
+        write_case(out, index, case, rng)
+    (out / "cases.txt").write_text(f"{len(cases)}\n")
+    print(f"gen: {len(cases)} cases written to {out}")
+
+
+if __name__ == "__main__":
+    main()
