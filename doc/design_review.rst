@@ -35,12 +35,12 @@ First review
      - The 48-row window cannot hold the delays that the register accepts (79 live rows at a delay of 32).
      - Data corruption or hang
      - Supported delay range per vertical scale and a configuration error outside it. Contributions beyond the window are counted as early and dropped, and the m2m render is throttled by the retire row.
-     - Unit test ``frame_sched_inline`` checks configuration error 5. Not in the suite yet: tests at the smallest and largest delay.
+     - Unit test ``frame_sched_inline`` checks configuration error 5. Unit test ``render_stage_inline`` renders at delays of 10 and 16 lines with no late or early contribution. Not in the suite yet: the same delays at the top level.
    * - R4
      - A frame ended by an early start of frame leaves its rows live, and the next frame accumulates onto them.
      - Data corruption
      - Live rows are read and cleared into a discarded-weight counter before the next frame renders.
-     - Unit test ``window`` checks the discard and the weight sums. Not in the suite yet: a truncated frame followed by a resolution change at the top level.
+     - Unit test ``window`` checks the discard and the weight sums, and unit test ``render_stage_inline`` an early end with every L1 holding entries, followed by a full frame that matches the model. Not in the suite yet: a truncated frame followed by a resolution change at the top level.
    * - R5
      - After a truncated frame and a resolution change, the temporal term reads a warp of another size.
      - Data corruption over several frames
@@ -106,7 +106,7 @@ plan as it stood and was fixed as shown.
      - In the inline build a sink that is always ready takes rows faster than the render finishes them, and late contributions are dropped.
      - Late splats
      - A row is retired only when every render unit has passed the last source row that can reach it, and ``vout_tvalid`` stays low until then.
-     - Still open. The rule is in *Aude-MVS interface specification*, section Inline build. The inline output path paces retirement by the input line count (unit test ``panel_out`` with an always-ready sink), but the window does not yet check the render units' progress in the inline build, and the inline render path is not integrated.
+     - Unit test ``render_stage_inline``: the window retires a granted row only behind every unit's token, and ``CNT_OUT_WAIT`` counts the cycles in which a granted row waits. Every frame matches the model with no late contribution and, with a sink at the panel rate, no wait. Not in the suite yet: the same at the top level.
    * - S5
      - A second register update during a pending commit gives one frame the old A, B, C with the new N.
      - Mixed register set

@@ -546,3 +546,37 @@ Every compared frame matches the bit-accurate model in every pixel, and every
 weight emitted is retired. The drop frame counts 727,935 late and 243,073
 early contributions. Cycles run from the start pulse to ``rs_done``, so unit 0
 renders about 0.16 splats a cycle at this size.
+
+``make unit-render_stage_inline`` runs the inline build of the stage with
+the real ``amv_panel_out`` and a panel clock of 594 MHz. The same 320x180 view
+pairs, nine views, 32x18 warps and 640x360 panel are used, with a margin of 16
+rows and a vertical step of 2. The frame stream sends one pixel a cycle with
+random gaps (85 % valid), each 640-pixel line in a line period of 8,889
+cycles (1080p60), and 20 blank lines between frames. The panel sink takes at
+most one row in each 4,400-cycle panel line. Every complete output frame is
+compared pixel by pixel with the bit-accurate model, and every frame's sums
+with its emitted weight.
+
+The second frame ends early in line 98, 301 pixels into the line and while
+the render is inside row 97 with entries in every L1. The third frame follows
+at once. The fourth is reset 300,000 cycles after its start of frame and sent
+again from its first pixel. That pixel is presented in the first cycle after
+the reset and waits one cycle there, because the line buffer's ready comes
+from a flop that is low in reset.
+
+=======================  ======  ===========  ==========================  =========
+Frame                    Delay   Cycles       Output                      Waits
+=======================  ======  ===========  ==========================  =========
+testsrc2                 10      1,777,804    360 rows, exact             0
+mandelbrot, early end    10      \-           178 rows, exact             0
+smptehdbars              10      1,777,804    360 rows, exact             0
+testsrc2, reset          16      1,777,805    360 rows, exact             0
+=======================  ======  ===========  ==========================  =========
+
+Cycles run from the input start of frame to ``rs_done``. No frame drops a
+contribution as late or early, no granted row waits, the input never stalls
+and the panel sees no underrun. The frame that ends early emits 2,365,229,350
+of weight, of which 2,166,279,100 is retired and 198,950,250 discarded, and
+its stage is done 7,241 cycles after the early end. Note that unit 0 renders
+960 splats a line here against 5,760 at full size, so these waits say nothing
+about the full-size render rate.

@@ -49,9 +49,10 @@ What works today, each covered by the tests named in `doc/verification.rst`:
   slots, warp-slot and bin-set bookkeeping, the deadline watchdog, interrupts
   and counters, AXI arbiters and a port guard that keeps the AXI port legal
   across a core reset.
-- The inline build's ports, stream input with line and frame checks, and the
-  panel-clock output path with its reset rules. Its analysis and render paths
-  are not integrated yet (see Known issues).
+- The inline build's ports, stream input with line and frame checks, the
+  render from the frame stream through a source-line buffer, with the early
+  end of an input frame, and the panel-clock output path with its reset rules.
+  Its analysis path is not integrated yet (see Known issues).
 
 ## Repository
 
@@ -116,8 +117,10 @@ the weaknesses found so far.
 | Render rate | Missed budget | Each L1 cache emits one record a cycle, about 5 records a splat, so the render unit with three views reaches 0.16 splats a cycle against the 0.62 the full rate needs (`make unit-render_stage`). A 1080p frame with nine views would take about 39 M cycles against 10 M. The L1 output and the window input need to take two or more records a cycle per unit. |
 | Core clock, memory-to-memory build | Missed timing | `make synth` first found the window's discarded-weight sum adding all 16 banks in one cycle, 1,481 ps short of the 1,667 ps period. The weight sums are now pipelined. Synthesized alone, the window's worst slack went from -1,463 ps to -486 ps, on a path from its output ready port under the constraints' port budget, and its 48-bit accumulation stage holds about 1.44 ns of logic, above the 1.2 ns stage target. A second full `make synth` gives -226 ps, on a path from a saliency stripe RAM's read data into the squarer in `amv_qft_stripe`, which needs a register behind the RAM wrapper. |
 | Core clock, inline build | Missed timing | `make synth` gives a worst slack of -29 ps at the LDLT lanes' read enable, -16 ps at `vin_tready`, which depends on `vin_tuser` through logic, and -7 ps in the scalar product's adder tree. |
-| Inline build | Not built | The inline build has its video ports, stream input and panel output path, but its analysis and render paths are not integrated, so it renders nothing yet. The output delay target and zero late splats are not measured. |
-| Inline retirement | Open | The inline output path paces retirement by the input line count. The window does not check the render units' progress in the inline build, so an output delay that does not cover the render lag would retire rows early. |
+| Inline build | Not built | The inline build renders from the frame stream to the panel output, but its analysis path is not integrated. The analysis never reports the end of its frame, so the first slot never ends and only the first frame is rendered at the top level. The output delay target is not measured at the top level. |
+| Inline render load | Weakness | `make unit-render_stage_inline` sends its input at the 1080p60 line period (8,889 cycles), but its 320-pixel views give unit 0 only 960 splats a line against 5,760 at full size. Its zero output waits therefore show the retire rule and pacing, not the full-size rate, which the render rate issue above still misses. |
+| Source-line buffer | Weakness | The buffer holds 16,384 pixels of 32 bits in `amv_ram_1r1w`, which tiles register-file macros only (128 of 128x64 at full size). A single-port SRAM with two pixels a word would be smaller. Its area is not synthesized yet. |
+| Early end before the render start | Open | The render takes `vid_frame_abort` only while it renders. A pulse that arrives before the render of its frame has started makes the line buffer drop the rest of the input frame, and that render then waits for lines that never come. The stream input must therefore hold each start of frame until the slot of that frame can start (`si_frame_allow`), which the core does not do yet. This order is not tested. |
 | Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal`: the window's full proofs and the write arbiter's progress proof do not finish within their limit, and the L1 cache and port guard proofs are bounded at 10 and 16 cycles. |
 | Coverage | Below target | `make coverage` reaches 98.6 % of lines and 97.4 % of branches over the RTL its runs compile, but several RTL files are compiled by no testbench that runs in Verilator, and `unit-asm_core` hangs and `unit-fp_fixed` mismatches under Verilator while both pass in the simulator. |
