@@ -100,6 +100,7 @@ measurements below have targets of their own.
 | Saliency of one 512x288 frame | 4.2 M cycles | 3,549,776 cycles | `make unit-saliency` |
 | Rendered 10-bit subpixels within 2 codes of a float64 EWA model, 640x360 panel, nine views | 99 % | 99.956 % to 100 % | `make unit-render_stage` |
 | Render rate of the unit with three views | 0.62 splats a cycle | 0.16 splats a cycle | `make unit-render_stage` |
+| Late and early contributions and output waits of the inline render at delays of 10 and 16 lines, 640x360 panel, panel-rate sink, a frame after an early end included | 0 | 0 | `make unit-render_stage_inline` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
 | Core clock worst slack at the slow corner, memory-to-memory build | 0 ps | -226 ps | `make synth` |
 | Core clock worst slack at the slow corner, inline build | 0 ps | -29 ps | `make synth` |
