@@ -331,18 +331,18 @@ module amv_render_stage (
       wire input_sof;
       wire grant_pass;
 
-      // Stop the frame at an early end of the input frame
+      // Stop the frame at an early end of the input frame, also one in the cycle of the start
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           frame_abort   <= 1'b0;
           discard_pulse <= 1'b0;
         end else begin
           discard_pulse <= 1'b0;
-          if (frame_go || rs_done) begin
-            frame_abort <= 1'b0;
-          end else if (vid_frame_abort && rs_busy && !frame_abort) begin
+          if (vid_frame_abort && rs_busy && !frame_abort) begin
             frame_abort   <= 1'b1;
             discard_pulse <= 1'b1;
+          end else if (frame_go || rs_done) begin
+            frame_abort <= 1'b0;
           end
         end
       end
