@@ -122,6 +122,7 @@ the weaknesses found so far.
 | Inline render load | Weakness | `make unit-render_stage_inline` sends its input at the 1080p60 line period (8,889 cycles), but its 320-pixel views give unit 0 only 960 splats a line against 5,760 at full size. Its zero output waits therefore show the retire rule and pacing, not the full-size rate, which the render rate issue above still misses. |
 | Source-line buffer | Weakness | The buffer holds 16,384 pixels of 32 bits in `amv_ram_1r1w`, which tiles register-file macros only (128 of 128x64 at full size). A single-port SRAM with two pixels a word would be smaller. Its area is not synthesized yet. |
 | Early end before the render start | Open | The render takes `vid_frame_abort` only while it renders. A pulse that arrives before the render of its frame has started makes the line buffer drop the rest of the input frame, and that render then waits for lines that never come. The stream input must therefore hold each start of frame until the slot of that frame can start (`si_frame_allow`), which the core does not do yet. This order is not tested. |
+| Frame without a render | Open | The line buffer holds every input frame until the render of that frame starts. A frame that starts a slot without a render (a configuration error) therefore fills the buffer and stalls the input for good. The frame scheduler needs to tell the render stage of such a slot, so that the line buffer drops that frame. Not tested. |
 | Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal`: the window's full proofs and the write arbiter's progress proof do not finish within their limit, and the L1 cache and port guard proofs are bounded at 10 and 16 cycles. |
 | Coverage | Below target | `make coverage` reaches 98.6 % of lines and 97.4 % of branches over the RTL its runs compile, but several RTL files are compiled by no testbench that runs in Verilator, and `unit-asm_core` hangs and `unit-fp_fixed` mismatches under Verilator while both pass in the simulator. |
