@@ -390,7 +390,9 @@ shortly after the input start of frame, together with the newest complete
 warp slot and its validity. The line buffer drops what is left of an earlier
 frame up to the first start-of-frame pixel, and passes the frame from there.
 It never passes a second start of frame, so the frame after it waits in the
-buffer until the next ``rs_start``.
+buffer until the next ``rs_start``. Note that every input frame must get its
+``rs_start``, because a frame that never does stalls the input once the buffer
+is full.
 
 Rows leave at the pace of ``amv_panel_out``. Each ``out_retire_grant`` pulse
 allows one more row, and the window retires that row only when the retire
