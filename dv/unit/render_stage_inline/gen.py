@@ -34,7 +34,7 @@ def write_case(out, index, case, rng):
     weight, value, emitted = render.render_fixed(flat, ctx)
     codes = render.normalize_fixed(weight, value, m2m.ZERO_CODE)
 
-    regs = m2m.register_set(cfg)
+    regs = m2m.register_set(cfg, m2m.PANEL_W, m2m.PANEL_H)
     regs[WORD_OUT_DELAY] = (regs[WORD_OUT_DELAY] & ~0x3F) | case["delay"]
     if (regs[WORD_PANEL_STEP] >> 16) != STEP_Y:
         raise SystemExit("gen: the inline cases need a vertical step of 2")
