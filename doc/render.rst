@@ -802,35 +802,41 @@ retire throttle is held open. The frame then cannot finish, so only the emitted
 weight is checked against the model.
 
 The cycle figures below are per input line of unit 0, which renders 5,760
-splats in each. The first column was measured before the lanes were packed,
-when every splat at this geometry took two passes.
+splats in each. The first two columns were measured with the earlier L1 cache
+of one record a cycle and the 16-bank window, before and after the lanes were
+packed (before packing every splat at this geometry took two passes). The
+third column is the design as it stands, with four records a cycle from each
+64-entry L1 cache into the 32-bank window. The last column is the front end
+alone.
 
-=========================  ============  ============  ============
-Figure                     Two passes    Packed        Front end
-=========================  ============  ============  ============
-Cycles per input line      35,749        35,747        5,763
-Job taken                  5,761         5,761         5,761
-Extra raster pass          5,760         0             0
-L1 flush                   35            37            0
-Window backpressure        478           500           0
-L1 eviction                23,713        29,448        0
-Row start and pipeline     0             0             2
-Other causes               0             0             0
-Records per splat, unit 0  4.93          4.93          \-
-Records per splat, all     4.60          4.60          \-
-Passes per splat           2.000         1.000         1.000
-Bank load                  0.172         0.172         \-
-Band frame (cycles)        959,205       958,745       \-
-m2m frame estimate         38.7 M        38.7 M        \-
-=========================  ============  ============  ============
+=========================  ============  ============  ============  ============
+Figure                     Two passes    Packed        Four records  Front end
+=========================  ============  ============  ============  ============
+Cycles per input line      35,749        35,747        6,720         5,763
+Job taken                  5,761         5,761         5,761         5,761
+Extra raster pass          5,760         0             0             0
+L1 flush                   35            37            11            0
+Window backpressure        478           500           0             0
+L1 eviction                23,713        29,448        947           0
+Row start and pipeline     0             0             0             2
+Other causes               0             0             0             0
+Records per splat, unit 0  4.93          4.93          4.48          \-
+Records per splat, all     4.60          4.60          4.45          \-
+Passes per splat           2.000         1.000         1.000         1.000
+Bank load                  0.172         0.172         0.435         \-
+Band frame (cycles)        959,205       958,745       305,212       \-
+m2m frame estimate         38.7 M        38.7 M        7.40 M        \-
+=========================  ============  ============  ============  ============
 
-Each L1 cache emits one record a cycle, and unit 0's cache emits 4.93 records
-a splat, about 28,400 a line, so the caches set the rate. Packing the lanes
-removed the second pass of every splat, and the cycles it saved went to L1
-eviction. On their own, the warp interpolation and render units take 5,763
-cycles per input line (0.999 splats a cycle), with no wait for texture or warp
-bands. The normalizer and the frame writer never held the window or the
-normalizer during the packed run (245,760 pixels retired).
+With one record a cycle out of each L1 cache, the caches set the rate. With
+four, unit 0 takes 6,720 cycles per input line against the 8,889 of 1080p60
+(0.857 splats a cycle), and the rest of its stalls are L1 evictions that wait
+for room. The window's banks run at 43.5 % of their capacity, below the
+60 % that the plan allows, and no L1 waits for the window. The normalizer and
+the frame writer never held the stage before them (245,760 pixels retired in
+245,760 cycles), so the retire of one pixel a cycle keeps pace. On their own,
+the warp interpolation and render units take 5,763 cycles per input line
+(0.999 splats a cycle), with no wait for texture or warp bands.
 
 Inline build
 ~~~~~~~~~~~~
