@@ -53,7 +53,7 @@ def write_case(out, index, case, rng):
         column_words[:, :m2m.GRID_H] = words[problem]
         m2m.write_hex(Path(f"{prefix}_warp{problem}.hex"), column_words.ravel(),
                       f"problem {problem}, 112 words a column")
-    m2m.write_hex(Path(f"{prefix}_expected.hex"), m2m.pixel_words(codes),
+    m2m.write_hex(Path(f"{prefix}_expected.hex"), m2m.pixel_words(codes, m2m.PANEL_W, m2m.PANEL_H),
                   "bit-accurate panel frame")
     print(f"gen: case {index} {case['name']}: {case['source']}, warp "
           f"{'valid' if valid else 'absent'}, delay {case['delay']} lines, "
