@@ -41,17 +41,25 @@ What works today, each covered by the tests named in `doc/verification.rst`:
   the solver number format with partial-carry-save scalar products, two
   backward-substitution units and the solver memory manager with written-through
   points. The solver works in displacements from the regular grid.
-- The render: warp fetch and interpolation to nine views (extrapolation to
-  twice the baseline included), four EWA units, four L1 caches, the 48-row
-  window with late, early and discard accounting, normalization and the frame
-  writer, with the per-frame weight invariant checked.
+- The render at full rate: warp fetch and interpolation to nine views
+  (extrapolation to twice the baseline included), four EWA units that pack a
+  splat's candidates into one 24-lane pass where they fit, four 64-entry L1
+  caches that each send up to four records a cycle, the 48-row window in 32
+  banks behind a four-record crossbar with late, early and discard accounting,
+  normalization and the frame writer, with the per-frame weight invariant
+  checked.
 - Control: APB registers with shadow set and commit, frame descriptors and
   slots, warp-slot and bin-set bookkeeping, the deadline watchdog, interrupts
   and counters, AXI arbiters and a port guard that keeps the AXI port legal
   across a core reset.
-- The inline build's ports, stream input with line and frame checks, and the
-  panel-clock output path with its reset rules. Its analysis and render paths
-  are not integrated yet (see Known issues).
+- The inline build: stream input with line and frame checks and a registered
+  `vin_tready`, the same analysis units fed from the stream, a slot per input
+  start of frame, the render from a source-line buffer with the newest
+  complete warp, retire paced by the panel output and held behind every render
+  unit's progress (counted in `CNT_OUT_WAIT`), the early end of a frame with a
+  window clear behind every unit's frame-end token, and the panel-clock output
+  path with its reset rules. Its top-level video tests do not pass yet (see
+  Known issues).
 
 ## Repository
 
