@@ -38,7 +38,9 @@ read_rtl -top $top {*}$includes {*}$defines {*}$sources
 
 # Build each RAM wrapper shape once. Flat, the engines' lane banks alone
 # hold a million flops and the run needs more memory than the machine has.
-set_keep_hierarchy -ports amv_ram_1r1w
+# The name is given as a pattern because a single module may contain no such
+# RAM, and a plain name that is not found stops the run.
+set_keep_hierarchy -ports amv_ram_1r1w*
 
 set_design_rules -same_polarity
 set_thread_count $threads
