@@ -19,7 +19,13 @@ module amv_l1_cache_checker #(
     input logic [       15:0] entry_weight[ENTRIES],
     input logic [        3:0] entry_count [ENTRIES],
     input logic               next_valid,
+    input logic               next_take,
+    input logic [       23:0] next_mask,
+    input logic [     1655:0] next_data,
+    input logic [       23:0] compare_mask,
+    input logic [      623:0] compare_addr,
     input logic               group_valid,
+    input logic               group_stale,
     input logic               group_merge,
     input logic               token_go,
     input logic [       23:0] group_mask,
@@ -43,6 +49,7 @@ module amv_l1_cache_checker #(
   localparam int REC_W = 70;
   localparam int RECORDS = 4;
   localparam int FRAME_END = 4095;
+  localparam int ADDR_W = 26;
 
   logic             duplicate;
   logic             count_bad;
@@ -55,6 +62,7 @@ module amv_l1_cache_checker #(
   logic [     63:0] group_count;
   logic [     63:0] group_weight;
   logic [ENTRY_W:0] valid_entries;
+  logic [    623:0] compare_expected;
 
   // Look for two open entries of one subpixel, and sum what the entries hold
   always_comb begin
@@ -302,6 +310,31 @@ module amv_l1_cache_checker #(
                    groups_read - groups_out <= 2 && records_read >= records_out &&
                    (l1_out_valid || (groups_read == groups_out && records_read == records_out)))
   else $error("L1 output records lost or duplicated: %0d read, %0d out", records_read, records_out);
+
+  // Compare register
+  always_comb begin
+    compare_expected = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      compare_expected[lane*ADDR_W+:ADDR_W] =
+          group_stale ? group_data[lane*CONTRIB_W+:ADDR_W] : next_data[lane*CONTRIB_W+:ADDR_W];
+    end
+  end
+
+  a_compare_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   group_stale || next_valid |->
+                   compare_mask == (group_stale ? group_mask : next_mask) &&
+                   compare_addr == compare_expected)
+  else $error("L1 compare register differs from the group it should compare");
+
+  a_next_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   next_valid && !next_take |=> next_valid && $stable(
+      next_mask
+  ) && $stable(
+      next_data
+  ))
+  else $error("L1 input buffer dropped or changed a group before it was taken");
 
   a_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) !order_bad)

@@ -29,7 +29,6 @@ module amv_l1_cache #(
   localparam integer RANK_W = LEVEL_W;
   localparam integer RECORDS = AMV_L1_OUT_RECORDS;
   localparam integer PEND_W = 3;
-  localparam integer SLICE_IN_W = LANES + LANES * AMV_CONTRIB_W;
   localparam integer SLICE_OUT_W = RECORDS + AMV_L1_OUT_W;
   localparam integer VALUE_LOW_W = 13;
   localparam integer VALUE_HIGH_W = AMV_VALUE_W - VALUE_LOW_W;
@@ -42,12 +41,12 @@ module amv_l1_cache #(
 
   // Entries in allocation order from head to tail
   reg     [            ENTRIES-1:0] entry_valid;
-  reg     [             ADDR_W-1:0] entry_addr         [0:ENTRIES-1];
-  reg     [       AMV_WEIGHT_W-1:0] entry_weight       [0:ENTRIES-1];
-  reg     [        VALUE_LOW_W-1:0] entry_value_low    [0:ENTRIES-1];
-  reg     [       VALUE_HIGH_W-1:0] entry_value_high   [0:ENTRIES-1];
+  reg     [             ADDR_W-1:0] entry_addr         [ 0:ENTRIES-1];
+  reg     [       AMV_WEIGHT_W-1:0] entry_weight       [ 0:ENTRIES-1];
+  reg     [        VALUE_LOW_W-1:0] entry_value_low    [ 0:ENTRIES-1];
+  reg     [       VALUE_HIGH_W-1:0] entry_value_high   [ 0:ENTRIES-1];
   reg     [            ENTRIES-1:0] entry_value_carry;
-  reg     [            COUNT_W-1:0] entry_count        [0:ENTRIES-1];
+  reg     [            COUNT_W-1:0] entry_count        [ 0:ENTRIES-1];
   reg     [            ENTRY_W-1:0] head;
   reg     [            ENTRY_W-1:0] tail;
   reg     [              ENTRY_W:0] used;
@@ -67,41 +66,61 @@ module amv_l1_cache #(
   reg                               pend_tag;
   reg                               frame_tag;
 
+  // Input buffer
+  reg                               in_room;
+  reg                               skid_valid;
+  reg     [              LANES-1:0] skid_mask;
+  reg     [LANES*AMV_CONTRIB_W-1:0] skid_data;
+  wire                              in_push;
+  wire                              next_free;
+
   // Compare stage
-  wire                              next_valid;
-  wire    [              LANES-1:0] next_mask;
-  wire    [LANES*AMV_CONTRIB_W-1:0] next_data;
+  reg                               next_valid;
+  reg     [              LANES-1:0] next_mask;
+  reg     [LANES*AMV_CONTRIB_W-1:0] next_data;
   wire                              next_take;
-  wire    [              LANES-1:0] compare_mask;
+  reg     [              LANES-1:0] compare_mask;
+  reg     [       LANES*ADDR_W-1:0] compare_addr;
   wire    [LANES*AMV_CONTRIB_W-1:0] compare_data;
+  reg     [            ENTRIES-1:0] entry_open;
+  reg     [            ENTRIES-1:0] entry_closing;
   reg     [            ENTRIES-1:0] entry_live;
-  reg     [            ENTRIES-1:0] resident_hit       [  0:LANES-1];
-  reg     [            ENTRIES-1:0] lane_hit           [  0:LANES-1];
-  reg     [              LANES-1:0] fresh_match        [  0:LANES-1];
+  reg     [            ENTRIES-1:0] entry_match        [   0:LANES-1];
+  reg     [              LANES-1:0] lane_open;
+  reg     [              LANES-1:0] lane_closing;
+  reg     [              LANES-1:0] fresh_match        [   0:LANES-1];
   reg     [              LANES-1:0] lane_fresh;
-  reg     [              LANES-1:0] lane_resident;
+  reg     [              LANES-1:0] fresh_hit;
+  reg     [       AMV_WEIGHT_W-1:0] fresh_weight       [   0:LANES-1];
+  reg     [        AMV_VALUE_W-1:0] fresh_value        [   0:LANES-1];
+  reg     [            2*LANES-1:0] outcome_miss;
+  reg     [                    2:0] block_count        [0:2*BLOCKS-1];
+  reg     [                    2:0] block_below        [ 0:2*LANES-1];
+  reg     [             RANK_W-1:0] block_base         [0:2*BLOCKS-1];
+  reg     [             RANK_W-1:0] outcome_miss_count [         0:1];
   reg     [              LANES-1:0] compare_miss;
-  reg     [                    2:0] block_count        [ 0:BLOCKS-1];
-  reg     [                    2:0] block_below        [  0:LANES-1];
-  reg     [             RANK_W-1:0] block_base         [   0:BLOCKS];
-  reg     [             RANK_W-1:0] compare_below      [  0:LANES-1];
+  reg     [             RANK_W-1:0] compare_base       [  0:BLOCKS-1];
+  reg     [                    2:0] compare_below      [   0:LANES-1];
   reg     [             RANK_W-1:0] compare_miss_count;
   reg     [            ENTRIES-1:0] compare_entry_hit;
-  reg     [       AMV_WEIGHT_W-1:0] compare_weight     [0:ENTRIES-1];
-  reg     [        AMV_VALUE_W-1:0] compare_value      [0:ENTRIES-1];
+  reg     [       AMV_WEIGHT_W-1:0] compare_weight     [ 0:ENTRIES-1];
+  reg     [        AMV_VALUE_W-1:0] compare_value      [ 0:ENTRIES-1];
 
   // Merge stage
   reg                               group_valid;
   reg                               group_stale;
+  wire                              group_wait;
   reg     [              LANES-1:0] group_mask;
   reg     [LANES*AMV_CONTRIB_W-1:0] group_data;
   reg     [              LANES-1:0] group_miss;
   reg     [            ENTRIES-1:0] group_entry_hit;
-  reg     [       AMV_WEIGHT_W-1:0] group_entry_weight [0:ENTRIES-1];
-  reg     [        AMV_VALUE_W-1:0] group_entry_value  [0:ENTRIES-1];
-  reg     [             RANK_W-1:0] group_below        [  0:LANES-1];
+  reg     [       AMV_WEIGHT_W-1:0] group_entry_weight [ 0:ENTRIES-1];
+  reg     [        AMV_VALUE_W-1:0] group_entry_value  [ 0:ENTRIES-1];
+  reg     [       LANES*ADDR_W-1:0] group_addr;
+  reg     [             RANK_W-1:0] group_base         [  0:BLOCKS-1];
+  reg     [                    2:0] group_below        [   0:LANES-1];
   reg     [             RANK_W-1:0] group_miss_count;
-  reg     [            ENTRY_W-1:0] group_slot         [  0:LANES-1];
+  reg     [            ENTRY_W-1:0] group_slot         [   0:LANES-1];
 
   wire                              group_eor;
   wire    [      AMV_PANEL_Y_W-1:0] group_token_row;
@@ -129,22 +148,70 @@ module amv_l1_cache #(
   integer                           other;
   integer                           entry;
   integer                           block;
+  integer                           outcome;
   integer                           member;
   integer                           record;
 
-  // Hold the incoming group in a skid buffer
-  amv_reg_slice #(
-      .WIDTH(SLICE_IN_W)
-  ) u_in_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (l1_in_valid),
-      .in_ready (l1_in_ready),
-      .in_data  ({l1_in_mask, l1_in_data}),
-      .out_valid(next_valid),
-      .out_ready(next_take),
-      .out_data ({next_mask, next_data})
-  );
+  // Hold the incoming group in a skid buffer, with ready low through reset
+  assign in_push = l1_in_valid & in_room;
+  assign next_free = ~next_valid | next_take;
+  assign l1_in_ready = in_room;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid <= 1'b0;
+      skid_valid <= 1'b0;
+      in_room <= 1'b0;
+    end else if (next_free) begin
+      next_valid <= skid_valid | in_push;
+      skid_valid <= 1'b0;
+      in_room <= 1'b1;
+    end else if (in_push) begin
+      skid_valid <= 1'b1;
+      in_room <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (next_free) begin
+      if (skid_valid) begin
+        next_mask <= skid_mask;
+        next_data <= skid_data;
+      end else if (in_push) begin
+        next_mask <= l1_in_mask;
+        next_data <= l1_in_data;
+      end
+    end else if (in_push) begin
+      skid_mask <= l1_in_mask;
+      skid_data <= l1_in_data;
+    end
+  end
+
+  // The addresses and mask to compare have their own register, loaded with the waiting group
+  // when it goes stale and with the next group otherwise. A select in front of the compare
+  // would put the fan-out of group_stale at the head of the longest path.
+  always @(posedge clk) begin
+    if (group_wait) begin
+      compare_mask <= group_mask;
+    end else if (!next_free) begin
+      compare_mask <= next_mask;
+    end else if (skid_valid) begin
+      compare_mask <= skid_mask;
+    end else begin
+      compare_mask <= l1_in_mask;
+    end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (group_wait) begin
+        compare_addr[lane*ADDR_W+:ADDR_W] <= group_data[lane*AMV_CONTRIB_W+:ADDR_W];
+      end else if (!next_free) begin
+        compare_addr[lane*ADDR_W+:ADDR_W] <= next_data[lane*AMV_CONTRIB_W+:ADDR_W];
+      end else if (skid_valid) begin
+        compare_addr[lane*ADDR_W+:ADDR_W] <= skid_data[lane*AMV_CONTRIB_W+:ADDR_W];
+      end else begin
+        compare_addr[lane*ADDR_W+:ADDR_W] <= l1_in_data[lane*AMV_CONTRIB_W+:ADDR_W];
+      end
+    end
+  end
 
   // Admission and eviction
   assign group_eor = group_data[AMV_CONTRIB_EOR_BIT];
@@ -162,6 +229,7 @@ module amv_l1_cache #(
   assign group_accept = group_merge | token_go;
   assign group_load = ~group_valid | group_accept | group_stale;
   assign next_take = ~group_valid | group_accept;
+  assign group_wait = group_valid & ~group_eor & ~group_load;
 
   // A token flushes the cache and a group that does not fit makes room. Otherwise entries
   // leave only while fewer than RESERVE are free, so that the next group rarely waits.
@@ -179,72 +247,113 @@ module amv_l1_cache #(
 
   // An entry evicted in this cycle stays in the compare, since a hit on it merges before it is
   // read. Behind a token every entry belongs to the previous row segment, so none is compared.
-  // Entries that will be full after this cycle's merge are left out as well.
+  // Entries that will be full after this cycle's merge are left out as well. Such an entry is
+  // kept apart in entry_closing because the merge flag arrives late, behind the fit test.
   always @(*) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      entry_live[entry] = entry_valid[entry] & ~(group_valid & group_eor) &
+      entry_open[entry] = entry_valid[entry] & ~(group_valid & group_eor) &
           ((entry_count[entry] < COUNT_LAST) |
-           ((entry_count[entry] == COUNT_LAST) & ~(group_merge & group_entry_hit[entry])));
+           ((entry_count[entry] == COUNT_LAST) & ~group_entry_hit[entry]));
+      entry_closing[entry] = entry_valid[entry] & ~(group_valid & group_eor) &
+          (entry_count[entry] == COUNT_LAST) & group_entry_hit[entry];
+      entry_live[entry] = entry_open[entry] | (entry_closing[entry] & ~group_merge);
     end
   end
 
   // Compare a waiting group again, since entries that it hit may have been evicted
-  assign compare_mask = group_stale ? group_mask : next_mask;
   assign compare_data = group_stale ? group_data : next_data;
 
   // Match against the entries
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        resident_hit[lane][entry] = compare_mask[lane] & entry_live[entry] &
-            (entry_addr[entry] == compare_data[lane*AMV_CONTRIB_W+:ADDR_W]);
+        entry_match[lane][entry] = compare_mask[lane] &
+            (entry_addr[entry] == compare_addr[lane*ADDR_W+:ADDR_W]);
       end
-      lane_resident[lane] = |resident_hit[lane];
+      lane_open[lane] = |(entry_match[lane] & entry_open);
+      lane_closing[lane] = |(entry_match[lane] & entry_closing);
     end
   end
 
-  // Match against the misses that the merge stage allocates in this cycle
+  // Match against the misses that the merge stage allocates in this cycle. Their addresses are
+  // read from group_addr, a copy kept apart from group_data, which also drives the entry writes.
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      group_slot[lane] = tail + group_below[lane][ENTRY_W-1:0];
+      group_slot[lane] = tail + group_base[lane/BLOCK_LANES][ENTRY_W-1:0] +
+          {{(ENTRY_W - 3) {1'b0}}, group_below[lane]};
     end
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (other = 0; other < LANES; other = other + 1) begin
-        fresh_match[lane][other] = group_merge & group_miss[other] & compare_mask[lane] &
-            (group_data[other*AMV_CONTRIB_W+:ADDR_W] == compare_data[lane*AMV_CONTRIB_W+:ADDR_W]);
+        fresh_match[lane][other] = group_miss[other] & compare_mask[lane] &
+            (group_addr[other*ADDR_W+:ADDR_W] == compare_addr[lane*ADDR_W+:ADDR_W]);
       end
       lane_fresh[lane] = |fresh_match[lane];
     end
+  end
+
+  // Find the misses both with and without a merge in this cycle
+  always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      lane_hit[lane] = resident_hit[lane];
-      for (other = 0; other < LANES; other = other + 1) begin
-        if (fresh_match[lane][other]) begin
-          lane_hit[lane][group_slot[other]] = 1'b1;
+      outcome_miss[lane] = compare_mask[lane] & ~lane_open[lane] & ~lane_closing[lane];
+      outcome_miss[LANES+lane] = compare_mask[lane] & ~lane_open[lane] & ~lane_fresh[lane];
+    end
+  end
+
+  // Rank the misses of each outcome in lane order, six lanes to a block to keep the adder
+  // chain short. The merge flag then only selects between the two ranks, and the block base
+  // is added to the rank in the merge stage.
+  always @(*) begin
+    for (outcome = 0; outcome < 2; outcome = outcome + 1) begin
+      for (block = 0; block < BLOCKS; block = block + 1) begin
+        block_count[outcome*BLOCKS+block] = 3'd0;
+        for (member = 0; member < BLOCK_LANES; member = member + 1) begin
+          block_below[outcome*LANES+block*BLOCK_LANES+member] = block_count[outcome*BLOCKS+block];
+          block_count[outcome*BLOCKS+block] = block_count[outcome*BLOCKS+block] +
+              {2'b00, outcome_miss[outcome*LANES+block*BLOCK_LANES+member]};
         end
+      end
+      block_base[outcome*BLOCKS] = {RANK_W{1'b0}};
+      for (block = 1; block < BLOCKS; block = block + 1) begin
+        block_base[outcome*BLOCKS+block] = block_base[outcome*BLOCKS+block-1] +
+            {{(RANK_W - 3) {1'b0}}, block_count[outcome*BLOCKS+block-1]};
+      end
+      outcome_miss_count[outcome] = {RANK_W{1'b0}};
+      for (block = 0; block < BLOCKS; block = block + 2) begin
+        outcome_miss_count[outcome] = outcome_miss_count[outcome] +
+            ({{(RANK_W - 3) {1'b0}}, block_count[outcome*BLOCKS+block]} +
+             {{(RANK_W - 3) {1'b0}}, block_count[outcome*BLOCKS+block+1]});
       end
     end
   end
 
-  // Rank the misses in lane order, six lanes to a block to keep the adder chain short
+  // Select the outcome of this cycle's merge
   always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      compare_miss[lane] = compare_mask[lane] & ~lane_fresh[lane] & ~lane_resident[lane];
-    end
+    compare_miss = group_merge ? outcome_miss[LANES+:LANES] : outcome_miss[0+:LANES];
+    compare_miss_count = group_merge ? outcome_miss_count[1] : outcome_miss_count[0];
     for (block = 0; block < BLOCKS; block = block + 1) begin
-      block_count[block] = 3'd0;
-      for (member = 0; member < BLOCK_LANES; member = member + 1) begin
-        block_below[block*BLOCK_LANES+member] = block_count[block];
-        block_count[block] = block_count[block] + {2'b00, compare_miss[block*BLOCK_LANES+member]};
+      compare_base[block] = group_merge ? block_base[BLOCKS+block] : block_base[block];
+    end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      compare_below[lane] = group_merge ? block_below[LANES+lane] : block_below[lane];
+    end
+  end
+
+  // Gather the weight and value of the lane that merges into each fresh entry
+  always @(*) begin
+    for (other = 0; other < LANES; other = other + 1) begin
+      fresh_hit[other] = 1'b0;
+      fresh_weight[other] = {AMV_WEIGHT_W{1'b0}};
+      fresh_value[other] = {AMV_VALUE_W{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (fresh_match[lane][other]) begin
+          fresh_hit[other] = 1'b1;
+          fresh_weight[other] = fresh_weight[other] |
+              compare_data[lane*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:AMV_WEIGHT_W];
+          fresh_value[other] = fresh_value[other] |
+              compare_data[lane*AMV_CONTRIB_W+AMV_CONTRIB_VALUE_LSB+:AMV_VALUE_W];
+        end
       end
     end
-    block_base[0] = {RANK_W{1'b0}};
-    for (block = 1; block <= BLOCKS; block = block + 1) begin
-      block_base[block] = block_base[block-1] + {{(RANK_W - 3) {1'b0}}, block_count[block-1]};
-    end
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      compare_below[lane] = block_base[lane/BLOCK_LANES] + {{(RANK_W - 3) {1'b0}}, block_below[lane]};
-    end
-    compare_miss_count = block_base[BLOCKS];
   end
 
   // Select the lane that merges into each entry
@@ -254,12 +363,24 @@ module amv_l1_cache #(
       compare_weight[entry] = {AMV_WEIGHT_W{1'b0}};
       compare_value[entry] = {AMV_VALUE_W{1'b0}};
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (lane_hit[lane][entry]) begin
+        if (entry_match[lane][entry]) begin
           compare_entry_hit[entry] = 1'b1;
           compare_weight[entry] = compare_weight[entry] |
               compare_data[lane*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:AMV_WEIGHT_W];
           compare_value[entry] = compare_value[entry] |
               compare_data[lane*AMV_CONTRIB_W+AMV_CONTRIB_VALUE_LSB+:AMV_VALUE_W];
+        end
+      end
+      if (!entry_live[entry]) begin
+        compare_entry_hit[entry] = 1'b0;
+        compare_weight[entry] = {AMV_WEIGHT_W{1'b0}};
+        compare_value[entry] = {AMV_VALUE_W{1'b0}};
+      end
+      for (other = 0; other < LANES; other = other + 1) begin
+        if (group_merge && group_slot[other] == entry[ENTRY_W-1:0]) begin
+          compare_entry_hit[entry] = compare_entry_hit[entry] | fresh_hit[other];
+          compare_weight[entry] = compare_weight[entry] | fresh_weight[other];
+          compare_value[entry] = compare_value[entry] | fresh_value[other];
         end
       end
     end
@@ -273,7 +394,7 @@ module amv_l1_cache #(
     end else if (group_load) begin
       group_valid <= group_stale | next_valid;
       group_stale <= 1'b0;
-    end else if (group_valid && !group_eor) begin
+    end else if (group_wait) begin
       group_stale <= 1'b1;
     end
   end
@@ -282,12 +403,16 @@ module amv_l1_cache #(
     if (group_load) begin
       group_mask       <= compare_mask;
       group_data       <= compare_data;
+      group_addr       <= compare_addr;
       group_miss       <= compare_miss;
       group_entry_hit  <= compare_entry_hit;
       group_miss_count <= compare_miss_count;
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
         group_entry_weight[entry] <= compare_weight[entry];
         group_entry_value[entry]  <= compare_value[entry];
+      end
+      for (block = 0; block < BLOCKS; block = block + 1) begin
+        group_base[block] <= compare_base[block];
       end
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         group_below[lane] <= compare_below[lane];
