@@ -210,8 +210,10 @@ Module runs
 Each fix was checked with ``make synth-module`` at the slow corner on two
 threads, before and after the change. The table gives the layout estimate of
 the module's worst slack and the latest path that ``estimate.txt`` lists.
-``amv_pcs_dot`` holds no RAM wrapper, and the script stops when it finds none
-to keep, so it was run with that one line removed from a copy of the script.
+``amv_pcs_dot`` holds no RAM wrapper, and the script then stopped when it found
+none to keep, so it was run with that one line removed from a copy of the
+script. The script now names the wrapper by a pattern, so a module without one
+runs with the script unchanged.
 ``amv_back_sub`` holds the same scalar product with the script unchanged.
 
 ====================  ==========  ==========  ====================================================
@@ -343,6 +345,58 @@ reached +12 ps in ``amv_pcs_dot`` and +91 ps in ``amv_ldlt_engine``, but for
 reached +54 ps in ``amv_ldlt_engine`` and +100 ps in ``amv_back_sub``, so it is
 the one to take if the lane multiplier must keep more margin than the copies
 give.
+
+L1 cache compare
+~~~~~~~~~~~~~~~~
+
+A later full ``make synth`` of the memory-to-memory build missed the core clock
+by 111 ps, and its latest path lay in ``amv_l1_cache``. It ran from
+``group_stale`` through the select between the waiting group and the next
+group, whose select line fanned out to every lane (about 450 ps of buffer
+tree), then through the 24 x 64 address compare and the miss ranking into
+``group_miss_count``. The cache was changed as follows, with the same cycle
+behaviour:
+
+* The lane addresses and mask to compare are held in registers of their own
+  (``compare_addr``, ``compare_mask``). They are loaded with the waiting group
+  when it goes stale and with the next group otherwise, so no select sits in
+  front of the compare. The input skid buffer is written out in the cache for
+  this, because these registers are loaded from its skid word and input.
+* The misses are found and ranked both for a merge in the current cycle and for
+  none. The merge flag, which arrives late behind the fit test, only selects
+  between the two results.
+* The rank of a lane within its block of six and the base of each block are
+  registered apart, and the merge stage adds them when it forms the slots.
+* The match against the entries that the merge stage allocates reads its own
+  copy of that stage's addresses (``group_addr``).
+
+Measured by ``make synth-module TOP=amv_l1_cache``:
+
+====================================  ================  ================
+Figure                                Before            After
+====================================  ================  ================
+Worst slack, layout estimate          +10 ps            +16 ps
+Spare time of a build for speed       None reported     About 467 ps
+Worst slack before repair             -175 ps           -326 ps
+Registers                             13,228            14,463
+Area (um2)                            34,346            39,344
+====================================  ================  ================
+
+The estimate stays near zero in both runs because synthesis spends spare time
+on area. Before the change the run needed all its speed to meet the clock.
+After it, the run reports that a build for speed would have about 467 ps to
+spare, by a rough guess that leaves out loads. The latest path of the estimate
+now runs from an entry address through the compare and the ranking into
+``group_miss_count``. The slack before repair got worse. Its latest path
+starts with the unbuffered fan-out of an entry address to the 24 lane
+compares, about 540 ps, which repair buffers.
+The full build has not been synthesized again.
+
+``make unit-l1_cache`` gives the same counts as before the change (13,384
+cycles, 14,006 groups compared again, 4.62 records a splat and 0.861 groups a
+cycle). The cache checker now asserts that the compare registers hold the
+group that the stage compares, and that the input buffer holds a group until
+it is taken. The formal proofs of the cache were not run after the change.
 
 Area
 ----
