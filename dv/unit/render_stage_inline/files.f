@@ -25,6 +25,11 @@ rtl/render/amv_ewa_unit.v
 rtl/render/amv_l1_cache.v
 rtl/render/amv_line_buffer.v
 rtl/render/amv_window_bank.v
+rtl/render/amv_window_queue.v
+rtl/render/amv_window_port.v
+rtl/render/amv_window_adder.v
+rtl/render/amv_window_sum.v
+rtl/render/amv_window_sums.v
 rtl/render/amv_window.v
 rtl/render/amv_normalize.v
 rtl/render/amv_frame_writer.v
