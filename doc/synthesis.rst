@@ -151,8 +151,8 @@ Results
 
 Measured by ``make synth`` at the slow corner, with the
 layout estimate after repair. The macro area is included in the total area.
-These figures were taken before the lane banks moved to macros and before the
-fixes under Open paths. No full run has been made since.
+The figures of the table below were taken before the lane banks moved to
+macros and before the fixes under Open paths.
 
 ========================  ==============  ==============
 Figure                    amv_m2m_top     amv_inline_top
@@ -168,6 +168,16 @@ Panel clock worst slack                   830 ps or more
 
 The panel clock figure is the slack before repair, which repair can only
 improve.
+
+A third run of the memory-to-memory build was made after the lane banks moved
+to macros, the fixes under Open paths and the full-rate render (four-record L1
+caches of 64 entries and the 32-bank window). It gave 4,527,854 cells, 721,280
+registers, 6,825 macros and a total area of 2,504,244 um2, and a core clock
+worst slack of -111 ps. The latest path ran in ``amv_l1_cache`` from the flag
+of a group that is compared again, through the select of the group to compare,
+the 24-lane compare and the miss ranking, to the miss count. The cache now
+compares from its own registers (see L1 cache compare below), and the build
+has not been synthesized since.
 
 Open paths
 ----------

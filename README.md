@@ -106,10 +106,13 @@ measurements below have targets of their own.
 | Analysis of one 1080p side-by-side frame at 512x288 | 10.0 M cycles | 4,573,165 cycles | `make unit-analysis_stage-full` |
 | Saliency of one 512x288 frame | 4.2 M cycles | 3,549,776 cycles | `make unit-saliency` |
 | Rendered 10-bit subpixels within 2 codes of a float64 EWA model, 640x360 panel, nine views | 99 % | 99.956 % to 100 % | `make unit-render_stage` |
-| Render cycles per 1080p input line of the unit with three views, 3840-wide panel, nine views | 8,889 cycles | 35,747 cycles (0.16 splats a cycle) | `make unit-render_stage-full` |
+| Render cycles per 1080p input line of the unit with three views, 3840-wide panel, nine views | 8,889 cycles | 6,720 cycles (0.857 splats a cycle, 4.48 records a splat) | `make unit-render_stage-full` |
+| Window bank load at full size, records and retires per bank and cycle | below about 60 % | 43.5 % | `make unit-render_stage-full` |
+| Memory-to-memory frame time at full size, estimated from the measured band | 10.0 M cycles | 7.40 M cycles | `make unit-render_stage-full` |
+| Inline render stage at 320x180, delays of 10 and 16 lines, panel-rate sink: late, early and output-wait counts | 0 | 0, 0 and 0 | `make unit-render_stage_inline` |
 | The same for the warp interpolation and render units alone | 8,889 cycles | 5,763 cycles (0.999 splats a cycle) | `make unit-render_stage-full FULL_PLUSARGS=+frontend` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
-| Core clock worst slack at the slow corner, memory-to-memory build | 0 ps | -226 ps | `make synth` |
+| Core clock worst slack at the slow corner, memory-to-memory build | 0 ps | -111 ps | `make synth` |
 | Core clock worst slack at the slow corner, inline build | 0 ps | -29 ps | `make synth` |
 | Panel clock worst slack at the slow corner, inline build | 0 ps | 830 ps or more | `make synth` |
 
@@ -122,26 +125,23 @@ the weaknesses found so far.
 
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
-| Render rate | Missed budget | Each L1 cache emits one record a cycle, and the unit with three views sends 4.93 records a splat through its cache, so at full size it takes 35,747 cycles per input line against 8,889 and a 1080p frame with nine views would take about 38.7 M cycles against 10 M (`make unit-render_stage-full`, which fails on both targets). The warp interpolation and render units alone take 5,763 cycles per line. The L1 output and the window input need to take several records a cycle per unit. |
-| Core clock, memory-to-memory build | Missed timing | `make synth` first found the window's discarded-weight sum adding all 16 banks in one cycle, 1,481 ps short of the 1,667 ps period. The weight sums are now pipelined. Synthesized alone, the window's worst slack went from -1,463 ps to -486 ps, on a path from its output ready port under the constraints' port budget, and its 48-bit accumulation stage holds about 1.44 ns of logic, above the 1.2 ns stage target. A second full `make synth` gives -226 ps, on a path from a saliency stripe RAM's read data into the squarer in `amv_qft_stripe`, which needs a register behind the RAM wrapper. |
-| Core clock, inline build | Missed timing | `make synth` gives a worst slack of -29 ps at the LDLT lanes' read enable and -7 ps in the scalar product's adder tree. It also gave -16 ps at `vin_tready`, which then depended on `vin_tuser` through logic. `vin_tready` now comes from a register slice, and synthesis has not been run again since. |
-| Inline build | Not built | The inline build has its video ports, stream input, analysis path and panel output path, but its render path is not integrated, so it renders nothing yet. The output delay target and zero late splats are not measured. |
-| Inline analysis rate | Not measured | The analysis of a 1080p side-by-side stream is argued to keep pace from the saliency unit's measured rate (`doc/analysis.rst`), but no full-size inline run has checked it. |
+| Inline video tests | Failing | The inline build renders complete output frames with balanced weight sums and no late, early or output-wait counts, but at the top level about 49,700 of the 230,400 pixels of each frame differ from the bit-accurate model (86 % of subpixels within 2 codes of float64), and after a complete frame the next input start of frame is not taken (`make inline-frames`, `inline-delay_min` and the other video tests of `dv/known_failures.txt`). The same render stage matches the model in every pixel in `make unit-render_stage_inline`, so the difference lies in what the top level hands it (register set, frame context or stream) or in the expected files. |
+| Inline target | Not measured | `make inline-target` (1080p geometry, delays of 10 and 16 lines, panel-rate sink) simulates two full frames before its first measured line and has not been run to its end. The output delay and zero late splats are met at 320x180 in `make unit-render_stage_inline` only. |
+| Core clock, memory-to-memory build | Missed timing | The third full `make synth`, after the full-rate render, gives -111 ps, on the L1 cache's path from its stale-group flag through the 24-lane compare to the miss count. That path now compares from its own registers (`make synth-module TOP=amv_l1_cache`: +16 ps, about 467 ps spare for a build for speed), and the full build has not been synthesized since. The earlier -226 ps in `amv_qft_stripe` is fixed. |
+| Core clock, inline build | Missed timing | The last full `make synth` of the inline build gave -29 ps, before the LDLT read-enable, adder-tree and `vin_tready` fixes and before its analysis and render were integrated. |
+| Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints, which only the lead of the project may change. |
+| Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
+| Inline frame without render | Weakness | A frame that starts no render (for example one dropped for a configuration error) fills the source-line buffer and stalls the input until a reset. An early end that arrives before the render of its frame has started is not handled, and the render then waits. |
 | Inline padding | Weakness | After an early start of frame the stream input pads the rest of the frame at one pixel a cycle with `vin_tready` low, up to one frame's worth of cycles, so a source that cannot wait loses pixels of the next frame. |
-| Core clock, inline build | Missed timing | `make synth` gives a worst slack of -29 ps at the LDLT lanes' read enable, -16 ps at `vin_tready`, which depends on `vin_tuser` through logic, and -7 ps in the scalar product's adder tree. |
-| Inline build | Not built | The inline build has its video ports, stream input and panel output path, but its analysis and render paths are not integrated, so it renders nothing yet. The output delay target and zero late splats are not measured, and `make inline-target` has not been run to its end. |
-| Inline video tests | Failing | The video tests of `tb_inline` (`make inline-frames`, `inline-sink_random`, `inline-delay_min`, `inline-delay_max`, `inline-input_gaps`, `inline-full_rate`, `inline-early_sof`, `inline-core_reset_video`, `inline-panel_reset_video`) see no output frame. Inside a frame the input takes one line every 4,096 cycles at 320x180 (and at 1920x1080), slower than the 1,481-cycle line of the clip tests, and a second start of frame is not taken after a complete frame, a frame refused with a configuration error (`make inline-config_error`) or a start of frame in mid-row. After a core reset the first input pixel is taken one cycle late. |
-| Inline output wait at a frame end | Open | Once the last input line of a frame has arrived, every remaining row may be granted at once. With an always-ready sink the last rows then wait for the render of the last source rows, so any render lag counts in `CNT_OUT_WAIT`. The zero-wait target holds only with a sink paced at the panel rate, which the model (`amv_model.inline.render_slack`) gives at least one line of slack. |
-| Inline retirement | Open | The inline output path paces retirement by the input line count. The window does not check the render units' progress in the inline build, so an output delay that does not cover the render lag would retire rows early. |
+| Inline analysis rate | Not measured | The analysis of a 1080p side-by-side stream is argued to keep pace from the saliency unit's measured rate (`doc/analysis.rst`), but no full-size inline run has checked it. |
+| Source-line buffer area | Not measured | The inline source-line buffer holds 16,384 pixels in register-file macros and has not been synthesized. A single-port SRAM of two pixels a word would be smaller. |
 | Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
-| Formal proofs | Failing and undecided | `make formal`: the window's full proofs and the write arbiter's progress proof do not finish within their limit, and the L1 cache and port guard proofs are bounded at 10 and 16 cycles. |
-| Coverage | Below target | `make coverage` reaches 98.6 % of lines and 97.4 % of branches over the RTL its runs compile, but several RTL files are compiled by no testbench that runs in Verilator, and `unit-asm_core` hangs and `unit-fp_fixed` mismatches under Verilator while both pass in the simulator. |
-| Mutant M26 | Waived | The L1 cache's head pointer reset value only rotates the entries, so no output differs, but the equivalence proof did not finish at 8 or 32 entries. |
-| Array reads past the end | Weakness | Synthesis warns that reads of the shadow set, the warp-slot tables, RAM wrappers of other than 2^n words, the LDLT row scoreboard and the binner window can pass the end of their arrays. The indices stay in range by design, but simulation would give unknown values if one did not. |
+| Formal proofs | Failing and undecided | `make formal`: the window's two proofs (bounded at 170 cycles) and the write arbiter's progress proof do not finish within their limit. The L1 cache proofs are bounded at 12 and 10 cycles and the port guard's at 16, and the window bank's at 16. The window's bank queue is proved in full. The L1 proofs were not rerun after the compare registers were added. |
+| Coverage | Below target | `make coverage` reaches 98.6 % of lines and 97.4 % of branches over the RTL its runs compile, but several RTL files are compiled by no testbench that runs in Verilator, and `unit-asm_core` hangs and `unit-fp_fixed` mismatches under Verilator while both pass in the simulator. It has not been rerun on the new render path and inline build. |
+| Array reads past the end | Weakness | Synthesis warns that reads of the shadow set (`amv_regs`), the warp-slot tables (`amv_frame_sched`), and arrays in `amv_ewa_lane`, `amv_ewa_setup` and `amv_warp_interp` can pass the end of their arrays. The indices stay in range by design, but simulation would give unknown values if one did not. |
 | Saliency scale | Open | At 512x288 the saliency samples of the test clip saturate at 65535 in both views, in the model and the RTL alike. The fixed map scale of the saliency specification may need a larger shift at that size. |
 | Backward substitution | Below plan | 14 cycles a column against the planned 12, inside the limit of 16 (`make unit-back_sub`). |
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
-| LDLT lane banks | Area | The 224 lane banks of 112 x 32 bits are under the 4,096-bit macro limit and are built from flops, about half the inline build's area. |
 | Memory macros | To confirm | The RAM wrappers assume that a register file returns the old word on a read and a write of one address and that enables and mask bits are active high, which the platform does not document. |
 | Illegal AXI requests | Weakness | The arbiters flag a client's illegal request (unaligned, over 16 beats or across 4 KB) and stall that client, but the flag reaches no register or interrupt, so software sees only a stage that never finishes. |
 | EWA frame start | Restriction | An EWA unit's frame start must come while it is idle, because its lattice tables are rebuilt at once. |
