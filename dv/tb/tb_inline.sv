@@ -748,6 +748,10 @@ module tb_inline;
     source.max_gap = 3;
     for (int line = first_line; line < last_line; line++) begin
       line_start = cycle;
+
+      // Drive behind the clock edge. The waits before a line return on the edge, and a pixel
+      // driven in that time step can be sampled in the same edge and taken twice.
+      #(EDGE_OFFSET);
       for (int x = 0; x < width; x++) begin
         if (line == cut_line && x == cut_pixel) begin
           $display("video: input frame %0d cut at line %0d pixel %0d", index, line, x);
