@@ -125,7 +125,7 @@ the weaknesses found so far.
 
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
-| Inline video tests | Not confirmed | `make inline-delay_min`, `inline-delay_max`, `inline-early_sof`, `inline-core_reset_video` and `inline-config_error` pass against the model, every output frame bit-exact with zero late, early and output-wait counts. The other video tests (`inline-frames`, `inline-sink_random`, `inline-input_gaps`, `inline-full_rate`, `inline-panel_reset_video`) stay in `dv/known_failures.txt` until a complete run on the integrated build confirms them. |
+| Inline video tests | Not confirmed | Every video test of `tb_inline` but `inline-frames` passes against the model, every output frame bit-exact with zero late, early and output-wait counts (`make inline-delay_min`, `inline-delay_max`, `inline-early_sof`, `inline-full_rate`, `inline-input_gaps`, `inline-sink_random`, `inline-core_reset_video`, `inline-panel_reset_video`, `inline-config_error`). `inline-frames`, four consecutive clip frames, stays in `dv/known_failures.txt` until a complete run on the integrated build confirms it. |
 | Inline target | Not measured | `make inline-target` (1080p geometry, delays of 10 and 16 lines, panel-rate sink) simulates two full frames before its first measured line and has not been run to its end. The output delay and zero late splats are met at 320x180 in `make unit-render_stage_inline` only. |
 | Core clock, memory-to-memory build | Missed timing | The third full `make synth`, after the full-rate render, gives -111 ps, on the L1 cache's path from its stale-group flag through the 24-lane compare to the miss count. That path now compares from its own registers (`make synth-module TOP=amv_l1_cache`: +16 ps, about 467 ps spare for a build for speed), and the full build has not been synthesized since. The earlier -226 ps in `amv_qft_stripe` is fixed. |
 | Core clock, inline build | Missed timing | The last full `make synth` of the inline build gave -29 ps, before the LDLT read-enable, adder-tree and `vin_tready` fixes and before its analysis and render were integrated. |
