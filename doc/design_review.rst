@@ -106,7 +106,7 @@ plan as it stood and was fixed as shown.
      - In the inline build a sink that is always ready takes rows faster than the render finishes them, and late contributions are dropped.
      - Late splats
      - A row is retired only when every render unit has passed the last source row that can reach it, and ``vout_tvalid`` stays low until then.
-     - Unit test ``render_stage_inline``: the window retires a granted row only behind every unit's token, and ``CNT_OUT_WAIT`` counts the cycles in which a granted row waits. Every frame matches the model with no late contribution and, with a sink at the panel rate, no wait. Not in the suite yet: the same at the top level.
+     - Unit test ``window`` checks the token rule in the inline retire mode, unit test ``render_stage_inline`` and the top-level tests ``delay_min`` and ``delay_max`` render at both ends of the delay range with zero late, early and output-wait counts.
    * - S5
      - A second register update during a pending commit gives one frame the old A, B, C with the new N.
      - Mixed register set
@@ -133,7 +133,7 @@ reviewed again in the same way. Five more cases failed, and each was fixed.
      - Retiring a row only when every unit has passed it makes late splats impossible, so zero late splats holds by construction. At a delay of 10 lines, rows of wide splats put unit 0 behind, and the output waits inside an active line, seen only as an underrun.
      - Hidden missed target
      - The retire rule is kept, the cycles in which a granted row waits for the render units are counted in ``CNT_OUT_WAIT``, and the inline target is zero late splats and zero waits with a sink paced at the panel rate.
-     - Unit test ``window`` compares the wait cycles with its own model in both retire modes. Top-level tests ``delay_min`` and ``delay_max`` read the late, early and wait counters with a panel-rate sink, and ``make inline-target`` does the same at 1080p geometry.
+     - Unit test ``window`` compares the wait cycles with its own model in both retire modes. Top-level tests ``delay_min`` and ``delay_max`` read the late, early and wait counters with a panel-rate sink, and ``make inline-target`` is written to do the same at 1080p geometry but has not been run to its end.
    * - R12
      - An early start of frame arrives while unit 0 is mid-row and its L1 still holds entries, which leave after the window clear and land in the next frame.
      - Data corruption
