@@ -242,15 +242,13 @@ splats than that.
 Inline results
 ~~~~~~~~~~~~~~
 
-The analysis and render paths of the inline build are not integrated yet, so
-every video test fails on the design as it stands and is listed in
-``dv/known_failures.txt``. The tests build and run, and each fails because no
-output frame appears, except ``config_error``, in which the first refused frame
-reports code 5 and the next start of frame is never taken. Inside a frame the
-input takes one line every 4,096 core cycles, so the clip frames arrive slower
-than their 1,481-cycle line period, and no second start of frame has been taken
-in any run without a core reset in between. ``make inline-target`` builds and starts, but has not been run to
-its end.
+On the integrated inline build every video test except ``frames`` has passed
+once: each output frame matches the bit-accurate model in every pixel, with
+100 % of subpixels within 2 codes of float64 and zero late, early and
+output-wait counts, and the weight sums balance in every frame. ``frames``
+(four consecutive clip frames) had not finished its run when these results
+were written, so it stays in ``dv/known_failures.txt``. ``make inline-target``
+builds and starts, but has not been run to its end.
 
 Cover points
 ------------
