@@ -126,7 +126,8 @@ the weaknesses found so far.
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
 | Inline video tests | Not confirmed | Every video test of `tb_inline` but `inline-frames` passes against the model, every output frame bit-exact with zero late, early and output-wait counts (`make inline-delay_min`, `inline-delay_max`, `inline-early_sof`, `inline-full_rate`, `inline-input_gaps`, `inline-sink_random`, `inline-core_reset_video`, `inline-panel_reset_video`, `inline-config_error`). `inline-frames`, four consecutive clip frames, stays in `dv/known_failures.txt` until a complete run on the integrated build confirms it. |
-| Inline target | Not measured | `make inline-target` (1080p geometry, delays of 10 and 16 lines, panel-rate sink) simulates two full frames before its first measured line and has not been run to its end. The output delay and zero late splats are met at 320x180 in `make unit-render_stage_inline` only. |
+| Inline early end with full caches | Failing | `make unit-render_stage_inline` ends case 1 early at a point where, with the rebuilt L1 cache's eviction ahead of need, every cache is already empty, so the test's condition for review case R12 (entries in every cache at the early end) is not met and the test fails. Every output frame of its four cases matches the bit-accurate model with zero late, early and output-wait counts. The early end must be moved to a point where the caches hold entries. |
+| Inline target | Not measured | `make inline-target` (1080p geometry, delays of 10 and 16 lines, panel-rate sink) simulates two full frames before its first measured line and has not been run to its end. The output delay and zero late splats are met at 320x180 only (`make inline-delay_min`, `inline-delay_max`). |
 | Core clock, memory-to-memory build | Missed timing | The third full `make synth`, after the full-rate render, gives -111 ps, on the L1 cache's path from its stale-group flag through the 24-lane compare to the miss count. That path now compares from its own registers (`make synth-module TOP=amv_l1_cache`: +16 ps, about 467 ps spare for a build for speed), and the full build has not been synthesized since. The earlier -226 ps in `amv_qft_stripe` is fixed. |
 | Core clock, inline build | Missed timing | The last full `make synth` of the inline build gave -29 ps, before the LDLT read-enable, adder-tree and `vin_tready` fixes and before its analysis and render were integrated. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints, which only the lead of the project may change. |
