@@ -179,6 +179,11 @@ the 24-lane compare and the miss ranking, to the miss count. The cache now
 compares from its own registers (see L1 cache compare below), and the build
 has not been synthesized since.
 
+The first run of the integrated inline build, from the same design, gave
+4,561,163 cells, 725,703 registers, 6,934 macros and a total area of
+2,541,616 um2. Its core clock misses by 79 ps on the same L1 cache path, and
+the panel clock has 392 ps or more before repair.
+
 Open paths
 ----------
 

@@ -242,12 +242,10 @@ splats than that.
 Inline results
 ~~~~~~~~~~~~~~
 
-On the integrated inline build every video test except ``frames`` has passed
-once: each output frame matches the bit-accurate model in every pixel, with
-100 % of subpixels within 2 codes of float64 and zero late, early and
-output-wait counts, and the weight sums balance in every frame. ``frames``
-(four consecutive clip frames) had not finished its run when these results
-were written, so it stays in ``dv/known_failures.txt``. ``make inline-target``
+On the integrated inline build every video test has passed once: each output
+frame matches the bit-accurate model in every pixel, with at least 99.95 % of
+subpixels within 2 codes of float64 and zero late, early and output-wait
+counts, and the weight sums balance in every frame. ``make inline-target``
 builds and starts, but has not been run to its end.
 
 Cover points

@@ -113,8 +113,8 @@ measurements below have targets of their own.
 | The same for the warp interpolation and render units alone | 8,889 cycles | 5,763 cycles (0.999 splats a cycle) | `make unit-render_stage-full FULL_PLUSARGS=+frontend` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
 | Core clock worst slack at the slow corner, memory-to-memory build | 0 ps | -111 ps | `make synth` |
-| Core clock worst slack at the slow corner, inline build | 0 ps | -29 ps | `make synth` |
-| Panel clock worst slack at the slow corner, inline build | 0 ps | 830 ps or more | `make synth` |
+| Core clock worst slack at the slow corner, inline build | 0 ps | -79 ps | `make synth` |
+| Panel clock worst slack at the slow corner, inline build | 0 ps | 392 ps or more | `make synth` |
 
 ## Known issues
 
@@ -125,11 +125,10 @@ the weaknesses found so far.
 
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
-| Inline video tests | Not confirmed | Every video test of `tb_inline` but `inline-frames` passes against the model, every output frame bit-exact with zero late, early and output-wait counts (`make inline-delay_min`, `inline-delay_max`, `inline-early_sof`, `inline-full_rate`, `inline-input_gaps`, `inline-sink_random`, `inline-core_reset_video`, `inline-panel_reset_video`, `inline-config_error`). `inline-frames`, four consecutive clip frames, stays in `dv/known_failures.txt` until a complete run on the integrated build confirms it. |
 | Inline early end with full caches | Failing | `make unit-render_stage_inline` ends case 1 early at a point where, with the rebuilt L1 cache's eviction ahead of need, every cache is already empty, so the test's condition for review case R12 (entries in every cache at the early end) is not met and the test fails. Every output frame of its four cases matches the bit-accurate model with zero late, early and output-wait counts. The early end must be moved to a point where the caches hold entries. |
 | Inline target | Not measured | `make inline-target` (1080p geometry, delays of 10 and 16 lines, panel-rate sink) simulates two full frames before its first measured line and has not been run to its end. The output delay and zero late splats are met at 320x180 only (`make inline-delay_min`, `inline-delay_max`). |
 | Core clock, memory-to-memory build | Missed timing | The third full `make synth`, after the full-rate render, gives -111 ps, on the L1 cache's path from its stale-group flag through the 24-lane compare to the miss count. That path now compares from its own registers (`make synth-module TOP=amv_l1_cache`: +16 ps, about 467 ps spare for a build for speed), and the full build has not been synthesized since. The earlier -226 ps in `amv_qft_stripe` is fixed. |
-| Core clock, inline build | Missed timing | The last full `make synth` of the inline build gave -29 ps, before the LDLT read-enable, adder-tree and `vin_tready` fixes and before its analysis and render were integrated. |
+| Core clock, inline build | Missed timing | The first full `make synth` of the integrated inline build (4.56 M cells, 726 k registers, 2.54 M um2) gives -79 ps on the same L1 cache compare path as the memory-to-memory build, and was run before that path was registered. The panel clock has 392 ps or more before repair. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints, which only the lead of the project may change. |
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
 | Inline frame without render | Weakness | A frame that starts no render (for example one dropped for a configuration error) fills the source-line buffer and stalls the input until a reset. An early end that arrives before the render of its frame has started is not handled, and the render then waits. |
