@@ -43,9 +43,12 @@ Request checks
 
 The arbiters check every request. A legal request is aligned to 32 bytes, has
 ``len`` of at most 15 and ends in the 4 KB page where it starts. An illegal
-request is never granted. The arbiter sets the client's bit in ``cl_error``,
-which stays set until the core reset, and goes on serving the other clients.
-The offending client stays stalled until the core is reset.
+request never reaches the port. The arbiter takes it like a legal one and
+answers it itself with SLVERR: a read gets ``len`` + 1 beats and a write has its
+data beats taken and gets one write response, in the client's own order behind
+its earlier bursts. The client then fails as it does on an error response from
+DRAM. The arbiter reports the client, the direction and the failed checks to
+the register block, which sets ``AXI_ILLEGAL`` and ``ERROR_INFO`` bits 23:16.
 
 Write ordering
 ~~~~~~~~~~~~~~

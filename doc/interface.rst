@@ -220,10 +220,16 @@ Register          Bits     Field
 ``IRQ_*``         7        ``UNDERRUN``: the panel output ran dry inside a line
 ``IRQ_*``         8        ``SCENE_CUT``: a scene cut was detected
 ``IRQ_*``         9        ``STOPPED``: the block has stopped after ``CTRL.STOP``
+``IRQ_*``         10       ``AXI_ILLEGAL``: a unit made an illegal AXI request
 ``ERROR_INFO``    3:0      Client number of the last AXI error
 ``ERROR_INFO``    4        0 for a read, 1 for a write
 ``ERROR_INFO``    6:5      Response code of the last AXI error
 ``ERROR_INFO``    15:8     Code of the last configuration error (table below)
+``ERROR_INFO``    19:16    Client number of the last illegal AXI request
+``ERROR_INFO``    20       0 for a read, 1 for a write request
+``ERROR_INFO``    21       The request was not aligned to 32 bytes
+``ERROR_INFO``    22       The request was longer than 16 beats
+``ERROR_INFO``    23       The request crossed a 4 KB page
 ``DESC_STATUS``   2:0      Descriptors queued, 0 to 4
 ``DESC_STATUS``   15:8     Output frames completed, counting modulo 256
 ``DESC_STATUS``   23:16    Slots started, counting modulo 256
@@ -495,6 +501,11 @@ AXI SLVERR or DECERR                        ``AXI_ERROR`` with client and code;
                                             a solver client fails the solve,
                                             the frame reader truncates the
                                             frame
+Illegal AXI request from a unit (not        Never issued on the port; answered
+aligned, over 16 beats or across a          by the arbiter with SLVERR, so the
+4 KB page)                                  client fails as on an error
+                                            response, ``AXI_ILLEGAL`` with
+                                            client and kind in ``ERROR_INFO``
 Contribution to a retired row, or beyond    Dropped, counted, ``LATE``
 the window
 Output FIFO empty inside a panel line       ``CNT_UNDERRUN``, ``UNDERRUN``
