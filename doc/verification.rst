@@ -16,6 +16,8 @@ You run the suites from the repository root:
 Command                             Runs
 ==================================  ==============================================
 ``make test``                       Every unit test and every top-level test
+``make model-test``                 The reference model's own tests, output in
+                                    ``build/model``
 ``make unit-<test>``                One unit test, output in ``build/unit/<test>``
 ``make top-<test>``                 One top-level test, output in
                                     ``build/top/<test>``
@@ -23,6 +25,18 @@ Command                             Runs
 ``python3 dv/coverage/run.py``      Every testbench in Verilator with coverage,
                                     report in ``build/coverage/report.txt``
 ==================================  ==============================================
+
+Model tests
+-----------
+
+The tests in ``dv/model/tests`` check the reference model
+(``dv/model/README.rst``) against float64 references, NumPy and exact
+arithmetic. One of them checks a limit on the data instead.
+``test_saliency_clips.py`` runs the bit-accurate saliency model on the test
+clips at both analysis sizes and fails when more saliency samples clip than
+the saliency specification allows (*Grid sampling* in ``doc/saliency.rst``).
+It prints the share of clipped samples of each clip source and size, and it
+takes about a minute, most of it at 512 x 288.
 
 Unit tests
 ----------
