@@ -305,6 +305,18 @@ so that saliency 1.0 stands for 32 times the stripe mean saliency (103563 is
 is fixed and is not normalized to the frame's peak, so frames with
 little structure give small saliency samples.
 
+The saliency scale is the same at both analysis sizes. On the test clips the
+mean saliency sample is about the same at 256 x 144 and 512 x 288, so the
+saliency and data weights of the solver keep their balance with the other
+terms when the size changes. The largest values of Q_B at 512 x 288 are about
+five times those at 256 x 144, however, and a few samples clip there. At most
+1 % of the saliency samples of the test clips may clip at 65535 at either
+size. The test clips are the first two frames of each source of
+``amv_model.clips``, both views, at 320 x 180 on a 33 x 19 grid for 256 x 144
+and at 1920 x 1080 on a 192 x 108 grid for 512 x 288, with vertices 10 view
+pixels apart. ``make model-test`` checks the limit, and the README gives the
+measured shares.
+
 Map store writes
 ----------------
 

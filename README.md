@@ -36,7 +36,8 @@ What works today, each covered by the tests named in `doc/verification.rst`:
   features with non-maximum suppression and a tile cap, 256-bit Walsh-Hadamard
   descriptors, greedy Hamming matching with confidence, binning into DRAM,
   quaternion phase saliency in 16 stripes on one FFT core, Sobel edges, grid
-  sampling into the map store, and the scene-cut detector.
+  sampling into the map store with one saliency scale for both analysis
+  sizes, and the scene-cut detector.
 - The solve: feeder, two microcoded assembly cores, two banded LDLT engines in
   the solver number format with partial-carry-save scalar products, two
   backward-substitution units and the solver memory manager with written-through
@@ -103,8 +104,9 @@ measurements below have targets of their own.
 | Assembly cycles per vertex at the four-point cap | 111 | 96 | `make unit-asm_feed_cap` |
 | LDLT cycles per column at band 109, n = 20,736 | 111 | 110.8 | `make unit-ldlt_engine-full` |
 | Backward substitution cycles per column | about 12, at most 16 | 14 | `make unit-back_sub` |
-| Analysis of one 1080p side-by-side frame at 512x288 | 10.0 M cycles | 4,573,165 cycles | `make unit-analysis_stage-full` |
+| Analysis of one 1080p side-by-side frame at 512x288 | 10.0 M cycles | 4,573,177 cycles | `make unit-analysis_stage-full` |
 | Saliency of one 512x288 frame | 4.2 M cycles | 3,549,776 cycles | `make unit-saliency` |
+| Saliency samples clipped at 65535, two frames of each test clip source, both views | at most 1 % | 0 % of 10,032 at 256x144, 0.083 % of 331,776 at 512x288 (0.26 % for `mandelbrot`) | `make model-test` |
 | Rendered 10-bit subpixels within 2 codes of a float64 EWA model, 640x360 panel, nine views | 99 % | 99.956 % to 100 % | `make unit-render_stage` |
 | Render cycles per 1080p input line of the unit with three views, 3840-wide panel, nine views | 8,889 cycles | 6,720 cycles (0.857 splats a cycle, 4.48 records a splat) | `make unit-render_stage-full` |
 | Window bank load at full size, records and retires per bank and cycle | below about 60 % | 43.5 % | `make unit-render_stage-full` |
@@ -139,7 +141,7 @@ the weaknesses found so far.
 | Formal proofs | Failing and undecided | `make formal`: the window's two proofs (bounded at 170 cycles) and the write arbiter's progress proof do not finish within their limit. The L1 cache proofs are bounded at 12 and 10 cycles and the port guard's at 16, and the window bank's at 16. The window's bank queue is proved in full. The L1 proofs were not rerun after the compare registers were added. |
 | Coverage | Below target | `make coverage` reaches 98.6 % of lines and 97.4 % of branches over the RTL its runs compile, but several RTL files are compiled by no testbench that runs in Verilator, and `unit-asm_core` hangs and `unit-fp_fixed` mismatches under Verilator while both pass in the simulator. It has not been rerun on the new render path and inline build. |
 | Array reads past the end | Weakness | Synthesis warns that reads of the shadow set (`amv_regs`), the warp-slot tables (`amv_frame_sched`), and arrays in `amv_ewa_lane`, `amv_ewa_setup` and `amv_warp_interp` can pass the end of their arrays. The indices stay in range by design, but simulation would give unknown values if one did not. |
-| Saliency scale | Open | At 512x288 the saliency samples of the test clip saturate at 65535 in both views, in the model and the RTL alike. The fixed map scale of the saliency specification may need a larger shift at that size. |
+| Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535. That is 0.26 % of the samples of the `mandelbrot` clip and 0.083 % over the four clip sources (`make model-test`, limit 1 %). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
 | Backward substitution | Below plan | 14 cycles a column against the planned 12, inside the limit of 16 (`make unit-back_sub`). |
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
 | Memory macros | To confirm | The RAM wrappers assume that a register file returns the old word on a read and a write of one address and that enables and mask bits are active high, which the platform does not document. |
