@@ -108,6 +108,9 @@ synth: tools-check
 	  echo "synth: $$top"; \
 	  mkdir -p $(BUILD)/synth/$$top; \
 	  $(call SYN_RUN,$$top,rtl/$$top.f,$(BUILD)/synth/$$top) || { tail -n 30 $(BUILD)/synth/$$top/synth.log; exit 1; }; \
+	  $(PYTHON) syn/area_by_unit.py $(BUILD)/synth/$$top/$$top.v $(BUILD)/synth/$$top/cells.txt $$top \
+	    --liberty $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS) > $(BUILD)/synth/$$top/units.txt || exit 1; \
+	  cat $(BUILD)/synth/$$top/units.txt; \
 	done
 
 # Synthesize and time one module alone at the slow corner, for example make synth-module TOP=amv_qft_stripe
