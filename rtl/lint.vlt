@@ -18,12 +18,10 @@ lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'wr_awready'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'wr_wready'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'wr_bvalid'*"
 
-// Stage busy flags are read only by the bound checkers, and the arbiters' illegal-request flags have no register yet (a known issue)
+// Stage busy flags are read only by the bound checkers
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'solve_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'solve_stage_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'render_busy'*"
-lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'rd_error'*"
-lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'wr_error'*"
 
 // The memory-to-memory build ties off the core's inline video input, which only the inline build reads
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'vin_tdata'*"

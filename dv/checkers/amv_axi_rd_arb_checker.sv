@@ -3,7 +3,9 @@ module amv_axi_rd_arb_checker #(
     parameter int CLIENTS = 7,
     parameter int ID_W    = 4,
     parameter int ADDR_W  = 40,
-    parameter int LEN_W   = 8
+    parameter int LEN_W   = 8,
+    parameter int CHECK_W = 3,
+    parameter int OPEN_W  = 7
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -12,26 +14,94 @@ module amv_axi_rd_arb_checker #(
     input logic [CLIENTS*ADDR_W-1:0] cl_araddr,
     input logic [ CLIENTS*LEN_W-1:0] cl_arlen,
     input logic [       CLIENTS-1:0] cl_rvalid,
+    input logic [               1:0] cl_rresp,
+    input logic                      cl_rlast,
+    input logic                      illegal_valid,
+    input logic [          ID_W-1:0] illegal_client,
+    input logic [       CHECK_W-1:0] illegal_check,
     input logic                      m_arvalid,
     input logic                      m_arready,
     input logic [          ID_W-1:0] m_arid,
     input logic [        ADDR_W-1:0] m_araddr,
     input logic [         LEN_W-1:0] m_arlen,
     input logic                      m_rvalid,
-    input logic [          ID_W-1:0] m_rid
+    input logic                      m_rready,
+    input logic [          ID_W-1:0] m_rid,
+    input logic                      m_rlast,
+    input logic [CLIENTS*OPEN_W-1:0] open_q
 );
 
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+
   logic [CLIENTS-1:0] legal;
+  logic [CLIENTS*CHECK_W-1:0] checks;
 
   // Recompute burst legality per client
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
       legal[c] = amv_axi_rules::burst_legal(64'(cl_araddr[c*ADDR_W+:ADDR_W]),
                                             8'(cl_arlen[c*LEN_W+:LEN_W]));
+      checks[c*CHECK_W+:CHECK_W] = amv_axi_rules::burst_checks(64'(cl_araddr[c*ADDR_W+:ADDR_W]),
+                                                               8'(cl_arlen[c*LEN_W+:LEN_W]));
     end
   end
 
-  // One grant at a time, to the lowest legal requester, never to an illegal one
+  // Each client's bursts in grant order, an illegal one marked local, and its open bursts at memory
+  bit          local_burst[CLIENTS] [$];
+  int unsigned burst_len  [CLIENTS] [$];
+  int unsigned beat       [CLIENTS];
+  int unsigned open_model [CLIENTS];
+  logic        [CLIENTS-1:0] held_q;
+  logic        [CLIENTS-1:0] front_local_q;
+  logic        [CLIENTS-1:0] held;
+  logic        [CLIENTS-1:0] beat_error;
+
+  // A held client is free again in the cycle that its last local beat reaches it
+  assign held = held_q & ~(cl_rvalid & {CLIENTS{cl_rlast}} & front_local_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        local_burst[c].delete();
+        burst_len[c].delete();
+        beat[c] = 0;
+        open_model[c] = 0;
+      end
+      held_q = '0;
+      front_local_q = '0;
+      beat_error = '0;
+    end else begin
+      beat_error = '0;
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (cl_rvalid[c]) begin
+          if (local_burst[c].size() == 0) begin
+            beat_error[c] = 1'b1;
+          end else begin
+            if (local_burst[c][0] && cl_rresp != RESP_SLVERR) beat_error[c] = 1'b1;
+            if (cl_rlast != (beat[c] == burst_len[c][0])) beat_error[c] = 1'b1;
+            if (beat[c] == burst_len[c][0]) begin
+              void'(local_burst[c].pop_front());
+              void'(burst_len[c].pop_front());
+              beat[c] = 0;
+            end else begin
+              beat[c]++;
+            end
+          end
+        end
+        if (m_rvalid && m_rready && m_rlast && m_rid == ID_W'(c)) open_model[c]--;
+        if (cl_arvalid[c] && cl_arready[c]) begin
+          local_burst[c].push_back(!legal[c]);
+          burst_len[c].push_back(int'(cl_arlen[c*LEN_W+:LEN_W]));
+          if (legal[c]) open_model[c]++;
+        end
+        held_q[c] = 1'b0;
+        for (int n = 0; n < local_burst[c].size(); n++) if (local_burst[c][n]) held_q[c] = 1'b1;
+        front_local_q[c] = local_burst[c].size() > 0 && local_burst[c][0];
+      end
+    end
+  end
+
+  // One grant at a time, to the lowest requester that is not held
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cl_arvalid & cl_arready))
   else $error("%m: two read requests taken in one cycle");
@@ -39,12 +109,33 @@ module amv_axi_rd_arb_checker #(
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
     a_priority :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cl_arvalid[c] && cl_arready[c] |-> (cl_arvalid & legal & ((1 << c) - 1)) == 0)
+        cl_arvalid[c] && cl_arready[c] |-> (cl_arvalid & ~held & ((1 << c) - 1)) == 0)
     else $error("%m: client %0d granted over a lower client number", c);
 
-    a_illegal_refused :
-    assert property (@(posedge clk) disable iff (!rst_n) cl_arvalid[c] && !legal[c] |-> !cl_arready[c])
-    else $error("%m: illegal request of client %0d taken", c);
+    // A client with an illegal request still unanswered is not served
+    a_held_refused :
+    assert property (@(posedge clk) disable iff (!rst_n) held[c] |-> !cl_arready[c])
+    else $error("%m: client %0d granted before its illegal request was answered", c);
+
+    // Beats reach each client in its own grant order, local ones with SLVERR
+    a_beat_order :
+    assert property (@(posedge clk) disable iff (!rst_n) !beat_error[c])
+    else $error("%m: read beat of client %0d out of order, misplaced RLAST or local beat not SLVERR", c);
+
+    // The open-burst counter follows the model
+    a_open_count :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(open_q[c*OPEN_W+:OPEN_W]) == open_model[c])
+    else $error("%m: open-burst count of client %0d is %0d, expected %0d", c,
+                open_q[c*OPEN_W+:OPEN_W], open_model[c]);
+
+    // An illegal request is reported in the next cycle with its client and failed checks
+    a_report :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cl_arvalid[c] && cl_arready[c] && !legal[c] |=> illegal_valid && illegal_client == ID_W'(c) &&
+        illegal_check == $past(
+        checks[c*CHECK_W+:CHECK_W]
+    ))
+    else $error("%m: illegal request of client %0d not reported as such", c);
 
     amv_valid_ready_checker #(
         .WIDTH(ADDR_W + LEN_W)
@@ -56,6 +147,11 @@ module amv_axi_rd_arb_checker #(
         .data ({cl_araddr[c*ADDR_W+:ADDR_W], cl_arlen[c*LEN_W+:LEN_W]})
     );
   end
+
+  a_report_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      illegal_valid |-> $past((cl_arvalid & cl_arready & ~legal) != 0))
+  else $error("%m: illegal request reported with none taken");
 
   a_one_reader :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cl_rvalid))
@@ -78,15 +174,21 @@ module amv_axi_rd_arb_checker #(
   );
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_route
-    // Read beats reach the client of their ID in the next cycle
+    // Read beats reach the client of their ID in the next cycle; other beats are local answers
     a_r_route :
-    assert property (@(posedge clk) disable iff (!rst_n) cl_rvalid[c] == $past(m_rvalid && m_rid == c))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(m_rvalid && m_rready && m_rid == c) |-> cl_rvalid[c])
     else $error("%m: read beat of client %0d misrouted", c);
 
-    // A legal request with no lower one is granted once the output is free
+    a_r_local :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cl_rvalid[c] && !$past(m_rvalid && m_rready && m_rid == c) |-> front_local_q[c])
+    else $error("%m: read beat of client %0d with no source", c);
+
+    // A request with no lower one is granted once the output is free
     a_grant_when_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $past(rst_n) && cl_arvalid[c] && legal[c] && (cl_arvalid & legal & ((1 << c) - 1)) == 0 &&
+        $past(rst_n) && cl_arvalid[c] && !held[c] && (cl_arvalid & ~held & ((1 << c) - 1)) == 0 &&
         (!m_arvalid || m_arready) |-> cl_arready[c])
     else $error("%m: client %0d waits with the output free", c);
   end

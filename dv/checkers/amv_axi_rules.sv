@@ -13,4 +13,11 @@ package amv_axi_rules;
         (offset + (int'(len) + 1) * BEAT_BYTES <= PAGE_BYTES);
   endfunction
 
+  // Failed checks of a request: bit 0 not aligned, bit 1 over 16 beats, bit 2 across a page
+  function automatic logic [2:0] burst_checks(logic [63:0] addr, logic [7:0] len);
+    int unsigned first_beat;
+    first_beat = int'((addr % PAGE_BYTES) / BEAT_BYTES);
+    return {first_beat + int'(len) >= PAGE_BYTES / BEAT_BYTES, len > LEN_MAX, addr % BEAT_BYTES != 0};
+  endfunction
+
 endpackage

@@ -5,7 +5,9 @@ module amv_axi_wr_arb_checker #(
     parameter int ADDR_W  = 40,
     parameter int LEN_W   = 8,
     parameter int DATA_W  = 256,
-    parameter int STRB_W  = 32
+    parameter int STRB_W  = 32,
+    parameter int CHECK_W = 3,
+    parameter int OPEN_W  = 7
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -16,6 +18,10 @@ module amv_axi_wr_arb_checker #(
     input logic [       CLIENTS-1:0] cl_wvalid,
     input logic [       CLIENTS-1:0] cl_wready,
     input logic [       CLIENTS-1:0] cl_bvalid,
+    input logic [               1:0] cl_bresp,
+    input logic                      illegal_valid,
+    input logic [          ID_W-1:0] illegal_client,
+    input logic [       CHECK_W-1:0] illegal_check,
     input logic                      m_awvalid,
     input logic                      m_awready,
     input logic [          ID_W-1:0] m_awid,
@@ -27,20 +33,86 @@ module amv_axi_wr_arb_checker #(
     input logic [        STRB_W-1:0] m_wstrb,
     input logic                      m_wlast,
     input logic                      m_bvalid,
-    input logic [          ID_W-1:0] m_bid
+    input logic                      m_bready,
+    input logic [          ID_W-1:0] m_bid,
+    input logic [CLIENTS*OPEN_W-1:0] open_q
 );
 
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+
   logic [CLIENTS-1:0] legal;
+  logic [CLIENTS*CHECK_W-1:0] checks;
 
   // Recompute burst legality per client
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
       legal[c] = amv_axi_rules::burst_legal(64'(cl_awaddr[c*ADDR_W+:ADDR_W]),
                                             8'(cl_awlen[c*LEN_W+:LEN_W]));
+      checks[c*CHECK_W+:CHECK_W] = amv_axi_rules::burst_checks(64'(cl_awaddr[c*ADDR_W+:ADDR_W]),
+                                                               8'(cl_awlen[c*LEN_W+:LEN_W]));
     end
   end
 
-  // One grant at a time, to the lowest legal requester, never to an illegal one
+  // Each client's bursts in grant order for the responses: an illegal one is marked local, and its
+  // data count is kept so that its response can be checked to follow its last beat
+  bit                        local_burst [CLIENTS] [$];
+  int                        data_left   [CLIENTS] [$];
+  int unsigned               open_model  [CLIENTS];
+  logic        [CLIENTS-1:0] held_q;
+  logic        [CLIENTS-1:0] front_local_q;
+  logic        [CLIENTS-1:0] held;
+  logic        [CLIENTS-1:0] response_error;
+
+  // A held client is free again in the cycle that its local response reaches it
+  assign held = held_q & ~(cl_bvalid & front_local_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        local_burst[c].delete();
+        data_left[c].delete();
+        open_model[c] = 0;
+      end
+      held_q = '0;
+      front_local_q = '0;
+      response_error = '0;
+    end else begin
+      response_error = '0;
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (cl_bvalid[c]) begin
+          if (local_burst[c].size() == 0) begin
+            response_error[c] = 1'b1;
+          end else begin
+            if (local_burst[c][0] && (cl_bresp != RESP_SLVERR || data_left[c][0] != 0)) begin
+              response_error[c] = 1'b1;
+            end
+            void'(local_burst[c].pop_front());
+            void'(data_left[c].pop_front());
+          end
+        end
+        // Count the data beats of each burst down in grant order
+        if (cl_wvalid[c] && cl_wready[c]) begin
+          for (int n = 0; n < data_left[c].size(); n++) begin
+            if (data_left[c][n] > 0) begin
+              data_left[c][n]--;
+              break;
+            end
+          end
+        end
+        if (m_bvalid && m_bready && m_bid == ID_W'(c)) open_model[c]--;
+        if (cl_awvalid[c] && cl_awready[c]) begin
+          local_burst[c].push_back(!legal[c]);
+          data_left[c].push_back(int'(cl_awlen[c*LEN_W+:LEN_W]) + 1);
+          if (legal[c]) open_model[c]++;
+        end
+        held_q[c] = 1'b0;
+        for (int n = 0; n < local_burst[c].size(); n++) if (local_burst[c][n]) held_q[c] = 1'b1;
+        front_local_q[c] = local_burst[c].size() > 0 && local_burst[c][0];
+      end
+    end
+  end
+
+  // One grant at a time, to the lowest requester that is not held
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cl_awvalid & cl_awready))
   else $error("%m: two write requests taken in one cycle");
@@ -56,12 +128,33 @@ module amv_axi_wr_arb_checker #(
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
     a_priority :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cl_awvalid[c] && cl_awready[c] |-> (cl_awvalid & legal & ((1 << c) - 1)) == 0)
+        cl_awvalid[c] && cl_awready[c] |-> (cl_awvalid & ~held & ((1 << c) - 1)) == 0)
     else $error("%m: client %0d granted over a lower client number", c);
 
-    a_illegal_refused :
-    assert property (@(posedge clk) disable iff (!rst_n) cl_awvalid[c] && !legal[c] |-> !cl_awready[c])
-    else $error("%m: illegal request of client %0d taken", c);
+    // A client with an illegal request still unanswered is not served
+    a_held_refused :
+    assert property (@(posedge clk) disable iff (!rst_n) held[c] |-> !cl_awready[c])
+    else $error("%m: client %0d granted before its illegal request was answered", c);
+
+    // Responses reach each client in its own grant order; a local one is SLVERR after the last beat
+    a_response_order :
+    assert property (@(posedge clk) disable iff (!rst_n) !response_error[c])
+    else $error("%m: response of client %0d out of order, or local response early or not SLVERR", c);
+
+    // The open-burst counter follows the model
+    a_open_count :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(open_q[c*OPEN_W+:OPEN_W]) == open_model[c])
+    else $error("%m: open-burst count of client %0d is %0d, expected %0d", c,
+                open_q[c*OPEN_W+:OPEN_W], open_model[c]);
+
+    // An illegal request is reported in the next cycle with its client and failed checks
+    a_report :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cl_awvalid[c] && cl_awready[c] && !legal[c] |=> illegal_valid && illegal_client == ID_W'(c) &&
+        illegal_check == $past(
+        checks[c*CHECK_W+:CHECK_W]
+    ))
+    else $error("%m: illegal request of client %0d not reported as such", c);
 
     amv_valid_ready_checker #(
         .WIDTH(ADDR_W + LEN_W)
@@ -73,6 +166,11 @@ module amv_axi_wr_arb_checker #(
         .data ({cl_awaddr[c*ADDR_W+:ADDR_W], cl_awlen[c*LEN_W+:LEN_W]})
     );
   end
+
+  a_report_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      illegal_valid |-> $past((cl_awvalid & cl_awready & ~legal) != 0))
+  else $error("%m: illegal request reported with none taken");
 
   a_issue_legal :
   assert property (@(posedge clk) disable iff (!rst_n) m_awvalid |-> amv_axi_rules::burst_legal(
@@ -104,6 +202,7 @@ module amv_axi_wr_arb_checker #(
   int unsigned client_id [$];
   int unsigned client_len[$];
   int unsigned port_len  [$];
+  bit          client_local[$];
   int unsigned client_beat;
   int unsigned port_beat;
   logic        order_error;
@@ -112,6 +211,7 @@ module amv_axi_wr_arb_checker #(
     if (!rst_n) begin
       client_id.delete();
       client_len.delete();
+      client_local.delete();
       port_len.delete();
       client_beat = 0;
       port_beat = 0;
@@ -125,6 +225,7 @@ module amv_axi_wr_arb_checker #(
           end else if (client_beat == client_len[0]) begin
             void'(client_id.pop_front());
             void'(client_len.pop_front());
+            void'(client_local.pop_front());
             client_beat = 0;
           end else begin
             client_beat++;
@@ -143,8 +244,10 @@ module amv_axi_wr_arb_checker #(
       for (int c = 0; c < CLIENTS; c++) begin
         if (cl_awvalid[c] && cl_awready[c]) begin
           client_id.push_back(c);
-          client_len.push_back(int'(cl_awlen[c*LEN_W+:4]));
-          port_len.push_back(int'(cl_awlen[c*LEN_W+:4]));
+          client_len.push_back(int'(cl_awlen[c*LEN_W+:LEN_W]));
+          client_local.push_back(!legal[c]);
+          // Data of an illegal burst is taken and never reaches the port
+          if (legal[c]) port_len.push_back(int'(cl_awlen[c*LEN_W+:LEN_W]));
         end
       end
     end
@@ -156,15 +259,21 @@ module amv_axi_wr_arb_checker #(
   else $error("%m: write data out of address order or WLAST misplaced");
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_route
-    // Responses reach the client of their ID in the next cycle
+    // Responses reach the client of their ID in the next cycle; other responses are local answers
     a_b_route :
-    assert property (@(posedge clk) disable iff (!rst_n) cl_bvalid[c] == $past(m_bvalid && m_bid == c))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(m_bvalid && m_bready && m_bid == c) |-> cl_bvalid[c])
     else $error("%m: write response of client %0d misrouted", c);
 
-    // A legal request with no lower one is granted once the output and the order queue are free
+    a_b_local :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cl_bvalid[c] && !$past(m_bvalid && m_bready && m_bid == c) |-> front_local_q[c])
+    else $error("%m: write response of client %0d with no source", c);
+
+    // A request with no lower one is granted once the output and the order queue are free
     a_grant_when_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $past(rst_n) && cl_awvalid[c] && legal[c] && (cl_awvalid & legal & ((1 << c) - 1)) == 0 &&
+        $past(rst_n) && cl_awvalid[c] && !held[c] && (cl_awvalid & ~held & ((1 << c) - 1)) == 0 &&
         (!m_awvalid || m_awready) && client_id.size() < 4 |-> cl_awready[c])
     else $error("%m: client %0d waits with the output free", c);
   end

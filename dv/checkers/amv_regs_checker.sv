@@ -1,5 +1,11 @@
 // Register block checker
-module amv_regs_checker (
+module amv_regs_checker #(
+    parameter int IRQ_W = 11,
+    parameter int ILLEGAL_BIT = 10,
+    parameter int INFO_W = 24,
+    parameter int ILLEGAL_INFO_W = 8,
+    parameter int SET_W = 992
+) (
     input logic clk,
     input logic rst_n,
     input logic apb_psel,
@@ -8,8 +14,16 @@ module amv_regs_checker (
     input logic apb_pslverr,
     input logic [31:0] apb_prdata,
     input logic irq,
-    input logic [9:0] irq_status_q,
-    input logic [9:0] irq_enable_q,
+    input logic [IRQ_W-1:0] irq_status_q,
+    input logic [IRQ_W-1:0] irq_enable_q,
+    input logic [IRQ_W-1:0] irq_event,
+    input logic [ILLEGAL_INFO_W-1:0] axi_illegal_info,
+    input logic [INFO_W-1:0] error_info_q,
+    input logic slot_start,
+    input logic shadow_write,
+    input logic commit_write,
+    input logic [SET_W-1:0] shadow_q,
+    input logic [SET_W-1:0] context_q,
     input logic enable_q,
     input logic [31:12] scratch_lo_q,
     input logic [7:0] scratch_hi_q,
@@ -57,6 +71,30 @@ module amv_regs_checker (
   // Descriptor queue never overfills
   a_queue_level :
   assert property (queue_level <= 3'd4);
+
+  // ERROR_INFO keeps the last illegal-request report
+  a_illegal_info_load :
+  assert property (irq_event[ILLEGAL_BIT] |=> error_info_q[INFO_W-1-:ILLEGAL_INFO_W] == $past(
+      axi_illegal_info
+  ));
+  a_illegal_info_held :
+  assert property (!irq_event[ILLEGAL_BIT] |=> $stable(error_info_q[INFO_W-1-:ILLEGAL_INFO_W]));
+
+  // A slot start with the commit pending copies the shadow set as it was before a same-cycle write
+  a_commit_copy :
+  assert property (slot_start && pending_q |=> context_q == $past(
+      shadow_q
+  ) && (!pending_q || $past(
+      commit_write
+  )));
+  a_no_commit_keeps :
+  assert property (slot_start && !pending_q |=> $stable(context_q));
+  a_context_only_at_start :
+  assert property (!slot_start |=> $stable(context_q));
+
+  // A shadow write withdraws a commit that the slot start has not taken
+  a_shadow_write_withdraws :
+  assert property (shadow_write && !commit_write |=> !pending_q);
 
   c_commit_pending :
   cover property (pending_q);

@@ -24,7 +24,9 @@ module amv_axi_rd_arb_formal (
   logic [255:0] cl_rdata;
   logic [1:0] cl_rresp;
   logic cl_rlast;
-  logic [CLIENTS-1:0] cl_error;
+  logic illegal_valid;
+  logic [3:0] illegal_client;
+  logic [2:0] illegal_check;
   logic m_arvalid;
   logic [3:0] m_arid;
   logic [ADDR_W-1:0] m_araddr;
@@ -44,7 +46,9 @@ module amv_axi_rd_arb_formal (
       .cl_rdata  (cl_rdata),
       .cl_rresp  (cl_rresp),
       .cl_rlast  (cl_rlast),
-      .cl_error  (cl_error),
+      .illegal_valid (illegal_valid),
+      .illegal_client(illegal_client),
+      .illegal_check (illegal_check),
       .m_arvalid (m_arvalid),
       .m_arready (m_arready),
       .m_arid    (m_arid),
@@ -77,6 +81,11 @@ module amv_axi_rd_arb_formal (
 
   always_comb begin
     if (!started) assume (!rst_n);
+  end
+
+  // Clients ask for legal bursts only; the local answer to an illegal one is checked in simulation
+  always_comb begin
+    if (rst_n) assume ((cl_arvalid & ~legal) == '0);
   end
 
   // Clients hold a request with its fields until it is taken
@@ -187,6 +196,7 @@ module amv_axi_rd_arb_formal (
   always_ff @(posedge clk) begin
     if (rst_n && past_rst_n) begin
       p_one_grant : assert ((taken & (taken - 1'b1)) == '0);
+      p_no_report : assert (!illegal_valid);
       p_issue_matches : assert (m_arvalid == ref_valid);
       p_issue_fields : assert (!m_arvalid || (m_arid == ref_id && m_araddr == ref_addr && m_arlen == ref_len));
       p_issue_legal : assert (!m_arvalid || (burst_legal(m_araddr, m_arlen) && m_arid < CLIENTS));

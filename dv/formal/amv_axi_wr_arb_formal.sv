@@ -27,7 +27,9 @@ module amv_axi_wr_arb_formal (
   logic [CLIENTS-1:0] cl_wready;
   logic [CLIENTS-1:0] cl_bvalid;
   logic [1:0] cl_bresp;
-  logic [CLIENTS-1:0] cl_error;
+  logic illegal_valid;
+  logic [3:0] illegal_client;
+  logic [2:0] illegal_check;
   logic m_awvalid;
   logic [3:0] m_awid;
   logic [ADDR_W-1:0] m_awaddr;
@@ -53,7 +55,9 @@ module amv_axi_wr_arb_formal (
       .cl_wstrb  (cl_wstrb),
       .cl_bvalid (cl_bvalid),
       .cl_bresp  (cl_bresp),
-      .cl_error  (cl_error),
+      .illegal_valid (illegal_valid),
+      .illegal_client(illegal_client),
+      .illegal_check (illegal_check),
       .m_awvalid (m_awvalid),
       .m_awready (m_awready),
       .m_awid    (m_awid),
@@ -91,6 +95,11 @@ module amv_axi_wr_arb_formal (
 
   always_comb begin
     if (!started) assume (!rst_n);
+  end
+
+  // Clients ask for legal bursts only; the local answer to an illegal one is checked in simulation
+  always_comb begin
+    if (rst_n) assume ((cl_awvalid & ~legal) == '0);
   end
 
   // Clients hold a request with its fields until it is taken, and tag their data with their number
@@ -237,6 +246,7 @@ module amv_axi_wr_arb_formal (
   always_ff @(posedge clk) begin
     if (rst_n && past_rst_n) begin
       p_one_grant : assert ((taken & (taken - 1'b1)) == '0);
+      p_no_report : assert (!illegal_valid);
       p_one_writer : assert ((cl_wready & (cl_wready - 1'b1)) == '0);
       p_ref_room : assert (4'(ref_push - ref_w) <= REF_DEPTH);
       p_aw_order : assert (!m_awvalid || (4'(ref_push - ref_aw) != 0 && m_awid == ref_id[ref_aw[2:0]] &&

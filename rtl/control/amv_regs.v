@@ -32,6 +32,7 @@ module amv_regs (
     axi_err_client,
     axi_err_write,
     axi_err_resp,
+    axi_illegal_info,
     config_error_code,
     cnt_frames_in_inc,
     cnt_frames_out_inc,
@@ -123,6 +124,7 @@ module amv_regs (
   input wire [3:0] axi_err_client;
   input wire axi_err_write;
   input wire [1:0] axi_err_resp;
+  input wire [AMV_ILLEGAL_INFO_W-1:0] axi_illegal_info;
   input wire [AMV_CFG_CODE_W-1:0] config_error_code;
 
   // Counter inputs
@@ -201,7 +203,7 @@ module amv_regs (
   reg pending_q;
   reg [AMV_IRQ_W-1:0] irq_status_q;
   reg [AMV_IRQ_W-1:0] irq_enable_q;
-  reg [15:0] error_info_q;
+  reg [AMV_ERROR_INFO_W-1:0] error_info_q;
   reg [31:12] scratch_lo_q;
   reg [7:0] scratch_hi_q;
   reg [31:0] wdog_budget_q;
@@ -220,6 +222,7 @@ module amv_regs (
 
   reg [31:0] prog_lo_q;
   reg [31:0] prog_hi_q;
+  integer k;
 
   reg [31:0] cnt_frames_in_q;
   reg [31:0] cnt_frames_out_q;
@@ -275,6 +278,7 @@ module amv_regs (
   wire [3:0] status_value;
   wire [31:0] desc_status_value;
 
+  reg [31:0] shadow_read;
   reg [31:0] read_value;
   reg read_error;
   reg write_error;
@@ -310,12 +314,22 @@ module amv_regs (
   assign status_value = {sched_warp_valid, queue_full, sched_busy, sched_idle};
   assign desc_status_value = {8'd0, start_count_q, done_count_q, 5'd0, queue_level};
 
+  // Select a shadow word; an index past the last word reads zero
+  always @(*) begin
+    shadow_read = 32'd0;
+    for (k = 0; k < AMV_SHADOW_WORDS; k = k + 1) begin
+      if (shadow_index == k[SHADOW_INDEX_W-1:0]) begin
+        shadow_read = shadow_q[32*k+:32];
+      end
+    end
+  end
+
   // Read mux
   always @(*) begin
     read_value = 32'd0;
     read_error = 1'b0;
     if (in_shadow) begin
-      read_value = shadow_q[32*shadow_index+:32];
+      read_value = shadow_read;
     end else begin
       case (word_addr)
         AMV_REG_ID: read_value = AMV_ID_VALUE;
@@ -325,7 +339,7 @@ module amv_regs (
         AMV_REG_STATUS: read_value = {28'd0, status_value};
         AMV_REG_IRQ_STATUS: read_value = {{(32 - AMV_IRQ_W) {1'b0}}, irq_status_q};
         AMV_REG_IRQ_ENABLE: read_value = {{(32 - AMV_IRQ_W) {1'b0}}, irq_enable_q};
-        AMV_REG_ERROR_INFO: read_value = {16'd0, error_info_q};
+        AMV_REG_ERROR_INFO: read_value = {{(32 - AMV_ERROR_INFO_W) {1'b0}}, error_info_q};
         AMV_REG_SCRATCH_LO: read_value = {scratch_lo_q, 12'd0};
         AMV_REG_SCRATCH_HI: read_value = {24'd0, scratch_hi_q};
         AMV_REG_WDOG_BUDGET: read_value = wdog_budget_q;
@@ -528,13 +542,16 @@ module amv_regs (
   // Error details
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_info_q <= 16'd0;
+      error_info_q <= {AMV_ERROR_INFO_W{1'b0}};
     end else begin
       if (irq_event[AMV_IRQ_AXI_ERROR_BIT]) begin
         error_info_q[6:0] <= {axi_err_resp, axi_err_write, axi_err_client};
       end
       if (irq_event[AMV_IRQ_CONFIG_ERROR_BIT]) begin
         error_info_q[15:8] <= config_error_code;
+      end
+      if (irq_event[AMV_IRQ_AXI_ILLEGAL_BIT]) begin
+        error_info_q[AMV_ERROR_INFO_W-1:AMV_ERROR_INFO_ILLEGAL_CLIENT_LSB] <= axi_illegal_info;
       end
     end
   end

@@ -19,6 +19,12 @@ localparam [1:0] AMV_AXI_RESP_OKAY = 2'd0;
 localparam [1:0] AMV_AXI_RESP_SLVERR = 2'd2;
 localparam [1:0] AMV_AXI_RESP_DECERR = 2'd3;
 
+// Failed checks of an illegal request, as reported by the arbiters
+localparam integer AMV_AXI_CHECK_W = 3;
+localparam integer AMV_AXI_CHECK_ALIGN_BIT = 0;
+localparam integer AMV_AXI_CHECK_LEN_BIT = 1;
+localparam integer AMV_AXI_CHECK_PAGE_BIT = 2;
+
 // Read clients, in falling priority; the client number is the ARID
 localparam integer AMV_RD_CLIENTS = 7;
 localparam [3:0] AMV_RID_WARP_FETCH = 4'd0;

@@ -46,6 +46,7 @@ localparam integer AMV_ERROR_INFO_ILLEGAL_WRITE_BIT = 20;
 localparam integer AMV_ERROR_INFO_ILLEGAL_ALIGN_BIT = 21;
 localparam integer AMV_ERROR_INFO_ILLEGAL_LEN_BIT = 22;
 localparam integer AMV_ERROR_INFO_ILLEGAL_PAGE_BIT = 23;
+localparam integer AMV_ILLEGAL_INFO_W = AMV_ERROR_INFO_W - AMV_ERROR_INFO_ILLEGAL_CLIENT_LSB;
 localparam [15:0] AMV_REG_SCRATCH_LO = 16'h0020;
 localparam [15:0] AMV_REG_SCRATCH_HI = 16'h0024;
 localparam [15:0] AMV_REG_WDOG_BUDGET = 16'h0028;

@@ -253,7 +253,9 @@ module amv_core (
   wire [AMV_AXI_DATA_W-1:0] rd_rdata;
   wire [1:0] rd_rresp;
   wire rd_rlast;
-  wire [AMV_RD_CLIENTS-1:0] rd_error;
+  wire rd_illegal_valid;
+  wire [AMV_AXI_ID_W-1:0] rd_illegal_client;
+  wire [AMV_AXI_CHECK_W-1:0] rd_illegal_check;
   wire [AMV_WR_CLIENTS-1:0] wr_awvalid;
   wire [AMV_WR_CLIENTS-1:0] wr_awready;
   wire [AMV_WR_CLIENTS*AMV_AXI_ADDR_W-1:0] wr_awaddr;
@@ -264,7 +266,9 @@ module amv_core (
   wire [AMV_WR_CLIENTS*AMV_AXI_STRB_W-1:0] wr_wstrb;
   wire [AMV_WR_CLIENTS-1:0] wr_bvalid;
   wire [1:0] wr_bresp;
-  wire [AMV_WR_CLIENTS-1:0] wr_error;
+  wire wr_illegal_valid;
+  wire [AMV_AXI_ID_W-1:0] wr_illegal_client;
+  wire [AMV_AXI_CHECK_W-1:0] wr_illegal_check;
 
   // Arbiter to guard
   wire arb_arvalid;
@@ -300,6 +304,8 @@ module amv_core (
   reg [1:0] axi_err_resp_q;
   wire read_error;
   wire write_error;
+  wire axi_illegal_event;
+  wire [AMV_ILLEGAL_INFO_W-1:0] axi_illegal_info;
 
   // Frame stream of the inline build
   wire vid_valid;
@@ -364,6 +370,7 @@ module amv_core (
       .axi_err_client(axi_err_client_q),
       .axi_err_write(axi_err_write_q),
       .axi_err_resp(axi_err_resp_q),
+      .axi_illegal_info(axi_illegal_info),
       .config_error_code(config_error_code),
       .cnt_frames_in_inc(cnt_frames_in_inc),
       .cnt_frames_out_inc(cnt_frames_out_inc),
@@ -687,7 +694,13 @@ module amv_core (
   // Collect events
   assign irq_event = sched_event | wdog_event | ({{(AMV_IRQ_W - 1) {1'b0}}, axi_error_event_q} << AMV_IRQ_AXI_ERROR_BIT) |
                      ({{(AMV_IRQ_W - 1) {1'b0}}, out_underrun_inc} << AMV_IRQ_UNDERRUN_BIT) |
-                     ({{(AMV_IRQ_W - 1) {1'b0}}, render_late_event} << AMV_IRQ_LATE_BIT);
+                     ({{(AMV_IRQ_W - 1) {1'b0}}, render_late_event} << AMV_IRQ_LATE_BIT) |
+                     ({{(AMV_IRQ_W - 1) {1'b0}}, axi_illegal_event} << AMV_IRQ_AXI_ILLEGAL_BIT);
+
+  // Report illegal AXI requests; a write wins over a read in the same cycle
+  assign axi_illegal_event = rd_illegal_valid | wr_illegal_valid;
+  assign axi_illegal_info = wr_illegal_valid ? {wr_illegal_check, 1'b1, wr_illegal_client} :
+                            {rd_illegal_check, 1'b0, rd_illegal_client};
 
   // Read arbiter
   amv_axi_rd_arb #(
@@ -703,7 +716,9 @@ module amv_core (
       .cl_rdata(rd_rdata),
       .cl_rresp(rd_rresp),
       .cl_rlast(rd_rlast),
-      .cl_error(rd_error),
+      .illegal_valid(rd_illegal_valid),
+      .illegal_client(rd_illegal_client),
+      .illegal_check(rd_illegal_check),
       .m_arvalid(arb_arvalid),
       .m_arready(arb_arready),
       .m_arid(arb_arid),
@@ -733,7 +748,9 @@ module amv_core (
       .cl_wstrb(wr_wstrb),
       .cl_bvalid(wr_bvalid),
       .cl_bresp(wr_bresp),
-      .cl_error(wr_error),
+      .illegal_valid(wr_illegal_valid),
+      .illegal_client(wr_illegal_client),
+      .illegal_check(wr_illegal_check),
       .m_awvalid(arb_awvalid),
       .m_awready(arb_awready),
       .m_awid(arb_awid),

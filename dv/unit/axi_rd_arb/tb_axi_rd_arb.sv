@@ -11,11 +11,19 @@ module tb_axi_rd_arb;
   localparam int ID_W = 4;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int CLIENT_ROOM = 48;
+  localparam int CHECK_W = 3;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
 
   typedef struct {
     logic [ADDR_W-1:0] addr;
     logic [LEN_W-1:0]  len;
+    bit                local_answer;
   } burst_t;
+
+  typedef struct {
+    int                 client;
+    logic [CHECK_W-1:0] check;
+  } report_t;
 
   typedef struct {
     logic [ADDR_W-1:0] addr;
@@ -33,7 +41,9 @@ module tb_axi_rd_arb;
   logic         [        DATA_W-1:0] cl_rdata;
   logic         [               1:0] cl_rresp;
   logic                              cl_rlast;
-  logic         [       CLIENTS-1:0] cl_error;
+  logic                              illegal_valid;
+  logic         [          ID_W-1:0] illegal_client;
+  logic         [       CHECK_W-1:0] illegal_check;
   logic                              m_arvalid;
   logic                              m_arready;
   logic         [          ID_W-1:0] m_arid;
@@ -51,7 +61,11 @@ module tb_axi_rd_arb;
   int                                rvalid_pct = 100;
   int                                latency_max = 20;
   int                                len_max = 15;
-  bit                                illegal_client6 = 0;
+  int                                illegal_pct = 0;
+  int                                illegal_owner = 3;
+  int                                illegal_taken       [1<<CHECK_W] [2];
+  int                                local_beats = 0;
+  report_t                           reports             [$];
   int                                cycle = 0;
   int                                errors = 0;
   int                                issued = 0;
@@ -77,7 +91,9 @@ module tb_axi_rd_arb;
       .cl_rdata  (cl_rdata),
       .cl_rresp  (cl_rresp),
       .cl_rlast  (cl_rlast),
-      .cl_error  (cl_error),
+      .illegal_valid (illegal_valid),
+      .illegal_client(illegal_client),
+      .illegal_check (illegal_check),
       .m_arvalid (m_arvalid),
       .m_arready (m_arready),
       .m_arid    (m_arid),
@@ -111,6 +127,20 @@ module tb_axi_rd_arb;
     first_beat = $urandom_range(127 - len);
     burst.len = LEN_W'(len);
     burst.addr = {8'(client), 20'($urandom), 7'(first_beat), 5'd0};
+    burst.local_answer = 0;
+    return burst;
+  endfunction
+
+  // Illegal burst that fails exactly the checks in the mask: bit 0 alignment, bit 1 length, bit 2 page
+  function automatic burst_t illegal_burst(int client, logic [CHECK_W-1:0] check);
+    burst_t burst;
+    int     len;
+    int     first_beat;
+    len = check[1] ? 16 + $urandom_range(24) : (check[2] ? 1 + $urandom_range(14) : $urandom_range(15));
+    first_beat = check[2] ? 128 - len + $urandom_range(len - 1) : $urandom_range(127 - len);
+    burst.len = LEN_W'(len);
+    burst.addr = {8'(client), 20'($urandom), 7'(first_beat), 5'(check[0] ? $urandom_range(1, 31) : 0)};
+    burst.local_answer = 1;
     return burst;
   endfunction
 
@@ -129,12 +159,12 @@ module tb_axi_rd_arb;
         cl_araddr[c*ADDR_W+:ADDR_W] <= '0;
         cl_arlen[c*LEN_W+:LEN_W] <= '0;
       end else if (!cl_arvalid[c] || cl_arready[c]) begin
-        if (c == 6 && illegal_client6) begin
-          cl_arvalid[c] <= 1'b1;
-          cl_araddr[c*ADDR_W+:ADDR_W] <= 40'h06_0000_0fe0;
-          cl_arlen[c*LEN_W+:LEN_W] <= 8'd1;
-        end else if ($urandom_range(99) < request_pct) begin
-          burst = random_burst(c);
+        if ($urandom_range(99) < request_pct) begin
+          if (c == illegal_owner && $urandom_range(99) < illegal_pct) begin
+            burst = illegal_burst(c, CHECK_W'($urandom_range(1, (1 << CHECK_W) - 1)));
+          end else begin
+            burst = random_burst(c);
+          end
           // Ask only for what the client's own buffer can take
           if (beats_open[c] + int'(burst.len) + 1 + (cl_arvalid[c] ? int'(cl_arlen[c*LEN_W+:LEN_W]) + 1 : 0) > CLIENT_ROOM) begin
             cl_arvalid[c] <= 1'b0;
@@ -157,12 +187,6 @@ module tb_axi_rd_arb;
         beats_open[c] = 0;
       end else begin
         if (cl_rvalid[c]) beats_open[c]--;
-        if (cl_arvalid[c] && cl_arready[c]) begin
-          beats_open[c] += int'(cl_arlen[c*LEN_W+:LEN_W]) + 1;
-          expected[c].push_back('{addr: cl_araddr[c*ADDR_W+:ADDR_W], len: cl_arlen[c*LEN_W+:LEN_W]
-                                });
-          grants[c]++;
-        end
         if (cl_rvalid[c]) begin
           if (expected[c].size() == 0) begin
             errors++;
@@ -170,7 +194,16 @@ module tb_axi_rd_arb;
           end else begin
             addr = expected[c][0].addr + ADDR_W'(beat_index[c] * 32);
             beats_checked++;
-            if (cl_rdata !== beat_data(
+            // A local answer is zero data with SLVERR on each of its len + 1 beats
+            if (expected[c][0].local_answer) begin
+              local_beats++;
+              if (cl_rdata !== '0 || cl_rresp !== RESP_SLVERR ||
+                  cl_rlast !== (beat_index[c] == int'(expected[c][0].len))) begin
+                errors++;
+                $display("client %0d: local beat %0d of illegal %h wrong", c, beat_index[c],
+                         expected[c][0].addr);
+              end
+            end else if (cl_rdata !== beat_data(
                     addr
                 ) || cl_rresp !== beat_resp(
                     addr
@@ -186,6 +219,50 @@ module tb_axi_rd_arb;
             end
           end
         end
+        if (cl_arvalid[c] && cl_arready[c]) begin
+          beats_open[c] += int'(cl_arlen[c*LEN_W+:LEN_W]) + 1;
+          expected[c].push_back('{
+              addr: cl_araddr[c*ADDR_W+:ADDR_W],
+              len: cl_arlen[c*LEN_W+:LEN_W],
+              local_answer: !amv_axi_rules::burst_legal(
+                  64'(cl_araddr[c*ADDR_W+:ADDR_W]), cl_arlen[c*LEN_W+:LEN_W]
+              )
+          });
+          if (expected[c][$].local_answer) begin
+            illegal_taken[expected_checks(cl_araddr[c*ADDR_W+:ADDR_W], cl_arlen[c*LEN_W+:LEN_W])]
+                [expected[c].size() > 1]++;
+            reports.push_back('{client: c, check: expected_checks(
+                                cl_araddr[c*ADDR_W+:ADDR_W], cl_arlen[c*LEN_W+:LEN_W])});
+          end
+          grants[c]++;
+        end
+      end
+    end
+  end
+
+  // Failed checks of a request, from the burst rules: alignment, length, page
+  function automatic logic [CHECK_W-1:0] expected_checks(logic [ADDR_W-1:0] addr,
+                                                         logic [LEN_W-1:0] len);
+    int first_beat;
+    first_beat = int'(addr[11:5]);
+    return {first_beat + int'(len) > 127, len > 15, addr[4:0] != 0};
+  endfunction
+
+  // Each illegal request is reported once, in grant order, with its client and failed checks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reports.delete();
+    end else if (illegal_valid) begin
+      if (reports.size() == 0) begin
+        errors++;
+        $display("illegal request reported with none taken");
+      end else begin
+        if (int'(illegal_client) != reports[0].client || illegal_check !== reports[0].check) begin
+          errors++;
+          $display("report client %0d checks %b, expected client %0d checks %b", illegal_client,
+                   illegal_check, reports[0].client, reports[0].check);
+        end
+        void'(reports.pop_front());
       end
     end
   end
@@ -209,6 +286,10 @@ module tb_axi_rd_arb;
       active = 0;
     end else begin
       if (m_arvalid && m_arready) begin
+        if (!amv_axi_rules::burst_legal(64'(m_araddr), m_arlen)) begin
+          errors++;
+          $display("illegal read %h len %0d reached memory", m_araddr, m_arlen);
+        end
         if (m_arid >= CLIENTS) begin
           errors++;
           $display("read with ID %0d issued", m_arid);
@@ -320,19 +401,33 @@ module tb_axi_rd_arb;
     settle();
     len_max = 15;
 
-    $display("phase illegal request from client 6");
-    illegal_client6 = 1;
-    phase("with an illegal request", 30, 80, 80, 2000);
-    if (!cl_error[6] || cl_error[5:0] != 0) begin
-      errors++;
-      $display("error flags %b, expected only client 6", cl_error);
+    // Illegal requests of every kind from one client while the others run
+    for (int owner = 2; owner <= 6; owner += 4) begin
+      illegal_owner = owner;
+      illegal_pct = 40;
+      $display("phase illegal requests from client %0d", owner);
+      phase("illegal, light", 5, 100, 100, 12000);
+      phase("illegal, busy", 50, 70, 80, 6000);
+      settle();
+      if (reports.size() != 0) begin
+        errors++;
+        $display("%0d illegal requests never reported", reports.size());
+      end
     end
-    settle();
-    illegal_client6 = 0;
+    illegal_pct = 0;
+    for (int check = 1; check < (1 << CHECK_W); check++) begin
+      $display("illegal checks %b: %0d taken with no earlier burst open, %0d behind open bursts",
+               CHECK_W'(check), illegal_taken[check][0], illegal_taken[check][1]);
+      if (illegal_taken[check][0] == 0 || illegal_taken[check][1] == 0) begin
+        errors++;
+        $display("illegal checks %b not covered in both cases", CHECK_W'(check));
+      end
+    end
+    $display("local error beats checked %0d", local_beats);
 
     phase("before reset", 60, 60, 80, 1000);
     reset_in_traffic();
-    if (cl_error != 0) errors++;
+    if (illegal_valid) errors++;
     phase("after reset", 60, 80, 80, 3000);
     settle();
 

@@ -10,13 +10,21 @@ module tb_axi_wr_arb;
   localparam int STRB_W = 32;
   localparam int LEN_W = 8;
   localparam int ID_W = 4;
-  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int CHECK_W = 3;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
 
   typedef struct {
     logic [ADDR_W-1:0] addr;
     logic [LEN_W-1:0]  len;
     logic [ID_W-1:0]   id;
+    bit                local_answer;
   } burst_t;
+
+  typedef struct {
+    int                 client;
+    logic [CHECK_W-1:0] check;
+  } report_t;
 
   logic                        clk = 1'b0;
   logic                        rst_n = 1'b1;
@@ -30,7 +38,9 @@ module tb_axi_wr_arb;
   logic   [CLIENTS*STRB_W-1:0] cl_wstrb;
   logic   [       CLIENTS-1:0] cl_bvalid;
   logic   [               1:0] cl_bresp;
-  logic   [       CLIENTS-1:0] cl_error;
+  logic                        illegal_valid;
+  logic   [          ID_W-1:0] illegal_client;
+  logic   [       CHECK_W-1:0] illegal_check;
   logic                        m_awvalid;
   logic                        m_awready;
   logic   [          ID_W-1:0] m_awid;
@@ -52,7 +62,12 @@ module tb_axi_wr_arb;
   int                          wstall_pct = 0;
   int                          bvalid_pct = 100;
   int                          len_max = 15;
-  bit                          illegal_client6 = 0;
+  int                          illegal_pct = 0;
+  int                          illegal_owner = 3;
+  int                          illegal_taken       [1<<CHECK_W] [2];
+  int                          local_responses = 0;
+  int                          local_beats = 0;
+  report_t                     reports             [$];
   int                          cycle = 0;
   int                          errors = 0;
   int                          grants              [CLIENTS];
@@ -83,7 +98,9 @@ module tb_axi_wr_arb;
       .cl_wstrb  (cl_wstrb),
       .cl_bvalid (cl_bvalid),
       .cl_bresp  (cl_bresp),
-      .cl_error  (cl_error),
+      .illegal_valid (illegal_valid),
+      .illegal_client(illegal_client),
+      .illegal_check (illegal_check),
       .m_awvalid (m_awvalid),
       .m_awready (m_awready),
       .m_awid    (m_awid),
@@ -122,7 +139,30 @@ module tb_axi_wr_arb;
     burst.len = LEN_W'(len);
     burst.addr = {8'(client), 20'($urandom), 7'($urandom_range(127 - len)), 5'd0};
     burst.id = ID_W'(client);
+    burst.local_answer = 0;
     return burst;
+  endfunction
+
+  // Illegal burst that fails exactly the checks in the mask: bit 0 alignment, bit 1 length, bit 2 page
+  function automatic burst_t illegal_burst(int client, logic [CHECK_W-1:0] check);
+    burst_t burst;
+    int     len;
+    int     first_beat;
+    len = check[1] ? 16 + $urandom_range(24) : (check[2] ? 1 + $urandom_range(14) : $urandom_range(15));
+    first_beat = check[2] ? 128 - len + $urandom_range(len - 1) : $urandom_range(127 - len);
+    burst.len = LEN_W'(len);
+    burst.addr = {8'(client), 20'($urandom), 7'(first_beat), 5'(check[0] ? $urandom_range(1, 31) : 0)};
+    burst.id = ID_W'(client);
+    burst.local_answer = 1;
+    return burst;
+  endfunction
+
+  // Failed checks of a request, from the burst rules: alignment, length, page
+  function automatic logic [CHECK_W-1:0] expected_checks(logic [ADDR_W-1:0] addr,
+                                                         logic [LEN_W-1:0] len);
+    int first_beat;
+    first_beat = int'(addr[11:5]);
+    return {first_beat + int'(len) > 127, len > 15, addr[4:0] != 0};
   endfunction
 
   always @(posedge clk) begin
@@ -139,12 +179,12 @@ module tb_axi_wr_arb;
         cl_awaddr[c*ADDR_W+:ADDR_W] <= '0;
         cl_awlen[c*LEN_W+:LEN_W] <= '0;
       end else if (!cl_awvalid[c] || cl_awready[c]) begin
-        if (c == 6 && illegal_client6) begin
-          cl_awvalid[c] <= 1'b1;
-          cl_awaddr[c*ADDR_W+:ADDR_W] <= 40'h06_0000_0f00;
-          cl_awlen[c*LEN_W+:LEN_W] <= 8'd8;
-        end else if ($urandom_range(99) < request_pct) begin
-          burst = random_burst(c);
+        if ($urandom_range(99) < request_pct) begin
+          if (c == illegal_owner && $urandom_range(99) < illegal_pct) begin
+            burst = illegal_burst(c, CHECK_W'($urandom_range(1, (1 << CHECK_W) - 1)));
+          end else begin
+            burst = random_burst(c);
+          end
           cl_awvalid[c] <= 1'b1;
           cl_awaddr[c*ADDR_W+:ADDR_W] <= burst.addr;
           cl_awlen[c*LEN_W+:LEN_W] <= burst.len;
@@ -164,6 +204,7 @@ module tb_axi_wr_arb;
         cl_wvalid[c] <= 1'b0;
       end else begin
         if (cl_wvalid[c] && cl_wready[c]) begin
+          if (to_send[c][0].local_answer) local_beats++;
           if (send_beat[c] == int'(to_send[c][0].len)) begin
             void'(to_send[c].pop_front());
             send_beat[c] = 0;
@@ -175,8 +216,15 @@ module tb_axi_wr_arb;
           accepted = '{
               addr: cl_awaddr[c*ADDR_W+:ADDR_W],
               len: cl_awlen[c*LEN_W+:LEN_W],
-              id: ID_W'(c)
+              id: ID_W'(c),
+              local_answer: !amv_axi_rules::burst_legal(
+                  64'(cl_awaddr[c*ADDR_W+:ADDR_W]), cl_awlen[c*LEN_W+:LEN_W]
+              )
           };
+          if (accepted.local_answer) begin
+            illegal_taken[expected_checks(accepted.addr, accepted.len)][to_answer[c].size() > 0]++;
+            reports.push_back('{client: c, check: expected_checks(accepted.addr, accepted.len)});
+          end
           to_send[c].push_back(accepted);
           to_answer[c].push_back(accepted);
           grants[c]++;
@@ -185,6 +233,15 @@ module tb_axi_wr_arb;
           if (to_answer[c].size() == 0) begin
             errors++;
             $display("client %0d: response with no write outstanding", c);
+          end else if (to_answer[c][0].local_answer) begin
+            // A local answer is SLVERR, and only after every data beat of its burst was taken
+            local_responses++;
+            if (cl_bresp !== RESP_SLVERR || (to_send[c].size() > 0 && to_send[c][0] == to_answer[c][0])) begin
+              errors++;
+              $display("client %0d: local response %0d for illegal %h, or before its data", c,
+                       cl_bresp, to_answer[c][0].addr);
+            end
+            void'(to_answer[c].pop_front());
           end else begin
             if (cl_bresp !== burst_resp(to_answer[c][0].addr)) begin
               errors++;
@@ -230,7 +287,11 @@ module tb_axi_wr_arb;
       end
     end else begin
       if (m_awvalid && m_awready) begin
-        slave_aw.push_back('{addr: m_awaddr, len: m_awlen, id: m_awid});
+        if (!amv_axi_rules::burst_legal(64'(m_awaddr), m_awlen)) begin
+          errors++;
+          $display("illegal write %h len %0d reached memory", m_awaddr, m_awlen);
+        end
+        slave_aw.push_back('{addr: m_awaddr, len: m_awlen, id: m_awid, local_answer: 0});
       end
       if (m_wvalid && m_wready) begin
         beats_written++;
@@ -279,6 +340,25 @@ module tb_axi_wr_arb;
         end else begin
           m_bvalid <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Each illegal request is reported once, in grant order, with its client and failed checks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reports.delete();
+    end else if (illegal_valid) begin
+      if (reports.size() == 0) begin
+        errors++;
+        $display("illegal request reported with none taken");
+      end else begin
+        if (int'(illegal_client) != reports[0].client || illegal_check !== reports[0].check) begin
+          errors++;
+          $display("report client %0d checks %b, expected client %0d checks %b", illegal_client,
+                   illegal_check, reports[0].client, reports[0].check);
+        end
+        void'(reports.pop_front());
       end
     end
   end
@@ -347,15 +427,31 @@ module tb_axi_wr_arb;
     len_max = 15;
     settle();
 
-    $display("phase illegal request from client 6");
-    illegal_client6 = 1;
-    phase("with an illegal request", 20, 80, 80, 2000);
-    if (!cl_error[6] || cl_error[5:0] != 0) begin
-      errors++;
-      $display("error flags %b, expected only client 6", cl_error);
+    // Illegal requests of every kind from one client while the others run
+    for (int owner = 2; owner <= 6; owner += 4) begin
+      illegal_owner = owner;
+      illegal_pct = 40;
+      $display("phase illegal requests from client %0d", owner);
+      phase("illegal, light", 3, 100, 100, 12000);
+      wstall_pct = 20;
+      phase("illegal, busy", 20, 70, 80, 8000);
+      wstall_pct = 0;
+      settle();
+      if (reports.size() != 0) begin
+        errors++;
+        $display("%0d illegal requests never reported", reports.size());
+      end
     end
-    settle();
-    illegal_client6 = 0;
+    illegal_pct = 0;
+    for (int check = 1; check < (1 << CHECK_W); check++) begin
+      $display("illegal checks %b: %0d taken with no earlier burst open, %0d behind open bursts",
+               CHECK_W'(check), illegal_taken[check][0], illegal_taken[check][1]);
+      if (illegal_taken[check][0] == 0 || illegal_taken[check][1] == 0) begin
+        errors++;
+        $display("illegal checks %b not covered in both cases", CHECK_W'(check));
+      end
+    end
+    $display("local responses %0d, local data beats taken %0d", local_responses, local_beats);
 
     phase("before reset", 40, 60, 80, 1000);
     $display("reset in mid-traffic");
@@ -363,7 +459,7 @@ module tb_axi_wr_arb;
     #0.3 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.4 rst_n = 1'b1;
-    if (cl_error != 0) errors++;
+    if (illegal_valid) errors++;
     phase("after reset", 40, 80, 80, 3000);
     settle();
 

@@ -40,6 +40,7 @@ module tb_ctrl_regs;
   logic [3:0] axi_err_client = '0;
   logic axi_err_write = 1'b0;
   logic [1:0] axi_err_resp = '0;
+  logic [AMV_ILLEGAL_INFO_W-1:0] axi_illegal_info = '0;
   logic [7:0] config_error_code = '0;
   logic [10:0] cnt_inc = '0;
   logic cnt_matches_load = 1'b0;
@@ -89,6 +90,7 @@ module tb_ctrl_regs;
       .axi_err_client        (axi_err_client),
       .axi_err_write         (axi_err_write),
       .axi_err_resp          (axi_err_resp),
+      .axi_illegal_info      (axi_illegal_info),
       .config_error_code     (config_error_code),
       .cnt_frames_in_inc     (cnt_inc[0]),
       .cnt_frames_out_inc    (cnt_inc[1]),
@@ -396,25 +398,25 @@ module tb_ctrl_regs;
   task automatic test_irq();
     logic [31:0] value;
     $display("ctrl_regs: interrupt status, enable and W1C");
-    irq_event <= 10'h3FF;
+    irq_event <= 11'h7FF;
     @(posedge clk);
     irq_event <= '0;
     @(posedge clk);
-    read_check(AMV_REG_IRQ_STATUS, 32'h3FF);
+    read_check(AMV_REG_IRQ_STATUS, 32'h7FF);
     check("irq with nothing enabled", {31'd0, irq}, 32'd0);
     write(AMV_REG_IRQ_ENABLE, 32'h004);
     check("irq with DEADLINE enabled", {31'd0, irq}, 32'd1);
     write(AMV_REG_IRQ_STATUS, 32'h004);
-    read_check(AMV_REG_IRQ_STATUS, 32'h3FB);
+    read_check(AMV_REG_IRQ_STATUS, 32'h7FB);
     check("irq after clear", {31'd0, irq}, 32'd0);
 
     // Clear and new event in the same cycle: the bit stays set
-    hook_event = 10'h010;
-    write(AMV_REG_IRQ_STATUS, 32'h3FF);
+    hook_event = 11'h010;
+    write(AMV_REG_IRQ_STATUS, 32'h7FF);
     read_check(AMV_REG_IRQ_STATUS, 32'h010);
 
     // Event one cycle after the clear took effect
-    late_event = 10'h020;
+    late_event = 11'h020;
     write(AMV_REG_IRQ_STATUS, 32'h030);
     read_check(AMV_REG_IRQ_STATUS, 32'h020);
     write(AMV_REG_IRQ_STATUS, 32'h020, 1'b0, 4'b0010);
@@ -428,14 +430,52 @@ module tb_ctrl_regs;
     axi_err_write <= 1'b1;
     axi_err_resp <= 2'd3;
     config_error_code <= 8'd5;
-    irq_event <= 10'h030;
+    irq_event <= 11'h030;
     @(posedge clk);
     irq_event <= '0;
     axi_err_client <= 4'd1;
     config_error_code <= 8'd2;
     @(posedge clk);
     read_check(AMV_REG_ERROR_INFO, 32'h0000_0576);
-    write(AMV_REG_IRQ_STATUS, 32'h3FF);
+    write(AMV_REG_IRQ_STATUS, 32'h7FF);
+
+    // Illegal request: client 5, read, not aligned and across a page, kept beside the other fields
+    $display("ctrl_regs: illegal AXI request report");
+    axi_illegal_info <= 8'hA5;
+    irq_event <= 11'h400;
+    @(posedge clk);
+    irq_event <= '0;
+    axi_illegal_info <= 8'h00;
+    @(posedge clk);
+    read_check(AMV_REG_IRQ_STATUS, 32'h400);
+    read_check(AMV_REG_ERROR_INFO, 32'h00A5_0576);
+    check("irq with AXI_ILLEGAL disabled", {31'd0, irq}, 32'd0);
+    write(AMV_REG_IRQ_ENABLE, 32'h400);
+    check("irq with AXI_ILLEGAL enabled", {31'd0, irq}, 32'd1);
+    write(AMV_REG_IRQ_STATUS, 32'h400);
+    check("irq after AXI_ILLEGAL clear", {31'd0, irq}, 32'd0);
+    write(AMV_REG_IRQ_ENABLE, 32'h000);
+
+    // A later report replaces the fields: client 3, write, over 16 beats
+    axi_illegal_info <= 8'h53;
+    irq_event <= 11'h400;
+    @(posedge clk);
+    irq_event <= '0;
+    @(posedge clk);
+    read_check(AMV_REG_ERROR_INFO, 32'h0053_0576);
+
+    // Info with no event is ignored, and an AXI error leaves the illegal fields alone
+    axi_illegal_info <= 8'hFF;
+    axi_err_client <= 4'd2;
+    axi_err_write <= 1'b0;
+    axi_err_resp <= 2'd2;
+    irq_event <= 11'h020;
+    @(posedge clk);
+    irq_event <= '0;
+    axi_illegal_info <= 8'h00;
+    @(posedge clk);
+    read_check(AMV_REG_ERROR_INFO, 32'h0053_0542);
+    write(AMV_REG_IRQ_STATUS, 32'h7FF);
   endtask
 
   task automatic test_commit();

@@ -46,7 +46,8 @@ module tb_frame_reader;
   logic [255:0] cl_rdata;
   logic [1:0] cl_rresp;
   logic cl_rlast;
-  logic [AMV_RD_CLIENTS-1:0] cl_error;
+  logic illegal_valid;
+  logic illegal_seen = 1'b0;
   logic [39:0] ana_araddr;
   logic [39:0] tex_araddr;
   logic [7:0] ana_arlen;
@@ -149,7 +150,7 @@ module tb_frame_reader;
       .cl_rdata  (cl_rdata),
       .cl_rresp  (cl_rresp),
       .cl_rlast  (cl_rlast),
-      .cl_error  (cl_error),
+      .illegal_valid(illegal_valid),
       .m_arvalid (m_arvalid),
       .m_arready (m_arready),
       .m_arid    (m_arid),
@@ -339,6 +340,11 @@ module tb_frame_reader;
     rst_n <= 1'b1;
   endtask
 
+  // Note every illegal request that the arbiter reports
+  always @(posedge clk) begin
+    if (illegal_valid === 1'b1) illegal_seen <= 1'b1;
+  end
+
   initial begin
     string build_dir;
     frame_t fa;
@@ -439,9 +445,9 @@ module tb_frame_reader;
       $display("a start while busy started a frame");
     end
 
-    if (cl_error != '0) begin
+    if (illegal_seen) begin
       mismatches++;
-      $display("the arbiter flagged an illegal burst: %b", cl_error);
+      $display("the arbiter reported an illegal burst");
     end
     dram.check_idle();
     dram.report();

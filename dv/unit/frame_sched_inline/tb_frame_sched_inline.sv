@@ -125,6 +125,7 @@ module tb_frame_sched_inline;
       .axi_err_client        (4'd0),
       .axi_err_write         (1'b0),
       .axi_err_resp          (2'd0),
+      .axi_illegal_info      (8'd0),
       .config_error_code     (config_error_code),
       .cnt_frames_in_inc     (cnt_frames_in_inc),
       .cnt_frames_out_inc    (cnt_frames_out_inc),

@@ -41,7 +41,8 @@ module tb_frame_writer;
   logic [31:0] w_strb;
   logic [AMV_WR_CLIENTS-1:0] cl_bvalid;
   logic [1:0] cl_bresp;
-  logic [AMV_WR_CLIENTS-1:0] cl_error;
+  logic illegal_valid;
+  logic illegal_seen = 1'b0;
 
   logic m_awvalid;
   logic m_awready;
@@ -115,7 +116,7 @@ module tb_frame_writer;
       .cl_wstrb  ({{(AMV_WR_CLIENTS - 1) {32'd0}}, w_strb}),
       .cl_bvalid (cl_bvalid),
       .cl_bresp  (cl_bresp),
-      .cl_error  (cl_error),
+      .illegal_valid(illegal_valid),
       .m_awvalid (m_awvalid),
       .m_awready (m_awready),
       .m_awid    (m_awid),
@@ -300,6 +301,11 @@ module tb_frame_writer;
     rst_n <= 1'b1;
   endtask
 
+  // Note every illegal request that the arbiter reports
+  always @(posedge clk) begin
+    if (illegal_valid === 1'b1) illegal_seen <= 1'b1;
+  end
+
   initial begin
     string build_dir;
     frame_t f;
@@ -367,9 +373,9 @@ module tb_frame_writer;
       $display("a start while busy started a frame");
     end
 
-    if (cl_error != '0) begin
+    if (illegal_seen) begin
       mismatches++;
-      $display("the arbiter flagged an illegal burst");
+      $display("the arbiter reported an illegal burst");
     end
     dram.check_idle();
     dram.report();

@@ -192,8 +192,11 @@ def main():
         "AMV_FMT_SMALL_ANA_BIT": "AMV_IN_FORMAT_SMALL_ANA_SHIFT",
     }
     for bit in ("FRAME_DONE", "SOLVE_FAIL", "DEADLINE", "TRUNCATED", "CONFIG_ERROR",
-                "AXI_ERROR", "LATE", "UNDERRUN", "SCENE_CUT", "STOPPED"):
+                "AXI_ERROR", "LATE", "UNDERRUN", "SCENE_CUT", "STOPPED", "AXI_ILLEGAL"):
         pairs[f"AMV_IRQ_{bit}_BIT"] = f"AMV_IRQ_{bit}_SHIFT"
+    pairs["AMV_ERROR_INFO_ILLEGAL_CLIENT_LSB"] = "AMV_ERROR_INFO_ILLEGAL_CLIENT_SHIFT"
+    for field in ("WRITE", "ALIGN", "LEN", "PAGE"):
+        pairs[f"AMV_ERROR_INFO_ILLEGAL_{field}_BIT"] = f"AMV_ERROR_INFO_ILLEGAL_{field}_SHIFT"
     for code in ("VIEW_SIZE", "GRID_SIZE", "LATTICE", "PACKING", "DELAY", "PANEL_SIZE", "VIEW_COUNT"):
         pairs[f"AMV_CFG_{code}"] = f"AMV_CFG_{code}"
     for rtl_name, header_name in pairs.items():
@@ -203,6 +206,27 @@ def main():
         elif params[rtl_name] != defines[header_name]:
             fail(f"{rtl_name} is {params[rtl_name]} in the RTL include, {defines[header_name]} in the header")
     print(f"regs_header: compared {compared} values between the RTL include and the header")
+
+    # Illegal-request fields of ERROR_INFO: header masks, RTL widths and the specification's field rows
+    client_mask = defines.get("AMV_ERROR_INFO_ILLEGAL_CLIENT_MASK", 0)
+    client_width = params.get("AMV_ERROR_INFO_ILLEGAL_CLIENT_W", 0)
+    if client_mask >> defines.get("AMV_ERROR_INFO_ILLEGAL_CLIENT_SHIFT", 0) != (1 << client_width) - 1:
+        fail(f"illegal client field is {client_width} bits in the RTL include, mask 0x{client_mask:08X} in the header")
+    header_fields = {value for key, value in defines.items()
+                     if key.startswith("AMV_ERROR_INFO_") and key.endswith("_MASK")}
+    spec_fields = set()
+    for line in SPEC.read_text().splitlines():
+        match = re.match(r"``ERROR_INFO``\s+(\d+)(?::(\d+))?\s", line)
+        if match:
+            high = int(match.group(1))
+            low = int(match.group(2)) if match.group(2) else high
+            spec_fields.add(((1 << (high + 1)) - 1) & ~((1 << low) - 1))
+    for mask in sorted(header_fields ^ spec_fields):
+        fail(f"ERROR_INFO field 0x{mask:08X} is in only one of the header and the specification")
+    info_width = params.get("AMV_ERROR_INFO_W", 0)
+    if max(header_fields, default=0) >> info_width:
+        fail(f"ERROR_INFO fields pass its width of {info_width} bits in the RTL include")
+    print(f"regs_header: compared {len(spec_fields)} ERROR_INFO fields with the specification")
 
     # Register table for the testbench
     masks = field_masks(defines, header_regs)

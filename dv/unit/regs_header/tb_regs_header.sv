@@ -80,6 +80,7 @@ module tb_regs_header;
       .axi_err_client        (4'd0),
       .axi_err_write         (1'b0),
       .axi_err_resp          (2'd0),
+      .axi_illegal_info      (8'd0),
       .config_error_code     (8'd0),
       .cnt_frames_in_inc     (1'b0),
       .cnt_frames_out_inc    (1'b0),

@@ -85,7 +85,7 @@ module tb_solver_mem;
   logic [DATA_W-1:0] rd_rdata;
   logic [1:0] rd_rresp;
   logic rd_rlast;
-  logic [RD_CLIENTS-1:0] rd_error;
+  logic rd_illegal;
   logic [WR_CLIENTS-1:0] wr_awvalid;
   logic [WR_CLIENTS-1:0] wr_awready;
   logic [WR_CLIENTS*ADDR_W-1:0] wr_awaddr;
@@ -96,7 +96,7 @@ module tb_solver_mem;
   logic [WR_CLIENTS*STRB_W-1:0] wr_wstrb;
   logic [WR_CLIENTS-1:0] wr_bvalid;
   logic [1:0] wr_bresp;
-  logic [WR_CLIENTS-1:0] wr_error;
+  logic wr_illegal;
 
   // Memory side
   logic m_arvalid;
@@ -262,7 +262,7 @@ module tb_solver_mem;
       .cl_rdata  (rd_rdata),
       .cl_rresp  (rd_rresp),
       .cl_rlast  (rd_rlast),
-      .cl_error  (rd_error),
+      .illegal_valid(rd_illegal),
       .m_arvalid (m_arvalid),
       .m_arready (m_arready),
       .m_arid    (m_arid),
@@ -289,7 +289,7 @@ module tb_solver_mem;
       .cl_wstrb  (wr_wstrb),
       .cl_bvalid (wr_bvalid),
       .cl_bresp  (wr_bresp),
-      .cl_error  (wr_error),
+      .illegal_valid(wr_illegal),
       .m_awvalid (m_awvalid),
       .m_awready (m_awready),
       .m_awid    (m_awid),
@@ -418,8 +418,8 @@ module tb_solver_mem;
       $error("unexpected error response: read %b write %b", read_error, write_error);
       errors++;
     end
-    if (rst_n && (rd_error != 0 || wr_error != 0)) begin
-      $error("arbiter refused a request: read %b write %b", rd_error, wr_error);
+    if (rst_n && (rd_illegal || wr_illegal)) begin
+      $error("arbiter reported an illegal request: read %b write %b", rd_illegal, wr_illegal);
       errors++;
     end
   end
