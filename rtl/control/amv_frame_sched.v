@@ -189,6 +189,9 @@ module amv_frame_sched (
   reg [AMV_WARP_SLOT_W-1:0] writing_q;
   reg [GRID_DIM_W-1:0] warp_grid_q[0:SLOTS-1];
   reg [VIEW_SIZE_W-1:0] warp_view_q[0:SLOTS-1];
+  reg [GRID_DIM_W-1:0] newest_grid;
+  reg [VIEW_SIZE_W-1:0] newest_view;
+  integer entry;
 
   wire [AMV_CFG_CODE_W-1:0] check_code;
   wire slot_request;
@@ -284,11 +287,22 @@ module amv_frame_sched (
     s_set_q[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_W_LSB+:AMV_IN_SIZE_W_W]
   };
 
+  // Sizes of the newest warp, read only from the slots that exist
+  always @(*) begin
+    newest_grid = {GRID_DIM_W{1'b0}};
+    newest_view = {VIEW_SIZE_W{1'b0}};
+    for (entry = 0; entry < SLOTS; entry = entry + 1) begin
+      if (newest_q == entry[AMV_WARP_SLOT_W-1:0]) begin
+        newest_grid = warp_grid_q[entry];
+        newest_view = warp_view_q[entry];
+      end
+    end
+  end
+
   // A warp of another grid or view size counts as absent
-  assign render_match = newest_valid_q & (warp_grid_q[newest_q] == render_grid) &
-                        (warp_view_q[newest_q] == render_view);
-  assign solve_match = newest_valid_q & (warp_grid_q[newest_q] == solve_grid) &
-                       (warp_view_q[newest_q] == solve_view);
+  assign render_match = newest_valid_q & (newest_grid == render_grid) &
+                        (newest_view == render_view);
+  assign solve_match = newest_valid_q & (newest_grid == solve_grid) & (newest_view == solve_view);
 
   // Write the lowest slot that is neither the newest complete one nor being rendered
   assign newest_mask = newest_valid_q ? (3'b001 << newest_q) : 3'b000;
@@ -537,6 +551,7 @@ module amv_frame_sched (
   assign sched_event[AMV_IRQ_LATE_BIT] = 1'b0;
   assign sched_event[AMV_IRQ_UNDERRUN_BIT] = 1'b0;
   assign sched_event[AMV_IRQ_SCENE_CUT_BIT] = scene_cut_q;
+  assign sched_event[AMV_IRQ_AXI_ILLEGAL_BIT] = 1'b0;
   // Report a stop once per request (STOP set or ENABLE cleared), so leaving reset disabled raises no event
   assign stop_asked = (ctrl_stop & ~stop_prev_q) | (~ctrl_enable & enable_prev_q);
   assign sched_event[AMV_IRQ_STOPPED_BIT] = halted & stop_request_q;
