@@ -688,6 +688,36 @@ module tb_frame_sched;
     read(AMV_REG_ERROR_INFO, value);
     check("ERROR_INFO code", value[15:8], 8'd7);
 
+    // Every stage keeps its frame's set while the shadow copy changes mid-slot
+    $display("frame_sched: shadow write during a frame is not seen by that frame");
+    push(1'b0);
+    do @(posedge clk); while (!ana_start);
+    write(SHADOW_BASE + 16'(4 * WORD_TAG), 32'h77);
+    read(AMV_REG_COMMIT, value);
+    check("COMMIT after a shadow write with nothing pending", value, 0);
+    check("running analysis set after a shadow write", ana_set[32*WORD_TAG+:32],
+          frame_a.set.words[WORD_TAG]);
+    check("running solve set after a shadow write", solve_set[32*WORD_TAG+:32],
+          frame_s.set.words[WORD_TAG]);
+    check("running render set after a shadow write", render_set[32*WORD_TAG+:32],
+          frame_r.set.words[WORD_TAG]);
+    run_frames(2, 2);
+    check_counters("shadow write during a frame");
+
+    // Mixed set: a shadow write after the commit withdraws it, so the next slots keep set A
+    $display("frame_sched: shadow write after the commit withdraws it");
+    for (int word = 0; word < AMV_SHADOW_WORDS; word++) begin
+      write(SHADOW_BASE + 16'(4 * word), set_b.words[word]);
+    end
+    write(AMV_REG_COMMIT, 32'h1);
+    write(SHADOW_BASE + 16'(4 * WORD_TAG), 32'h78);
+    read(AMV_REG_COMMIT, value);
+    check("COMMIT withdrawn by the later shadow write", value, 0);
+    run_frames(3, 2);
+    check_counters("commit withdrawn");
+    check("set after the withdrawn commit", frame_a.set.words[WORD_TAG], set_a.words[WORD_TAG]);
+    commit_set(set_a);
+
     $display("frame_sched: solves aborted at the budget");
     write(AMV_REG_WDOG_BUDGET, 32'd30);
     run_frames(16, 2);

@@ -466,6 +466,17 @@ module tb_frame_sched_inline;
     end
   end
 
+  // Analysis of the newest frame started and not yet done
+  bit ana_running = 1'b0;
+  always @(posedge clk) begin
+    if (ana_start) ana_running <= 1'b1;
+    else if (ana_done) ana_running <= 1'b0;
+  end
+
+  function automatic bit ana_busy_seen();
+    return ana_running;
+  endfunction
+
   // Stage models: analysis and render end within the frame, the solve may overrun
   always @(posedge clk) begin
     if (rst_n && ana_start) begin
@@ -567,6 +578,7 @@ module tb_frame_sched_inline;
   initial begin
     int slots;
     int deadlines;
+    logic [31:0] value;
 
     process::self().srandom(1);
     set_a = make_set(32'hA, 320, 180, 32, 18, 9, 8'd0);
@@ -598,6 +610,40 @@ module tb_frame_sched_inline;
     check("no deadline in steady frames", expected_deadlines, 0);
     check("steady frames rendered with the warp of two frames before", renders_two_behind,
           expected_slots - 2);
+
+    // A running frame keeps its set while the shadow copy changes, and so does the next frame
+    // when no commit is pending
+    $display("frame_sched_inline: shadow write during a frame is not seen by that frame");
+    frames(1, 12);
+    check("analysis running at the shadow write", ana_start || ana_busy_seen(), 1);
+    write(SHADOW_BASE + 16'(4 * WORD_TAG), 32'h77);
+    read(AMV_REG_COMMIT, value);
+    check("COMMIT after a shadow write with nothing pending", value, 0);
+    check("running frame's analysis set after a shadow write", ana_set[32*WORD_TAG+:32],
+          frame_a.set.words[WORD_TAG]);
+    check("running frame's render set after a shadow write", render_set[32*WORD_TAG+:32],
+          frame_a.set.words[WORD_TAG]);
+    repeat (388) @(posedge clk);
+    frames(2, 400);
+    check_totals("shadow write during a frame");
+
+    // Mixed set: a shadow write after the commit withdraws it, and the next slots keep the
+    // previous set instead of mixing the new words with the late one
+    $display("frame_sched_inline: shadow write after the commit withdraws it");
+    for (int word = 0; word < AMV_SHADOW_WORDS; word++) begin
+      write(SHADOW_BASE + 16'(4 * word), set_grid_b.words[word]);
+    end
+    write(AMV_REG_COMMIT, 32'h1);
+    read(AMV_REG_COMMIT, value);
+    check("COMMIT pending after the commit write", value, 1);
+    write(SHADOW_BASE + 16'(4 * WORD_TAG), 32'h78);
+    read(AMV_REG_COMMIT, value);
+    check("COMMIT withdrawn by the later shadow write", value, 0);
+    frames(3, 400);
+    repeat (400) @(posedge clk);
+    check_totals("commit withdrawn");
+    check("set after the withdrawn commit", frame_a.set.words[WORD_TAG], set_a.words[WORD_TAG]);
+    commit_set(set_a);
 
     $display("frame_sched_inline: solve overrun aborted at the next start of frame");
     slots = expected_slots;
