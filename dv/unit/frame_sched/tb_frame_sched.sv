@@ -626,6 +626,10 @@ module tb_frame_sched;
     check("CONFIG_ERROR events", config_error_events, expected_config_errors);
     read(AMV_REG_STATUS, value);
     check("STATUS.WARP_VALID", value[AMV_STATUS_WARP_VALID_BIT], newest_valid);
+    read(AMV_REG_IRQ_STATUS, value);
+    check("IRQ_STATUS.DEADLINE", value[AMV_IRQ_DEADLINE_BIT], expected_deadlines != deadlines_cleared);
+    write(AMV_REG_IRQ_STATUS, 32'(1) << AMV_IRQ_DEADLINE_BIT);
+    deadlines_cleared = expected_deadlines;
   endtask
 
   task automatic run_frames(input int frames, input int flushes);
@@ -634,7 +638,10 @@ module tb_frame_sched;
     wait_idle();
   endtask
 
+  int deadlines_cleared = 0;
+
   task automatic reset_counts();
+    deadlines_cleared = 0;
     expected_frames_in = 0;
     expected_frames_out = 0;
     expected_deadlines = 0;

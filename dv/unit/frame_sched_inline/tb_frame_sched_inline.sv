@@ -553,6 +553,8 @@ module tb_frame_sched_inline;
     end
   endtask
 
+  int deadlines_cleared = 0;
+
   task automatic check_totals(input string phase);
     logic [31:0] value;
     $display("frame_sched_inline: %s, %0d slots, %0d deadlines, %0d configuration errors", phase,
@@ -565,6 +567,10 @@ module tb_frame_sched_inline;
     check("DESC_STATUS slots started", value[23:16], 8'(expected_slots));
     read(AMV_REG_CNT_DEADLINE, value);
     check("CNT_DEADLINE", value, expected_deadlines);
+    read(AMV_REG_IRQ_STATUS, value);
+    check("IRQ_STATUS.DEADLINE", value[AMV_IRQ_DEADLINE_BIT], expected_deadlines != deadlines_cleared);
+    write(AMV_REG_IRQ_STATUS, 32'(1) << AMV_IRQ_DEADLINE_BIT);
+    deadlines_cleared = expected_deadlines;
   endtask
 
   set_t set_a;
