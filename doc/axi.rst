@@ -30,8 +30,9 @@ the size (32 bytes) and the burst type (INCR). The client must keep these rules:
 
 * It raises ``cl_arvalid`` only when its buffer can take the whole burst, and it
   takes every read beat in the cycle that its ``cl_rvalid`` bit is high. R and B
-  have no ready toward the clients, and the arbiters hold ``m_rready`` and
-  ``m_bready`` high.
+  have no ready toward the clients. The arbiters hold ``m_rready`` and
+  ``m_bready`` high, except in the cycles in which they send a local answer
+  (see below).
 * It raises ``cl_awvalid`` only when the whole burst of data is ready in its own
   buffer. After the address is taken it presents the data beats in address
   order. It may present data as soon as the address is taken, and it should
@@ -43,12 +44,34 @@ Request checks
 
 The arbiters check every request. A legal request is aligned to 32 bytes, has
 ``len`` of at most 15 and ends in the 4 KB page where it starts. An illegal
-request never reaches the port. The arbiter takes it like a legal one and
-answers it itself with SLVERR: a read gets ``len`` + 1 beats and a write has its
-data beats taken and gets one write response, in the client's own order behind
-its earlier bursts. The client then fails as it does on an error response from
-DRAM. The arbiter reports the client, the direction and the failed checks to
-the register block, which sets ``AXI_ILLEGAL`` and ``ERROR_INFO`` bits 23:16.
+request never reaches the port. The arbiter takes it like a legal one, in the
+same priority order, and answers it itself with SLVERR: a read gets ``len`` + 1
+beats and a write has its data beats taken and gets one write response, in the
+client's own order behind its earlier bursts. The client then fails as it does
+on an error response from DRAM.
+
+The answer keeps the order of the client's ID as follows:
+
+* Each arbiter counts the open bursts of every client, from the grant to the
+  last read beat or to the write response.
+* A read answer starts when the client has no open burst left. Its beats carry
+  zero data and ``rresp`` SLVERR, one a cycle, with ``rlast`` on the last.
+* A write burst's place in the order queue is kept, so its data beats are taken
+  from the client in address order like any other and dropped. The response
+  is sent when its last beat has been taken and the client has no open burst
+  left.
+* The client gets no further grant until its answer has been sent, so no later
+  burst of the same ID can overtake it. Other clients are served meanwhile.
+* In a cycle that carries a local beat or response, the arbiter holds
+  ``m_rready`` or ``m_bready`` low, so a response from the port waits one
+  cycle.
+
+The arbiter reports each illegal request in the cycle after it is taken, with
+the client number and the checks that failed. The register block sets
+``AXI_ILLEGAL`` and keeps the report in ``ERROR_INFO`` bits 23:16. When a read
+and a write request are reported in the same cycle, ``ERROR_INFO`` keeps the
+write. The local SLVERR answers never reach the port, so they do not set
+``AXI_ERROR``.
 
 Write ordering
 ~~~~~~~~~~~~~~
@@ -70,6 +93,7 @@ Client address taken to arbiter output          1
 Client address taken to its first beat taken    1
 Client beat taken to arbiter output             1
 Read beat or write response to the client       1
+Illegal request taken to its report             1
 Guard register slices (AR, AW, W)               1 each
 Guard path for R and B                          0
 ==============================================  ======
@@ -80,29 +104,32 @@ Arbiter ports
 ``N`` is the parameter ``CLIENTS`` (``AMV_RD_CLIENTS`` or ``AMV_WR_CLIENTS``).
 Client fields are packed, client 0 in the lowest bits.
 
-================  =====  ==========  =========================================
-Port              Dir    Width       Description
-================  =====  ==========  =========================================
-``cl_arvalid``    in     N           Read request per client
-``cl_arready``    out    N           Request taken
-``cl_araddr``     in     40 N        Byte address, 32-byte aligned
-``cl_arlen``      in     8 N         Beats minus one, at most 15
-``cl_rvalid``     out    N           Read beat for this client
-``cl_rdata``      out    256         Read data, shared by all clients
-``cl_rresp``      out    2           Response of the beat
-``cl_rlast``      out    1           Last beat of the burst
-``cl_awvalid``    in     N           Write request per client
-``cl_awready``    out    N           Request taken
-``cl_awaddr``     in     40 N        Byte address, 32-byte aligned
-``cl_awlen``      in     8 N         Beats minus one, at most 15
-``cl_wvalid``     in     N           Write beat ready
-``cl_wready``     out    N           Write beat taken
-``cl_wdata``      in     256 N       Write data
-``cl_wstrb``      in     32 N        Byte strobes
-``cl_bvalid``     out    N           Write response for this client
-``cl_bresp``      out    2           Response, shared by all clients
-``cl_error``      out    N           Illegal request seen, sticky
-================  =====  ==========  =========================================
+==================  =====  ==========  =========================================
+Port                Dir    Width       Description
+==================  =====  ==========  =========================================
+``cl_arvalid``      in     N           Read request per client
+``cl_arready``      out    N           Request taken
+``cl_araddr``       in     40 N        Byte address, 32-byte aligned
+``cl_arlen``        in     8 N         Beats minus one, at most 15
+``cl_rvalid``       out    N           Read beat for this client
+``cl_rdata``        out    256         Read data, shared by all clients
+``cl_rresp``        out    2           Response of the beat
+``cl_rlast``        out    1           Last beat of the burst
+``cl_awvalid``      in     N           Write request per client
+``cl_awready``      out    N           Request taken
+``cl_awaddr``       in     40 N        Byte address, 32-byte aligned
+``cl_awlen``        in     8 N         Beats minus one, at most 15
+``cl_wvalid``       in     N           Write beat ready
+``cl_wready``       out    N           Write beat taken
+``cl_wdata``        in     256 N       Write data
+``cl_wstrb``        in     32 N        Byte strobes
+``cl_bvalid``       out    N           Write response for this client
+``cl_bresp``        out    2           Response, shared by all clients
+``illegal_valid``   out    1           Illegal request taken in the last cycle
+``illegal_client``  out    4           Its client number
+``illegal_check``   out    3           Failed checks: bit 0 not aligned, bit 1
+                                       over 16 beats, bit 2 across a 4 KB page
+==================  =====  ==========  =========================================
 
 The memory side of each arbiter (``m_ar*``, ``m_r*``, ``m_aw*``, ``m_w*``,
 ``m_b*``) carries the usual AXI fields without size and burst type, and

@@ -505,7 +505,8 @@ Illegal AXI request from a unit (not        Never issued on the port; answered
 aligned, over 16 beats or across a          by the arbiter with SLVERR, so the
 4 KB page)                                  client fails as on an error
                                             response, ``AXI_ILLEGAL`` with
-                                            client and kind in ``ERROR_INFO``
+                                            client and kind in ``ERROR_INFO``.
+                                            ``AXI_ERROR`` is not set.
 Contribution to a retired row, or beyond    Dropped, counted, ``LATE``
 the window
 Output FIFO empty inside a panel line       ``CNT_UNDERRUN``, ``UNDERRUN``
@@ -591,6 +592,9 @@ or busy
 ``DESC_PUSH`` and slot start, same cycle     Both take effect
 W1C of an ``IRQ_STATUS`` bit and a new       The bit stays set
 event on it, same cycle
+Illegal read and write requests taken in     ``AXI_ILLEGAL`` is set and
+the same cycle                               ``ERROR_INFO`` bits 23:16 describe
+                                             the write
 Warp-slot choice with two free slots         Lower-numbered slot
 AXI clients of equal readiness               Lower client number first (fixed
                                              priority, see ``axi.rst``)

@@ -52,16 +52,24 @@ Test                     Covers
                          after each reset
 ``axi_guard``            Port guard across a core reset with reads and writes
                          open, write filling up to WLAST, reopening when idle
-``axi_rd_arb``           Read arbiter priority, illegal requests, routing by ID
+``axi_rd_arb``           Read arbiter priority and routing by ID. Illegal
+                         requests of every kind from one client while the others
+                         run, taken with and without earlier bursts of that
+                         client open: the SLVERR beats, their count and their
+                         order against a per-client model, and the report
 ``axi_wr_arb``           Write arbiter priority, data order behind the address
-                         order, illegal requests, response routing
+                         order and response routing. Illegal requests of every
+                         kind as for reads: their data taken and kept off the
+                         port, the SLVERR response after the data and behind
+                         the client's earlier responses, and the report
 ``back_sub``             Backward substitution at bands 3, 19 and 109 with gaps,
                          stalls, a reset and an abort
 ``bfm``                  The bus-functional models against each other
 ``binner``               Bins of four by confidence, row flushes, backpressure
 ``box_filter``           Box filter bit for bit against the saliency model
-``ctrl_regs``            Frame slot scheduler, warp slots, bin sets and the
-                         configuration check
+``ctrl_regs``            Register block: access rules, interrupts, error
+                         details with the illegal-request fields, shadow commit
+                         at slot start, withdrawal and the meeting points
 ``ewa_unit``             EWA render unit against the render model, multi-pass
                          splats, backpressure, a reset in mid-stream
 ``features``             Corner features and descriptors against the analysis
@@ -74,12 +82,15 @@ Test                     Covers
 ``frame_reader``         Frame reader bursts, half resolution, odd widths,
                          unaligned bases, backpressure
 ``frame_sched``          Slot scheduling, truncated frames, bin-set reuse, the
-                         watchdog deadline
+                         watchdog budget, a shadow write during a frame and a
+                         shadow write that withdraws a commit
 ``frame_sched_inline``   Inline slot flow: a slot per start of frame, the solve
                          beside the analysis, abort and drain at the next start
                          of frame, warp latch and identity warp after a grid
                          or view size change, a truncated frame and its bin
-                         set, frames dropped while stopped or misconfigured
+                         set, frames dropped while stopped or misconfigured, a
+                         shadow write during a frame and a shadow write that
+                         withdraws a commit
 ``frame_writer``         Frame writer bursts once all beats are buffered
 ``grid_sample``          Grid sampler against the saliency model, clamped edges,
                          a reset in mid-frame
@@ -93,7 +104,9 @@ Test                     Covers
                          clock crossing and the underrun count
 ``pcs_dot``              Scalar product against the format rules
 ``ram_tiling``           RAM wrapper tiling onto macros
-``regs_header``          Register block against the software header
+``regs_header``          Register block against the software header, and the
+                         ``ERROR_INFO`` fields of the header against the
+                         specification
 ``render_stage``         Three frames into a nine-view panel with random, absent
                          and twice-baseline warps, a reset in mid-frame
 ``render_stage_inline``  Inline render from the frame stream through the panel

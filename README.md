@@ -51,7 +51,9 @@ What works today, each covered by the tests named in `doc/verification.rst`:
 - Control: APB registers with shadow set and commit, frame descriptors and
   slots, warp-slot and bin-set bookkeeping, the deadline watchdog, interrupts
   and counters, AXI arbiters and a port guard that keeps the AXI port legal
-  across a core reset.
+  across a core reset. The arbiters answer an illegal request (not aligned,
+  over 16 beats or across a 4 KB page) themselves with SLVERR, in the
+  client's own order, and report it in `AXI_ILLEGAL` and `ERROR_INFO`.
 - The inline build: stream input with line and frame checks and a registered
   `vin_tready`, the same analysis units fed from the stream, a slot per input
   start of frame, the render from a source-line buffer with the newest
@@ -138,10 +140,10 @@ the weaknesses found so far.
 | Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal`: the window's two proofs (bounded at 170 cycles) and the write arbiter's progress proof do not finish within their limit. The L1 cache proofs are bounded at 12 and 10 cycles and the port guard's at 16, and the window bank's at 16. The window's bank queue is proved in full. The L1 proofs were not rerun after the compare registers were added. |
 | Coverage | Below target | `make coverage` reaches 98.6 % of lines and 97.4 % of branches over the RTL its runs compile, but several RTL files are compiled by no testbench that runs in Verilator, and `unit-asm_core` hangs and `unit-fp_fixed` mismatches under Verilator while both pass in the simulator. It has not been rerun on the new render path and inline build. |
-| Array reads past the end | Weakness | Synthesis warns that reads of the shadow set (`amv_regs`), the warp-slot tables (`amv_frame_sched`), and arrays in `amv_ewa_lane`, `amv_ewa_setup` and `amv_warp_interp` can pass the end of their arrays. The indices stay in range by design, but simulation would give unknown values if one did not. |
+| Array reads past the end | Weakness | `make elab` warns that reads of arrays in `amv_ewa_lane`, `amv_ewa_setup` and `amv_warp_interp` can pass the end of their arrays. The indices stay in range by design, but simulation would give unknown values if one did not. |
 | Saliency scale | Open | At 512x288 the saliency samples of the test clip saturate at 65535 in both views, in the model and the RTL alike. The fixed map scale of the saliency specification may need a larger shift at that size. |
 | Backward substitution | Below plan | 14 cycles a column against the planned 12, inside the limit of 16 (`make unit-back_sub`). |
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
 | Memory macros | To confirm | The RAM wrappers assume that a register file returns the old word on a read and a write of one address and that enables and mask bits are active high, which the platform does not document. |
-| Illegal AXI requests | Weakness | The arbiters flag a client's illegal request (unaligned, over 16 beats or across 4 KB) and stall that client, but the flag reaches no register or interrupt, so software sees only a stage that never finishes. |
+| Illegal AXI requests | Weakness | The arbiters' local SLVERR answers are checked in simulation only (`make unit-axi_rd_arb`, `unit-axi_wr_arb`). Their proof harnesses assume legal requests. No top-level test makes a unit issue an illegal request. |
 | EWA frame start | Restriction | An EWA unit's frame start must come while it is idle, because its lattice tables are rebuilt at once. |
