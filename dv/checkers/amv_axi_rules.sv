@@ -17,7 +17,9 @@ package amv_axi_rules;
   function automatic logic [2:0] burst_checks(logic [63:0] addr, logic [7:0] len);
     int unsigned first_beat;
     first_beat = int'((addr % PAGE_BYTES) / BEAT_BYTES);
-    return {first_beat + int'(len) >= PAGE_BYTES / BEAT_BYTES, len > LEN_MAX, addr % BEAT_BYTES != 0};
+    return {
+      first_beat + int'(len) >= PAGE_BYTES / BEAT_BYTES, len > LEN_MAX, addr % BEAT_BYTES != 0
+    };
   endfunction
 
 endpackage

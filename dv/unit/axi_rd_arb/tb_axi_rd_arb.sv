@@ -63,48 +63,48 @@ module tb_axi_rd_arb;
   int                                len_max = 15;
   int                                illegal_pct = 0;
   int                                illegal_owner = 3;
-  int                                illegal_taken       [1<<CHECK_W] [2];
+  int                                illegal_taken     [1<<CHECK_W] [2];
   int                                local_beats = 0;
-  report_t                           reports             [$];
+  report_t                           reports           [         $];
   int                                cycle = 0;
   int                                errors = 0;
   int                                issued = 0;
-  int                                grants              [CLIENTS];
+  int                                grants            [   CLIENTS];
   int                                beats_checked = 0;
-  burst_t                            expected            [CLIENTS] [$];
-  int                                beat_index          [CLIENTS];
-  int                                beats_open          [CLIENTS];
-  slave_burst_t                      pending             [CLIENTS] [$];
+  burst_t                            expected          [   CLIENTS] [$];
+  int                                beat_index        [   CLIENTS];
+  int                                beats_open        [   CLIENTS];
+  slave_burst_t                      pending           [   CLIENTS] [$];
 
   always #0.8335 clk = ~clk;
 
   amv_axi_rd_arb #(
       .CLIENTS(CLIENTS)
   ) u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cl_arvalid(cl_arvalid),
-      .cl_arready(cl_arready),
-      .cl_araddr (cl_araddr),
-      .cl_arlen  (cl_arlen),
-      .cl_rvalid (cl_rvalid),
-      .cl_rdata  (cl_rdata),
-      .cl_rresp  (cl_rresp),
-      .cl_rlast  (cl_rlast),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cl_arvalid    (cl_arvalid),
+      .cl_arready    (cl_arready),
+      .cl_araddr     (cl_araddr),
+      .cl_arlen      (cl_arlen),
+      .cl_rvalid     (cl_rvalid),
+      .cl_rdata      (cl_rdata),
+      .cl_rresp      (cl_rresp),
+      .cl_rlast      (cl_rlast),
       .illegal_valid (illegal_valid),
       .illegal_client(illegal_client),
       .illegal_check (illegal_check),
-      .m_arvalid (m_arvalid),
-      .m_arready (m_arready),
-      .m_arid    (m_arid),
-      .m_araddr  (m_araddr),
-      .m_arlen   (m_arlen),
-      .m_rvalid  (m_rvalid),
-      .m_rready  (m_rready),
-      .m_rid     (m_rid),
-      .m_rdata   (m_rdata),
-      .m_rresp   (m_rresp),
-      .m_rlast   (m_rlast)
+      .m_arvalid     (m_arvalid),
+      .m_arready     (m_arready),
+      .m_arid        (m_arid),
+      .m_araddr      (m_araddr),
+      .m_arlen       (m_arlen),
+      .m_rvalid      (m_rvalid),
+      .m_rready      (m_rready),
+      .m_rid         (m_rid),
+      .m_rdata       (m_rdata),
+      .m_rresp       (m_rresp),
+      .m_rlast       (m_rlast)
   );
 
   // Memory contents and responses follow from the address
@@ -136,10 +136,13 @@ module tb_axi_rd_arb;
     burst_t burst;
     int     len;
     int     first_beat;
-    len = check[1] ? 16 + $urandom_range(24) : (check[2] ? 1 + $urandom_range(14) : $urandom_range(15));
+    len = check[1] ?
+        16 + $urandom_range(24) : (check[2] ? 1 + $urandom_range(14) : $urandom_range(15));
     first_beat = check[2] ? 128 - len + $urandom_range(len - 1) : $urandom_range(127 - len);
     burst.len = LEN_W'(len);
-    burst.addr = {8'(client), 20'($urandom), 7'(first_beat), 5'(check[0] ? $urandom_range(1, 31) : 0)};
+    burst.addr = {
+      8'(client), 20'($urandom), 7'(first_beat), 5'(check[0] ? $urandom_range(1, 31) : 0)
+    };
     burst.local_answer = 1;
     return burst;
   endfunction
@@ -221,18 +224,22 @@ module tb_axi_rd_arb;
         end
         if (cl_arvalid[c] && cl_arready[c]) begin
           beats_open[c] += int'(cl_arlen[c*LEN_W+:LEN_W]) + 1;
-          expected[c].push_back('{
-              addr: cl_araddr[c*ADDR_W+:ADDR_W],
-              len: cl_arlen[c*LEN_W+:LEN_W],
-              local_answer: !amv_axi_rules::burst_legal(
-                  64'(cl_araddr[c*ADDR_W+:ADDR_W]), cl_arlen[c*LEN_W+:LEN_W]
-              )
-          });
+          expected[c].push_back('{addr: cl_araddr[c*ADDR_W+:ADDR_W],
+                                len: cl_arlen[c*LEN_W+:LEN_W],
+                                local_answer:
+                                !
+                                amv_axi_rules::burst_legal
+                                (
+                                    64'(cl_araddr[c*ADDR_W+:ADDR_W]), cl_arlen[c*LEN_W+:LEN_W]
+                                )
+                                });
           if (expected[c][$].local_answer) begin
-            illegal_taken[expected_checks(cl_araddr[c*ADDR_W+:ADDR_W], cl_arlen[c*LEN_W+:LEN_W])]
-                [expected[c].size() > 1]++;
-            reports.push_back('{client: c, check: expected_checks(
-                                cl_araddr[c*ADDR_W+:ADDR_W], cl_arlen[c*LEN_W+:LEN_W])});
+            illegal_taken[expected_checks(
+                cl_araddr[c*ADDR_W+:ADDR_W], cl_arlen[c*LEN_W+:LEN_W]
+            )][expected[c].size()>1]++;
+            reports.push_back(
+                '{client: c,
+                check: expected_checks(cl_araddr[c*ADDR_W+:ADDR_W], cl_arlen[c*LEN_W+:LEN_W])});
           end
           grants[c]++;
         end
@@ -404,7 +411,7 @@ module tb_axi_rd_arb;
     // Illegal requests of every kind from one client while the others run
     for (int owner = 2; owner <= 6; owner += 4) begin
       illegal_owner = owner;
-      illegal_pct = 40;
+      illegal_pct   = 40;
       $display("phase illegal requests from client %0d", owner);
       phase("illegal, light", 5, 100, 100, 12000);
       phase("illegal, busy", 50, 70, 80, 6000);

@@ -26,95 +26,95 @@ module tb_axi_wr_arb;
     logic [CHECK_W-1:0] check;
   } report_t;
 
-  logic                        clk = 1'b0;
-  logic                        rst_n = 1'b1;
-  logic   [       CLIENTS-1:0] cl_awvalid;
-  logic   [       CLIENTS-1:0] cl_awready;
-  logic   [CLIENTS*ADDR_W-1:0] cl_awaddr;
-  logic   [ CLIENTS*LEN_W-1:0] cl_awlen;
-  logic   [       CLIENTS-1:0] cl_wvalid;
-  logic   [       CLIENTS-1:0] cl_wready;
-  logic   [CLIENTS*DATA_W-1:0] cl_wdata;
-  logic   [CLIENTS*STRB_W-1:0] cl_wstrb;
-  logic   [       CLIENTS-1:0] cl_bvalid;
-  logic   [               1:0] cl_bresp;
-  logic                        illegal_valid;
-  logic   [          ID_W-1:0] illegal_client;
-  logic   [       CHECK_W-1:0] illegal_check;
-  logic                        m_awvalid;
-  logic                        m_awready;
-  logic   [          ID_W-1:0] m_awid;
-  logic   [        ADDR_W-1:0] m_awaddr;
-  logic   [         LEN_W-1:0] m_awlen;
-  logic                        m_wvalid;
-  logic                        m_wready;
-  logic   [        DATA_W-1:0] m_wdata;
-  logic   [        STRB_W-1:0] m_wstrb;
-  logic                        m_wlast;
-  logic                        m_bvalid;
-  logic                        m_bready;
-  logic   [          ID_W-1:0] m_bid;
-  logic   [               1:0] m_bresp;
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b1;
+  logic    [       CLIENTS-1:0] cl_awvalid;
+  logic    [       CLIENTS-1:0] cl_awready;
+  logic    [CLIENTS*ADDR_W-1:0] cl_awaddr;
+  logic    [ CLIENTS*LEN_W-1:0] cl_awlen;
+  logic    [       CLIENTS-1:0] cl_wvalid;
+  logic    [       CLIENTS-1:0] cl_wready;
+  logic    [CLIENTS*DATA_W-1:0] cl_wdata;
+  logic    [CLIENTS*STRB_W-1:0] cl_wstrb;
+  logic    [       CLIENTS-1:0] cl_bvalid;
+  logic    [               1:0] cl_bresp;
+  logic                         illegal_valid;
+  logic    [          ID_W-1:0] illegal_client;
+  logic    [       CHECK_W-1:0] illegal_check;
+  logic                         m_awvalid;
+  logic                         m_awready;
+  logic    [          ID_W-1:0] m_awid;
+  logic    [        ADDR_W-1:0] m_awaddr;
+  logic    [         LEN_W-1:0] m_awlen;
+  logic                         m_wvalid;
+  logic                         m_wready;
+  logic    [        DATA_W-1:0] m_wdata;
+  logic    [        STRB_W-1:0] m_wstrb;
+  logic                         m_wlast;
+  logic                         m_bvalid;
+  logic                         m_bready;
+  logic    [          ID_W-1:0] m_bid;
+  logic    [               1:0] m_bresp;
 
-  int                          request_pct = 0;
-  int                          awready_pct = 100;
-  int                          wready_pct = 100;
-  int                          wstall_pct = 0;
-  int                          bvalid_pct = 100;
-  int                          len_max = 15;
-  int                          illegal_pct = 0;
-  int                          illegal_owner = 3;
-  int                          illegal_taken       [1<<CHECK_W] [2];
-  int                          local_responses = 0;
-  int                          local_beats = 0;
-  report_t                     reports             [$];
-  int                          cycle = 0;
-  int                          errors = 0;
-  int                          grants              [CLIENTS];
-  int                          beats_written = 0;
-  int                          responses = 0;
-  burst_t                      to_send             [CLIENTS] [$];
-  int                          send_beat           [CLIENTS];
-  burst_t                      to_answer           [CLIENTS] [$];
-  burst_t                      slave_aw            [      $];
-  int                          slave_beat = 0;
-  int                          b_due               [CLIENTS] [$];
-  burst_t                      b_pending           [CLIENTS] [$];
+  int                           request_pct = 0;
+  int                           awready_pct = 100;
+  int                           wready_pct = 100;
+  int                           wstall_pct = 0;
+  int                           bvalid_pct = 100;
+  int                           len_max = 15;
+  int                           illegal_pct = 0;
+  int                           illegal_owner = 3;
+  int                           illegal_taken       [1<<CHECK_W] [2];
+  int                           local_responses = 0;
+  int                           local_beats = 0;
+  report_t                      reports             [         $];
+  int                           cycle = 0;
+  int                           errors = 0;
+  int                           grants              [   CLIENTS];
+  int                           beats_written = 0;
+  int                           responses = 0;
+  burst_t                       to_send             [   CLIENTS] [$];
+  int                           send_beat           [   CLIENTS];
+  burst_t                       to_answer           [   CLIENTS] [$];
+  burst_t                       slave_aw            [         $];
+  int                           slave_beat = 0;
+  int                           b_due               [   CLIENTS] [$];
+  burst_t                       b_pending           [   CLIENTS] [$];
 
   always #0.8335 clk = ~clk;
 
   amv_axi_wr_arb #(
       .CLIENTS(CLIENTS)
   ) u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cl_awvalid(cl_awvalid),
-      .cl_awready(cl_awready),
-      .cl_awaddr (cl_awaddr),
-      .cl_awlen  (cl_awlen),
-      .cl_wvalid (cl_wvalid),
-      .cl_wready (cl_wready),
-      .cl_wdata  (cl_wdata),
-      .cl_wstrb  (cl_wstrb),
-      .cl_bvalid (cl_bvalid),
-      .cl_bresp  (cl_bresp),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cl_awvalid    (cl_awvalid),
+      .cl_awready    (cl_awready),
+      .cl_awaddr     (cl_awaddr),
+      .cl_awlen      (cl_awlen),
+      .cl_wvalid     (cl_wvalid),
+      .cl_wready     (cl_wready),
+      .cl_wdata      (cl_wdata),
+      .cl_wstrb      (cl_wstrb),
+      .cl_bvalid     (cl_bvalid),
+      .cl_bresp      (cl_bresp),
       .illegal_valid (illegal_valid),
       .illegal_client(illegal_client),
       .illegal_check (illegal_check),
-      .m_awvalid (m_awvalid),
-      .m_awready (m_awready),
-      .m_awid    (m_awid),
-      .m_awaddr  (m_awaddr),
-      .m_awlen   (m_awlen),
-      .m_wvalid  (m_wvalid),
-      .m_wready  (m_wready),
-      .m_wdata   (m_wdata),
-      .m_wstrb   (m_wstrb),
-      .m_wlast   (m_wlast),
-      .m_bvalid  (m_bvalid),
-      .m_bready  (m_bready),
-      .m_bid     (m_bid),
-      .m_bresp   (m_bresp)
+      .m_awvalid     (m_awvalid),
+      .m_awready     (m_awready),
+      .m_awid        (m_awid),
+      .m_awaddr      (m_awaddr),
+      .m_awlen       (m_awlen),
+      .m_wvalid      (m_wvalid),
+      .m_wready      (m_wready),
+      .m_wdata       (m_wdata),
+      .m_wstrb       (m_wstrb),
+      .m_wlast       (m_wlast),
+      .m_bvalid      (m_bvalid),
+      .m_bready      (m_bready),
+      .m_bid         (m_bid),
+      .m_bresp       (m_bresp)
   );
 
   // Data, strobes and responses follow from the address
@@ -148,10 +148,13 @@ module tb_axi_wr_arb;
     burst_t burst;
     int     len;
     int     first_beat;
-    len = check[1] ? 16 + $urandom_range(24) : (check[2] ? 1 + $urandom_range(14) : $urandom_range(15));
+    len = check[1] ?
+        16 + $urandom_range(24) : (check[2] ? 1 + $urandom_range(14) : $urandom_range(15));
     first_beat = check[2] ? 128 - len + $urandom_range(len - 1) : $urandom_range(127 - len);
     burst.len = LEN_W'(len);
-    burst.addr = {8'(client), 20'($urandom), 7'(first_beat), 5'(check[0] ? $urandom_range(1, 31) : 0)};
+    burst.addr = {
+      8'(client), 20'($urandom), 7'(first_beat), 5'(check[0] ? $urandom_range(1, 31) : 0)
+    };
     burst.id = ID_W'(client);
     burst.local_answer = 1;
     return burst;
@@ -217,12 +220,15 @@ module tb_axi_wr_arb;
               addr: cl_awaddr[c*ADDR_W+:ADDR_W],
               len: cl_awlen[c*LEN_W+:LEN_W],
               id: ID_W'(c),
-              local_answer: !amv_axi_rules::burst_legal(
-                  64'(cl_awaddr[c*ADDR_W+:ADDR_W]), cl_awlen[c*LEN_W+:LEN_W]
+              local_answer:
+              !
+              amv_axi_rules::burst_legal
+              (
+                64'(cl_awaddr[c*ADDR_W+:ADDR_W]), cl_awlen[c*LEN_W+:LEN_W]
               )
           };
           if (accepted.local_answer) begin
-            illegal_taken[expected_checks(accepted.addr, accepted.len)][to_answer[c].size() > 0]++;
+            illegal_taken[expected_checks(accepted.addr, accepted.len)][to_answer[c].size()>0]++;
             reports.push_back('{client: c, check: expected_checks(accepted.addr, accepted.len)});
           end
           to_send[c].push_back(accepted);
@@ -430,7 +436,7 @@ module tb_axi_wr_arb;
     // Illegal requests of every kind from one client while the others run
     for (int owner = 2; owner <= 6; owner += 4) begin
       illegal_owner = owner;
-      illegal_pct = 40;
+      illegal_pct   = 40;
       $display("phase illegal requests from client %0d", owner);
       phase("illegal, light", 3, 100, 100, 12000);
       wstall_pct = 20;
