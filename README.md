@@ -145,5 +145,5 @@ the weaknesses found so far.
 | Backward substitution | Below plan | 14 cycles a column against the planned 12, inside the limit of 16 (`make unit-back_sub`). |
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
 | Memory macros | To confirm | The RAM wrappers assume that a register file returns the old word on a read and a write of one address and that enables and mask bits are active high, which the platform does not document. |
-| Illegal AXI requests | Weakness | The arbiters' local SLVERR answers are checked in simulation only (`make unit-axi_rd_arb`, `unit-axi_wr_arb`). Their proof harnesses assume legal requests. No top-level test makes a unit issue an illegal request. |
+| Illegal AXI requests | Weakness | The arbiters' local SLVERR answers are checked in simulation only (`make unit-axi_rd_arb`, `unit-axi_wr_arb`). Their proof harnesses assume legal requests. No top-level test makes a unit issue an illegal request. An illegal write keeps its place in the data order, so a client that cannot present all `len` + 1 data beats of it stops the write data of every client until a core reset, and an illegal read answered with more beats than the client's buffer holds overruns that buffer. |
 | EWA frame start | Restriction | An EWA unit's frame start must come while it is idle, because its lattice tables are rebuilt at once. |
