@@ -382,12 +382,17 @@ AXI arbiters
 ~~~~~~~~~~~~
 
 Both arbiters run with three clients. The write harness keeps a queue of
-granted bursts, and each client tags its data with its own number.
+granted bursts, and each client tags its data with its own number. The clients
+ask for legal bursts only, so the proofs do not cover the local SLVERR answer
+to an illegal request. That answer, its order behind the client's open bursts
+and its report are checked in simulation by the bound checkers and by
+``axi_rd_arb`` and ``axi_wr_arb``.
 
 =======================  ======================================================
 Property                 Meaning
 =======================  ======================================================
 ``p_grant_legal``        Only legal requests are granted, one at a time
+``p_no_report``          No illegal request is reported
 ``p_issue_fields``       The issued address is the granted request (read)
 ``p_aw_order``           Addresses leave in grant order (write)
 ``p_data_owner``         Data is taken only from the client at the head of the
@@ -396,6 +401,8 @@ Property                 Meaning
                          time, with ``p_w_last`` placing WLAST on its last beat
 ``p_rvalid_route``,      Read beats and write responses reach the client of
 ``p_bvalid_route``       their ID in the next cycle, with their payload
+``p_rready``,            ``m_rready`` and ``m_bready`` stay high, since no local
+``p_bready``             answer is sent
 ``p_grant_bound``        A legal request with no lower-numbered one is granted
                          within 4 cycles (read) or 64 cycles (write)
 =======================  ======================================================
@@ -470,10 +477,11 @@ Property file          Task          Proof        Result
 ``amv_window_queue``   prove         PDR          pass, 19 s
 ``amv_window``         ownership     BMC 170      undecided, time limit of 30 min
 ``amv_window``         conservation  BMC 170      undecided, time limit of 30 min
-``amv_axi_rd_arb``     safety        PDR          pass, 54 s
-``amv_axi_rd_arb``     progress      PDR          pass
-``amv_axi_wr_arb``     safety        PDR          pass, 12 min
-``amv_axi_wr_arb``     progress      PDR          undecided after 40 min
+``amv_axi_rd_arb``     safety        PDR          pass, 9 s
+``amv_axi_rd_arb``     progress      PDR          pass, 28 s
+``amv_axi_wr_arb``     safety        PDR          pass, 24 min
+``amv_axi_wr_arb``     progress      PDR          undecided after 40 min, not
+                                                  rerun on the current arbiter
 ``amv_axi_guard``      safety        BMC 16       pass, 15 s
 ``amv_axi_guard``      progress      BMC 16       pass, 15 s
 ``amv_async_fifo``     prove         PDR          undecided, 3 of 5 proved

@@ -138,7 +138,7 @@ the weaknesses found so far.
 | Inline analysis rate | Not measured | The analysis of a 1080p side-by-side stream is argued to keep pace from the saliency unit's measured rate (`doc/analysis.rst`), but no full-size inline run has checked it. |
 | Source-line buffer area | Not measured | The inline source-line buffer holds 16,384 pixels in register-file macros and has not been synthesized. A single-port SRAM of two pixels a word would be smaller. |
 | Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
-| Formal proofs | Failing and undecided | `make formal`: the window's two proofs (bounded at 170 cycles) and the write arbiter's progress proof do not finish within their limit. The L1 cache proofs are bounded at 12 and 10 cycles and the port guard's at 16, and the window bank's at 16. The window's bank queue is proved in full. The L1 proofs were not rerun after the compare registers were added. |
+| Formal proofs | Failing and undecided | `make formal`: the window's two proofs (bounded at 170 cycles) and the write arbiter's progress proof do not finish within their limit. The L1 cache proofs are bounded at 12 and 10 cycles and the port guard's at 16, and the window bank's at 16. The window's bank queue is proved in full. The L1 proofs were not rerun after the compare registers were added. After the arbiters' illegal-request change their safety proofs and the read arbiter's progress proof were rerun and pass, and the write arbiter's progress proof was not rerun. |
 | Coverage | Below target | `make coverage` reaches 98.6 % of lines and 97.4 % of branches over the RTL its runs compile, but several RTL files are compiled by no testbench that runs in Verilator, and `unit-asm_core` hangs and `unit-fp_fixed` mismatches under Verilator while both pass in the simulator. It has not been rerun on the new render path and inline build. |
 | Array reads past the end | Weakness | `make elab` warns that reads of arrays in `amv_ewa_lane`, `amv_ewa_setup` and `amv_warp_interp` can pass the end of their arrays. The indices stay in range by design, but simulation would give unknown values if one did not. |
 | Saliency scale | Open | At 512x288 the saliency samples of the test clip saturate at 65535 in both views, in the model and the RTL alike. The fixed map scale of the saliency specification may need a larger shift at that size. |
