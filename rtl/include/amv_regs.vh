@@ -166,6 +166,7 @@ localparam integer AMV_DESC_IN_ADDR_LSB = 0;
 localparam integer AMV_DESC_IN_STRIDE_LSB = 40;
 localparam integer AMV_DESC_OUT_ADDR_LSB = 72;
 localparam integer AMV_DESC_OUT_STRIDE_LSB = 112;
+localparam integer AMV_DESC_STRIDE_W = 32;
 localparam integer AMV_DESC_REC_FLUSH_BIT = 144;
 
 // Frame record handed to each stage with its start: descriptor, frame number and flags

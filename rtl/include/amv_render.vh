@@ -21,6 +21,9 @@ localparam integer AMV_ACC_TAG_BIT = 69;
 localparam integer AMV_L1_OUT_RECORDS = 4;
 localparam integer AMV_L1_OUT_W = AMV_L1_OUT_RECORDS * AMV_ACC_REC_W;
 
+// Counts of contributions that the window dropped early or late
+localparam integer AMV_DROP_COUNT_W = 32;
+
 // Frame fields of the render units
 localparam integer AMV_LATTICE_W = 16;
 localparam integer AMV_SIGMA2_W = 16;
@@ -63,6 +66,9 @@ localparam integer AMV_LANE_TABLE_W = AMV_GROUP_LANES * AMV_LANE_INDEX_W;
 localparam integer AMV_CONIC_W = 20;
 localparam integer AMV_CONIC_CROSS_W = 21;
 localparam integer AMV_NORM_W = 16;
+
+// Reciprocal and inverse square root table entries and results
+localparam integer AMV_INTERP_VALUE_W = 17;
 
 // Lane results and the group they form
 localparam integer AMV_LANE_WEIGHT_W = 13;

@@ -177,7 +177,7 @@ module amv_analysis_stage (
   // The frame address is read by the memory-to-memory build only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [AMV_AXI_ADDR_W-1:0] in_addr;
-  wire [31:0] in_stride;
+  wire [AMV_DESC_STRIDE_W-1:0] in_stride;
   /* verilator lint_on UNUSEDSIGNAL */
   wire bin_set;
 
@@ -257,7 +257,7 @@ module amv_analysis_stage (
   assign match_range = ana_set[32*W_MATCH_RANGE+:32];
   assign scene_cut_cfg = ana_set[32*W_SCENE_CUT+:32];
   assign in_addr = ana_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_ADDR_LSB+:AMV_AXI_ADDR_W];
-  assign in_stride = ana_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_STRIDE_LSB+:32];
+  assign in_stride = ana_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_STRIDE_LSB+:AMV_DESC_STRIDE_W];
   assign bin_set = ana_frame[AMV_FRAME_BIN_SET_BIT];
 
   // Start the read a cycle after the stage, so that the units see a settled set

@@ -27,6 +27,7 @@ module amv_frame_fetch (
   `include "amv_sizes.vh"
   `include "amv_axi.vh"
   `include "amv_if.vh"
+  `include "amv_regs.vh"
 
   localparam integer BUF_DEPTH = 32;
   localparam integer BUF_ADDR_W = 5;
@@ -48,7 +49,7 @@ module amv_frame_fetch (
   // Lines start on a beat, so the low address and stride bits are not read
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [AMV_AXI_ADDR_W-1:0] ff_addr;
-  input wire [31:0] ff_stride;
+  input wire [AMV_DESC_STRIDE_W-1:0] ff_stride;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [AMV_VIEW_X_W-1:0] ff_view_w;
   input wire [AMV_VIEW_Y_W-1:0] ff_view_h;
@@ -137,7 +138,11 @@ module amv_frame_fetch (
     if (ff_start & ~busy) begin
       view_h <= ff_view_h;
       top_bottom <= ff_top_bottom;
-      stride <= {8'd0, ff_stride[31:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
+      stride <= {
+        {(AMV_AXI_ADDR_W - AMV_DESC_STRIDE_W) {1'b0}},
+        ff_stride[AMV_DESC_STRIDE_W-1:BEAT_SHIFT],
+        {BEAT_SHIFT{1'b0}}
+      };
       seg_pixels <= start_pixels;
       seg_beats <= start_beats;
     end

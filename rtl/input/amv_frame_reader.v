@@ -43,6 +43,7 @@ module amv_frame_reader (
   `include "amv_sizes.vh"
   `include "amv_axi.vh"
   `include "amv_if.vh"
+  `include "amv_regs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -50,7 +51,7 @@ module amv_frame_reader (
   // Analysis engine, frame n
   input wire ana_start;
   input wire [AMV_AXI_ADDR_W-1:0] ana_addr;
-  input wire [31:0] ana_stride;
+  input wire [AMV_DESC_STRIDE_W-1:0] ana_stride;
   input wire [AMV_VIEW_X_W-1:0] ana_view_w;
   input wire [AMV_VIEW_Y_W-1:0] ana_view_h;
   input wire ana_top_bottom;
@@ -64,7 +65,7 @@ module amv_frame_reader (
   // Texture engine, frame n-2
   input wire tex_start;
   input wire [AMV_AXI_ADDR_W-1:0] tex_addr;
-  input wire [31:0] tex_stride;
+  input wire [AMV_DESC_STRIDE_W-1:0] tex_stride;
   input wire [AMV_VIEW_X_W-1:0] tex_view_w;
   input wire [AMV_VIEW_Y_W-1:0] tex_view_h;
   input wire tex_top_bottom;

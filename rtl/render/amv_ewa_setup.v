@@ -90,7 +90,7 @@ module amv_ewa_setup (
   localparam integer OFF_W = 19;
   localparam integer DET_W = 42;
   localparam integer VALUE_W = 41;
-  localparam integer RECIP_W = 17;
+  localparam integer RECIP_W = AMV_INTERP_VALUE_W;
   localparam integer RX_MAX = 23;
   localparam integer RY_MAX = 7;
   localparam integer BOX_ROWS = 2 * RY_MAX + 1;

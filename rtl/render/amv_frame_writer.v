@@ -29,6 +29,7 @@ module amv_frame_writer (
   `include "amv_sizes.vh"
   `include "amv_axi.vh"
   `include "amv_if.vh"
+  `include "amv_regs.vh"
 
   localparam integer BEAT_SHIFT = 5;
   localparam integer PIX_PER_BEAT = 8;
@@ -58,7 +59,7 @@ module amv_frame_writer (
   // Rows start on a beat, so the low address and stride bits are not read
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [AMV_AXI_ADDR_W-1:0] fw_addr;
-  input wire [31:0] fw_stride;
+  input wire [AMV_DESC_STRIDE_W-1:0] fw_stride;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [AMV_PANEL_X_W-1:0] fw_panel_w;
   input wire [AMV_PANEL_Y_W-1:0] fw_panel_h;
@@ -131,7 +132,11 @@ module amv_frame_writer (
     if (fw_start & (state == ST_IDLE)) begin
       last_x <= fw_panel_w - 1'b1;
       last_y <= fw_panel_h - 1'b1;
-      stride <= {8'd0, fw_stride[31:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
+      stride <= {
+        {(AMV_AXI_ADDR_W - AMV_DESC_STRIDE_W) {1'b0}},
+        fw_stride[AMV_DESC_STRIDE_W-1:BEAT_SHIFT],
+        {BEAT_SHIFT{1'b0}}
+      };
       row_beats <= width_beats;
     end
   end

@@ -5,22 +5,34 @@ module amv_l1_cache #(
     parameter integer RESERVE   = 24,
     parameter integer MERGE_MAX = 8
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             l1_in_valid,
-    output wire             l1_in_ready,
-    input  wire [     23:0] l1_in_mask,
-    input  wire [   1655:0] l1_in_data,
-    output wire             l1_out_valid,
-    input  wire             l1_out_ready,
-    output wire [      3:0] l1_out_mask,
-    output wire [    279:0] l1_out_data,
-    output wire [ENTRY_W:0] l1_level
+    clk,
+    rst_n,
+    l1_in_valid,
+    l1_in_ready,
+    l1_in_mask,
+    l1_in_data,
+    l1_out_valid,
+    l1_out_ready,
+    l1_out_mask,
+    l1_out_data,
+    l1_level
 );
 
   `include "amv_sizes.vh"
   `include "amv_if.vh"
   `include "amv_render.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire l1_in_valid;
+  output wire l1_in_ready;
+  input wire [AMV_GROUP_LANES-1:0] l1_in_mask;
+  input wire [AMV_GROUP_DATA_W-1:0] l1_in_data;
+  output wire l1_out_valid;
+  input wire l1_out_ready;
+  output wire [AMV_L1_OUT_RECORDS-1:0] l1_out_mask;
+  output wire [AMV_L1_OUT_W-1:0] l1_out_data;
+  output wire [ENTRY_W:0] l1_level;
 
   localparam integer LANES = AMV_GROUP_LANES;
   localparam integer ADDR_W = AMV_PANEL_Y_W + AMV_SUBPIX_X_W;

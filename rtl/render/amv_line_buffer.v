@@ -3,25 +3,40 @@ module amv_line_buffer #(
     parameter integer DEPTH  = 16384,
     parameter integer ADDR_W = 14
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        lb_in_valid,
-    output wire        lb_in_ready,
-    // Bits 31:30 of a pixel are zero by format
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [31:0] lb_in_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire        lb_in_sof,
-    input  wire        lb_in_eol,
-    input  wire        lb_abort,
-    input  wire        lb_start,
-    input  wire        lb_stop,
-    output wire        lb_out_valid,
-    input  wire        lb_out_ready,
-    output wire [31:0] lb_out_data
+    clk,
+    rst_n,
+    lb_in_valid,
+    lb_in_ready,
+    lb_in_data,
+    lb_in_sof,
+    lb_in_eol,
+    lb_abort,
+    lb_start,
+    lb_stop,
+    lb_out_valid,
+    lb_out_ready,
+    lb_out_data
 );
 
   `include "amv_sizes.vh"
+  `include "amv_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire lb_in_valid;
+  output wire lb_in_ready;
+  // Bits 31:30 of a pixel are zero by format
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [AMV_VID_DATA_W-1:0] lb_in_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire lb_in_sof;
+  input wire lb_in_eol;
+  input wire lb_abort;
+  input wire lb_start;
+  input wire lb_stop;
+  output wire lb_out_valid;
+  input wire lb_out_ready;
+  output wire [AMV_VID_DATA_W-1:0] lb_out_data;
 
   localparam integer WORD_W = AMV_PIXEL_W + 2;
   localparam integer SOF_BIT = WORD_W - 1;
@@ -120,6 +135,6 @@ module amv_line_buffer #(
   end
 
   assign lb_out_valid = pass;
-  assign lb_out_data  = {{(32 - AMV_PIXEL_W) {1'b0}}, head_word[AMV_PIXEL_W-1:0]};
+  assign lb_out_data  = {{(AMV_VID_DATA_W - AMV_PIXEL_W) {1'b0}}, head_word[AMV_PIXEL_W-1:0]};
 
 endmodule

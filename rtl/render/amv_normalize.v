@@ -71,26 +71,26 @@ module amv_normalize (
   genvar channel;
   generate
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_channel
-      wire [AMV_WSUM_W-1:0] weight_in;
-      wire [AMV_VSUM_W-1:0] value_in;
-      wire [          16:0] recip_s6;
-      wire [           4:0] msb_s6;
-      wire [AMV_VSUM_W-1:0] value_s6;
-      wire                  zero_s6;
-      reg  [ PRODUCT_W-1:0] product_s7;
-      reg  [ PRODUCT_W-1:0] product_s8;
-      reg  [ PRODUCT_W-1:0] product_s9;
-      reg  [           4:0] msb_s7;
-      reg  [           4:0] msb_s8;
-      reg  [           4:0] msb_s9;
-      reg  [           4:0] msb_s10;
-      reg                   zero_s7;
-      reg                   zero_s8;
-      reg                   zero_s9;
-      reg                   zero_s10;
-      reg  [ PRODUCT_W-1:0] rounded_s10;
-      reg  [ PRODUCT_W-1:0] quotient;
-      reg  [    CODE_W-1:0] code_s11;
+      wire [        AMV_WSUM_W-1:0] weight_in;
+      wire [        AMV_VSUM_W-1:0] value_in;
+      wire [AMV_INTERP_VALUE_W-1:0] recip_s6;
+      wire [                   4:0] msb_s6;
+      wire [        AMV_VSUM_W-1:0] value_s6;
+      wire                          zero_s6;
+      reg  [         PRODUCT_W-1:0] product_s7;
+      reg  [         PRODUCT_W-1:0] product_s8;
+      reg  [         PRODUCT_W-1:0] product_s9;
+      reg  [                   4:0] msb_s7;
+      reg  [                   4:0] msb_s8;
+      reg  [                   4:0] msb_s9;
+      reg  [                   4:0] msb_s10;
+      reg                           zero_s7;
+      reg                           zero_s8;
+      reg                           zero_s9;
+      reg                           zero_s10;
+      reg  [         PRODUCT_W-1:0] rounded_s10;
+      reg  [         PRODUCT_W-1:0] quotient;
+      reg  [            CODE_W-1:0] code_s11;
 
       assign weight_in = norm_in_data[channel*AMV_RSUM_SUB_W+:AMV_WSUM_W];
       assign value_in  = norm_in_data[channel*AMV_RSUM_SUB_W+AMV_WSUM_W+:AMV_VSUM_W];

@@ -1,48 +1,57 @@
 // Reciprocal and inverse square root by table
 module amv_render_interp #(
     parameter integer VALUE_W = 41,
-    parameter integer MSB_W = 6
+    parameter integer MSB_W   = 6
 ) (
-    input  wire               clk,
-    input  wire               en,
-    input  wire               rsqrt,
-    input  wire [VALUE_W-1:0] value,
-    output reg  [       16:0] result,
-    output wire [  MSB_W-1:0] msb_out
+    clk,
+    en,
+    rsqrt,
+    value,
+    result,
+    msb_out
 );
+
+  `include "amv_render.vh"
+
+  input wire clk;
+  input wire en;
+  input wire rsqrt;
+  input wire [VALUE_W-1:0] value;
+  output reg [AMV_INTERP_VALUE_W-1:0] result;
+  output wire [MSB_W-1:0] msb_out;
 
   localparam integer MANT_W = 16;
   localparam integer FRAC_W = 9;
   localparam integer LATENCY = 6;
   localparam integer MANT_TOP = MANT_W - 1;
 
-  reg  [VALUE_W-1:0] value_s1;
-  reg                rsqrt_s1;
-  reg  [  MSB_W-1:0] msb_s1;
-  reg  [ MANT_W-1:0] mant_s2;
-  reg                rsqrt_s2;
-  reg                msb_odd_s2;
-  reg  [       16:0] lo_s3;
-  reg  [       16:0] hi_s3;
-  reg  [ FRAC_W-1:0] frac_s3;
-  reg  [       16:0] lo_s4;
-  reg  [       15:0] step_s4;
-  reg  [ FRAC_W-1:0] frac_s4;
-  reg  [       16:0] lo_s5;
-  reg  [       24:0] slope_s5;
-  reg  [  MSB_W-1:0] msb_pipe [2:LATENCY];
+  reg     [           VALUE_W-1:0] value_s1;
+  reg                              rsqrt_s1;
+  reg     [             MSB_W-1:0] msb_s1;
+  reg     [            MANT_W-1:0] mant_s2;
+  reg                              rsqrt_s2;
+  reg                              msb_odd_s2;
+  reg     [AMV_INTERP_VALUE_W-1:0] lo_s3;
+  reg     [AMV_INTERP_VALUE_W-1:0] hi_s3;
+  reg     [            FRAC_W-1:0] frac_s3;
+  reg     [AMV_INTERP_VALUE_W-1:0] lo_s4;
+  reg     [                  15:0] step_s4;
+  reg     [            FRAC_W-1:0] frac_s4;
+  reg     [AMV_INTERP_VALUE_W-1:0] lo_s5;
+  reg     [                  24:0] slope_s5;
+  reg     [             MSB_W-1:0] msb_pipe    [2:LATENCY];
 
-  reg  [  MSB_W-1:0] msb_find;
-  wire [  MSB_W-1:0] shift_left;
-  wire [  MSB_W-1:0] shift_right;
-  wire [VALUE_W-1:0] value_down;
-  wire [        1:0] table_sel;
-  wire [       16:0] table_lo;
-  wire [       16:0] table_hi;
-  wire               unused_bits;
+  reg     [             MSB_W-1:0] msb_find;
+  wire    [             MSB_W-1:0] shift_left;
+  wire    [             MSB_W-1:0] shift_right;
+  wire    [           VALUE_W-1:0] value_down;
+  wire    [                   1:0] table_sel;
+  wire    [AMV_INTERP_VALUE_W-1:0] table_lo;
+  wire    [AMV_INTERP_VALUE_W-1:0] table_hi;
+  wire                             unused_bits;
 
-  integer bit_index;
-  integer stage_index;
+  integer                          bit_index;
+  integer                          stage_index;
 
   // Find the leading one
   always @(*) begin

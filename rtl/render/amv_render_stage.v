@@ -165,14 +165,14 @@ module amv_render_stage (
   wire cfg_top_bottom;
   wire [AMV_PANEL_X_W-1:0] cfg_panel_w;
   wire [AMV_PANEL_Y_W-1:0] cfg_panel_h;
-  wire [15:0] cfg_lattice;
-  wire [15:0] cfg_sigma2_disp;
+  wire [AMV_LATTICE_W-1:0] cfg_lattice;
+  wire [AMV_SIGMA2_W-1:0] cfg_sigma2_disp;
   wire [AMV_OUT_DELAY_FIELD_W-1:0] cfg_margin;
   wire [AMV_CHANNEL_W-1:0] cfg_zero_code;
   wire [AMV_AXI_ADDR_W-1:0] cfg_in_addr;
-  wire [31:0] cfg_in_stride;
+  wire [AMV_DESC_STRIDE_W-1:0] cfg_in_stride;
   wire [AMV_AXI_ADDR_W-1:0] cfg_out_addr;
-  wire [31:0] cfg_out_stride;
+  wire [AMV_DESC_STRIDE_W-1:0] cfg_out_stride;
 
   // Frame control
   reg frame_go;
@@ -226,8 +226,8 @@ module amv_render_stage (
 
   // The drop counts are followed through their low bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] win_count_late;
-  wire [31:0] win_count_early;
+  wire [AMV_DROP_COUNT_W-1:0] win_count_late;
+  wire [AMV_DROP_COUNT_W-1:0] win_count_early;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Normalized pixels
@@ -270,14 +270,14 @@ module amv_render_stage (
   assign cfg_top_bottom = rs_set[32*AMV_WORD_IN_FORMAT+AMV_FMT_TOP_BOTTOM_BIT];
   assign cfg_panel_w = rs_set[32*AMV_WORD_PANEL_SIZE+AMV_PANEL_SIZE_W_LSB+:AMV_PANEL_SIZE_W_W];
   assign cfg_panel_h = rs_set[32*AMV_WORD_PANEL_SIZE+AMV_PANEL_SIZE_H_LSB+:AMV_PANEL_SIZE_H_W];
-  assign cfg_lattice = rs_set[32*AMV_WORD_LATTICE+:16];
-  assign cfg_sigma2_disp = rs_set[32*WORD_SIGMA2_DISP+:16];
+  assign cfg_lattice = rs_set[32*AMV_WORD_LATTICE+:AMV_LATTICE_W];
+  assign cfg_sigma2_disp = rs_set[32*WORD_SIGMA2_DISP+:AMV_SIGMA2_W];
   assign cfg_margin = rs_set[32*AMV_WORD_OUT_DELAY+AMV_OUT_DELAY_MARGIN_LSB+:AMV_OUT_DELAY_FIELD_W];
   assign cfg_zero_code = rs_set[32*WORD_ZERO_CODE+:AMV_CHANNEL_W];
   assign cfg_in_addr = rs_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_ADDR_LSB+:AMV_AXI_ADDR_W];
-  assign cfg_in_stride = rs_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_STRIDE_LSB+:32];
+  assign cfg_in_stride = rs_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_STRIDE_LSB+:AMV_DESC_STRIDE_W];
   assign cfg_out_addr = rs_frame[AMV_FRAME_DESC_LSB+AMV_DESC_OUT_ADDR_LSB+:AMV_AXI_ADDR_W];
-  assign cfg_out_stride = rs_frame[AMV_FRAME_DESC_LSB+AMV_DESC_OUT_STRIDE_LSB+:32];
+  assign cfg_out_stride = rs_frame[AMV_FRAME_DESC_LSB+AMV_DESC_OUT_STRIDE_LSB+:AMV_DESC_STRIDE_W];
 
   // Start every unit a cycle after the stage start
   always @(posedge clk or negedge rst_n) begin

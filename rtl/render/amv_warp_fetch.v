@@ -74,61 +74,61 @@ module amv_warp_fetch #(
   localparam signed [WORD_W-1:0] DISP_MIN = -(1 <<< (DISP_W - 1));
 
   // Band ownership, one band per buffer
-  reg     [            1:0] owned;
-  reg     [            1:0] filled;
-  reg     [            6:0] band_row      [0:1];
-  reg                       head_buf;
+  reg     [               1:0] owned;
+  reg     [               1:0] filled;
+  reg     [               6:0] band_row      [0:1];
+  reg                          head_buf;
 
   // Issue side
-  reg                       frame_active;
-  reg     [            6:0] next_row;
-  reg                       next_buf;
-  reg                       iss_active;
-  reg                       iss_two;
-  reg     [            1:0] iss_problem;
-  reg     [            7:0] iss_col;
-  reg                       iss_second;
-  reg     [   OFFSET_W-1:0] slot_off;
-  reg     [   OFFSET_W-1:0] prob_off;
-  reg     [   OFFSET_W-1:0] col_off;
-  reg     [    COUNT_W-1:0] outstanding;
-  wire                      band_go;
-  wire                      iss_go;
-  wire                      iss_last_col;
-  wire    [   OFFSET_W-1:0] beat_off;
-  wire                      beat_back;
+  reg                          frame_active;
+  reg     [               6:0] next_row;
+  reg                          next_buf;
+  reg                          iss_active;
+  reg                          iss_two;
+  reg     [               1:0] iss_problem;
+  reg     [               7:0] iss_col;
+  reg                          iss_second;
+  reg     [      OFFSET_W-1:0] slot_off;
+  reg     [      OFFSET_W-1:0] prob_off;
+  reg     [      OFFSET_W-1:0] col_off;
+  reg     [       COUNT_W-1:0] outstanding;
+  wire                         band_go;
+  wire                         iss_go;
+  wire                         iss_last_col;
+  wire    [      OFFSET_W-1:0] beat_off;
+  wire                         beat_back;
 
   // Return side
-  reg                       ret_buf;
-  reg     [            1:0] ret_problem;
-  reg     [            7:0] ret_col;
-  reg                       ret_second;
-  reg                       beat_valid_s1;
-  reg     [          255:0] beat_data_s1;
-  reg                       beat_error_s1;
-  reg     [     WORD_W-1:0] held_word;
-  wire    [            2:0] ret_lane;
-  wire    [            2:0] lane_next;
-  wire                      ret_two;
-  wire                      ret_last_beat;
-  wire    [     WORD_W-1:0] word_low;
-  wire    [     WORD_W-1:0] word_high;
-  wire    [     WORD_W-1:0] word_first;
-  wire    [     WORD_W-1:0] pair_low;
-  wire    [     WORD_W-1:0] pair_high;
-  wire                      pair_write;
-  wire    [     PAIR_W-1:0] pair_data;
-  wire    [BANK_ADDR_W-1:0] pair_addr;
-  wire    [            3:0] bank_write;
+  reg                          ret_buf;
+  reg     [               1:0] ret_problem;
+  reg     [               7:0] ret_col;
+  reg                          ret_second;
+  reg                          beat_valid_s1;
+  reg     [AMV_AXI_DATA_W-1:0] beat_data_s1;
+  reg                          beat_error_s1;
+  reg     [        WORD_W-1:0] held_word;
+  wire    [               2:0] ret_lane;
+  wire    [               2:0] lane_next;
+  wire                         ret_two;
+  wire                         ret_last_beat;
+  wire    [        WORD_W-1:0] word_low;
+  wire    [        WORD_W-1:0] word_high;
+  wire    [        WORD_W-1:0] word_first;
+  wire    [        WORD_W-1:0] pair_low;
+  wire    [        WORD_W-1:0] pair_high;
+  wire                         pair_write;
+  wire    [        PAIR_W-1:0] pair_data;
+  wire    [   BANK_ADDR_W-1:0] pair_addr;
+  wire    [               3:0] bank_write;
 
   // Read side
-  wire    [BANK_ADDR_W-1:0] even_addr;
-  wire    [BANK_ADDR_W-1:0] odd_addr;
-  wire    [     PAIR_W-1:0] bank_data     [0:3];
-  reg                       rd_odd_s1;
-  wire    [            6:0] col_next;
+  wire    [   BANK_ADDR_W-1:0] even_addr;
+  wire    [   BANK_ADDR_W-1:0] odd_addr;
+  wire    [        PAIR_W-1:0] bank_data     [0:3];
+  reg                          rd_odd_s1;
+  wire    [               6:0] col_next;
 
-  integer                   buf_index;
+  integer                      buf_index;
 
   function [DISP_W-1:0] clamp_disp;
     input [WORD_W-1:0] word;

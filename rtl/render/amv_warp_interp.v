@@ -190,14 +190,14 @@ module amv_warp_interp #(
   reg [FRAC_W-1:0] frac_y_s2;
   reg [FRAC_W-1:0] frac_x_s3;
   reg [FRAC_W-1:0] frac_y_s3;
-  wire [191:0] band_s3;
+  wire [AMV_WARP_BAND_W-1:0] band_s3;
   wire [SIDE_W-1:0] side_s17;
-  wire [29:0] disp_x_s17;
-  wire [29:0] disp_y_s17;
-  wire [23:0] grad_xu_s17;
-  wire [23:0] grad_xv_s17;
-  wire [23:0] grad_yu_s17;
-  wire [23:0] grad_yv_s17;
+  wire [AMV_WARP_DISP_W-1:0] disp_x_s17;
+  wire [AMV_WARP_DISP_W-1:0] disp_y_s17;
+  wire [AMV_WARP_GRAD_W-1:0] grad_xu_s17;
+  wire [AMV_WARP_GRAD_W-1:0] grad_xv_s17;
+  wire [AMV_WARP_GRAD_W-1:0] grad_yu_s17;
+  wire [AMV_WARP_GRAD_W-1:0] grad_yv_s17;
   wire [UNITS*AMV_VIEW_ID_W-1:0] views_s17;
   wire [UNITS*K_W-1:0] k_s17;
   wire source_s17;
@@ -639,8 +639,8 @@ module amv_warp_interp #(
   // Upsample both displacement axes
   amv_warp_axis u_axis_x (
       .clk      (clk),
-      .wa_left  (band_s3[47:0]),
-      .wa_right (band_s3[95:48]),
+      .wa_left  (band_s3[0*AMV_WARP_PAIR_W+:AMV_WARP_PAIR_W]),
+      .wa_right (band_s3[1*AMV_WARP_PAIR_W+:AMV_WARP_PAIR_W]),
       .wa_zero  (~warp_valid),
       .wa_fx    (frac_x_s3),
       .wa_fy    (frac_y_s3),
@@ -654,8 +654,8 @@ module amv_warp_interp #(
 
   amv_warp_axis u_axis_y (
       .clk      (clk),
-      .wa_left  (band_s3[143:96]),
-      .wa_right (band_s3[191:144]),
+      .wa_left  (band_s3[2*AMV_WARP_PAIR_W+:AMV_WARP_PAIR_W]),
+      .wa_right (band_s3[3*AMV_WARP_PAIR_W+:AMV_WARP_PAIR_W]),
       .wa_zero  (~warp_valid),
       .wa_fx    (frac_x_s3),
       .wa_fy    (frac_y_s3),

@@ -55,7 +55,7 @@ module amv_window #(
   localparam integer VALUE_W = AMV_VALUE_W;
   localparam integer SUB_W = AMV_RSUM_SUB_W;
   localparam integer SUM_W = AMV_SUM_COUNTER_W;
-  localparam integer COUNT_W = 32;
+  localparam integer COUNT_W = AMV_DROP_COUNT_W;
   localparam integer UNIT_W = 2;
 
   // Queue entry: {tag, row, weight, value, bank address}

@@ -3,50 +3,65 @@ module amv_window_bank #(
     parameter integer DEPTH  = 34560,
     parameter integer ADDR_W = 16
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              op_valid,
-    input  wire              op_clear,
-    input  wire              op_sweep,
-    input  wire [ADDR_W-1:0] op_addr,
-    input  wire [      15:0] op_weight,
-    input  wire [      25:0] op_value,
-    output reg               old_valid,
-    output reg               old_sweep,
-    output reg  [      23:0] old_weight,
-    output reg  [      33:0] old_value
+    clk,
+    rst_n,
+    op_valid,
+    op_clear,
+    op_sweep,
+    op_addr,
+    op_weight,
+    op_value,
+    old_valid,
+    old_sweep,
+    old_weight,
+    old_value
 );
 
-  localparam integer WSUM_W = 24;
-  localparam integer VSUM_W = 34;
+  `include "amv_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire op_valid;
+  input wire op_clear;
+  input wire op_sweep;
+  input wire [ADDR_W-1:0] op_addr;
+  input wire [AMV_WEIGHT_W-1:0] op_weight;
+  input wire [AMV_VALUE_W-1:0] op_value;
+  output reg old_valid;
+  output reg old_sweep;
+  output reg [AMV_WSUM_W-1:0] old_weight;
+  output reg [AMV_VSUM_W-1:0] old_value;
+
+  localparam integer WSUM_W = AMV_WSUM_W;
+  localparam integer VSUM_W = AMV_VSUM_W;
   localparam integer WORD_W = WSUM_W + VSUM_W;
 
-  reg               s1_valid;
-  reg               s1_clear;
-  reg               s1_sweep;
-  reg  [ADDR_W-1:0] s1_addr;
-  reg  [      15:0] s1_weight;
-  reg  [      25:0] s1_value;
-  reg               s1_from_s2;
-  reg               s1_from_s3;
-  reg               s1_from_s4;
-  reg               s2_valid;
-  reg               s2_clear;
-  reg               s2_sweep;
-  reg  [ADDR_W-1:0] s2_addr;
-  reg  [      15:0] s2_weight;
-  reg  [      25:0] s2_value;
-  reg               s2_from_s3;
-  reg  [WORD_W-1:0] s2_base;
-  reg               s3_valid;
-  reg  [ADDR_W-1:0] s3_addr;
-  reg  [WORD_W-1:0] s3_word;
-  reg  [WORD_W-1:0] s4_word;
+  reg                     s1_valid;
+  reg                     s1_clear;
+  reg                     s1_sweep;
+  reg  [      ADDR_W-1:0] s1_addr;
+  reg  [AMV_WEIGHT_W-1:0] s1_weight;
+  reg  [ AMV_VALUE_W-1:0] s1_value;
+  reg                     s1_from_s2;
+  reg                     s1_from_s3;
+  reg                     s1_from_s4;
+  reg                     s2_valid;
+  reg                     s2_clear;
+  reg                     s2_sweep;
+  reg  [      ADDR_W-1:0] s2_addr;
+  reg  [AMV_WEIGHT_W-1:0] s2_weight;
+  reg  [ AMV_VALUE_W-1:0] s2_value;
+  reg                     s2_from_s3;
+  reg  [      WORD_W-1:0] s2_base;
+  reg                     s3_valid;
+  reg  [      ADDR_W-1:0] s3_addr;
+  reg  [      WORD_W-1:0] s3_word;
+  reg  [      WORD_W-1:0] s4_word;
 
-  wire [WORD_W-1:0] ram_word;
-  wire [WORD_W-1:0] base_word;
-  wire [WSUM_W-1:0] base_weight;
-  wire [VSUM_W-1:0] base_value;
+  wire [      WORD_W-1:0] ram_word;
+  wire [      WORD_W-1:0] base_word;
+  wire [      WSUM_W-1:0] base_weight;
+  wire [      VSUM_W-1:0] base_value;
 
   amv_ram_1r1w #(
       .WIDTH (WORD_W),
