@@ -435,3 +435,34 @@ which add 2,499 um2 to one engine (see *Multiplier stages*). The lane banks
 alone shrink by about 362,000 um2, which is about 41% of the
 inline build's last full-run area. The engine's record RAMs went from 963 um2
 to 186 um2 each, and ``amv_asm_feeder`` from 12,303 um2 to 8,049 um2.
+
+Reads past the end
+------------------
+
+The elaboration check (``make elab``) warns where an index can reach past the
+end of a vector or array, because simulation then reads x there and a netlist
+any value. In the render unit each such read now goes through a copy of the
+table padded with zeros to every value of its index, as the binner does with
+its held-bin row, so that simulation and the netlist agree. The padding is
+constant and costs no logic.
+
+===================  ==============================  ==================  ===========
+Module               Table                           Index               Padded to
+===================  ==============================  ==================  ===========
+``amv_ewa_lane``     Row steps (15)                  Box row, 4 bits     16 entries
+``amv_ewa_lane``     First-candidate offsets (9)     View gap, 4 bits    16 entries
+``amv_ewa_setup``    Candidates per row (24)         Box radius, 5 bits  32 entries
+``amv_ewa_setup``    First-candidate offsets (9)     View gap, 4 bits    16 entries
+``amv_warp_interp``  Phase slots of a source (3)     Phase, 2 bits       4 slots
+``amv_warp_interp``  View factors (9)                View, 4 bits        16 entries
+===================  ==============================  ==================  ===========
+
+The padded entries are never read in operation. The box radius is at most 23,
+the phase stays below the phase count of at most 3, and a slot holds only
+views below the view count. A view gap of 9 or more gave an offset of zero
+before, and the padding gives the same.
+
+After these changes the elaboration log of both builds lists no read past the
+end in the render, solver or features units. Three remain in the control unit:
+``shadow_q`` in ``amv_regs`` and ``warp_grid_q`` and ``warp_view_q`` in
+``amv_frame_sched``.

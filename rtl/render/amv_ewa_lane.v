@@ -74,6 +74,8 @@ module amv_ewa_lane (
   localparam [25:0] Q9_LIMIT = 26'd5184;
   localparam integer CODE_W = 10;
   localparam [5:0] ROW_STEPS = 6'd15;
+  localparam integer ROW_STEP_TABLE_W = 16 * AMV_LATTICE_ENTRY_W;
+  localparam integer INVERSE_TABLE_W = 16 * AMV_LATTICE_ENTRY_W;
 
   // Reduce a small sum modulo three
   function automatic [1:0] mod3;
@@ -92,22 +94,25 @@ module amv_ewa_lane (
   endfunction
 
   // Find the row, its start view and dy
-  reg         used_r2;
-  reg  [ 4:0] view_sum_r2;
-  reg  [ 8:0] cand_step_r2;
-  reg  [ 9:0] dy_r2;
-  reg         row_ok_r2;
-  reg  [ 5:0] rr_r2;
+  reg                         used_r2;
+  reg  [                 4:0] view_sum_r2;
+  reg  [                 8:0] cand_step_r2;
+  reg  [                 9:0] dy_r2;
+  reg                         row_ok_r2;
+  reg  [                 5:0] rr_r2;
 
-  wire [ 3:0] row_step;
-  wire [14:0] row;
+  wire [ROW_STEP_TABLE_W-1:0] row_step_table;
+  wire [                 3:0] row_step;
+  wire [                14:0] row;
 
   // Only the low four bits of the distance in rows reach the product
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ 9:0] row_dist;
+  wire [                 9:0] row_dist;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign row_step = (lane_rr_r1 < ROW_STEPS) ? cfg_row_step[lane_rr_r1[3:0]*4+:4] : 4'd0;
+  // Pad the row steps to every index so that no read passes their end
+  assign row_step_table = {{(ROW_STEP_TABLE_W - AMV_LAT_ROW_STEP_W) {1'b0}}, cfg_row_step};
+  assign row_step = (lane_rr_r1 < ROW_STEPS) ? row_step_table[lane_rr_r1[3:0]*4+:4] : 4'd0;
   assign row = row_low_r1 + {9'd0, lane_rr_r1};
   assign row_dist = {4'd0, lane_rr_r1} - {7'd0, ry_r1};
 
@@ -137,19 +142,22 @@ module amv_ewa_lane (
   end
 
   // Offset the column from the box
-  reg  [7:0] off_r4;
-  wire [3:0] first;
+  reg  [                7:0] off_r4;
+  wire [INVERSE_TABLE_W-1:0] inverse_table;
+  wire [                3:0] first;
 
   // A used lane steps at most 46 columns, so the top bit is always clear
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [8:0] cand_step_r3;
+  wire [                8:0] cand_step_r3;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire       used_r3;
-  wire       row_ok_r3;
-  wire [9:0] dy_r3;
-  wire [5:0] rr_r3;
+  wire                       used_r3;
+  wire                       row_ok_r3;
+  wire [                9:0] dy_r3;
+  wire [                5:0] rr_r3;
 
-  assign first = (delta_r3 < 4'd9) ? cfg_inverse[delta_r3*4+:4] : 4'd0;
+  // Pad the first-candidate offsets to every view gap so that no read passes their end
+  assign inverse_table = {{(INVERSE_TABLE_W - AMV_LAT_INVERSE_W) {1'b0}}, cfg_inverse};
+  assign first = inverse_table[delta_r3*4+:4];
 
   amv_render_delay #(
       .WIDTH(9 + 1 + 1 + 10 + 6),

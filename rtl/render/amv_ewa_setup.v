@@ -100,6 +100,8 @@ module amv_ewa_setup (
   localparam integer SIGMA_I2 = 623;
   localparam integer CONIC_MAX = (1 << 20) - 1;
   localparam integer NORM_MAX = 65535;
+  localparam integer CANDIDATE_TABLE_W = 32 * AMV_LANE_INDEX_W;
+  localparam integer INVERSE_TABLE_W = 16 * AMV_LATTICE_ENTRY_W;
 
   // Bias residue inputs by 2520 to keep them positive. It is a multiple of every view count
   // from 1 to 9, so no residue changes.
@@ -481,12 +483,16 @@ module amv_ewa_setup (
   );
 
   // Find the box origin
-  wire [COL_W-1:0] kc_s10;
-  wire [ROW_W-1:0] lc_s10;
-  reg  [COL_W-1:0] col_low_s11;
-  reg  [ROW_W-1:0] row_low_s11;
-  reg  [      4:0] cands_s11;
-  reg  [      4:0] rx_s11;
+  wire [            COL_W-1:0] kc_s10;
+  wire [            ROW_W-1:0] lc_s10;
+  reg  [            COL_W-1:0] col_low_s11;
+  reg  [            ROW_W-1:0] row_low_s11;
+  reg  [                  4:0] cands_s11;
+  reg  [                  4:0] rx_s11;
+  wire [CANDIDATE_TABLE_W-1:0] candidate_table;
+
+  // Pad the candidate counts to every box radius so that no read passes their end
+  assign candidate_table = {{(CANDIDATE_TABLE_W - AMV_LAT_CANDIDATES_W) {1'b0}}, cfg_candidates};
 
   amv_render_delay #(
       .WIDTH(COL_W + ROW_W),
@@ -502,7 +508,7 @@ module amv_ewa_setup (
     if (set_en) begin
       col_low_s11 <= kc_s10 - {11'd0, rx_s10};
       row_low_s11 <= lc_s10 - {12'd0, ry_s10};
-      cands_s11   <= cfg_candidates[rx_s10*5+:5];
+      cands_s11   <= candidate_table[rx_s10*5+:5];
       rx_s11      <= rx_s10;
     end
   end
@@ -853,7 +859,11 @@ module amv_ewa_setup (
   reg [3:0] row_view;
   reg [4:0] view_gap;
   reg [3:0] first;
+  wire [INVERSE_TABLE_W-1:0] inverse_table;
   integer box_row;
+
+  // Pad the first-candidate offsets to every view gap so that no read passes their end
+  assign inverse_table = {{(INVERSE_TABLE_W - AMV_LAT_INVERSE_W) {1'b0}}, cfg_inverse};
 
   always @(posedge clk) begin
     if (set_en) begin
@@ -884,7 +894,7 @@ module amv_ewa_setup (
   // Mark the rows whose last candidate falls outside the box
   always @(*) begin
     for (box_row = 0; box_row < BOX_ROWS; box_row = box_row + 1) begin
-      first = (delta_s20[box_row] < 4'd9) ? cfg_inverse[delta_s20[box_row]*4+:4] : 4'd0;
+      first = inverse_table[delta_s20[box_row]*4+:4];
       short_next[box_row] = {2'b00, first} > slack_s20;
     end
   end

@@ -68,7 +68,10 @@ module amv_warp_interp #(
 
   localparam integer UNITS = AMV_RENDER_UNITS;
   localparam integer PHASES = 3;
+  localparam integer PHASE_SLOTS = 4;
   localparam integer K_W = 16;
+  localparam integer VIEW_K_ENTRIES = 1 << AMV_VIEW_ID_W;
+  localparam integer VIEW_K_TABLE_W = VIEW_K_ENTRIES * K_W;
   localparam integer ACC_W = 27;
   localparam integer FRAC_W = 17;
   localparam integer STEP_W = 20;
@@ -162,6 +165,9 @@ module amv_warp_interp #(
   wire band_ok;
   wire band_old;
   wire throttle_ok;
+  wire [UNITS-1:0] phase_used[0:PHASE_SLOTS-1];
+  wire [AMV_VIEW_ID_W-1:0] phase_view[0:PHASE_SLOTS-1][0:UNITS-1];
+  wire [VIEW_K_TABLE_W-1:0] view_k_table;
   wire [UNITS-1:0] job_mask;
   reg credit_ok;
   reg token_ok;
@@ -245,6 +251,7 @@ module amv_warp_interp #(
   assign cfg_row_last = cfg_grid_h - 7'd2;
 
   genvar gv;
+  genvar gu;
   generate
     for (gv = 0; gv < AMV_VIEWS_MAX; gv = gv + 1) begin : g_source
       assign cfg_source[gv]   = wi_set[32*(WORD_VIEW_K0+gv)+16];
@@ -399,8 +406,25 @@ module amv_warp_interp #(
   assign band_old = warp_valid & wf_band_ready & (wf_band_row < cell_row);
   assign throttle_ok = {1'b0, row_nominal} + {7'd0, cfg_margin} < {1'b0, wi_retire_row} + 13'd48;
 
+  // Pad the phase slots of the source to every phase index so that no read passes their end
+  generate
+    for (gv = 0; gv < PHASE_SLOTS; gv = gv + 1) begin : g_phase
+      if (gv < PHASES) begin : g_slot
+        assign phase_used[gv] = slot_used[source][gv];
+        for (gu = 0; gu < UNITS; gu = gu + 1) begin : g_unit
+          assign phase_view[gv][gu] = slot_view[source][gv][gu];
+        end
+      end else begin : g_pad
+        assign phase_used[gv] = {UNITS{1'b0}};
+        for (gu = 0; gu < UNITS; gu = gu + 1) begin : g_unit
+          assign phase_view[gv][gu] = {AMV_VIEW_ID_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
+
   // Check the credits of the units that take a job
-  assign job_mask = slot_used[source][phase];
+  assign job_mask = phase_used[phase];
   assign last_phase = (phase_count[source] == 2'd0) | (phase == phase_count[source] - 2'd1);
   assign row_end = column == cfg_width - 11'd1;
 
@@ -567,10 +591,21 @@ module amv_warp_interp #(
   // Look up the view and its factor for every unit
   assign issue_mask = token_issue ? {UNITS{1'b1}} : (pixel_issue ? job_mask : {UNITS{1'b0}});
 
+  // Pad the view factors to every view index so that no read passes their end
+  generate
+    for (gv = 0; gv < VIEW_K_ENTRIES; gv = gv + 1) begin : g_view_k
+      if (gv < AMV_VIEWS_MAX) begin : g_view
+        assign view_k_table[gv*K_W+:K_W] = view_k[gv];
+      end else begin : g_pad
+        assign view_k_table[gv*K_W+:K_W] = {K_W{1'b0}};
+      end
+    end
+  endgenerate
+
   generate
     for (gv = 0; gv < UNITS; gv = gv + 1) begin : g_issue
-      assign issue_views[gv*AMV_VIEW_ID_W+:AMV_VIEW_ID_W] = slot_view[source][phase][gv];
-      assign issue_k[gv*K_W+:K_W] = view_k[slot_view[source][phase][gv]];
+      assign issue_views[gv*AMV_VIEW_ID_W+:AMV_VIEW_ID_W] = phase_view[phase][gv];
+      assign issue_k[gv*K_W+:K_W] = view_k_table[phase_view[phase][gv]*K_W+:K_W];
     end
   endgenerate
 
