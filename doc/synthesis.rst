@@ -343,7 +343,8 @@ and was not made here.
 Two kinds of path stay short of +50 ps in those runs. The input ``aborting``
 of ``amv_back_sub`` reaches a 15-bit decrement of ``columns_left`` behind the
 667 ps port budget, so its figure depends on how late that signal is inside the
-build, which a module run does not show. In the
+build, which a module run does not show. The decrement no longer waits on
+``aborting`` (see *Back substitution abort*). In the
 stripe unit the first stages of the FFT twiddle multiply and of the squarers
 are the latest. A register copy of the twiddle for each multiplier was tried
 and was not kept, because the first stage of the twiddle multiply stayed the
@@ -412,6 +413,34 @@ cycles, 14,006 groups compared again, 4.62 records a splat and 0.861 groups a
 cycle). The cache checker now asserts that the compare registers hold the
 group that the stage compares, and that the input buffer holds a group until
 it is taken. The formal proofs of the cache were not run after the change.
+
+Back substitution abort
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In the module run of ``amv_back_sub`` the input ``aborting`` reached the
+register ``columns_left`` through the carry chain of its 15-bit decrement,
+because the abort cleared the count and synthesis merged that into the
+decrement. The record and column counters now ignore the abort. They were
+cleared only to stop the problem, and ``issue`` and ``in_ready`` already wait
+on ``stopping``, while a start reloads both counters. The abort reaches only
+``busy``, ``stopping``, ``done``, the beat count and the record flag, and the
+unit reacts in the same cycle as before.
+
+Measured by ``make synth-module TOP=amv_back_sub``:
+
+====================================  ================  ================
+Figure                                Before            After
+====================================  ================  ================
+Worst slack, layout estimate          -107 ps           -1 ps
+Latest path                           ``aborting`` to   Lane multiplier,
+                                      ``columns_left``  first stage
+Worst slack before repair             -232 ps           -166 ps
+Registers                             59,922            59,922
+Area (um2)                            49,498            49,531
+====================================  ================  ================
+
+No path from ``aborting`` is among the latest paths of the run after the
+change. ``make unit-back_sub`` and ``make unit-solve_stage`` pass.
 
 Area
 ----

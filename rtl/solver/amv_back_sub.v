@@ -129,40 +129,46 @@ module amv_back_sub (
       busy <= 1'b0;
       done <= 1'b0;
       stopping <= 1'b0;
-      records_left <= {COL_W{1'b0}};
-      columns_left <= {COL_W{1'b0}};
-      column <= {COL_W{1'b0}};
-      band_mask <= {LANES{1'b0}};
     end else begin
       done <= 1'b0;
       if (!busy) begin
         if (start && !aborting) begin
           busy <= 1'b1;
-          records_left <= cfg_n;
-          columns_left <= cfg_n;
-          column <= cfg_n - 1'b1;
-          band_mask <= band_mask_next;
         end
       end else if (aborting || stopping) begin
         stopping <= 1'b1;
-        records_left <= {COL_W{1'b0}};
-        columns_left <= {COL_W{1'b0}};
         if (drained) begin
           busy <= 1'b0;
           stopping <= 1'b0;
         end
-      end else begin
-        if (accept && (in_beat == LAST_BEAT)) begin
-          records_left <= records_left - 1'b1;
-        end
-        if (issue) begin
-          columns_left <= columns_left - 1'b1;
-          column <= column - 1'b1;
-        end
-        if ((columns_left == {COL_W{1'b0}}) && drained) begin
-          busy <= 1'b0;
-          done <= 1'b1;
-        end
+      end else if ((columns_left == {COL_W{1'b0}}) && drained) begin
+        busy <= 1'b0;
+        done <= 1'b1;
+      end
+    end
+  end
+
+  // Count records and columns. An abort leaves the counters alone, which keeps
+  // the aborting input off the decrements. Issue and in_ready wait on stopping,
+  // and a start reloads the counters.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_left <= {COL_W{1'b0}};
+      columns_left <= {COL_W{1'b0}};
+      column <= {COL_W{1'b0}};
+      band_mask <= {LANES{1'b0}};
+    end else if (start && !busy) begin
+      records_left <= cfg_n;
+      columns_left <= cfg_n;
+      column <= cfg_n - 1'b1;
+      band_mask <= band_mask_next;
+    end else begin
+      if (accept && (in_beat == LAST_BEAT)) begin
+        records_left <= records_left - 1'b1;
+      end
+      if (issue) begin
+        columns_left <= columns_left - 1'b1;
+        column <= column - 1'b1;
       end
     end
   end
