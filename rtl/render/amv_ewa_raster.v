@@ -388,14 +388,14 @@ module amv_ewa_raster (
   assign ras_group_row = row_r23;
 
   // Sum the emitted weight per pass
-  reg     [LANES/6*16-1:0] part_sum_r21;
-  reg     [          17:0] pass_sum_r22;
-  reg                      sum_valid_r21;
-  reg                      sum_valid_r22;
-  reg     [          15:0] part;
-  reg     [LANES/6*16-1:0] part_sum;
-  integer                  group;
-  integer                  member;
+  reg     [       LANES/6*16-1:0] part_sum_r21;
+  reg     [AMV_PASS_WEIGHT_W-1:0] pass_sum_r22;
+  reg                             sum_valid_r21;
+  reg                             sum_valid_r22;
+  reg     [                 15:0] part;
+  reg     [       LANES/6*16-1:0] part_sum;
+  integer                         group;
+  integer                         member;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -92,7 +92,7 @@ module amv_warp_view (
   reg signed [JAC_HIGH_W-1:0] sum_yv_v5;
   reg [SIDE_W-1:0] side_v5;
 
-  wire [29:0] rgb_v5;
+  wire [AMV_PIXEL_W-1:0] rgb_v5;
   wire [3:0] view_v5;
   wire source_v5;
   wire token_v5;
