@@ -343,7 +343,8 @@ and was not made here.
 Two kinds of path stay short of +50 ps in those runs. The input ``aborting``
 of ``amv_back_sub`` reaches a 15-bit decrement of ``columns_left`` behind the
 667 ps port budget, so its figure depends on how late that signal is inside the
-build, which a module run does not show. In the
+build, which a module run does not show. The decrement no longer waits on
+``aborting`` (see *Back substitution abort*). In the
 stripe unit the first stages of the FFT twiddle multiply and of the squarers
 are the latest. A register copy of the twiddle for each multiplier was tried
 and was not kept, because the first stage of the twiddle multiply stayed the
@@ -413,6 +414,34 @@ cycle). The cache checker now asserts that the compare registers hold the
 group that the stage compares, and that the input buffer holds a group until
 it is taken. The formal proofs of the cache were not run after the change.
 
+Back substitution abort
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In the module run of ``amv_back_sub`` the input ``aborting`` reached the
+register ``columns_left`` through the carry chain of its 15-bit decrement,
+because the abort cleared the count and synthesis merged that into the
+decrement. The record and column counters now ignore the abort. They were
+cleared only to stop the problem, and ``issue`` and ``in_ready`` already wait
+on ``stopping``, while a start reloads both counters. The abort reaches only
+``busy``, ``stopping``, ``done``, the beat count and the record flag, and the
+unit reacts in the same cycle as before.
+
+Measured by ``make synth-module TOP=amv_back_sub``:
+
+====================================  ================  ================
+Figure                                Before            After
+====================================  ================  ================
+Worst slack, layout estimate          -107 ps           -1 ps
+Latest path                           ``aborting`` to   Lane multiplier,
+                                      ``columns_left``  first stage
+Worst slack before repair             -232 ps           -166 ps
+Registers                             59,922            59,922
+Area (um2)                            49,498            49,531
+====================================  ================  ================
+
+No path from ``aborting`` is among the latest paths of the run after the
+change. ``make unit-back_sub`` and ``make unit-solve_stage`` pass.
+
 Area
 ----
 
@@ -435,3 +464,34 @@ which add 2,499 um2 to one engine (see *Multiplier stages*). The lane banks
 alone shrink by about 362,000 um2, which is about 41% of the
 inline build's last full-run area. The engine's record RAMs went from 963 um2
 to 186 um2 each, and ``amv_asm_feeder`` from 12,303 um2 to 8,049 um2.
+
+Reads past the end
+------------------
+
+The elaboration check (``make elab``) warns where an index can reach past the
+end of a vector or array, because simulation then reads x there and a netlist
+any value. In the render unit each such read now goes through a copy of the
+table padded with zeros to every value of its index, as the binner does with
+its held-bin row, so that simulation and the netlist agree. The padding is
+constant and costs no logic.
+
+===================  ==============================  ==================  ===========
+Module               Table                           Index               Padded to
+===================  ==============================  ==================  ===========
+``amv_ewa_lane``     Row steps (15)                  Box row, 4 bits     16 entries
+``amv_ewa_lane``     First-candidate offsets (9)     View gap, 4 bits    16 entries
+``amv_ewa_setup``    Candidates per row (24)         Box radius, 5 bits  32 entries
+``amv_ewa_setup``    First-candidate offsets (9)     View gap, 4 bits    16 entries
+``amv_warp_interp``  Phase slots of a source (3)     Phase, 2 bits       4 slots
+``amv_warp_interp``  View factors (9)                View, 4 bits        16 entries
+===================  ==============================  ==================  ===========
+
+The padded entries are never read in operation. The box radius is at most 23,
+the phase stays below the phase count of at most 3, and a slot holds only
+views below the view count. A view gap of 9 or more gave an offset of zero
+before, and the padding gives the same.
+
+After these changes the elaboration log of both builds lists no read past the
+end in the render, solver or features units. Three remain in the control unit:
+``shadow_q`` in ``amv_regs`` and ``warp_grid_q`` and ``warp_view_q`` in
+``amv_frame_sched``.
