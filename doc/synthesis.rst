@@ -149,13 +149,89 @@ of the period.
 Results
 -------
 
-Measured by ``make synth`` at the slow corner, with the
-layout estimate after repair. The macro area is included in the total area.
-The figures of the table below were taken before the lane banks moved to
-macros and before the fixes under Open paths.
+Measured by ``make synth`` at the slow corner on two threads, with the layout
+estimate after repair. The macro area is included in the total area. Both
+builds were synthesized from the design with the full-rate render, the
+integrated inline build and the registered L1 cache compare, before the
+named-width, read-guard and illegal-request changes, which add or move little
+logic.
 
 ========================  ==============  ==============
 Figure                    amv_m2m_top     amv_inline_top
+========================  ==============  ==============
+Cells                     4,661,954       4,652,862
+Registers                 734,723         730,639
+Macros                    6,825           6,934
+Total area (um2)          2,522,321       2,554,429
+Core clock worst slack    -30 ps          -30 ps
+Panel clock worst slack                   +536 ps or more
+========================  ==============  ==============
+
+The panel clock figure is the slack before repair, which repair can only
+improve.
+
+The latest path of both builds enters the program RAM of an assembly core
+(``amv_asm_core``, two rows of 128 x 64 macros): the read address bit that
+chooses the row reaches the macro's read enable 30 ps late. The wrapper is a
+kept module, so its ports are timed against an estimated share of the period
+and not against the real arrival of the program counter. Every RAM wrapper
+shows -6 ps to -10 ps on a plain buffer from its enable or address port by the
+same estimate.
+
+Inside the flat logic the latest paths are:
+
+====================================================  ===========  ===========
+Path                                                  m2m          inline
+====================================================  ===========  ===========
+L1 cache compare registers to the group hit flags     -23 ps       +0.4 ps
+and the miss count (``amv_l1_cache``)
+LDLT record FIFO read address register to its RAM     -23 ps       not listed
+(``amv_ldlt_record``)
+Program RAM read data into the MAC side pipeline      not listed   +4 ps
+(``amv_asm_core``)
+====================================================  ===========  ===========
+
+The L1 cache path is the one that missed by 111 ps (memory-to-memory build)
+and 79 ps (inline build) before the cache compared from its own registers. The
+two builds hold the same cache, so the difference between -23 ps and +0.4 ps is
+the spread of synthesis on unchanged logic (see *Module runs*).
+
+Area and registers by unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` also writes ``units.txt`` with the area and register count of
+each unit, grouped by the first three levels of the instance path
+(``syn/area_by_unit.py``). Cells that synthesis built across module borders
+carry no instance path and are counted as the top level. Registers inside the
+RAM wrappers that stay in flops are counted with their wrapper's area but not
+in the register column. The table gives the inline build's ten largest units.
+
+====================================  ===========  =======  ==========
+Unit                                  Area (um2)   Share    Registers
+====================================  ===========  =======  ==========
+``u_render.u_window``                 1,237,315    48.4 %   65,670
+Top level (cells without a path)      417,488      16.3 %   0
+``u_analysis.u_saliency``             257,082      10.1 %   14,047
+``u_solve.u_map_store``               180,091      7.1 %    1
+``u_solve.g_engine[1]``               80,235       3.1 %    141,062
+``u_solve.g_engine[0]``               80,235       3.1 %    141,062
+``u_analysis.u_scene_cut``            44,814       1.8 %    157
+``u_render.g_inline`` (line buffer)   35,659       1.4 %    175
+``u_analysis.u_features``             35,492       1.4 %    4,218
+``u_analysis.u_binner_right``         30,146       1.2 %    5,201
+====================================  ===========  =======  ==========
+
+The four render units (EWA unit and L1 cache) take 17,400 um2 and about 59,500
+registers each. The registers lie mostly in the two solver engines (282,124),
+the four render units (238,026), the window (65,670), the saliency unit
+(14,047) and the matcher (6,732). The memory-to-memory build has the same units
+without the line buffer, within 0.1 % of these figures.
+
+Earlier runs
+~~~~~~~~~~~~
+
+========================  ==============  ==============
+First runs                amv_m2m_top     amv_inline_top
 ========================  ==============  ==============
 Cells                     6,670,800       4,617,100
 Registers                 1,464,005       1,144,392
@@ -166,23 +242,13 @@ Core clock worst slack    -226 ps         -29 ps
 Panel clock worst slack                   830 ps or more
 ========================  ==============  ==============
 
-The panel clock figure is the slack before repair, which repair can only
-improve.
-
-A third run of the memory-to-memory build was made after the lane banks moved
-to macros, the fixes under Open paths and the full-rate render (four-record L1
-caches of 64 entries and the 32-bank window). It gave 4,527,854 cells, 721,280
-registers, 6,825 macros and a total area of 2,504,244 um2, and a core clock
-worst slack of -111 ps. The latest path ran in ``amv_l1_cache`` from the flag
-of a group that is compared again, through the select of the group to compare,
-the 24-lane compare and the miss ranking, to the miss count. The cache now
-compares from its own registers (see L1 cache compare below), and the build
-has not been synthesized since.
-
-The first run of the integrated inline build, from the same design, gave
-4,561,163 cells, 725,703 registers, 6,934 macros and a total area of
-2,541,616 um2. Its core clock misses by 79 ps on the same L1 cache path, and
-the panel clock has 392 ps or more before repair.
+The first runs were made before the lane banks moved to macros, before the
+fixes under Open paths and, in the inline build, before its analysis and render
+were connected. A third run of the memory-to-memory build, after the full-rate
+render, gave 4,527,854 cells, 721,280 registers, 2,504,244 um2 and -111 ps on
+the L1 cache compare path, and the first run of the integrated inline build
+gave 4,561,163 cells, 725,703 registers, 2,541,616 um2, -79 ps on the same path
+and +392 ps or more on the panel clock.
 
 Open paths
 ----------
@@ -491,7 +557,7 @@ the phase stays below the phase count of at most 3, and a slot holds only
 views below the view count. A view gap of 9 or more gave an offset of zero
 before, and the padding gives the same.
 
-After these changes the elaboration log of both builds lists no read past the
-end in the render, solver or features units. Three remain in the control unit:
-``shadow_q`` in ``amv_regs`` and ``warp_grid_q`` and ``warp_view_q`` in
-``amv_frame_sched``.
+The shadow set of ``amv_regs`` is read only among the words that exist, and
+the warp-slot size tables of ``amv_frame_sched`` only at slots that exist.
+After these changes the elaboration logs of both builds (``make elab``) list no
+read past the end.

@@ -116,9 +116,9 @@ measurements below have targets of their own.
 | Inline render stage at 320x180, delays of 10 and 16 lines, panel-rate sink: late, early and output-wait counts | 0 | 0, 0 and 0 | `make unit-render_stage_inline` |
 | The same for the warp interpolation and render units alone | 8,889 cycles | 5,763 cycles (0.999 splats a cycle) | `make unit-render_stage-full FULL_PLUSARGS=+frontend` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
-| Core clock worst slack at the slow corner, memory-to-memory build | 0 ps | -111 ps | `make synth` |
-| Core clock worst slack at the slow corner, inline build | 0 ps | -79 ps | `make synth` |
-| Panel clock worst slack at the slow corner, inline build | 0 ps | 392 ps or more | `make synth` |
+| Core clock worst slack at the slow corner, memory-to-memory build (4.66 M cells, 734,723 registers, 2.52 M um2) | 0 ps | -30 ps | `make synth` |
+| Core clock worst slack at the slow corner, inline build (4.65 M cells, 730,639 registers, 2.55 M um2) | 0 ps | -30 ps | `make synth` |
+| Panel clock worst slack at the slow corner, inline build | 0 ps | +536 ps or more, before repair | `make synth` |
 
 ## Known issues
 
@@ -131,8 +131,8 @@ the weaknesses found so far.
 | --- | --- | --- |
 | Inline early end with full caches | Failing | `make unit-render_stage_inline` ends case 1 early at a point where, with the rebuilt L1 cache's eviction ahead of need, every cache is already empty, so the test's condition for review case R12 (entries in every cache at the early end) is not met and the test fails. Every output frame of its four cases matches the bit-accurate model with zero late, early and output-wait counts. The early end must be moved to a point where the caches hold entries. |
 | Inline target | Not measured | `make inline-target` (1080p geometry, delays of 10 and 16 lines, panel-rate sink) simulates two full frames before its first measured line and has not been run to its end. The output delay and zero late splats are met at 320x180 only (`make inline-delay_min`, `inline-delay_max`). |
-| Core clock, memory-to-memory build | Missed timing | The third full `make synth`, after the full-rate render, gives -111 ps, on the L1 cache's path from its stale-group flag through the 24-lane compare to the miss count. That path now compares from its own registers (`make synth-module TOP=amv_l1_cache`: +16 ps, about 467 ps spare for a build for speed), and the full build has not been synthesized since. The earlier -226 ps in `amv_qft_stripe` is fixed. |
-| Core clock, inline build | Missed timing | The first full `make synth` of the integrated inline build (4.56 M cells, 726 k registers, 2.54 M um2) gives -79 ps on the same L1 cache compare path as the memory-to-memory build, and was run before that path was registered. The panel clock has 392 ps or more before repair. |
+| Core clock, memory-to-memory build | Missed timing | `make synth` gives -30 ps by the layout estimate, best figure after two attempts since the full-rate render (-111 ps, then -30 ps). The latest path enters the assembly cores' program RAM, where the read address bit that chooses one of two macro rows drives the read enable, timed against an estimated share of the period at the wrapper border. Inside the flat logic the L1 cache compare (group hit flags and miss count) and the LDLT record FIFO read address are at -23 ps. See doc/synthesis.rst, Results. |
+| Core clock, inline build | Missed timing | `make synth` gives -30 ps by the layout estimate, best figure after two attempts since the inline build was integrated (-79 ps, then -30 ps), on the same program RAM path as the memory-to-memory build. The L1 cache compare path has +0.4 ps in this build. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints, which only the lead of the project may change. |
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
 | Inline frame without render | Weakness | A frame that starts no render (for example one dropped for a configuration error) fills the source-line buffer and stalls the input until a reset. An early end that arrives before the render of its frame has started is not handled, and the render then waits. |
@@ -142,7 +142,6 @@ the weaknesses found so far.
 | Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal`: the window's two proofs (bounded at 170 cycles) and the write arbiter's progress proof do not finish within their limit. The L1 cache proofs are bounded at 12 and 10 cycles and the port guard's at 16, and the window bank's at 16. The window's bank queue is proved in full. The L1 proofs were not rerun after the compare registers were added. After the arbiters' illegal-request change their safety proofs and the read arbiter's progress proof were rerun and pass, and the write arbiter's progress proof was not rerun. |
 | Coverage | Below target | `make coverage` reaches 98.6 % of lines and 97.4 % of branches over the RTL its runs compile, but several RTL files are compiled by no testbench that runs in Verilator, and `unit-asm_core` hangs and `unit-fp_fixed` mismatches under Verilator while both pass in the simulator. It has not been rerun on the new render path and inline build. |
-| Array reads past the end | Weakness | `make elab` warns that reads of arrays in `amv_ewa_lane`, `amv_ewa_setup` and `amv_warp_interp` can pass the end of their arrays. The indices stay in range by design, but simulation would give unknown values if one did not. |
 | Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535. That is 0.26 % of the samples of the `mandelbrot` clip and 0.083 % over the four clip sources (`make model-test`, limit 1 %). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
 | Backward substitution | Below plan | 14 cycles a column against the planned 12, inside the limit of 16 (`make unit-back_sub`). |
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
