@@ -28,18 +28,20 @@ def read_list(path):
 
 
 def collect_tests():
-    tests = ["model"]
+    # Start the long top-level runs first, so that the short ones fill the gaps
+    tests = []
+    inline_list = os.path.join(ROOT, "dv", "tb", "tests_inline.txt")
+    for name in read_list(inline_list):
+        tests.append("inline-" + name)
+    top_list = os.path.join(ROOT, "dv", "tb", "tests.txt")
+    for name in read_list(top_list):
+        tests.append("top-" + name)
+    tests.append("model")
     unit_root = os.path.join(ROOT, "dv", "unit")
     if os.path.isdir(unit_root):
         for name in sorted(os.listdir(unit_root)):
             if os.path.exists(os.path.join(unit_root, name, "files.f")):
                 tests.append("unit-" + name)
-    top_list = os.path.join(ROOT, "dv", "tb", "tests.txt")
-    for name in read_list(top_list):
-        tests.append("top-" + name)
-    inline_list = os.path.join(ROOT, "dv", "tb", "tests_inline.txt")
-    for name in read_list(inline_list):
-        tests.append("inline-" + name)
     return tests
 
 
