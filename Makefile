@@ -69,7 +69,7 @@ unit-%: tools-check
 # One end-to-end test of the memory-to-memory build, with its expected files from the model
 top-e2e_%: tools-check
 	@rm -rf $(BUILD)/top/e2e_$* && mkdir -p $(BUILD)/top/e2e_$*
-	@$(PYTHON) dv/tb/gen_e2e.py $(BUILD)/top/e2e_$* e2e_$* > $(BUILD)/top/e2e_$*/gen.log 2>&1 \
+	@$(PYTHON) dv/tb/gen_e2e.py $(BUILD)/top/e2e_$* e2e_$* --cache $(BUILD)/top/model_cache > $(BUILD)/top/e2e_$*/gen.log 2>&1 \
 	  || { cat $(BUILD)/top/e2e_$*/gen.log; exit 1; }
 	@$(call SIM_RUN,dv/tb/tb_m2m.f,tb_m2m,$(BUILD)/top/e2e_$*,$(SEED),+test=e2e_$*) \
 	  && grep -q "TEST PASSED" $(BUILD)/top/e2e_$*/sim.log \

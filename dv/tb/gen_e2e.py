@@ -2,6 +2,9 @@
 """End-to-end vectors for the memory-to-memory top-level tests"""
 
 import argparse
+import fcntl
+import hashlib
+import inspect
 import os
 import sys
 import time
@@ -46,7 +49,16 @@ VERTEX_SHARE = 0.999
 CODE_TOLERANCE = 2
 SUBPIXEL_SHARE = 0.99
 
-TESTS = ("e2e_bins", "e2e_warp", "e2e_nomatch", "e2e_frames", "e2e_axi_error", "e2e_baseline2")
+TESTS = ("e2e_bins", "e2e_warp", "e2e_nomatch", "e2e_frames", "e2e_axi_error", "e2e_baseline2",
+         "e2e_short_band", "e2e_deadline", "e2e_scene_cut", "e2e_trunc_resize", "e2e_shadow")
+
+# Second source of the scene-cut clip, and the view size that follows a resolution change
+CUT_SOURCE = "mandelbrot"
+
+# Four grid rows give a band of five, shorter than the 14-cycle scalar product
+SHORT_BAND_ROWS = 4
+SMALL_VIEW_W = 256
+SMALL_VIEW_H = 144
 
 
 def fixed(value, frac):
@@ -59,16 +71,17 @@ def register_offset(name):
     return regs.PARAMS["AMV_REG_" + name]
 
 
-def register_words(top_bottom=False, baseline=1.0, first=0.0, last=1.0):
+def register_words(top_bottom=False, baseline=1.0, first=0.0, last=1.0, grid_rows=GRID_ROWS,
+                   view_w=VIEW_W, view_h=VIEW_H):
     """Shadow register values by name: 320x180 views, 32x18 grid, 640x360 panel, nine views."""
     weights = microcode.FrameRegisters()
     words = {
-        "IN_SIZE": VIEW_W | VIEW_H << 16,
+        "IN_SIZE": view_w | view_h << 16,
         "IN_FORMAT": int(top_bottom) | 1 << 2,
-        "ANA_STEP": 5120 | 5120 << 16,
-        "GRID_SIZE": GRID_COLS | GRID_ROWS << 16,
-        "GRID_STEP": fixed(VIEW_W / (GRID_COLS - 1), 8) | fixed(VIEW_H / (GRID_ROWS - 1), 8) << 16,
-        "GRID_RECIP": fixed((GRID_COLS - 1) / VIEW_W, 16) | fixed((GRID_ROWS - 1) / VIEW_H, 16) << 16,
+        "ANA_STEP": fixed(view_w / 256, 12) | fixed(view_h / 144, 12) << 16,
+        "GRID_SIZE": GRID_COLS | grid_rows << 16,
+        "GRID_STEP": fixed(view_w / (GRID_COLS - 1), 8) | fixed(view_h / (grid_rows - 1), 8) << 16,
+        "GRID_RECIP": fixed((GRID_COLS - 1) / view_w, 16) | fixed((grid_rows - 1) / view_h, 16) << 16,
         "FEAT_CFG": 20 | 6 << 16,
         "MATCH_CFG": 64 | 3 << 16 | 2 << 24,
         "MATCH_RANGE": (-8 & 0x3FF) | 32 << 16,
@@ -80,7 +93,7 @@ def register_words(top_bottom=False, baseline=1.0, first=0.0, last=1.0):
         "SCENE_CUT": 0x0800,
         "VIEW_CFG": 9 | fixed(baseline, 12) << 16,
         "PANEL_SIZE": PANEL_W | PANEL_H << 16,
-        "PANEL_STEP": 0x2000 | 0x2000 << 16,
+        "PANEL_STEP": fixed(PANEL_W / view_w, 12) | fixed(PANEL_H / view_h, 12) << 16,
         "LATTICE": 1 | 3 << 4 | 2 << 8 | 9 << 12,
         "SIGMA2_DISP": 351,
         "OUT_DELAY": 12 | 20 << 16,
@@ -90,6 +103,15 @@ def register_words(top_bottom=False, baseline=1.0, first=0.0, last=1.0):
         position = first + (last - first) * view / 8
         words[f"VIEW_K{view}"] = (fixed(position, 12) & 0xFFFF) | int(position > 0.5) << 16
     return words
+
+
+def grid_shape(words):
+    """Grid columns and rows of a register set."""
+    return words["GRID_SIZE"] & 0xFF, words["GRID_SIZE"] >> 16 & 0x7F
+
+
+def view_size(words):
+    return words["IN_SIZE"] & 0x7FF, words["IN_SIZE"] >> 16 & 0x7FF
 
 
 def input_config(words, address, stride):
@@ -119,20 +141,21 @@ class Frame:
     truncated: bool = False
 
 
-def clip_views(count, blank=()):
+def clip_views(count, blank=(), source=SOURCE, width=VIEW_W, height=VIEW_H):
     """Left and right views of the clip as 32-bit pixels [row, column]."""
-    lefts = clips.source_frames(SOURCE, count)
+    lefts = clips.source_frames(source, count, width, height)
     views = []
     for index, left in enumerate(lefts):
         if index in blank:
             left = np.full_like(left, 128)
         packed = clips.pack_frame(left, clips.right_view(left, clips.Shift())).astype(np.int64)
-        views.append((packed[:, :VIEW_W], packed[:, VIEW_W:]))
+        views.append((packed[:, :width], packed[:, width:]))
     return views
 
 
 def make_frame(index, views, top_bottom):
-    stride = 4 * VIEW_W * (1 if top_bottom else 2) + STRIDE_PAD
+    width = views[0].shape[1]
+    stride = 4 * width * (1 if top_bottom else 2) + STRIDE_PAD
     return Frame(index, views[0], views[1], top_bottom, INPUT_BASE + index * FRAME_SPACING, stride)
 
 
@@ -155,17 +178,27 @@ def analyse(frame, words, bin_set):
 
 
 class SceneCut:
-    """Mean absolute thumbnail difference against the previous analysed frame"""
+    """Mean absolute thumbnail difference against the previous analysed frame.
+
+    A frame is compared only with a thumbnail of the same view and grid size (key).
+    """
 
     def __init__(self):
         self.stored = None
+        self.key = None
 
-    def check(self, thumbs, threshold):
-        previous, self.stored = self.stored, list(thumbs)
-        if previous is None or len(previous) != len(thumbs):
-            return False
+    @staticmethod
+    def differs(thumbs, previous, threshold):
         total = 256 * sum(abs(a - b) for a, b in zip(thumbs, previous))
         return total > threshold * len(thumbs)
+
+    def check(self, thumbs, threshold, key=None):
+        previous, self.stored = self.stored, list(thumbs)
+        same_size = key == self.key
+        self.key = key
+        if previous is None or len(previous) != len(thumbs) or not same_size:
+            return False
+        return self.differs(thumbs, previous, threshold)
 
 
 def map_samples(frame, words, with_maps):
@@ -173,7 +206,8 @@ def map_samples(frame, words, with_maps):
 
     Zero samples give the saliency, edge and data terms zero weight, so every warp is zero.
     """
-    vertices = GRID_COLS * GRID_ROWS
+    columns, rows = grid_shape(words)
+    vertices = columns * rows
     if not with_maps:
         return [(np.zeros(vertices, dtype=np.int64), np.zeros(vertices, dtype=np.int64))] * 2
     cfg = saliency.SaliencyConfig.from_registers(words)
@@ -190,6 +224,7 @@ class Solve:
     reference: list
     failed: bool
     slot: int
+    rows: int = GRID_ROWS
 
 
 def solve(frame, words, previous, slot, with_maps):
@@ -200,28 +235,29 @@ def solve(frame, words, previous, slot, with_maps):
         anchor=words["ANCHOR"], grid_recip=words["GRID_RECIP"])
     program = microcode.load_program(PROGRAM)
     maps = map_samples(frame, words, with_maps)
+    columns, rows = grid_shape(words)
     out_words, reference, failed = [], [], False
     for problem in range(4):
         view = problem // 2
         data = assembly.AssemblyInput(
-            grid_w=GRID_COLS, grid_h=GRID_ROWS, grid_recip=words["GRID_RECIP"],
+            grid_w=columns, grid_h=rows, grid_recip=words["GRID_RECIP"],
             bins=frame.bins[view], saliency=maps[view][0], edge=maps[view][1],
             previous_words=None if previous is None else np.array(previous.words[problem]),
             scene_cut=frame.cut)
         result = microcode.run_problem(data, weights, problem, program=program)
-        system = ldlt.from_grid(result.records, GRID_ROWS)
+        system = ldlt.from_grid(result.records, rows)
         x, _, solve_failed = ldlt.solve(system)
         failed |= solve_failed or result.overflow
         out_words.append([fp.to_fixed(word, WARP_FRAC, 32)[0] for word in x])
         reference.append(ldlt.reference_solve(system))
-    return Solve(out_words, reference, failed, slot)
+    return Solve(out_words, reference, failed, slot, rows)
 
 
 def share_report(result):
     shares = []
     for problem in range(4):
         words = [fp.from_fixed(fp.signed(w, 32), WARP_FRAC)[0] for w in result.words[problem]]
-        comparison = ldlt.compare(words, result.reference[problem], GRID_ROWS, PIXEL_TOLERANCE)
+        comparison = ldlt.compare(words, result.reference[problem], result.rows, PIXEL_TOLERANCE)
         shares.append(f"{comparison.share * 100:.2f}%")
     return " ".join(shares)
 
@@ -230,7 +266,7 @@ def render_frame(frame, words, result):
     """Bit-accurate panel codes, emitted weight and the float64 EWA codes of one frame."""
     cfg = warp_interp.WarpConfig.from_registers(words, scratch=SCRATCH, slot=result.slot)
     valid = not result.failed
-    problems = np.array(result.words, dtype=np.int64).reshape(4, GRID_COLS, GRID_ROWS)
+    problems = np.array(result.words, dtype=np.int64).reshape(4, *grid_shape(words))
     jobs = warp_interp.interpolate(cfg, problems if valid else None, frame.left, frame.right,
                                    valid=valid)
     lattice = render.Lattice.from_word(words["LATTICE"])
@@ -248,6 +284,39 @@ def render_frame(frame, words, result):
                                                     words["SIGMA2_DISP"] / 256.0)
     float_codes = render.normalize_float(float_weight, float_value, words["ZERO_CODE"])
     share = render.compare_frames(codes, float_codes, CODE_TOLERANCE).share
+    return codes, float_codes, emitted, share
+
+
+def render_digest():
+    """Digest of the render model sources, so that a changed model renders again."""
+    digest = hashlib.sha1()
+    for path in ("dv/model/amv_model/render.py", "dv/model/amv_model/warp_interp.py"):
+        with open(os.path.join(ROOT, path), "rb") as handle:
+            digest.update(handle.read())
+    digest.update(inspect.getsource(render_frame).encode())
+    return digest.hexdigest()
+
+
+def render_cached(frame, words, result, cache):
+    """Render one frame, or load it from the cache folder when it was made before."""
+    if not cache:
+        return render_frame(frame, words, result)
+    key = hashlib.sha1(render_digest().encode())
+    key.update(repr(sorted(words.items())).encode())
+    key.update(np.ascontiguousarray(frame.left).tobytes())
+    key.update(np.ascontiguousarray(frame.right).tobytes())
+    key.update(repr((result.words, result.failed, result.slot)).encode())
+    path = os.path.join(cache, f"e2e_render_{key.hexdigest()[:20]}.npz")
+    with open(path + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if os.path.exists(path):
+            data = np.load(path)
+            print(f"gen: render of frame {frame.index} from the cache", flush=True)
+            return data["codes"], data["float_codes"], int(data["emitted"]), float(data["share"])
+        codes, float_codes, emitted, share = render_frame(frame, words, result)
+        temporary = path + f".{os.getpid()}.npz"
+        np.savez(temporary, codes=codes, float_codes=float_codes, emitted=emitted, share=share)
+        os.replace(temporary, path)
     return codes, float_codes, emitted, share
 
 
@@ -288,8 +357,9 @@ class Vectors:
         return (SCRATCH + AXI["AMV_SCR_WARP"] + AXI["AMV_SCR_WARP_SLOT"] * slot
                 + AXI["AMV_SCR_WARP_PROBLEM"] * problem)
 
-    def add_frame(self, frame):
-        cfg = input_config(dict(self.words, IN_FORMAT=int(frame.top_bottom) | 1 << 2),
+    def add_frame(self, frame, words=None):
+        words = self.words if words is None else words
+        cfg = input_config(dict(words, IN_FORMAT=int(frame.top_bottom) | 1 << 2),
                            frame.address, frame.stride)
         self.dram.update(scaler.frame_memory(frame.left, frame.right, cfg))
 
@@ -317,8 +387,8 @@ class Vectors:
             base = self.warp_base(result.slot, problem)
             for column in range(GRID_COLS):
                 for row in range(WARP_ROWS):
-                    if row < GRID_ROWS:
-                        values.append(result.words[problem][column * GRID_ROWS + row])
+                    if row < result.rows:
+                        values.append(result.words[problem][column * result.rows + row])
                     else:
                         address = base + 4 * (WARP_ROWS * column + row)
                         beat = self.dram[address & ~(BEAT_BYTES - 1)]
@@ -342,6 +412,23 @@ class Vectors:
         self.meta[f"out_{name}_emitted"] = emitted
         return share
 
+    def register_set(self, name, words, base=None):
+        """Shadow registers of a later set that differ from base, in the order given."""
+        base = self.words if base is None else base
+        with open(self.path(f"{name}.txt"), "w") as handle:
+            handle.write("// shadow register offset and value\n")
+            for key, value in words.items():
+                if value != base[key]:
+                    handle.write(f"{register_offset(key):04x} {value:08x}\n")
+
+    def render(self, name, frame, words, result, slot, cache):
+        """Model output of one frame into the output address of descriptor slot."""
+        output = render_cached(frame, words, result, cache)
+        share = self.output(name, output, slot)
+        print(f"gen: render of frame {frame.index} with the warp of slot {result.slot}: emitted "
+              f"weight {output[2]}, model within {CODE_TOLERANCE} codes of float64 "
+              f"{share * 100:.3f}%", flush=True)
+
     def write(self, test):
         program = microcode.load_program(PROGRAM)
         hexfile.write_words(self.path("program.hex"), program, "microcode image", 64)
@@ -359,7 +446,7 @@ class Vectors:
             for address in sorted(self.dram):
                 handle.write(f"{address:010x} {self.dram[address]:064x}\n")
         self.meta.update(test=TESTS.index(test), scratch=SCRATCH, slots=len(self.slots),
-                         grid_cols=GRID_COLS, grid_rows=GRID_ROWS, panel_w=PANEL_W,
+                         grid_cols=GRID_COLS, grid_rows=grid_shape(self.words)[1], panel_w=PANEL_W,
                          panel_h=PANEL_H, output_stride=OUTPUT_STRIDE)
         with open(self.path("meta.txt"), "w") as handle:
             for key, value in self.meta.items():
@@ -499,6 +586,162 @@ def gen_axi_error(vectors, words, with_maps):
     vectors.bins("f1", second)
 
 
+def require(condition, text):
+    """Stop when the model gives a case that cannot fail the test."""
+    if not condition:
+        raise SystemExit(f"gen: {text}")
+
+
+def analyse_frames(vectors, frames, sets, bin_sets):
+    """Analyse frames in slot order with their register sets and flag scene cuts."""
+    cut = SceneCut()
+    for frame, words, bin_set in zip(frames, sets, bin_sets):
+        analyse(frame, words, bin_set)
+        frame.cut = cut.check(frame.thumbs, words["SCENE_CUT"],
+                              (words["IN_SIZE"], words["GRID_SIZE"]))
+        vectors.add_frame(frame, words)
+        log_frame(frame)
+
+
+def solved(frame, words, previous, slot, with_maps):
+    result = solve(frame, words, previous, slot, with_maps)
+    log_solve(frame, result, with_maps)
+    require(not result.failed, f"the model solve of frame {frame.index} failed")
+    return result
+
+
+def gen_short_band(vectors, words, with_maps, cache):
+    views = clip_views(1)
+    frame = make_frame(0, views[0], False)
+    analyse_frames(vectors, [frame], [words], [0])
+    result = solved(frame, words, None, 0, with_maps)
+
+    # Two flushes: the first solves frame 0, the second renders it
+    vectors.add_slot(frame)
+    vectors.add_slot(None)
+    vectors.add_slot(None)
+    vectors.bins("f0", frame)
+    vectors.warp("f0", result)
+    vectors.render("f0", frame, words, result, 0, cache)
+    vectors.meta["cuts"] = 0
+
+
+def gen_deadline(vectors, words, with_maps, cache):
+    views = clip_views(3)
+    frames = [make_frame(index, views[index], False) for index in range(3)]
+    analyse_frames(vectors, frames, [words] * 3, [0, 1, 0])
+    require(not any(frame.cut for frame in frames), "the clip has a scene cut")
+
+    # The solve of frame 1 is aborted, so frame 2 is solved toward the warp of frame 0
+    # into slot 1, and frame 1 is rendered with the warp of frame 0
+    first = solved(frames[0], words, None, 0, with_maps)
+    third = solved(frames[2], words, first, 1, with_maps)
+    alone = solve(frames[2], words, None, 1, with_maps)
+    require(alone.words != third.words, "the temporal term leaves the warp of frame 2 unchanged")
+    for frame in frames:
+        vectors.add_slot(frame)
+        vectors.bins(f"f{frame.index}", frame)
+    vectors.add_slot(None)
+    vectors.warp("f0", first)
+    vectors.warp("f2", third)
+    vectors.render("f1", frames[1], words, first, 1, cache)
+    vectors.meta["cuts"] = 0
+
+
+def gen_scene_cut(vectors, words, with_maps):
+    """Two clip frames, a cut to a second source, and a frame at a smaller view size."""
+    first = clip_views(2)
+    second = clip_views(2, source=CUT_SOURCE)
+    small = clip_views(2, width=SMALL_VIEW_W, height=SMALL_VIEW_H)
+    small_words = register_words(view_w=SMALL_VIEW_W, view_h=SMALL_VIEW_H)
+    frames = [make_frame(0, first[0], False), make_frame(1, second[0], False),
+              make_frame(2, second[1], False), make_frame(3, small[1], False)]
+    analyse_frames(vectors, frames, [words] * 3 + [small_words], [0, 1, 0, 1])
+    require([frame.cut for frame in frames] == [False, True, False, False],
+            "the model does not flag a cut at frame 1 alone")
+    require(SceneCut.differs(frames[3].thumbs, frames[2].thumbs, words["SCENE_CUT"]),
+            "frame 3 would not be a cut against frame 2 either, so the size change proves nothing")
+
+    # Frame 1 drops the temporal term, frame 2 keeps it
+    results = [solved(frames[0], words, None, 0, with_maps)]
+    results.append(solved(frames[1], words, results[0], 1, with_maps))
+    frames[1].cut = False
+    kept = solve(frames[1], words, results[0], 1, with_maps)
+    frames[1].cut = True
+    require(kept.words != results[1].words, "the temporal term leaves the warp of frame 1 unchanged")
+    results.append(solved(frames[2], words, results[1], 0, with_maps))
+    for frame in frames:
+        vectors.add_slot(frame)
+        vectors.bins(f"f{frame.index}", frame)
+    for index, result in enumerate(results):
+        vectors.warp(f"f{index}", result)
+    vectors.register_set("set1", small_words)
+    vectors.meta["cuts"] = 1
+
+
+def gen_trunc_resize(vectors, words, with_maps, cache):
+    """A solved frame, a frame truncated by a read error, then a frame at a smaller view size."""
+    first = clip_views(2)
+    small = clip_views(3, width=SMALL_VIEW_W, height=SMALL_VIEW_H)
+    small_words = register_words(view_w=SMALL_VIEW_W, view_h=SMALL_VIEW_H)
+    frames = [make_frame(0, first[0], False), make_frame(1, first[1], False),
+              make_frame(2, small[2], False)]
+
+    # The truncated frame is never solved, so frame 2 takes its bin set again
+    analyse_frames(vectors, frames[:1], [words], [0])
+    vectors.add_frame(frames[1])
+    analyse_frames(vectors, frames[2:], [small_words], [1])
+    results = [solved(frames[0], words, None, 0, with_maps)]
+
+    # The warp of frame 0 has another view size, so frame 2 is solved toward the regular grid
+    results.append(solved(frames[2], small_words, None, 1, with_maps))
+    across = solve(frames[2], small_words, results[0], 1, with_maps)
+    require(across.words != results[1].words,
+            "the warp of frame 0 as temporal target leaves the warp of frame 2 unchanged")
+    for frame in frames:
+        vectors.add_slot(frame)
+    vectors.add_slot(None)
+    vectors.add_slot(None)
+    vectors.bins("f0", frames[0])
+    vectors.bins("f2", frames[2])
+    vectors.warp("f0", results[0])
+    vectors.warp("f2", results[1])
+    vectors.render("f2", frames[2], small_words, results[1], 2, cache)
+    vectors.register_set("set1", small_words)
+    vectors.meta["cuts"] = 0
+
+
+def gen_shadow(vectors, words, with_maps):
+    """Frame 0 with the first set, frames 1 and 2 with the second, a third set never taken."""
+    views = clip_views(3)
+    frames = [make_frame(index, views[index], False) for index in range(3)]
+    second = dict(words, MATCH_CFG=(words["MATCH_CFG"] & ~0x1FF) | 40,
+                  LAMBDA_PT=words["LAMBDA_SAL"])
+    third = dict(second, MATCH_CFG=(words["MATCH_CFG"] & ~0x1FF) | 100,
+                 LAMBDA_PT=words["LAMBDA_PT"])
+    analyse_frames(vectors, frames, [words, second, second], [0, 1, 0])
+    results = [solved(frames[0], words, None, 0, with_maps)]
+    results.append(solved(frames[1], second, results[0], 1, with_maps))
+
+    # Each check must be able to tell the sets apart
+    other = make_frame(0, views[0], False)
+    analyse(other, second, 0)
+    require(other.bins != frames[0].bins, "frame 0 has the same bins under the second set")
+    require(solve(frames[0], second, None, 0, with_maps).words != results[0].words,
+            "frame 0 has the same warp under the second set")
+    other = make_frame(2, views[2], False)
+    analyse(other, third, 0)
+    require(other.bins != frames[2].bins, "frame 2 has the same bins under the third set")
+    for frame in frames:
+        vectors.add_slot(frame)
+        vectors.bins(f"f{frame.index}", frame)
+    for index, result in enumerate(results):
+        vectors.warp(f"f{index}", result)
+    vectors.register_set("set1", second)
+    vectors.register_set("set2", third, base=second)
+    vectors.meta["cuts"] = sum(frame.cut for frame in frames)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder")
@@ -506,19 +749,25 @@ def main():
     parser.add_argument("--zero-maps", action="store_true",
                         help="solve with zero map samples, as a core without map writes does")
     parser.add_argument("--jobs", type=int, default=min(2, os.cpu_count() or 1))
+    parser.add_argument("--cache", help="folder that keeps model renders between tests")
     args = parser.parse_args()
     os.makedirs(args.folder, exist_ok=True)
+    if args.cache:
+        os.makedirs(args.cache, exist_ok=True)
     start = time.time()
 
     # Twice the baseline, with views from half a baseline left of the left camera to half
     # a baseline right of the right camera
     if args.test == "e2e_baseline2":
         words = register_words(baseline=2.0, first=-0.5, last=1.5)
+    elif args.test == "e2e_short_band":
+        words = register_words(grid_rows=SHORT_BAND_ROWS)
     else:
         words = register_words()
     vectors = Vectors(args.folder, words)
     vectors.preload_scratch()
-    print(f"gen: {args.test} from {SOURCE}, {VIEW_W}x{VIEW_H} views, {GRID_COLS}x{GRID_ROWS} grid, "
+    print(f"gen: {args.test} from {SOURCE}, {VIEW_W}x{VIEW_H} views, "
+          f"{GRID_COLS}x{grid_shape(words)[1]} grid, "
           f"{PANEL_W}x{PANEL_H} panel, maps {'zero' if args.zero_maps else 'from the model'}", flush=True)
     if args.test == "e2e_bins":
         gen_bins(vectors, words, not args.zero_maps)
@@ -530,6 +779,16 @@ def main():
         gen_frames(vectors, words, not args.zero_maps, args.jobs)
     elif args.test == "e2e_baseline2":
         gen_baseline2(vectors, words, not args.zero_maps)
+    elif args.test == "e2e_short_band":
+        gen_short_band(vectors, words, not args.zero_maps, args.cache)
+    elif args.test == "e2e_deadline":
+        gen_deadline(vectors, words, not args.zero_maps, args.cache)
+    elif args.test == "e2e_scene_cut":
+        gen_scene_cut(vectors, words, not args.zero_maps)
+    elif args.test == "e2e_trunc_resize":
+        gen_trunc_resize(vectors, words, not args.zero_maps, args.cache)
+    elif args.test == "e2e_shadow":
+        gen_shadow(vectors, words, not args.zero_maps)
     else:
         gen_axi_error(vectors, words, not args.zero_maps)
     vectors.write(args.test)

@@ -1702,6 +1702,354 @@ module tb_m2m;
     dram.check_idle();
   endtask
 
+
+  localparam logic [31:0] DEADLINE = 32'h1 << AMV_IRQ_DEADLINE_BIT;
+  localparam longint DEADLINE_BUDGET_MAX = 20_000;
+
+  // Write a later shadow set from its file, with a commit after the first commit_after registers
+  task automatic e2e_write_set(input string name, input int commit_after);
+    int fd;
+    string line;
+    logic [15:0] offset;
+    logic [31:0] value;
+    int written = 0;
+    fd = e2e_open({name, ".txt"});
+    if (fd == 0) return;
+    while (e2e_line(fd, line)) begin
+      if ($sscanf(line, "%h %h", offset, value) == 2) begin
+        if (written == commit_after) reg_write(AMV_REG_COMMIT, PENDING);
+        reg_write(offset, value);
+        written++;
+      end
+    end
+    $fclose(fd);
+    if (written <= commit_after) reg_write(AMV_REG_COMMIT, PENDING);
+    if (written == 0) fail($sformatf("%s.txt holds no register", name));
+    $display("e2e: %0d registers of %s written, commit after %0d", written, name, commit_after);
+  endtask
+
+  // Poll until the slot count of DESC_STATUS reaches started
+  task automatic e2e_wait_started(input int started);
+    reg_poll(AMV_REG_DESC_STATUS, 32'(started) << 16, 32'h00FF_0000, 500,
+             $sformatf("slot %0d started", started - 1));
+  endtask
+
+  // The running slot must not have finished yet, so that writes land inside it
+  task automatic e2e_expect_running(input string what);
+    logic [31:0] status;
+    reg_read(AMV_REG_IRQ_STATUS, status);
+    if (status & FRAME_DONE) fail($sformatf("%s: the slot had already finished", what));
+    reg_expect(AMV_REG_STATUS, 32'h1 << AMV_STATUS_BUSY_BIT, 32'h1 << AMV_STATUS_BUSY_BIT);
+  endtask
+
+  // One frame on a grid of four rows (band 5), solved by the first flush and rendered by the second
+  task automatic test_e2e_short_band();
+    bit done;
+    e2e_setup();
+    reg_expect(AMV_REG_GRID_SIZE, 32'(meta("grid_rows")) << 16 | 32'(meta("grid_cols")), ALL);
+
+    $display("e2e_short_band: frame 0 on a %0dx%0d grid, analysis only", e2e_cols, e2e_rows);
+    e2e_push(0);
+    e2e_wait_slot(0, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f0");
+    e2e_expect_no_errors("slot 0", ERRORS);
+
+    $display("e2e_short_band: flush, solving frame 0 with band %0d", e2e_rows + 1);
+    e2e_push(1);
+    e2e_wait_slot(1, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_warp("f0", 1'b0);
+    e2e_expect_no_errors("slot 1", ERRORS);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0, ALL);
+    reg_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID);
+
+    $display("e2e_short_band: flush, rendering frame 0");
+    e2e_push(2);
+    e2e_wait_render(2, done);
+    if (!done) return;
+    e2e_wait_slot(2, RENDER_SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_output("f0");
+    reg_expect(AMV_REG_CNT_FRAMES_OUT, 32'd1, ALL);
+    e2e_expect_no_errors("after the output frame", ERRORS);
+  endtask
+
+  // The solve of frame 1 is aborted by WDOG_BUDGET. Frame 1 is rendered with the warp of
+  // frame 0, and frame 2 is solved normally toward it.
+  task automatic test_e2e_deadline();
+    bit done;
+    logic [31:0] solve_cycles;
+    logic [31:0] budget;
+    e2e_setup();
+    reg_write(AMV_REG_IRQ_ENABLE, DEADLINE);
+
+    $display("e2e_deadline: frames 0 and 1, and the solve of frame 0 without a budget");
+    for (int slot = 0; slot < 2; slot++) begin
+      e2e_push(slot);
+      e2e_wait_slot(slot, SLOT_CYCLES, done);
+      if (!done) return;
+      e2e_check_bins($sformatf("f%0d", slot));
+    end
+    e2e_check_warp("f0", 1'b0);
+    e2e_expect_no_errors("slot 1", ERRORS);
+    reg_read(AMV_REG_CNT_SOLVE_CYCLES, solve_cycles);
+    budget = solve_cycles / 4 < DEADLINE_BUDGET_MAX ? solve_cycles / 4 : DEADLINE_BUDGET_MAX;
+    if (budget == 0) begin
+      fail("CNT_SOLVE_CYCLES is zero after the first solve");
+      return;
+    end
+
+    $display("e2e_deadline: frame 2 with a budget of %0d cycles for the solve of frame 1 (the last took %0d)",
+             budget, solve_cycles);
+    reg_write(AMV_REG_WDOG_BUDGET, budget);
+    e2e_push(2);
+    e2e_wait_slot(2, RENDER_SLOT_CYCLES, done);
+    if (!done) return;
+    reg_expect(AMV_REG_IRQ_STATUS, DEADLINE, DEADLINE | SOLVE_FAIL | ANALYSIS_ERRORS);
+    reg_expect(AMV_REG_CNT_DEADLINE, 32'd1, ALL);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0, ALL);
+    reg_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID);
+    check_irq(1'b1, "DEADLINE enabled");
+    e2e_check_bins("f2");
+    reg_write(AMV_REG_WDOG_BUDGET, 32'h0);
+    reg_write(AMV_REG_IRQ_STATUS, DEADLINE);
+    check_irq(1'b0, "DEADLINE cleared");
+    reg_read(AMV_REG_CNT_SOLVE_CYCLES, solve_cycles);
+
+    // The aborted warp slot is never complete, so the render of frame 1 uses slot 0
+    $display("e2e_deadline: flush, solving frame 2 and rendering frame 1 with the warp of frame 0");
+    e2e_push(3);
+    e2e_wait_solve(solve_cycles, SLOT_CYCLES, solve_cycles);
+    e2e_check_warp("f2", 1'b0);
+    e2e_wait_slot(3, RENDER_SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_output("f1");
+    reg_expect(AMV_REG_CNT_DEADLINE, 32'd1, ALL);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0, ALL);
+    reg_expect(AMV_REG_CNT_FRAMES_OUT, 32'd2, ALL);
+    e2e_expect_no_errors("after the output frame", ERRORS);
+  endtask
+
+  // A cut from one source to another at frame 1, then a smaller view size at frame 3
+  task automatic test_e2e_scene_cut();
+    bit done;
+    e2e_setup();
+    reg_write(AMV_REG_IRQ_ENABLE, SCENE_CUT_BIT);
+
+    $display("e2e_scene_cut: frame 0 from the first source");
+    e2e_push(0);
+    e2e_wait_slot(0, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f0");
+    reg_expect(AMV_REG_CNT_SCENE_CUT, 32'h0, ALL);
+    reg_expect(AMV_REG_IRQ_STATUS, 32'h0, SCENE_CUT_BIT);
+
+    $display("e2e_scene_cut: frame 1 from the second source, a cut");
+    e2e_push(1);
+    e2e_wait_slot(1, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f1");
+    e2e_check_warp("f0", 1'b0);
+    reg_expect(AMV_REG_CNT_SCENE_CUT, 32'd1, ALL);
+    reg_expect(AMV_REG_IRQ_STATUS, SCENE_CUT_BIT, SCENE_CUT_BIT);
+    check_irq(1'b1, "SCENE_CUT enabled");
+    reg_write(AMV_REG_IRQ_STATUS, SCENE_CUT_BIT);
+    check_irq(1'b0, "SCENE_CUT cleared");
+
+    $display("e2e_scene_cut: frame 2, and the solve of frame 1 without the temporal term");
+    e2e_push(2);
+    e2e_wait_slot(2, RENDER_SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f2");
+    e2e_check_warp("f1", 1'b0);
+    reg_expect(AMV_REG_CNT_SCENE_CUT, 32'd1, ALL);
+    reg_expect(AMV_REG_IRQ_STATUS, 32'h0, SCENE_CUT_BIT);
+
+    $display("e2e_scene_cut: frame 3 at a smaller view size, and the solve of frame 2 with the temporal term");
+    e2e_write_set("set1", 1000);
+    e2e_push(3);
+    e2e_wait_slot(3, RENDER_SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f3");
+    e2e_check_warp("f2", 1'b0);
+    reg_expect(AMV_REG_CNT_SCENE_CUT, 32'd1, ALL);
+    reg_expect(AMV_REG_IRQ_STATUS, 32'h0, SCENE_CUT_BIT);
+    reg_expect(AMV_REG_CNT_FRAMES_IN, 32'd4, ALL);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0, ALL);
+    e2e_expect_no_errors("after frame 3", ERRORS);
+  endtask
+
+  // A solved frame, a frame truncated by a read error with a new view size committed during
+  // it, and a frame at that size, solved toward the regular grid and rendered
+  task automatic test_e2e_trunc_resize();
+    bit done;
+    logic [31:0] solve_cycles;
+    e2e_setup();
+
+    $display("e2e_trunc_resize: frame 0");
+    e2e_push(0);
+    e2e_wait_slot(0, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f0");
+    e2e_expect_no_errors("slot 0", ERRORS);
+
+    $display("e2e_trunc_resize: frame 1, whose first input read returns SLVERR, and the solve of frame 0");
+    dram.arm_error_id(AMV_RID_ANALYSIS, AMV_AXI_RESP_SLVERR, 1'b1, 1'b0, 1);
+    e2e_push(1);
+    e2e_wait_started(2);
+    e2e_write_set("set1", 1000);
+    e2e_expect_running("new view size written in slot 1");
+    reg_expect(AMV_REG_COMMIT, PENDING, PENDING);
+    e2e_wait_slot(1, SLOT_CYCLES, done);
+    if (!done) return;
+    reg_expect(AMV_REG_IRQ_STATUS, TRUNCATED | AXI_ERROR, TRUNCATED | AXI_ERROR | SOLVE_FAIL);
+    reg_expect(AMV_REG_CNT_TRUNCATED, 32'd1, ALL);
+    reg_expect(AMV_REG_COMMIT, PENDING, PENDING);
+    e2e_check_warp("f0", 1'b0);
+    dram.clear_errors();
+    reg_write(AMV_REG_IRQ_STATUS, 32'h3FF);
+
+    $display("e2e_trunc_resize: frame 2 at the new size, taking the commit");
+    e2e_push(2);
+    e2e_wait_slot(2, RENDER_SLOT_CYCLES, done);
+    if (!done) return;
+    reg_expect(AMV_REG_COMMIT, 32'h0, PENDING);
+    e2e_check_bins("f2");
+    reg_expect(AMV_REG_CNT_FRAMES_IN, 32'd3, ALL);
+    e2e_expect_no_errors("slot 2", ERRORS);
+    reg_read(AMV_REG_CNT_SOLVE_CYCLES, solve_cycles);
+
+    $display("e2e_trunc_resize: flush, solving frame 2 toward the regular grid");
+    e2e_push(3);
+    e2e_wait_solve(solve_cycles, SLOT_CYCLES, solve_cycles);
+    e2e_check_warp("f2", 1'b0);
+    e2e_wait_slot(3, RENDER_SLOT_CYCLES, done);
+    if (!done) return;
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0, ALL);
+    e2e_expect_no_errors("slot 3", ERRORS);
+
+    $display("e2e_trunc_resize: flush, rendering frame 2");
+    e2e_push(4);
+    e2e_wait_render(4, done);
+    if (!done) return;
+    e2e_wait_slot(4, RENDER_SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_output("f2");
+    reg_expect(AMV_REG_CNT_TRUNCATED, 32'd1, ALL);
+    e2e_expect_no_errors("after the output frame", ERRORS);
+  endtask
+
+  // A set written and committed during frame 0 is taken by frame 1. A commit withdrawn by a
+  // later shadow write during frame 1 leaves frame 2 with the set of frame 1.
+  task automatic test_e2e_shadow();
+    bit done;
+    e2e_setup();
+
+    $display("e2e_shadow: frame 0, and the second set written and committed while it runs");
+    e2e_push(0);
+    e2e_wait_started(1);
+    e2e_write_set("set1", 1000);
+    e2e_expect_running("second set written in slot 0");
+    reg_expect(AMV_REG_COMMIT, PENDING, PENDING);
+    e2e_wait_slot(0, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f0");
+    reg_expect(AMV_REG_COMMIT, PENDING, PENDING);
+
+    $display("e2e_shadow: frame 1 takes the commit, then a third set is committed and withdrawn");
+    e2e_push(1);
+    e2e_wait_started(2);
+    reg_expect(AMV_REG_COMMIT, 32'h0, PENDING);
+    e2e_write_set("set2", 1);
+    e2e_expect_running("third set written in slot 1");
+    reg_expect(AMV_REG_COMMIT, 32'h0, PENDING);
+    e2e_wait_slot(1, SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f1");
+    e2e_check_warp("f0", 1'b0);
+    e2e_expect_no_errors("slot 1", ERRORS);
+
+    $display("e2e_shadow: frame 2 with the set of frame 1");
+    e2e_push(2);
+    e2e_wait_slot(2, RENDER_SLOT_CYCLES, done);
+    if (!done) return;
+    e2e_check_bins("f2");
+    e2e_check_warp("f1", 1'b0);
+    reg_expect(AMV_REG_COMMIT, 32'h0, PENDING);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0, ALL);
+    e2e_expect_no_errors("after frame 2", ERRORS);
+  endtask
+
+  // Power-on reset with AXI bursts in flight and slots running, then an APB write in the first
+  // cycle after it and a restart whose reads and writes complete
+  task automatic test_por_traffic();
+    logic slverr;
+    longint reset_release;
+    longint done_edge;
+    bit started;
+    bit done;
+    logic [31:0] status;
+    int analysis_reads;
+    int writes;
+
+    if (!timeout_given) timeout_cycles = E2E_TIMEOUT;
+    dram.read_latency_min = 50;
+    dram.read_latency_max = 400;
+    dram.write_latency_min = 50;
+    dram.write_latency_max = 400;
+    preload_input(2);
+
+    $display("por_traffic: power-on reset in mid-traffic");
+    start_traffic("power-on reset", 1'b1);
+    @(posedge clk);
+    #(EDGE_OFFSET);
+    por_n = 1'b0;
+    rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    #(EDGE_OFFSET);
+    por_n = 1'b1;
+    rst_n = 1'b1;
+    @(posedge clk);
+    reset_release = release_cycle;
+    apb.write(AMV_REG_WDOG_BUDGET, 32'h1234_5678, 4'hF, slverr);
+    apb_done_edge(reset_release, done_edge);
+    if (slverr !== 1'b0) fail("first write after the power-on reset gave pslverr");
+    if (done_edge != 5) begin
+      fail($sformatf("first write after the power-on reset ended at edge %0d, expected edge 5",
+                     done_edge));
+    end
+    reg_expect(AMV_REG_WDOG_BUDGET, 32'h1234_5678, ALL);
+    reg_write(AMV_REG_WDOG_BUDGET, 32'h0);
+    if (dram.outstanding() != 0) fail("the DRAM model kept transactions over the power-on reset");
+    reg_read(AMV_REG_IRQ_STATUS, status);
+    $display("por_traffic: IRQ_STATUS %b after the reset", status);
+    check_reset_values("after the power-on reset in mid-traffic");
+
+    // The port guard is idle after the reset, so the scratch registers take writes at once
+    $display("por_traffic: restart with one frame");
+    analysis_reads = reads_by_id[AMV_RID_ANALYSIS];
+    writes = dram.aw_count;
+    prepare_slot(1);
+    reg_write(AMV_REG_IRQ_STATUS, 32'h3FF);
+    start_slots(started);
+    if (!started) return;
+    e2e_wait_slot(0, SLOT_CYCLES, done);
+    if (!done) return;
+    if (reads_by_id[AMV_RID_ANALYSIS] == analysis_reads) fail("the restarted slot read no input");
+    if (dram.aw_count == writes) fail("the restarted slot wrote nothing");
+    $display("por_traffic: %0d input reads and %0d writes after the restart",
+             reads_by_id[AMV_RID_ANALYSIS] - analysis_reads, dram.aw_count - writes);
+    reg_expect(AMV_REG_CNT_FRAMES_IN, 32'd1, ALL);
+    e2e_expect_no_errors("after the restart", ERRORS);
+
+    $display("por_traffic: stop and drain");
+    reg_write(AMV_REG_CTRL, 32'h1 << AMV_CTRL_STOP_BIT | ENABLE);
+    reg_poll(AMV_REG_STATUS, 32'h1, 32'h1, 20000, "idle after the stop");
+    wait_axi_idle(20000, "after the stop");
+    dram.check_idle();
+  endtask
+
   //----------------------------------------------------------------------------
   // Run
 
@@ -1740,6 +2088,12 @@ module tb_m2m;
       "e2e_frames": test_e2e_frames();
       "e2e_axi_error": test_e2e_axi_error();
       "e2e_baseline2": test_e2e_baseline2();
+      "e2e_short_band": test_e2e_short_band();
+      "e2e_deadline": test_e2e_deadline();
+      "e2e_scene_cut": test_e2e_scene_cut();
+      "e2e_trunc_resize": test_e2e_trunc_resize();
+      "e2e_shadow": test_e2e_shadow();
+      "por_traffic": test_por_traffic();
       default: $fatal(1, "tb: unknown test %s", test_name);
     endcase
 
