@@ -40,12 +40,12 @@ First review
      - A frame ended by an early start of frame leaves its rows live, and the next frame accumulates onto them.
      - Data corruption
      - Live rows are read and cleared into a discarded-weight counter before the next frame renders.
-     - Unit test ``window`` checks the discard and the weight sums, and unit test ``render_stage_inline`` an early end with every L1 holding entries, followed by a full frame that matches the model. Not in the suite yet: a truncated frame followed by a resolution change at the top level.
+     - Unit test ``window`` checks the discard and the weight sums, and unit test ``render_stage_inline`` an early end with every L1 holding entries, followed by a full frame that matches the model. Top-level test ``e2e_trunc_resize`` follows a frame truncated by a read error with a resolution change and checks the next output frame against the model. Not in the suite yet: an early start of frame followed by a resolution change at the top level of the inline build.
    * - R5
      - After a truncated frame and a resolution change, the temporal term reads a warp of another size.
      - Data corruption over several frames
      - A warp of another grid or view size counts as absent, and the temporal target becomes the regular grid.
-     - Unit tests ``frame_sched`` and ``frame_sched_inline`` check that a warp of another grid is reported absent. Not in the suite yet: the same case at the top level.
+     - Unit tests ``frame_sched`` and ``frame_sched_inline`` check that a warp of another grid is reported absent. Top-level test ``e2e_trunc_resize`` solves the frame after a truncated frame and a change of view size toward the regular grid, bit for bit against the model, which would differ with the old warp as the temporal target.
    * - R6
      - The saliency spacing term of the y problems sits on offset h, so a frame without matches after a scene cut lands every row on a slant.
      - Wrong geometry
@@ -91,7 +91,7 @@ plan as it stood and was fixed as shown.
      - After an early start of frame, the next frame has the parity of the running solve, so its binner waits about 4.5 M cycles and its maps overwrite those being assembled.
      - Input stall and data corruption
      - A truncated frame is never solved, so the next frame takes its bin and map sets again once its writes have drained. The map store follows the bins' ownership rule.
-     - Unit test ``frame_sched`` and top-level test ``e2e_axi_error`` check that the frame after a truncated one reuses its bin set. The map store holds its writer off a set that a solve reads (unit test ``asm_feeder``).
+     - Unit test ``frame_sched`` and top-level tests ``e2e_axi_error`` and ``e2e_trunc_resize`` check that the frame after a truncated one reuses its bin set. The map store holds its writer off a set that a solve reads (unit test ``asm_feeder``).
    * - S2
      - Absolute positions in the truncating format shrink a solution with strong edge coupling and no matches by about 0.9 %, which is 9 pixels at x = 1000.
      - Missed accuracy
@@ -111,7 +111,7 @@ plan as it stood and was fixed as shown.
      - A second register update during a pending commit gives one frame the old A, B, C with the new N.
      - Mixed register set
      - A write to any shadow register clears a pending commit.
-     - Unit test ``ctrl_regs`` (the mixed-set case) and top-level test ``commit``.
+     - Unit test ``ctrl_regs`` (the mixed-set case) and top-level tests ``commit`` and ``e2e_shadow``, which checks that the frame after a withdrawn commit is analysed with the set before it.
 
 Review of the accumulation rate and the inline data path
 --------------------------------------------------------

@@ -133,8 +133,53 @@ described in ``dv/README.rst``. They cover the register map (``reg_reset``,
 ``reg_rw``, ``prog_window``, ``scratch_lock``), interrupts (``irq``),
 configuration errors (``config_error``), shadow registers (``commit``), the
 descriptor queue (``desc_queue``), resets (``core_reset``, ``core_reset_desc``,
-``por``) and the end-to-end runs against the model (``e2e_bins``, ``e2e_warp``,
-``e2e_nomatch``, ``e2e_frames``, ``e2e_baseline2``, ``e2e_axi_error``).
+``por``, ``por_traffic``) and the end-to-end runs against the model
+(``e2e_bins``, ``e2e_warp``, ``e2e_nomatch``, ``e2e_frames``, ``e2e_baseline2``,
+``e2e_axi_error``, ``e2e_short_band``, ``e2e_deadline``, ``e2e_scene_cut``,
+``e2e_trunc_resize``, ``e2e_shadow``).
+
+The end-to-end tests of the corner cases each run the whole block against the
+model:
+
+=====================  ============================================================
+Test                   Stimulus and checks
+=====================  ============================================================
+``e2e_short_band``     One frame on a 32x4 grid, so the band (5) is shorter than
+                       the 14-cycle scalar product. Bins, the warp slot and the
+                       output frame bit for bit, and the weight sums.
+``e2e_deadline``       Three frames and a flush. ``WDOG_BUDGET`` is set to a
+                       quarter of the first solve's ``CNT_SOLVE_CYCLES``, at most
+                       20,000 cycles, for the solve of frame 1. Checks
+                       ``DEADLINE``, ``irq``, ``CNT_DEADLINE``, no ``SOLVE_FAIL``,
+                       ``WARP_VALID`` still set, frame 1 rendered with the warp of
+                       frame 0, and the next solve's warp, whose temporal target is
+                       the warp of frame 0.
+``e2e_scene_cut``      Frame 0 from ``testsrc2``, frames 1 and 2 from
+                       ``mandelbrot`` and frame 3 from ``testsrc2`` at 256x144
+                       views. Checks ``SCENE_CUT``, ``irq`` and ``CNT_SCENE_CUT``
+                       at frame 1 only, the warp of frame 1 without the temporal
+                       term and that of frame 2 with it, and no cut at frame 3,
+                       which would be one if compared.
+``e2e_trunc_resize``   Frame 0, then frame 1 truncated by SLVERR on its first
+                       input read while a 256x144 set is written and committed,
+                       then frame 2 at that size and two flushes. Checks
+                       ``TRUNCATED``, ``PENDING`` held until the next slot start,
+                       the truncated frame's bin set taken again, the warp of
+                       frame 2 toward the regular grid (the warp of frame 0 has
+                       another view size) and its output frame.
+``e2e_shadow``         A second set written and committed during frame 0 and
+                       taken by frame 1 only. During frame 1 a third set is
+                       begun, committed and written once more, so ``PENDING``
+                       reads 0 and frame 2 keeps the second set. Bins and warps
+                       bit for bit against the model of the set in use.
+=====================  ============================================================
+
+``por_traffic`` asserts ``por_n`` with ``rst_n`` while AXI bursts are
+outstanding and a slot runs, with the DRAM model reset by ``por_n`` too, then
+makes an APB write in the first cycle after the reset, checks every register
+against its reset value and runs one frame's analysis to its end. The block
+masters the AXI port and is unconfigured after the reset, so its first AXI
+transfer comes only with the restarted slot.
 
 Inline tests
 ~~~~~~~~~~~~
@@ -258,19 +303,18 @@ each one today.
 Corner case                                    Covered by
 =============================================  ==========================================
 A grid whose band is shorter than the solver   ``ldlt_engine`` (band 3), ``back_sub``
-pipeline                                       (band 3) and every end-to-end test
-                                               (32x18 grid, band 19)
+pipeline                                       (band 3) and ``e2e_short_band`` (32x4
+                                               grid, band 5)
 A frame with no correspondences at all         ``asm_core``, ``solve_stage`` and
                                                ``e2e_nomatch``
 A scene cut                                    ``scene_cut``, ``analysis_stage``,
-                                               ``asm_core`` and ``e2e_nomatch``
-A missed solve deadline                        ``watchdog``, ``frame_sched`` and
-                                               ``frame_sched_inline``. No top-level
-                                               test yet.
-A truncated frame followed by a resolution     ``frame_sched`` and ``e2e_axi_error``
-change                                         cover the truncated frame, and
-                                               ``warp_interp`` the warp of another grid.
-                                               No test has both in one run yet.
+                                               ``asm_core``, ``e2e_nomatch`` and
+                                               ``e2e_scene_cut``
+A missed solve deadline                        ``watchdog``, ``frame_sched``,
+                                               ``frame_sched_inline`` and
+                                               ``e2e_deadline``
+A truncated frame followed by a resolution     ``frame_sched``, ``warp_interp`` and
+change                                         ``e2e_trunc_resize``
 Views extrapolated to twice the baseline       ``warp_interp``, ``ewa_unit``,
                                                ``render_stage`` and ``e2e_baseline2``
 =============================================  ==========================================
