@@ -174,6 +174,14 @@ Test                   Stimulus and checks
                        bit for bit against the model of the set in use.
 =====================  ============================================================
 
+Each of the five has passed once with seed 1 (``make top-<test>``). Every bin
+word, warp word and output pixel they compare matched the model, every warp
+vertex lay within 0.5 pixel of float64, and the output frames had 99.95% or
+more of their subpixels within 2 codes of float64 with balanced weight sums.
+The solve of frame 1 in ``e2e_deadline`` was aborted at a budget of 20,000
+cycles, where the solve of frame 0 had counted 91,455 in
+``CNT_SOLVE_CYCLES``.
+
 ``por_traffic`` asserts ``por_n`` with ``rst_n`` while AXI bursts are
 outstanding and a slot runs, with the DRAM model reset by ``por_n`` too, then
 makes an APB write in the first cycle after the reset, checks every register
