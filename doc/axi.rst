@@ -177,7 +177,9 @@ guard has nothing to drain.
 ``axi_idle`` is high, one cycle late, while nothing is outstanding and no write
 data is left. The control unit reads it for the idle status. ``por_n`` resets
 the guard itself and must never be asserted with transactions outstanding on
-the port.
+the port. While ``por_n`` is low the guard drives ``rready`` and ``bready``
+low, so that no response is taken while it is in reset. Both rise in the
+first cycle after ``por_n`` rises.
 
 Guard ports
 ~~~~~~~~~~~

@@ -122,7 +122,8 @@ Panel reset alone (inline build)
 Power-on reset
   ``por_n`` resets the AXI port guard. It must be asserted together with
   ``rst_n`` at power-up and never while the AXI port has transactions
-  outstanding.
+  outstanding. While it is low, ``m_axi_rready`` and ``m_axi_bready`` are low
+  as well as every valid output of the port.
 
 Register map
 ------------

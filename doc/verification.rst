@@ -211,8 +211,9 @@ cycles, where the solve of frame 0 had counted 91,455 in
 
 ``por_traffic`` asserts ``por_n`` with ``rst_n`` while AXI bursts are
 outstanding and a slot runs, with the DRAM model reset by ``por_n`` too, then
-makes an APB write in the first cycle after the reset, checks every register
-against its reset value and runs one frame's analysis to its end. The block
+checks that ``rready`` and ``bready`` stay low during the reset, makes an APB
+write in the first cycle after the reset, checks every register against its
+reset value and runs one frame's analysis to its end. The block
 masters the AXI port and is unconfigured after the reset, so its first AXI
 transfer comes only with the restarted slot.
 

@@ -11,6 +11,7 @@ bind amv_axi_guard amv_axi_guard_checker #(
     .por_n        (por_n),
     .rst_n        (rst_n),
     .core_live    (core_live),
+    .port_live    (port_live),
     .idle_now     (idle_now),
     .axi_idle     (axi_idle),
     .core_arready (core_arready),

@@ -10,6 +10,7 @@ module amv_axi_guard_checker #(
     input logic              por_n,
     input logic              rst_n,
     input logic              core_live,
+    input logic              port_live,
     input logic              idle_now,
     input logic              axi_idle,
     input logic              core_arready,
@@ -131,8 +132,14 @@ module amv_axi_guard_checker #(
 
   // Responses absorbed while closed
   a_absorb :
-  assert property (@(posedge clk) disable iff (!por_n) !core_live |-> m_axi_rready && m_axi_bready)
+  assert property (@(posedge clk) disable iff (!por_n)
+      !core_live && port_live |-> m_axi_rready && m_axi_bready)
   else $error("%m: response held while the core side is closed");
+
+  // No response taken in the guard's own reset
+  a_reset_closed :
+  assert property (@(posedge clk) !por_n |-> !m_axi_rready && !m_axi_bready)
+  else $error("%m: response taken during the power-on reset");
 
   // Reopen only after the port went idle
   a_reopen_idle :

@@ -2006,7 +2006,12 @@ module tb_m2m;
     #(EDGE_OFFSET);
     por_n = 1'b0;
     rst_n = 1'b0;
-    repeat (8) @(posedge clk);
+    repeat (8) begin
+      @(posedge clk);
+      if (axi_rready !== 1'b0 || axi_bready !== 1'b0) begin
+        fail("rready or bready high during the power-on reset");
+      end
+    end
     #(EDGE_OFFSET);
     por_n = 1'b1;
     rst_n = 1'b1;

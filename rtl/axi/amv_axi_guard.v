@@ -138,6 +138,7 @@ module amv_axi_guard (
   wire core_rst_sync_n;
   wire live_rst_n;
   reg core_live;
+  reg port_live;
   wire fill_on;
   wire fill_active;
   wire core_w_open;
@@ -180,6 +181,15 @@ module amv_axi_guard (
   // Combine two released-synchronous resets; the product can only fall while one
   // of them is asserted, so a pulse on it resets nothing that was not due to reset.
   assign live_rst_n = por_n & core_rst_sync_n;
+
+  // Take no response while the guard itself is in reset
+  always @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      port_live <= 1'b0;
+    end else begin
+      port_live <= 1'b1;
+    end
+  end
 
   // Open the core side again only once nothing is outstanding
   always @(posedge clk or negedge live_rst_n) begin
@@ -226,7 +236,7 @@ module amv_axi_guard (
 
   // Read data, absorbed while the core side is closed
   assign core_rvalid = m_axi_rvalid & core_live;
-  assign m_axi_rready = core_live ? core_rready : 1'b1;
+  assign m_axi_rready = core_live ? core_rready : port_live;
   assign core_rid = m_axi_rid;
   assign core_rdata = m_axi_rdata;
   assign core_rresp = m_axi_rresp;
@@ -325,7 +335,7 @@ module amv_axi_guard (
 
   // Write responses, absorbed while the core side is closed
   assign core_bvalid = m_axi_bvalid & core_live;
-  assign m_axi_bready = core_live ? core_bready : 1'b1;
+  assign m_axi_bready = core_live ? core_bready : port_live;
   assign core_bid = m_axi_bid;
   assign core_bresp = m_axi_bresp;
   assign b_done = m_axi_bvalid & m_axi_bready;

@@ -130,7 +130,6 @@ the weaknesses found so far.
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
 | Inline early end with full caches | Failing | `make unit-render_stage_inline` ends case 1 early at a point where, with the rebuilt L1 cache's eviction ahead of need, every cache is already empty, so the test's condition for review case R12 (entries in every cache at the early end) is not met and the test fails. Every output frame of its four cases matches the bit-accurate model with zero late, early and output-wait counts. The early end must be moved to a point where the caches hold entries. |
-| Power-on reset in traffic | Failing | `make top-por_traffic` asserts `por_n` with `rst_n` while AXI reads are outstanding, with the DRAM model reset as well. Afterwards `IRQ_STATUS` bit 10 (`AXI_ILLEGAL`) reads X instead of 0, while every other register holds its reset value and a restarted slot runs cleanly. The specification allows `por_n` only with nothing outstanding on the port, so this is a reset of the whole system outside the documented use. |
 | Inline target | Not measured | `make inline-target` (1080p geometry, delays of 10 and 16 lines, panel-rate sink) simulates two full frames before its first measured line and has not been run to its end. The output delay and zero late splats are met at 320x180 only (`make inline-delay_min`, `inline-delay_max`). |
 | Core clock, memory-to-memory build | Missed timing | `make synth` gives -30 ps by the layout estimate, best figure after two attempts since the full-rate render (-111 ps, then -30 ps). The latest path enters the assembly cores' program RAM, where the read address bit that chooses one of two macro rows drives the read enable, timed against an estimated share of the period at the wrapper border. Inside the flat logic the L1 cache compare (group hit flags and miss count) and the LDLT record FIFO read address are at -23 ps. See doc/synthesis.rst, Results. |
 | Core clock, inline build | Missed timing | `make synth` gives -30 ps by the layout estimate, best figure after two attempts since the inline build was integrated (-79 ps, then -30 ps), on the same program RAM path as the memory-to-memory build. The L1 cache compare path has +0.4 ps in this build. |
