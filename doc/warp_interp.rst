@@ -262,9 +262,8 @@ warp read. It then sends every unit the frame-end token (T = 4095), waits for
 its reads in flight and pulses ``wi_done``. The inline render stage raises it
 when the input frame ends early.
 
-The parameter ``INLINE`` (0 or 1) names the build and changes nothing in the
-unit. A start while the unit is
-busy is ignored. ``tex_ready`` and ``rd_arvalid`` are low during a core reset
+The unit is the same in both builds. A start while the unit is busy is
+ignored. ``tex_ready`` and ``rd_arvalid`` are low during a core reset
 and in the first cycle after it. A core reset in mid-frame drops the frame. The
 AXI port guard absorbs the read beats still outstanding, so the next frame
 starts cleanly at the next render start.

@@ -1,7 +1,6 @@
 // Warp interpolation checker bind
 
 bind amv_warp_interp amv_warp_interp_checker #(
-    .INLINE     (INLINE),
     .FIFO_DEPTH (FIFO_DEPTH),
     .CREDIT_W   (CREDIT_W),
     .VALID_DEPTH(VALID_DEPTH)

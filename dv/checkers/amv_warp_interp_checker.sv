@@ -1,6 +1,5 @@
 // Warp interpolation checker
 module amv_warp_interp_checker #(
-    parameter int INLINE = 0,
     parameter int FIFO_DEPTH = 32,
     parameter int CREDIT_W = 6,
     parameter int VALID_DEPTH = 23

@@ -512,9 +512,7 @@ module amv_render_stage (
   endgenerate
 
   // Warp fetch and interpolation
-  amv_warp_interp #(
-      .INLINE(INLINE)
-  ) u_warp_interp (
+  amv_warp_interp u_warp_interp (
       .clk          (clk),
       .rst_n        (rst_n),
       .wi_start     (frame_go),

@@ -1,9 +1,5 @@
 // Warp interpolation
 module amv_warp_interp #(
-    // The retire throttle applies in both builds, so the build no longer changes this unit
-    /* verilator lint_off UNUSEDPARAM */
-    parameter integer INLINE = 0,
-    /* verilator lint_on UNUSEDPARAM */
     parameter integer FIFO_DEPTH = 32,
     parameter integer FIFO_ADDR_W = 5
 ) (

@@ -64,9 +64,7 @@ module tb_warp_interp;
 
   always #0.833 clk = ~clk;
 
-  amv_warp_interp #(
-      .INLINE(0)
-  ) dut (
+  amv_warp_interp dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .wi_start     (start),
