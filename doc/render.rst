@@ -587,7 +587,12 @@ frame up to the first start-of-frame pixel, and passes the frame from there.
 It never passes a second start of frame, so the frame after it waits in the
 buffer until the next ``rs_start``. Note that every input frame must get its
 ``rs_start``, because a frame that never does stalls the input once the buffer
-is full.
+is full. In ``amv_core`` this holds by construction: the stream input drops at
+the port every frame that the scheduler does not render (a frame refused for
+its configuration, or one that arrives while the block is stopped), and the
+scheduler issues ``rs_start`` in the cycle in which it lets the start of frame
+in, so the render of a frame has started long before the line buffer hands
+out the frame's first line.
 
 Rows leave at the pace of ``amv_panel_out``. Each ``out_retire_grant`` pulse
 allows one more row, and the window retires that row only when the retire
@@ -621,7 +626,9 @@ than the cycle in which the next start of frame is taken. In response:
 
 The output frame carries the rows retired before the early end and no
 others, and the next frame renders in full. A pulse while the stage is idle
-only makes the line buffer drop the rest of the input frame.
+only makes the line buffer drop the rest of the input frame. In ``amv_core``
+the pulse always finds the render of its frame running, because the stream
+input raises it only inside a frame that it let in after that render started.
 
 Weight sums and drop counts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -851,9 +858,12 @@ most one row in each 4,400-cycle panel line. Every complete output frame is
 compared pixel by pixel with the bit-accurate model, and every frame's sums
 with its emitted weight.
 
-The second frame ends early in line 98, 301 pixels into the line and while
-the render is inside row 97 with entries in every L1. The third frame follows
-at once. The fourth is reset 300,000 cycles after its start of frame and sent
+The second frame ends early in line 98, which follows line 97 at once so
+that the render is inside row 97 while it arrives. The testbench ends the frame
+at the first pixel boundary of line 98 at which the L1 cache of every unit
+holds entries, which it reads through the hierarchy, and fails if none comes
+before the line is complete. In the run below that is after 63 pixels. The
+third frame follows at once. The fourth is reset 300,000 cycles after its start of frame and sent
 again from its first pixel. That pixel is presented in the first cycle after
 the reset and waits one cycle there, because the line buffer's ready comes
 from a flop that is low in reset.
@@ -862,15 +872,15 @@ from a flop that is low in reset.
 Frame                    Delay   Cycles       Output                      Waits
 =======================  ======  ===========  ==========================  =========
 testsrc2                 10      1,777,804    360 rows, exact             0
-mandelbrot, early end    10      \-           178 rows, exact             0
+mandelbrot, early end    10      \-           177 rows, exact             0
 smptehdbars              10      1,777,804    360 rows, exact             0
 testsrc2, reset          16      1,777,805    360 rows, exact             0
 =======================  ======  ===========  ==========================  =========
 
 Cycles run from the input start of frame to ``rs_done``. No frame drops a
 contribution as late or early, no granted row waits, the input never stalls
-and the panel sees no underrun. The frame that ends early emits 2,365,229,350
-of weight, of which 2,166,279,100 is retired and 198,950,250 discarded, and
-its stage is done 7,241 cycles after the early end. Note that unit 0 renders
+and the panel sees no underrun. The frame that ends early emits 2,357,071,142
+of weight, of which 2,154,058,508 is retired and 203,012,634 discarded, and
+its stage is done 3,468 cycles after the early end. Note that unit 0 renders
 960 splats a line here against 5,760 at full size, so these waits say nothing
 about the full-size render rate.

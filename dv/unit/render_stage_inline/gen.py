@@ -45,7 +45,7 @@ def write_case(out, index, case, rng):
                case["abort_pixel"], case["reset_after"]]
     m2m.write_hex(Path(f"{prefix}_ctx.hex"), context,
                   "warp slot, valid, scratch hi lo, emitted weight hi lo, delay lines, "
-                  "early end line and pixel (0 for a full frame), reset after cycles")
+                  "early end line and latest pixel (0 for a full frame), reset after cycles")
     m2m.write_hex(Path(f"{prefix}_set.hex"), regs, "shadow word 0 to 30")
     m2m.write_hex(Path(f"{prefix}_input.hex"), packed.ravel(), "side-by-side frame, row by row")
     for problem in range(4):
@@ -70,7 +70,7 @@ def main():
         dict(name="smallest delay", source="testsrc2", valid=True, spread=(6.0, 3.0), delay=10,
              abort_line=0, abort_pixel=0, reset_after=0, cfg=m2m.config(nine, sources, 1.0, 1, MARGIN)),
         dict(name="early end", source="mandelbrot", valid=True, spread=(6.0, 3.0), delay=10,
-             abort_line=98, abort_pixel=301, reset_after=0, cfg=m2m.config(nine, sources, 1.0, 2, MARGIN)),
+             abort_line=98, abort_pixel=639, reset_after=0, cfg=m2m.config(nine, sources, 1.0, 2, MARGIN)),
         dict(name="after early end", source="smptehdbars", valid=True, spread=(6.0, 1.5),
              delay=10, abort_line=0, abort_pixel=0, reset_after=0,
              cfg=m2m.config(nine, sources, 1.0, 0, MARGIN)),

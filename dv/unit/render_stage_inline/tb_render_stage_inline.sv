@@ -17,7 +17,6 @@ module tb_render_stage_inline;
   localparam int LINE_CYCLES = 8889;
   localparam int BLANK_LINES = 20;
   localparam int PANEL_LINE_CYCLES = 4400;
-  localparam int CUT_CYCLES = 3000;
   localparam int VALID_PERCENT = 85;
   localparam int SCHEDULE_DELAY = 4;
   localparam int WATCHDOG_CYCLES = 4000000;
@@ -442,22 +441,39 @@ module tb_render_stage_inline;
     end
   end
 
+  // Count the render units whose L1 cache is empty, through the hierarchy
+  function automatic int empty_caches();
+    int empty;
+    empty = 0;
+    if (dut.g_unit[0].u_l1.used == 0) empty++;
+    if (dut.g_unit[1].u_l1.used == 0) empty++;
+    if (dut.g_unit[2].u_l1.used == 0) empty++;
+    if (dut.g_unit[3].u_l1.used == 0) empty++;
+    return empty;
+  endfunction
+
   // Send one frame at one pixel a cycle with random gaps, each line in its line period. A frame
-  // that ends early has a short last line, which follows the line before it after a part of the
-  // period only, so that the render is inside that line when the frame ends.
+  // that ends early has a short last line, sent straight after the line before it while the render
+  // works on that line. The short line stops at the first pixel boundary at which every L1 cache
+  // holds entries, or before stop_pixel at the latest.
   task automatic stream_frame(input int lines, input int stop_pixel, input int first_pixel);
     int line_start;
+    bit cut_line;
     @(negedge clk);
     streaming = 1'b1;
     for (int line = 0; line < lines; line++) begin
       int pixels_in_line;
       int period;
       line_start = cycle;
-      pixels_in_line = (line == lines - 1 && stop_pixel > 0) ? stop_pixel : LINE_PIXELS;
+      cut_line = (line == lines - 1 && stop_pixel > 0);
+      pixels_in_line = cut_line ? stop_pixel : LINE_PIXELS;
       period = LINE_CYCLES;
-      if (stop_pixel > 0 && line == lines - 2) period = CUT_CYCLES;
-      if (stop_pixel > 0 && line == lines - 1) period = 0;
+      if (stop_pixel > 0 && line >= lines - 2) period = 0;
       for (int x = (line == 0) ? first_pixel : 0; x < pixels_in_line; x++) begin
+        if (cut_line && x > 0 && empty_caches() == 0) begin
+          $display("[%0d] early end after %0d pixels of line %0d", cycle, x, line);
+          break;
+        end
         while ($urandom_range(0, 99) >= VALID_PERCENT) @(negedge clk);
         vid_valid = 1'b1;
         vid_data = frame_pixels[line*LINE_PIXELS+x];
@@ -561,14 +577,10 @@ module tb_render_stage_inline;
     end
   endtask
 
-  // End the input frame early; every cache holds entries at that moment
+  // End the input frame early; every cache must hold entries at that moment
   task automatic early_end(input string name);
     int empty;
-    empty = 0;
-    if (dut.g_unit[0].u_l1.used == 0) empty++;
-    if (dut.g_unit[1].u_l1.used == 0) empty++;
-    if (dut.g_unit[2].u_l1.used == 0) empty++;
-    if (dut.g_unit[3].u_l1.used == 0) empty++;
+    empty = empty_caches();
     $display("[%0d] %s: early start of frame, %0d caches empty, window retire row %0d", cycle,
              name, empty, dut.win_retire_row);
     if (empty != 0) begin
