@@ -97,8 +97,10 @@ Test                     Covers
 ``render_stage``         Three frames into a nine-view panel with random, absent
                          and twice-baseline warps, a reset in mid-frame
 ``render_stage_inline``  Inline render from the frame stream through the panel
-                         output: delays of 10 and 16 lines, an early end with
-                         every L1 holding entries, a reset in mid-frame
+                         output: delays of 10 and 16 lines, an early end in line
+                         98 at the first pixel boundary at which every L1 holds
+                         entries (seen through the hierarchy), a reset in
+                         mid-frame
 ``saliency``             Saliency maps of both views against the model and NumPy
 ``scene_cut``            Scene-cut detector, no comparison across a change of
                          view or grid size
@@ -221,23 +223,35 @@ the panel rate takes those rows one at a time, which leaves at least 1.5 lines
 of slack at a delay of 10 lines and a margin of 15 rows (``make model-test``,
 ``test_inline.py``). The tests that require no output wait use that sink.
 
-``make inline-target`` runs outside the regular suite. It streams two
-complete 1080p side-by-side frames (1920-pixel views, keystone of 11 pixels)
-at one pixel a cycle with one view, so that the solve of the first gives a
-192x108 warp with vertical displacements of up to 5.5 source pixels. It then
-sends the first 64 lines of two more frames at the 1080p line rate (8,889
-cycles) with nine views into a 3840x2160 panel and a sink paced at the panel
-rate (3,840 pixels in every 4,400 panel cycles), at delays of 10 and 16 lines.
-For each it reports the output delay, the late and early splats and
+``make inline-target`` runs outside the regular suite. It streams one
+complete 1080p side-by-side frame (1920-pixel views, keystone of 11 pixels) at
+one pixel a cycle with one view, so that its solve gives a 192x108 warp with
+vertical displacements of up to 5.5 source pixels. The next frame is refused
+for a delay of 17 lines (code 5 in ``ERROR_INFO`` is checked), so that its slot
+runs the solve with no analysis or render and the frame is dropped at the
+port after one line. This replaces a second complete frame, which only served
+to start the solve and took about as long to simulate as the first. Once
+``STATUS.WARP_VALID`` is set, the test sends the first 64 lines of two more
+frames at the 1080p line rate (8,889 cycles) with nine views into a 3840x2160
+panel and a sink paced at the panel rate (3,840 pixels in every 4,400 panel
+cycles), at delays of 10 and 16 lines. Both render with the solved warp. For
+each it reports the output delay, the late and early splats and
 ``CNT_OUT_WAIT`` over those lines, and requires the delay to equal the
-programmed one and the three counts to stay at zero. It does not compare
-pixels. The margin is taken from the reach of the footprints under the warp
-that the known shift implies, because the solve at this size is too slow for
-the model. It comes to 15 rows above and below the nominal row, so the margin
-is 16 rows. At nine views and the default anti-aliasing almost every splat of
-these lines takes two passes of the EWA unit (the generator counts them per
-line), which is the wide splat of review finding R11. No line has wider
-splats than that.
+programmed one and the three counts to stay at zero. The start of frame of the
+fourth frame ends the third early, so the counts of the second figure also
+cover the early end of the third frame. The weight sums of that truncated
+output frame must balance, with no late or early weight, and a core reset ends
+the fourth frame. The test does not compare pixels. After the solve, most of
+its time goes to the padding of the third frame's missing lines, which the
+stream input sends through the analysis before it lets the fourth frame in.
+
+The margin is taken from the reach of the footprints under the warp that the
+known shift implies, because the solve at this size is too slow for the model.
+It comes to 15 rows above and below the nominal row, so the margin is 16 rows.
+The generator counts the EWA passes of unit 0's splats in three of the
+measured lines: at nine views and the default anti-aliasing all but a few
+splats take one pass, so this input has no rows of the wide splats of review
+finding R11.
 
 Inline results
 ~~~~~~~~~~~~~~

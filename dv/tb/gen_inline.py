@@ -282,7 +282,7 @@ TARGET_PANEL_W = 3840
 TARGET_PANEL_H = 2160
 TARGET_GRID = (192, 108)
 TARGET_LINES = 64
-TARGET_SEND_LINES = 96
+TARGET_DROPPED_LINES = 1
 TARGET_LINE_PERIOD = 8889
 TARGET_PANEL_PERIOD = 4400
 TARGET_KEYSTONE = 11.0
@@ -343,9 +343,10 @@ def generate_target(folder):
     start = time.time()
     lefts = clips.source_frames(e2e.SOURCE, 4, TARGET_W, TARGET_H, "1920x1080")
     shift = clips.Shift(near=36.0, far=12.0, keystone=TARGET_KEYSTONE)
+    # Frame 0 is solved, frame 1 is dropped at the port, and frames 2 and 3 are measured
     for index, left in enumerate(lefts):
         packed = clips.pack_frame(left, target_right(left, shift)).astype(np.int64)
-        lines = TARGET_H if index < 2 else TARGET_SEND_LINES
+        lines = (TARGET_H, TARGET_DROPPED_LINES, TARGET_LINES, TARGET_LINES)[index]
         hexfile.write_words(os.path.join(folder, f"in_{index}.hex"), packed[:lines].ravel(),
                             f"target input frame {index}, {2 * TARGET_W}x{lines}")
         print(f"gen: target frame {index} written, {lines} lines", flush=True)
@@ -373,7 +374,8 @@ def generate_target(folder):
                 panel_h=TARGET_PANEL_H, scratch=e2e.SCRATCH, delay=DELAY_MIN,
                 delay_second=DELAY_MAX, margin=margin, step_y=STEP_Y,
                 line_period=TARGET_LINE_PERIOD, panel_period=TARGET_PANEL_PERIOD, blank_lines=45,
-                target_lines=TARGET_LINES, send_lines=TARGET_SEND_LINES,
+                target_lines=TARGET_LINES, dropped_lines=TARGET_DROPPED_LINES,
+                delay_dropped=DELAY_MAX + 1,
                 view_cfg_first=target_words(1)["VIEW_CFG"], view_cfg=words["VIEW_CFG"])
     with open(os.path.join(folder, "meta.txt"), "w") as handle:
         for key, value in meta.items():

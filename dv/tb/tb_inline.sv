@@ -1247,37 +1247,68 @@ module tb_inline;
     if (current.out_wait != previous.out_wait) fail($sformatf("delay %0d: the output waited on the render", delay));
   endtask
 
+  // Check the weight sums of the last completed output frame, one that ended early
+  task automatic target_weights(input int output_frame);
+    sums_t sums;
+    read_sums(sums);
+    $display("target: output frame %0d weight: emitted %0d, retired %0d, late %0d, early %0d, discarded %0d",
+             output_frame, sums.emitted, sums.retired, sums.late, sums.early, sums.discarded);
+    if (sums.emitted == 0 || sums.retired == 0) fail($sformatf("output frame %0d: no weight emitted or retired", output_frame));
+    if (sums.emitted != sums.retired + sums.late + sums.early + sums.discarded) begin
+      fail($sformatf("output frame %0d: weight sums do not add up", output_frame));
+    end
+    if (sums.late != 0 || sums.early != 0) fail($sformatf("output frame %0d: late or early weight", output_frame));
+  endtask
+
+  // Frame 0 is analysed and solved at 1080p. Frame 1 is dropped for a delay out of range, so that
+  // its slot solves frame 0 without analysing or rendering a frame. Frames 2 and 3 are measured
+  // with the warp of frame 0. Frame 3's start of frame ends frame 2 early, and a core reset ends
+  // frame 3, to avoid simulating the rest of either frame.
   task automatic test_target();
     int height = int'(meta("view_h"));
     int margin;
+    logic [31:0] info;
     keep_pixels = 1'b0;
     sink.strict = 1'b0;
     margin = int'(meta("margin"));
-    set_timeout(80_000_000);
+    set_timeout(60_000_000);
     video_configure();
 
-    // Render one view in frames 0 and 1 at full input rate, so that the solve of frame 0 is ready soon
+    // Render one view in frame 0 at full input rate
     reg_write(AMV_REG_VIEW_CFG, 32'(meta("view_cfg_first")));
     reg_write(AMV_REG_COMMIT, PENDING);
     pacing = PACE_FULL;
-    for (int index = 0; index < 2; index++) begin
-      $display("target: frame %0d, %0d lines at one pixel a cycle", index, height);
-      send_input(index, 0, height, -1, -1);
-    end
+    $display("target: frame 0, %0d lines at one pixel a cycle", height);
+    send_input(0, 0, height, -1, -1);
+
+    // Drop frame 1 at the port while its slot solves frame 0
+    reg_write(AMV_REG_OUT_DELAY, 32'(meta("delay_dropped")) | 32'(margin) << 16);
+    reg_write(AMV_REG_COMMIT, PENDING);
+    $display("target: frame 1, %0d lines, dropped for its delay", int'(meta("dropped_lines")));
+    send_input(1, 0, int'(meta("dropped_lines")), -1, -1);
+    reg_read(AMV_REG_ERROR_INFO, info);
+    if (info[15:8] != 8'(AMV_CFG_DELAY)) fail($sformatf("frame 1 gave ERROR_INFO code %0d, expected %0d", info[15:8], AMV_CFG_DELAY));
     reg_write(AMV_REG_VIEW_CFG, 32'(meta("view_cfg")));
+    reg_write(AMV_REG_OUT_DELAY, 32'(meta("delay")) | 32'(margin) << 16);
     reg_write(AMV_REG_COMMIT, PENDING);
     poll_status(WARP_VALID, 20_000_000, "a complete warp of frame 0");
+    $display("target: warp of frame 0 complete at cycle %0d", cycle);
     repeat (20_000) @(posedge clk);
 
     // Send frames 2 and 3 at the line rate into a sink paced at the panel rate
     pacing = PACE_LINES;
     sink.pace_period = int'(meta("panel_period"));
     sink.pace_pixels = int'(meta("panel_w"));
-    target_frame(2, int'(meta("delay")), 2);
+    target_frame(2, int'(meta("delay")), 1);
     reg_write(AMV_REG_OUT_DELAY, 32'(meta("delay_second")) | 32'(margin) << 16);
     reg_write(AMV_REG_COMMIT, PENDING);
-    target_frame(3, int'(meta("delay_second")), 3);
+    target_frame(3, int'(meta("delay_second")), 2);
+    target_weights(1);
     reg_expect(AMV_REG_CNT_DEADLINE, 32'h0);
+
+    // End frame 3 with a core reset
+    core_reset(12);
+    $display("target: core reset at cycle %0d ends frame 3", cycle);
   endtask
 
   //----------------------------------------------------------------------------
