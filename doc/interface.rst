@@ -453,8 +453,13 @@ cannot take a row before its last contributions have arrived.
 An input frame that ends early (an early start of frame) ends its output frame
 early too. The render units stop at a splat boundary, the rows still live in
 the window are cleared into ``SUM_DISCARD``, and the output frame carries no
-further rows. The input keeps flowing meanwhile, and the next output frame
-starts ``OUT_DELAY`` lines after the next input start of frame, complete.
+further rows. The stream input then pads the rest of the ended frame with
+zero pixels for the analysis, at the rate at which the analysis takes a frame
+at one pixel a cycle, and holds the input meanwhile: once its input register
+has taken the pixel with ``vin_tuser`` and the one after it, ``vin_tready``
+stays low until the padding has left and the next slot has started. At 1080p
+that can last most of a frame period. The next output frame starts ``OUT_DELAY`` lines after
+the next input start of frame is taken, complete.
 
 Bin and map sets
 ~~~~~~~~~~~~~~~~

@@ -58,8 +58,8 @@ What works today, each covered by the tests named in `doc/verification.rst`:
   complete warp, retire paced by the panel output and held behind every render
   unit's progress (counted in `CNT_OUT_WAIT`), the early end of a frame with a
   window clear behind every unit's frame-end token, and the panel-clock output
-  path with its reset rules. Its top-level video tests do not pass yet (see
-  Known issues).
+  path with its reset rules. A frame without a render is dropped at the
+  stream input, so it never reaches the source-line buffer.
 
 ## Repository
 
@@ -130,9 +130,9 @@ the weaknesses found so far.
 | Core clock, inline build | Missed timing | The first full `make synth` of the integrated inline build (4.56 M cells, 726 k registers, 2.54 M um2) gives -79 ps on the same L1 cache compare path as the memory-to-memory build, and was run before that path was registered. The panel clock has 392 ps or more before repair. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints, which only the lead of the project may change. |
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
-| Inline frame without render | Weakness | A frame that starts no render (for example one dropped for a configuration error) fills the source-line buffer and stalls the input until a reset. An early end that arrives before the render of its frame has started is not handled, and the render then waits. |
-| Inline padding | Weakness | After an early start of frame the stream input pads the rest of the frame at one pixel a cycle with `vin_tready` low, up to one frame's worth of cycles, so a source that cannot wait loses pixels of the next frame. |
-| Inline analysis rate | Not measured | The analysis of a 1080p side-by-side stream is argued to keep pace from the saliency unit's measured rate (`doc/analysis.rst`), but no full-size inline run has checked it. |
+| Inline frame without render | Restriction | The render stage's line buffer keeps every frame it is given until a render reads it, and ignores an early end while no render runs. The core never gives it such a frame or early end: the stream input drops at the port every frame that starts no render (for example one refused for its configuration), and the scheduler starts the render in the cycle in which it lets the start of frame in. A render stage used outside the core must keep to the same order. |
+| Inline padding | Weakness | After an early start of frame the stream input pads the rest of the frame for the analysis with `vin_tready` low, no faster than one pixel a cycle and as fast as the analysis takes it, so a 1080p frame that ends in its first lines holds the input for most of a frame period, and a source that cannot wait loses pixels of the next frame. Padding without holding the input needs the analysis units to end a frame without its missing lines, which is not built. |
+| Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Source-line buffer area | Not measured | The inline source-line buffer holds 16,384 pixels in register-file macros and has not been synthesized. A single-port SRAM of two pixels a word would be smaller. |
 | Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal`: the window's two proofs (bounded at 170 cycles) and the write arbiter's progress proof do not finish within their limit. The L1 cache proofs are bounded at 12 and 10 cycles and the port guard's at 16, and the window bank's at 16. The window's bank queue is proved in full. The L1 proofs were not rerun after the compare registers were added. |
