@@ -259,8 +259,23 @@ Inline results
 On the integrated inline build every video test has passed once: each output
 frame matches the bit-accurate model in every pixel, with at least 99.95 % of
 subpixels within 2 codes of float64 and zero late, early and output-wait
-counts, and the weight sums balance in every frame. ``make inline-target``
-builds and starts, but has not been run to its end.
+counts, and the weight sums balance in every frame.
+
+``make inline-target`` gave the following figures on the same build. The
+solve of its first frame made the warp complete about 5.4 M cycles after the
+start of the dropped frame's slot.
+
+======  ==============================  ==========  ===========  ==============
+Delay   Output delay, input lines       Late        Early        Output waits
+        (received, and by time)         splats      splats       (``CNT_OUT_WAIT``)
+======  ==============================  ==========  ===========  ==============
+10      10, 9.44                        0           0            0
+16      not reached                     \-          \-           \-
+======  ==============================  ==========  ===========  ==============
+
+The counts cover the first 64 input lines of each frame. The run was stopped
+during the padding of the third frame's missing lines, before the fourth frame
+and the check of the third frame's weight sums.
 
 Cover points
 ------------

@@ -110,6 +110,8 @@ measurements below have targets of their own.
 | Window bank load at full size, records and retires per bank and cycle | below about 60 % | 43.5 % | `make unit-render_stage-full` |
 | Memory-to-memory frame time at full size, estimated from the measured band | 10.0 M cycles | 7.40 M cycles | `make unit-render_stage-full` |
 | Inline render stage at 320x180, delays of 10 and 16 lines, panel-rate sink: late, early and output-wait counts | 0 | 0, 0 and 0 | `make unit-render_stage_inline` |
+| Inline build at 1080p geometry (3840x2160 panel, nine views, solved 192x108 warp), delay of 10 lines, panel-rate sink, first 64 input lines: output delay, then late, early and output-wait counts | 10 lines, 0 | 10 lines received (9.44 line periods), 0, 0 and 0 | `make inline-target` |
+| The same at a delay of 16 lines, and the weight sums of the early-ended frame | 16 lines, 0, balanced | not reached (see Known issues) | `make inline-target` |
 | The same for the warp interpolation and render units alone | 8,889 cycles | 5,763 cycles (0.999 splats a cycle) | `make unit-render_stage-full FULL_PLUSARGS=+frontend` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
 | Core clock worst slack at the slow corner, memory-to-memory build | 0 ps | -111 ps | `make synth` |
@@ -125,12 +127,12 @@ the weaknesses found so far.
 
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
-| Inline target | Not measured | `make inline-target` (1080p geometry, delays of 10 and 16 lines, panel-rate sink) simulates two full frames before its first measured line and has not been run to its end. The output delay and zero late splats are met at 320x180 only (`make inline-delay_min`, `inline-delay_max`). |
+| Inline target | Partly measured | `make inline-target` now solves one 1080p frame and drops the next for its delay before the measured frames. At a delay of 10 lines it met the target (output delay 10 lines, zero late, early and output-wait counts over the first 64 lines). The delay of 16 lines and the weight sums of the early-ended frame were not reached: after the solve, the run spends most of its time padding the early-ended frame through the analysis (see Inline padding), and it was stopped there. The input of the run has no rows of wide splats (all but a few splats of the counted lines take one EWA pass), so it does not exercise review finding R11. |
 | Core clock, memory-to-memory build | Missed timing | The third full `make synth`, after the full-rate render, gives -111 ps, on the L1 cache's path from its stale-group flag through the 24-lane compare to the miss count. That path now compares from its own registers (`make synth-module TOP=amv_l1_cache`: +16 ps, about 467 ps spare for a build for speed), and the full build has not been synthesized since. The earlier -226 ps in `amv_qft_stripe` is fixed. |
 | Core clock, inline build | Missed timing | The first full `make synth` of the integrated inline build (4.56 M cells, 726 k registers, 2.54 M um2) gives -79 ps on the same L1 cache compare path as the memory-to-memory build, and was run before that path was registered. The panel clock has 392 ps or more before repair. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints, which only the lead of the project may change. |
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
-| Inline frame without render | Restriction | The render stage's line buffer keeps every frame it is given until a render reads it, and ignores an early end while no render runs. The core never gives it such a frame or early end: the stream input drops at the port every frame that starts no render (for example one refused for its configuration), and the scheduler starts the render in the cycle in which it lets the start of frame in. A render stage used outside the core must keep to the same order. |
+| Inline frame without render | Restriction | The render stage's line buffer keeps every frame it is given until a render reads it, and ignores an early end while no render runs. The core never gives it such a frame or early end: the stream input drops at the port every frame that starts no render (for example one refused for its configuration), and the scheduler starts the render in the cycle in which it lets the start of frame in. `make inline-target` renders a 1080p frame at the programmed delay right after a frame dropped for its configuration. A render stage used outside the core must keep to the same order. |
 | Inline padding | Weakness | After an early start of frame the stream input pads the rest of the frame for the analysis with `vin_tready` low, no faster than one pixel a cycle and as fast as the analysis takes it, so a 1080p frame that ends in its first lines holds the input for most of a frame period, and a source that cannot wait loses pixels of the next frame. Padding without holding the input needs the analysis units to end a frame without its missing lines, which is not built. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Source-line buffer area | Not measured | The inline source-line buffer holds 16,384 pixels in register-file macros and has not been synthesized. A single-port SRAM of two pixels a word would be smaller. |
