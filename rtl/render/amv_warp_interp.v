@@ -1,6 +1,6 @@
 // Warp interpolation
 module amv_warp_interp #(
-    parameter integer FIFO_DEPTH = 32,
+    parameter integer FIFO_DEPTH  = 32,
     parameter integer FIFO_ADDR_W = 5
 ) (
     clk,
