@@ -261,21 +261,30 @@ frame matches the bit-accurate model in every pixel, with at least 99.95 % of
 subpixels within 2 codes of float64 and zero late, early and output-wait
 counts, and the weight sums balance in every frame.
 
-``make inline-target`` gave the following figures on the same build. The
-solve of its first frame made the warp complete about 5.4 M cycles after the
-start of the dropped frame's slot.
+``make inline-target`` gave the following figures on the same build, and
+fails. The solve of its first frame made the warp complete about 5.4 M cycles
+after the start of the dropped frame's slot, and the padding of the third
+frame after its early end took about 4.1 M cycles.
 
 ======  ==============================  ==========  ===========  ==============
-Delay   Output delay, input lines       Late        Early        Output waits
-        (received, and by time)         splats      splats       (``CNT_OUT_WAIT``)
+Delay   Output start, input lines       Late        Early        Output waits
+        received at the ports           splats      splats       (``CNT_OUT_WAIT``)
 ======  ==============================  ==========  ===========  ==============
-10      10, 9.44                        0           0            0
-16      not reached                     \-          \-           \-
+10      10 (9.44 line periods)          0           0            0
+16      9                               0           0            76,789
 ======  ==============================  ==========  ===========  ==============
 
-The counts cover the first 64 input lines of each frame. The run was stopped
-during the padding of the third frame's missing lines, before the fourth frame
-and the check of the third frame's weight sums.
+The counts cover the first 64 input lines of each frame, and those at 16
+lines also the early end of the third frame. At a delay of 16 lines the
+target is missed twice: the output frame starts after 9 input lines, and the
+output waits on the render. The cause has not been found. Unlike
+``early_sof``, this frame follows an early end with padding of 1,016 lines and
+has another delay than the frame before it. The time from the
+input start of frame (476.56 line periods) is not meaningful for this frame,
+because the port takes the early start of frame into its register slice
+before the padding. The third frame's weight sums balance: 9,308,402,158
+emitted, 8,073,217,793 retired and 1,235,184,365 discarded, with no late or
+early weight.
 
 Cover points
 ------------

@@ -111,7 +111,8 @@ measurements below have targets of their own.
 | Memory-to-memory frame time at full size, estimated from the measured band | 10.0 M cycles | 7.40 M cycles | `make unit-render_stage-full` |
 | Inline render stage at 320x180, delays of 10 and 16 lines, panel-rate sink: late, early and output-wait counts | 0 | 0, 0 and 0 | `make unit-render_stage_inline` |
 | Inline build at 1080p geometry (3840x2160 panel, nine views, solved 192x108 warp), delay of 10 lines, panel-rate sink, first 64 input lines: output delay, then late, early and output-wait counts | 10 lines, 0 | 10 lines received (9.44 line periods), 0, 0 and 0 | `make inline-target` |
-| The same at a delay of 16 lines, and the weight sums of the early-ended frame | 16 lines, 0, balanced | not reached (see Known issues) | `make inline-target` |
+| The same at a delay of 16 lines, behind an early-ended frame | 16 lines, 0 | 9 lines received, then 0, 0 and 76,789 (missed, see Known issues) | `make inline-target` |
+| Weight sums of the early-ended 1080p frame | balanced | 9,308,402,158 emitted = 8,073,217,793 retired + 1,235,184,365 discarded | `make inline-target` |
 | The same for the warp interpolation and render units alone | 8,889 cycles | 5,763 cycles (0.999 splats a cycle) | `make unit-render_stage-full FULL_PLUSARGS=+frontend` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
 | Core clock worst slack at the slow corner, memory-to-memory build | 0 ps | -111 ps | `make synth` |
@@ -127,7 +128,7 @@ the weaknesses found so far.
 
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
-| Inline target | Partly measured | `make inline-target` now solves one 1080p frame and drops the next for its delay before the measured frames. At a delay of 10 lines it met the target (output delay 10 lines, zero late, early and output-wait counts over the first 64 lines). The delay of 16 lines and the weight sums of the early-ended frame were not reached: after the solve, the run spends most of its time padding the early-ended frame through the analysis (see Inline padding), and it was stopped there. The input of the run has no rows of wide splats (all but a few splats of the counted lines take one EWA pass), so it does not exercise review finding R11. |
+| Inline target | Failing | `make inline-target` solves one 1080p frame and drops the next for its delay before the measured frames. At a delay of 10 lines it meets the target: output delay 10 lines, zero late, early and output-wait counts over the first 64 lines. At a delay of 16 lines, in the frame that follows an early-ended one, the output frame starts after 9 input lines and `CNT_OUT_WAIT` rises by 76,789 (late and early stay at zero), so the test fails. The cause has not been found. Its input has no rows of wide splats (all but a few splats of the counted lines take one EWA pass), so it does not exercise review finding R11. |
 | Core clock, memory-to-memory build | Missed timing | The third full `make synth`, after the full-rate render, gives -111 ps, on the L1 cache's path from its stale-group flag through the 24-lane compare to the miss count. That path now compares from its own registers (`make synth-module TOP=amv_l1_cache`: +16 ps, about 467 ps spare for a build for speed), and the full build has not been synthesized since. The earlier -226 ps in `amv_qft_stripe` is fixed. |
 | Core clock, inline build | Missed timing | The first full `make synth` of the integrated inline build (4.56 M cells, 726 k registers, 2.54 M um2) gives -79 ps on the same L1 cache compare path as the memory-to-memory build, and was run before that path was registered. The panel clock has 392 ps or more before repair. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints, which only the lead of the project may change. |
