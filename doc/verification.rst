@@ -234,7 +234,9 @@ to start the solve and took about as long to simulate as the first. Once
 ``STATUS.WARP_VALID`` is set, the test sends the first 64 lines of two more
 frames at the 1080p line rate (8,889 cycles) with nine views into a 3840x2160
 panel and a sink paced at the panel rate (3,840 pixels in every 4,400 panel
-cycles), at delays of 10 and 16 lines. Both render with the solved warp. For
+cycles), at delays of 10 and 16 lines. Both take the newest complete warp,
+which is the solved one, although the test does not read which warp the
+render took. For
 each it reports the output delay, the late and early splats and
 ``CNT_OUT_WAIT`` over those lines, and requires the delay to equal the
 programmed one and the three counts to stay at zero. The start of frame of the
