@@ -134,14 +134,14 @@ $(addprefix inline-,$(INLINE_VIDEO_TESTS)): inline-%: tools-check
 	  && grep -q "TEST PASSED" $(BUILD)/inline/$*/sim.log \
 	  || { tail -n 40 $(BUILD)/inline/$*/sim.log; exit 1; }
 
-# Inline target at 1080p geometry over the first 64 input lines at the smallest and largest delay,
-# outside the regular suite because it simulates two full frames first; reports delay, late splats
-# and output waits
+# Inline target at 1080p geometry over the first 64 input lines at the smallest and then the largest
+# delay (TARGET_PLUSARGS=+target_largest_first swaps them), outside the regular suite because it
+# simulates a full 1080p frame first; reports delay, late splats and output waits
 inline-target: tools-check
 	@rm -rf $(BUILD)/inline/target && mkdir -p $(BUILD)/inline/target
 	@$(PYTHON) dv/tb/gen_inline.py $(BUILD)/inline/target target > $(BUILD)/inline/target/gen.log 2>&1 \
 	  || { cat $(BUILD)/inline/target/gen.log; exit 1; }
-	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/target,$(SEED),+test=target) \
+	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/target,$(SEED),+test=target $(TARGET_PLUSARGS)) \
 	  ; grep "target:" $(BUILD)/inline/target/sim.log; grep -q "TEST PASSED" $(BUILD)/inline/target/sim.log \
 	  || { tail -n 40 $(BUILD)/inline/target/sim.log; exit 1; }
 

@@ -1267,7 +1267,14 @@ module tb_inline;
   task automatic test_target();
     int height = int'(meta("view_h"));
     int margin;
+    int delay_first = int'(meta("delay"));
+    int delay_second = int'(meta("delay_second"));
     logic [31:0] info;
+    // Measure the largest delay first when asked, so that it follows no early-ended frame
+    if ($test$plusargs("target_largest_first")) begin
+      delay_first  = int'(meta("delay_second"));
+      delay_second = int'(meta("delay"));
+    end
     keep_pixels = 1'b0;
     sink.strict = 1'b0;
     margin = int'(meta("margin"));
@@ -1289,7 +1296,7 @@ module tb_inline;
     reg_read(AMV_REG_ERROR_INFO, info);
     if (info[15:8] != 8'(AMV_CFG_DELAY)) fail($sformatf("frame 1 gave ERROR_INFO code %0d, expected %0d", info[15:8], AMV_CFG_DELAY));
     reg_write(AMV_REG_VIEW_CFG, 32'(meta("view_cfg")));
-    reg_write(AMV_REG_OUT_DELAY, 32'(meta("delay")) | 32'(margin) << 16);
+    reg_write(AMV_REG_OUT_DELAY, 32'(delay_first) | 32'(margin) << 16);
     reg_write(AMV_REG_COMMIT, PENDING);
     poll_status(WARP_VALID, 20_000_000, "a complete warp of frame 0");
     $display("target: warp of frame 0 complete at cycle %0d", cycle);
@@ -1299,10 +1306,10 @@ module tb_inline;
     pacing = PACE_LINES;
     sink.pace_period = int'(meta("panel_period"));
     sink.pace_pixels = int'(meta("panel_w"));
-    target_frame(2, int'(meta("delay")), 1);
-    reg_write(AMV_REG_OUT_DELAY, 32'(meta("delay_second")) | 32'(margin) << 16);
+    target_frame(2, delay_first, 1);
+    reg_write(AMV_REG_OUT_DELAY, 32'(delay_second) | 32'(margin) << 16);
     reg_write(AMV_REG_COMMIT, PENDING);
-    target_frame(3, int'(meta("delay_second")), 2);
+    target_frame(3, delay_second, 2);
     target_weights(1);
     reg_expect(AMV_REG_CNT_DEADLINE, 32'h0);
 
