@@ -1,12 +1,17 @@
 // Solver-format value comparison
 module amv_asm_compare (
-    input  wire [31:0] a,
-    input  wire [31:0] b,
-    output reg         equal,
-    output reg         less
+    a,
+    b,
+    equal,
+    less
 );
 
   `include "amv_fp.vh"
+
+  input wire [AMV_FP_W-1:0] a;
+  input wire [AMV_FP_W-1:0] b;
+  output reg equal;
+  output reg less;
 
   wire a_zero;
   wire b_zero;

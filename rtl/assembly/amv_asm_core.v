@@ -1,29 +1,49 @@
 // Constraint assembly core
 module amv_asm_core (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     asm_start,
-    input  wire [              6:0] asm_grid_rows,
-    output reg                      asm_busy,
-    output reg                      asm_done,
-    output wire                     asm_overflow,
-    input  wire                     prog_wr_en,
-    input  wire [              7:0] prog_wr_addr,
-    input  wire [             63:0] prog_wr_data,
-    input  wire                     cfg_valid,
-    output wire                     cfg_ready,
-    input  wire [             31:0] cfg_data,
-    input  wire                     data_valid,
-    output wire                     data_ready,
-    input  wire [             34:0] data_data,
-    output wire                     col_valid,
-    input  wire                     col_ready,
-    output wire [            191:0] col_data
+    clk,
+    rst_n,
+    asm_start,
+    asm_grid_rows,
+    asm_busy,
+    asm_done,
+    asm_overflow,
+    prog_wr_en,
+    prog_wr_addr,
+    prog_wr_data,
+    cfg_valid,
+    cfg_ready,
+    cfg_data,
+    data_valid,
+    data_ready,
+    data_data,
+    col_valid,
+    col_ready,
+    col_data
 );
 
   `include "amv_sizes.vh"
   `include "amv_fp.vh"
   `include "amv_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire asm_start;
+  input wire [AMV_GRID_Y_W-1:0] asm_grid_rows;
+  output reg asm_busy;
+  output reg asm_done;
+  output wire asm_overflow;
+  input wire prog_wr_en;
+  input wire [AMV_PROG_ADDR_W-1:0] prog_wr_addr;
+  input wire [AMV_INSTR_W-1:0] prog_wr_data;
+  input wire cfg_valid;
+  output wire cfg_ready;
+  input wire [AMV_FP_W-1:0] cfg_data;
+  input wire data_valid;
+  output wire data_ready;
+  input wire [AMV_ASM_WORD_W-1:0] data_data;
+  output wire col_valid;
+  input wire col_ready;
+  output wire [AMV_ASM_COL_W-1:0] col_data;
 
   localparam integer REGS = 64;
   localparam integer REG_W = 6;

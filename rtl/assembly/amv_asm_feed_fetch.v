@@ -3,33 +3,62 @@ module amv_asm_feed_fetch #(
     parameter integer DEPTH  = 32,
     parameter integer ADDR_W = 5
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         fetch_start,
-    input  wire [ 79:0] fetch_base,
-    input  wire [  1:0] fetch_passes,
-    input  wire [ 25:0] fetch_pass_stride,
-    input  wire [  7:0] fetch_segments,
-    input  wire [ 14:0] fetch_seg_beats,
-    input  wire [ 12:0] fetch_seg_stride,
-    input  wire         fetch_stop,
-    output wire         fetch_idle,
-    output wire         fetch_empty,
-    output wire         cl_arvalid,
-    input  wire         cl_arready,
-    output wire [ 39:0] cl_araddr,
-    output wire [  7:0] cl_arlen,
-    input  wire         cl_rvalid,
-    input  wire [255:0] cl_rdata,
-    input  wire         cl_rlast,
-    output wire [  1:0] out_valid,
-    input  wire [  1:0] out_ready,
-    output wire [511:0] out_data
+    clk,
+    rst_n,
+    fetch_start,
+    fetch_base,
+    fetch_passes,
+    fetch_pass_stride,
+    fetch_segments,
+    fetch_seg_beats,
+    fetch_seg_stride,
+    fetch_stop,
+    fetch_idle,
+    fetch_empty,
+    cl_arvalid,
+    cl_arready,
+    cl_araddr,
+    cl_arlen,
+    cl_rvalid,
+    cl_rdata,
+    cl_rlast,
+    out_valid,
+    out_ready,
+    out_data
 );
 
   `include "amv_axi.vh"
 
   localparam integer STREAMS = 2;
+  localparam integer PASS_W = 2;
+  localparam integer PASS_STRIDE_W = 26;
+  localparam integer SEGMENTS_W = 8;
+  localparam integer SEG_STRIDE_W = 13;
+  localparam integer BEAT_W = 15;
+
+  input wire clk;
+  input wire rst_n;
+  input wire fetch_start;
+  input wire [STREAMS*AMV_AXI_ADDR_W-1:0] fetch_base;
+  input wire [PASS_W-1:0] fetch_passes;
+  input wire [PASS_STRIDE_W-1:0] fetch_pass_stride;
+  input wire [SEGMENTS_W-1:0] fetch_segments;
+  input wire [BEAT_W-1:0] fetch_seg_beats;
+  input wire [SEG_STRIDE_W-1:0] fetch_seg_stride;
+  input wire fetch_stop;
+  output wire fetch_idle;
+  output wire fetch_empty;
+  output wire cl_arvalid;
+  input wire cl_arready;
+  output wire [AMV_AXI_ADDR_W-1:0] cl_araddr;
+  output wire [AMV_AXI_LEN_W-1:0] cl_arlen;
+  input wire cl_rvalid;
+  input wire [AMV_AXI_DATA_W-1:0] cl_rdata;
+  input wire cl_rlast;
+  output wire [STREAMS-1:0] out_valid;
+  input wire [STREAMS-1:0] out_ready;
+  output wire [STREAMS*AMV_AXI_DATA_W-1:0] out_data;
+
   localparam integer BEAT_SHIFT = 5;
   localparam integer PAGE_BEATS = 128;
   localparam integer PAGE_BEAT_W = 8;
@@ -38,40 +67,39 @@ module amv_asm_feed_fetch #(
   localparam integer ROUTE_ADDR_W = 3;
   localparam integer LEVEL_W = ADDR_W + 1;
   localparam integer ROOM_W = ADDR_W + 2;
-  localparam integer BEAT_W = 15;
 
-  reg  [      STREAMS-1:0] active;
-  reg  [      STREAMS-1:0] cool;
-  reg  [              1:0] pass_left  [0:STREAMS-1];
-  reg  [              7:0] seg_left   [0:STREAMS-1];
-  reg  [       BEAT_W-1:0] beat_left  [0:STREAMS-1];
-  reg  [AMV_AXI_ADDR_W-1:0] addr      [0:STREAMS-1];
-  reg  [AMV_AXI_ADDR_W-1:0] seg_addr  [0:STREAMS-1];
-  reg  [AMV_AXI_ADDR_W-1:0] pass_addr [0:STREAMS-1];
-  reg  [        LEN_W-1:0] len_q      [0:STREAMS-1];
-  reg  [      LEVEL_W-1:0] reserved   [0:STREAMS-1];
+  reg     [       STREAMS-1:0] active;
+  reg     [       STREAMS-1:0] cool;
+  reg     [        PASS_W-1:0] pass_left       [0:STREAMS-1];
+  reg     [    SEGMENTS_W-1:0] seg_left        [0:STREAMS-1];
+  reg     [        BEAT_W-1:0] beat_left       [0:STREAMS-1];
+  reg     [AMV_AXI_ADDR_W-1:0] addr            [0:STREAMS-1];
+  reg     [AMV_AXI_ADDR_W-1:0] seg_addr        [0:STREAMS-1];
+  reg     [AMV_AXI_ADDR_W-1:0] pass_addr       [0:STREAMS-1];
+  reg     [         LEN_W-1:0] len_q           [0:STREAMS-1];
+  reg     [       LEVEL_W-1:0] reserved        [0:STREAMS-1];
 
-  reg  [             25:0] pass_stride_cfg;
-  reg  [              7:0] segments_cfg;
-  reg  [       BEAT_W-1:0] seg_beats_cfg;
-  reg  [             12:0] seg_stride_cfg;
+  reg     [ PASS_STRIDE_W-1:0] pass_stride_cfg;
+  reg     [    SEGMENTS_W-1:0] segments_cfg;
+  reg     [        BEAT_W-1:0] seg_beats_cfg;
+  reg     [  SEG_STRIDE_W-1:0] seg_stride_cfg;
 
-  reg                      req_valid;
-  reg  [AMV_AXI_ADDR_W-1:0] req_addr;
-  reg  [        LEN_W-1:0] req_len;
-  reg                      last_grant;
+  reg                          req_valid;
+  reg     [AMV_AXI_ADDR_W-1:0] req_addr;
+  reg     [         LEN_W-1:0] req_len;
+  reg                          last_grant;
 
-  wire [      STREAMS-1:0] candidate;
-  wire [      STREAMS-1:0] grant;
-  wire                     load;
-  wire                     route_in_ready;
-  wire                     route_valid;
-  wire                     route_stream;
-  wire [ ROUTE_ADDR_W:0]   route_level;
-  wire [      LEVEL_W-1:0] buffer_level [0:STREAMS-1];
-  wire [      STREAMS-1:0] beat_in;
+  wire    [       STREAMS-1:0] candidate;
+  wire    [       STREAMS-1:0] grant;
+  wire                         load;
+  wire                         route_in_ready;
+  wire                         route_valid;
+  wire                         route_stream;
+  wire    [    ROUTE_ADDR_W:0] route_level;
+  wire    [       LEVEL_W-1:0] buffer_level    [0:STREAMS-1];
+  wire    [       STREAMS-1:0] beat_in;
 
-  integer s;
+  integer                      s;
 
   // Burst length and room per stream
   genvar g;

@@ -1,50 +1,94 @@
 // Feeder word sequence of one assembly core
 module amv_asm_feed_stream (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         stream_start,
-    input  wire         stream_flush,
-    output reg          stream_done,
-    output reg          problem_start,
-    input  wire [  7:0] grid_cols,
-    input  wire [  6:0] grid_rows,
-    input  wire [ 14:0] grid_vertices,
-    input  wire         scene_cut,
-    input  wire         prev_valid,
-    input  wire [ 31:0] lambda_t,
-    input  wire [ 31:0] lambda_pt,
-    input  wire [ 31:0] lambda_sal,
-    input  wire [ 31:0] lambda_edge,
-    input  wire [ 31:0] anchor,
-    input  wire         bin_valid,
-    output wire         bin_ready,
-    input  wire [255:0] bin_data,
-    input  wire         warp_valid,
-    output wire         warp_ready,
-    input  wire [255:0] warp_data,
-    output wire         map_rd_en,
-    output wire [ 14:0] map_rd_vertex,
-    input  wire [ 31:0] map_rd_data,
-    input  wire         cfg_room,
-    input  wire         data_room,
-    output wire         req_valid,
-    input  wire         req_ready,
-    output wire         req_dest,
-    output reg  [  2:0] req_tag,
-    output reg  [  2:0] req_mode,
-    output reg  [ 31:0] req_value,
-    output wire [ 15:0] req_scale,
-    output wire [  7:0] req_conf,
-    output wire [ 13:0] req_pos_x,
-    output wire [ 13:0] req_pos_y,
-    output wire [  7:0] req_col,
-    output wire [  6:0] req_row,
-    output wire [  1:0] req_corner
+    clk,
+    rst_n,
+    stream_start,
+    stream_flush,
+    stream_done,
+    problem_start,
+    grid_cols,
+    grid_rows,
+    grid_vertices,
+    scene_cut,
+    prev_valid,
+    lambda_t,
+    lambda_pt,
+    lambda_sal,
+    lambda_edge,
+    anchor,
+    bin_valid,
+    bin_ready,
+    bin_data,
+    warp_valid,
+    warp_ready,
+    warp_data,
+    map_rd_en,
+    map_rd_vertex,
+    map_rd_data,
+    cfg_room,
+    data_room,
+    req_valid,
+    req_ready,
+    req_dest,
+    req_tag,
+    req_mode,
+    req_value,
+    req_scale,
+    req_conf,
+    req_pos_x,
+    req_pos_y,
+    req_col,
+    req_row,
+    req_corner
 );
 
   `include "amv_sizes.vh"
   `include "amv_fp.vh"
   `include "amv_if.vh"
+  `include "amv_axi.vh"
+
+  localparam integer MAP_PAIR_W = 2 * AMV_MAP_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire stream_start;
+  input wire stream_flush;
+  output reg stream_done;
+  output reg problem_start;
+  input wire [AMV_GRID_X_W-1:0] grid_cols;
+  input wire [AMV_GRID_Y_W-1:0] grid_rows;
+  input wire [AMV_VERTEX_W-1:0] grid_vertices;
+  input wire scene_cut;
+  input wire prev_valid;
+  input wire [AMV_FP_W-1:0] lambda_t;
+  input wire [AMV_FP_W-1:0] lambda_pt;
+  input wire [AMV_FP_W-1:0] lambda_sal;
+  input wire [AMV_FP_W-1:0] lambda_edge;
+  input wire [AMV_FP_W-1:0] anchor;
+  input wire bin_valid;
+  output wire bin_ready;
+  input wire [AMV_BIN_W-1:0] bin_data;
+  input wire warp_valid;
+  output wire warp_ready;
+  input wire [AMV_AXI_DATA_W-1:0] warp_data;
+  output wire map_rd_en;
+  output wire [AMV_VERTEX_W-1:0] map_rd_vertex;
+  input wire [MAP_PAIR_W-1:0] map_rd_data;
+  input wire cfg_room;
+  input wire data_room;
+  output wire req_valid;
+  input wire req_ready;
+  output wire req_dest;
+  output reg [AMV_ASM_TAG_W-1:0] req_tag;
+  output reg [2:0] req_mode;
+  output reg [AMV_FP_W-1:0] req_value;
+  output wire [15:0] req_scale;
+  output wire [AMV_MATCH_CONF_W-1:0] req_conf;
+  output wire [AMV_COORD_W-1:0] req_pos_x;
+  output wire [AMV_COORD_W-1:0] req_pos_y;
+  output wire [AMV_GRID_X_W-1:0] req_col;
+  output wire [AMV_GRID_Y_W-1:0] req_row;
+  output wire [1:0] req_corner;
 
   localparam integer STATE_W = 3;
   localparam [STATE_W-1:0] ST_IDLE = 3'd0;
@@ -72,80 +116,80 @@ module amv_asm_feed_stream (
   localparam [31:0] WORD_SEED = 32'h0780_0000;
   localparam [31:0] WORD_RING = 32'h1F80_0000;
 
-  reg  [ STATE_W-1:0] state;
-  reg                 problem_y;
-  reg  [         3:0] config_index;
-  reg  [  NPTS_W-1:0] npts;
-  reg  [         2:0] count_add;
+  reg     [     STATE_W-1:0] state;
+  reg                        problem_y;
+  reg     [             3:0] config_index;
+  reg     [      NPTS_W-1:0] npts;
+  reg     [             2:0] count_add;
 
   // Vertex walk of the loader and of the count
-  reg  [         7:0] walk_col;
-  reg  [         6:0] walk_row;
-  reg  [        14:0] walk_vertex;
-  reg  [        14:0] walk_left;
-  wire                walk_step;
-  wire                walk_restart;
-  wire [ ENTRIES-1:0] bin_used;
-  wire                walk_down;
-  wire                walk_across;
-  wire                count_pop;
-  wire                load_fire;
+  reg     [AMV_GRID_X_W-1:0] walk_col;
+  reg     [AMV_GRID_Y_W-1:0] walk_row;
+  reg     [AMV_VERTEX_W-1:0] walk_vertex;
+  reg     [AMV_VERTEX_W-1:0] walk_left;
+  wire                       walk_step;
+  wire                       walk_restart;
+  wire    [     ENTRIES-1:0] bin_used;
+  wire                       walk_down;
+  wire                       walk_across;
+  wire                       count_pop;
+  wire                       load_fire;
 
   // Load stage, waiting for the map samples
-  reg                 load_valid;
-  reg  [AMV_BIN_W-1:0] load_bin;
-  reg  [        31:0] load_warp;
-  reg                 load_down;
-  reg                 load_across;
-  reg                 load_last;
-  reg  [         7:0] load_col;
-  reg  [         6:0] load_row;
-  wire [ ENTRIES-1:0] load_mask;
+  reg                        load_valid;
+  reg     [   AMV_BIN_W-1:0] load_bin;
+  reg     [  AMV_WARP_W-1:0] load_warp;
+  reg                        load_down;
+  reg                        load_across;
+  reg                        load_last;
+  reg     [AMV_GRID_X_W-1:0] load_col;
+  reg     [AMV_GRID_Y_W-1:0] load_row;
+  wire    [     ENTRIES-1:0] load_mask;
 
   // Next vertex
-  reg                 next_valid;
-  reg  [AMV_BIN_W-1:0] next_bin;
-  reg  [        31:0] next_warp;
-  reg  [        15:0] next_sal;
-  reg  [        15:0] next_edge;
-  reg                 next_down;
-  reg                 next_across;
-  reg                 next_last;
-  reg  [         7:0] next_col;
-  reg  [         6:0] next_row;
-  reg  [ ENTRIES-1:0] next_mask;
-  reg  [         2:0] next_tag;
+  reg                        next_valid;
+  reg     [   AMV_BIN_W-1:0] next_bin;
+  reg     [  AMV_WARP_W-1:0] next_warp;
+  reg     [   AMV_MAP_W-1:0] next_sal;
+  reg     [   AMV_MAP_W-1:0] next_edge;
+  reg                        next_down;
+  reg                        next_across;
+  reg                        next_last;
+  reg     [AMV_GRID_X_W-1:0] next_col;
+  reg     [AMV_GRID_Y_W-1:0] next_row;
+  reg     [     ENTRIES-1:0] next_mask;
+  reg     [             2:0] next_tag;
 
   // Vertex being sent
-  reg                 cur_valid;
-  reg  [AMV_BIN_W-1:0] cur_bin;
-  reg  [        31:0] cur_warp;
-  reg  [        15:0] cur_sal;
-  reg  [        15:0] cur_edge;
-  reg                 cur_down;
-  reg                 cur_across;
-  reg                 cur_last;
-  reg  [         7:0] cur_col;
-  reg  [         6:0] cur_row;
-  reg  [ ENTRIES-1:0] cur_left;
-  reg  [         2:0] cur_tag;
-  reg                 cur_record;
-  reg  [         1:0] cur_header;
-  reg  [         2:0] cur_word;
+  reg                        cur_valid;
+  reg     [   AMV_BIN_W-1:0] cur_bin;
+  reg     [  AMV_WARP_W-1:0] cur_warp;
+  reg     [   AMV_MAP_W-1:0] cur_sal;
+  reg     [   AMV_MAP_W-1:0] cur_edge;
+  reg                        cur_down;
+  reg                        cur_across;
+  reg                        cur_last;
+  reg     [AMV_GRID_X_W-1:0] cur_col;
+  reg     [AMV_GRID_Y_W-1:0] cur_row;
+  reg     [     ENTRIES-1:0] cur_left;
+  reg     [             2:0] cur_tag;
+  reg                        cur_record;
+  reg     [             1:0] cur_header;
+  reg     [             2:0] cur_word;
 
-  reg  [         1:0] entry_index;
-  wire [AMV_MATCH_W-1:0] entry;
-  wire [AMV_COORD_W-1:0] source;
-  wire [AMV_COORD_W-1:0] target;
-  wire [AMV_COORD_W:0] difference;
-  wire                no_match;
-  wire                record_end;
-  wire                vertex_end;
-  wire                take;
-  wire                cur_move;
-  wire                edge_on;
+  reg     [             1:0] entry_index;
+  wire    [ AMV_MATCH_W-1:0] entry;
+  wire    [ AMV_COORD_W-1:0] source;
+  wire    [ AMV_COORD_W-1:0] target;
+  wire    [   AMV_COORD_W:0] difference;
+  wire                       no_match;
+  wire                       record_end;
+  wire                       vertex_end;
+  wire                       take;
+  wire                       cur_move;
+  wire                       edge_on;
 
-  integer i;
+  integer                    i;
 
   assign take = req_valid & req_ready;
 

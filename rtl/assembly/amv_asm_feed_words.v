@@ -1,29 +1,53 @@
 // Feeder word datapath
 module amv_asm_feed_words (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [15:0] recip_x,
-    input  wire [15:0] recip_y,
-    input  wire        in_valid,
-    input  wire        in_stream,
-    input  wire        in_dest,
-    input  wire [ 2:0] in_tag,
-    input  wire [ 2:0] in_mode,
-    input  wire [31:0] in_value,
-    input  wire [15:0] in_scale,
-    input  wire [ 7:0] in_conf,
-    input  wire [13:0] in_pos_x,
-    input  wire [13:0] in_pos_y,
-    input  wire [ 7:0] in_col,
-    input  wire [ 6:0] in_row,
-    input  wire [ 1:0] in_corner,
-    output wire        out_valid,
-    output wire        out_stream,
-    output wire        out_dest,
-    output wire [34:0] out_data
+    clk,
+    rst_n,
+    recip_x,
+    recip_y,
+    in_valid,
+    in_stream,
+    in_dest,
+    in_tag,
+    in_mode,
+    in_value,
+    in_scale,
+    in_conf,
+    in_pos_x,
+    in_pos_y,
+    in_col,
+    in_row,
+    in_corner,
+    out_valid,
+    out_stream,
+    out_dest,
+    out_data
 );
 
   `include "amv_fp.vh"
+  `include "amv_sizes.vh"
+  `include "amv_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [15:0] recip_x;
+  input wire [15:0] recip_y;
+  input wire in_valid;
+  input wire in_stream;
+  input wire in_dest;
+  input wire [AMV_ASM_TAG_W-1:0] in_tag;
+  input wire [2:0] in_mode;
+  input wire [AMV_FP_W-1:0] in_value;
+  input wire [15:0] in_scale;
+  input wire [AMV_MATCH_CONF_W-1:0] in_conf;
+  input wire [AMV_COORD_W-1:0] in_pos_x;
+  input wire [AMV_COORD_W-1:0] in_pos_y;
+  input wire [AMV_GRID_X_W-1:0] in_col;
+  input wire [AMV_GRID_Y_W-1:0] in_row;
+  input wire [1:0] in_corner;
+  output wire out_valid;
+  output wire out_stream;
+  output wire out_dest;
+  output wire [AMV_ASM_WORD_W-1:0] out_data;
 
   // Word kinds
   localparam [2:0] MODE_PASS = 3'd0;

@@ -132,81 +132,81 @@ module amv_asm_feeder (
   localparam [STATE_W-1:0] ST_RUN = 3'd3;
   localparam [STATE_W-1:0] ST_ABORT = 3'd4;
 
-  reg  [   STATE_W-1:0] state;
-  reg                   launch;
+  reg     [             STATE_W-1:0] state;
+  reg                                launch;
 
   // Frame context
-  reg  [           7:0] grid_cols;
-  reg  [           6:0] grid_rows;
-  reg  [          31:0] grid_recip;
-  reg  [          31:0] lambda_t;
-  reg  [          31:0] lambda_pt;
-  reg  [          31:0] lambda_sal;
-  reg  [          31:0] lambda_edge;
-  reg  [          31:0] anchor;
-  reg                   scene_cut;
-  reg                   bin_set;
-  reg                   prev_valid;
-  reg  [           1:0] prev_slot;
-  reg  [          39:0] scratch_base;
-  reg  [          14:0] grid_vertices;
-  reg  [          79:0] bin_base;
-  reg  [          79:0] warp_base;
+  reg     [        AMV_GRID_X_W-1:0] grid_cols;
+  reg     [        AMV_GRID_Y_W-1:0] grid_rows;
+  reg     [      AMV_APB_DATA_W-1:0] grid_recip;
+  reg     [            AMV_FP_W-1:0] lambda_t;
+  reg     [            AMV_FP_W-1:0] lambda_pt;
+  reg     [            AMV_FP_W-1:0] lambda_sal;
+  reg     [            AMV_FP_W-1:0] lambda_edge;
+  reg     [            AMV_FP_W-1:0] anchor;
+  reg                                scene_cut;
+  reg                                bin_set;
+  reg                                prev_valid;
+  reg     [     AMV_WARP_SLOT_W-1:0] prev_slot;
+  reg     [      AMV_AXI_ADDR_W-1:0] scratch_base;
+  reg     [        AMV_VERTEX_W-1:0] grid_vertices;
+  reg     [CORES*AMV_AXI_ADDR_W-1:0] bin_base;
+  reg     [CORES*AMV_AXI_ADDR_W-1:0] warp_base;
 
   // Streams and word requests
-  wire [     CORES-1:0] problem_start;
-  wire [     CORES-1:0] bin_valid;
-  wire [     CORES-1:0] bin_ready;
-  wire [         511:0] bin_data;
-  wire [     CORES-1:0] warp_valid;
-  wire [     CORES-1:0] warp_ready;
-  wire [         511:0] warp_data;
-  wire                  bin_idle;
-  wire                  bin_empty;
-  wire                  warp_idle;
-  wire                  warp_empty;
-  wire                  flushing;
+  wire    [               CORES-1:0] problem_start;
+  wire    [               CORES-1:0] bin_valid;
+  wire    [               CORES-1:0] bin_ready;
+  wire    [CORES*AMV_AXI_DATA_W-1:0] bin_data;
+  wire    [               CORES-1:0] warp_valid;
+  wire    [               CORES-1:0] warp_ready;
+  wire    [CORES*AMV_AXI_DATA_W-1:0] warp_data;
+  wire                               bin_idle;
+  wire                               bin_empty;
+  wire                               warp_idle;
+  wire                               warp_empty;
+  wire                               flushing;
 
-  wire [     CORES-1:0] req_valid;
-  wire [     CORES-1:0] req_grant;
-  wire [     CORES-1:0] req_dest;
-  wire [           2:0] req_tag        [0:CORES-1];
-  wire [           2:0] req_mode       [0:CORES-1];
-  wire [          31:0] req_value      [0:CORES-1];
-  wire [          15:0] req_scale      [0:CORES-1];
-  wire [           7:0] req_conf       [0:CORES-1];
-  wire [          13:0] req_pos_x      [0:CORES-1];
-  wire [          13:0] req_pos_y      [0:CORES-1];
-  wire [           7:0] req_col        [0:CORES-1];
-  wire [           6:0] req_row        [0:CORES-1];
-  wire [           1:0] req_corner     [0:CORES-1];
-  reg                   last_grant;
-  wire                  pick;
+  wire    [               CORES-1:0] req_valid;
+  wire    [               CORES-1:0] req_grant;
+  wire    [               CORES-1:0] req_dest;
+  wire    [       AMV_ASM_TAG_W-1:0] req_tag        [0:CORES-1];
+  wire    [                     2:0] req_mode       [0:CORES-1];
+  wire    [            AMV_FP_W-1:0] req_value      [0:CORES-1];
+  wire    [                    15:0] req_scale      [0:CORES-1];
+  wire    [    AMV_MATCH_CONF_W-1:0] req_conf       [0:CORES-1];
+  wire    [         AMV_COORD_W-1:0] req_pos_x      [0:CORES-1];
+  wire    [         AMV_COORD_W-1:0] req_pos_y      [0:CORES-1];
+  wire    [        AMV_GRID_X_W-1:0] req_col        [0:CORES-1];
+  wire    [        AMV_GRID_Y_W-1:0] req_row        [0:CORES-1];
+  wire    [                     1:0] req_corner     [0:CORES-1];
+  reg                                last_grant;
+  wire                               pick;
 
-  wire                  word_valid;
-  wire                  word_stream;
-  wire                  word_dest;
-  wire [    DATA_W-1:0] word_data;
+  wire                               word_valid;
+  wire                               word_stream;
+  wire                               word_dest;
+  wire    [              DATA_W-1:0] word_data;
 
   // Output queue occupancy, counting words still in the datapath
-  reg  [  CFG_ADDR_W:0] cfg_used       [0:CORES-1];
-  reg  [  OUT_ADDR_W:0] data_used      [0:CORES-1];
-  wire [     CORES-1:0] cfg_room;
-  wire [     CORES-1:0] data_room;
-  wire [     CORES-1:0] cfg_pop;
-  wire [     CORES-1:0] data_pop;
-  wire [     CORES-1:0] cfg_out_valid;
-  wire [     CORES-1:0] data_out_valid;
-  wire [     CORES-1:0] queues_empty;
+  reg     [            CFG_ADDR_W:0] cfg_used       [0:CORES-1];
+  reg     [            OUT_ADDR_W:0] data_used      [0:CORES-1];
+  wire    [               CORES-1:0] cfg_room;
+  wire    [               CORES-1:0] data_room;
+  wire    [               CORES-1:0] cfg_pop;
+  wire    [               CORES-1:0] data_pop;
+  wire    [               CORES-1:0] cfg_out_valid;
+  wire    [               CORES-1:0] data_out_valid;
+  wire    [               CORES-1:0] queues_empty;
 
   // Core starts
-  reg  [           1:0] starts_owed    [0:CORES-1];
-  reg  [     CORES-1:0] core_running;
-  reg  [           1:0] problems_done  [0:CORES-1];
-  wire                  all_done;
-  wire                  drained;
+  reg     [                     1:0] starts_owed    [0:CORES-1];
+  reg     [               CORES-1:0] core_running;
+  reg     [                     1:0] problems_done  [0:CORES-1];
+  wire                               all_done;
+  wire                               drained;
 
-  integer c;
+  integer                            c;
 
   // Run, abort and drain
   assign flushing = (state == ST_ABORT);

@@ -1,29 +1,51 @@
 // Assembly core multiply-accumulate unit
 module amv_asm_mac (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        clear,
-    input  wire        op_valid,
-    input  wire [ 1:0] op_code,
-    input  wire        op_negate,
-    input  wire [ 3:0] op_acc,
-    input  wire [ 5:0] op_dst,
-    input  wire [31:0] op_a,
-    input  wire [31:0] op_b,
-    input  wire        load_valid_s1,
-    input  wire [ 3:0] load_acc_s1,
-    input  wire [31:0] load_word_s1,
-    output reg         mul_wb_valid,
-    output reg  [ 5:0] mul_wb_reg,
-    output reg  [31:0] mul_wb_data,
-    output wire        pack_wb_valid,
-    output wire [ 5:0] pack_wb_reg,
-    output wire [31:0] pack_wb_data,
-    output reg         overflow,
-    output wire        busy
+    clk,
+    rst_n,
+    clear,
+    op_valid,
+    op_code,
+    op_negate,
+    op_acc,
+    op_dst,
+    op_a,
+    op_b,
+    load_valid_s1,
+    load_acc_s1,
+    load_word_s1,
+    mul_wb_valid,
+    mul_wb_reg,
+    mul_wb_data,
+    pack_wb_valid,
+    pack_wb_reg,
+    pack_wb_data,
+    overflow,
+    busy
 );
 
   `include "amv_fp.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire op_valid;
+  input wire [1:0] op_code;
+  input wire op_negate;
+  input wire [3:0] op_acc;
+  input wire [5:0] op_dst;
+  input wire [AMV_FP_W-1:0] op_a;
+  input wire [AMV_FP_W-1:0] op_b;
+  input wire load_valid_s1;
+  input wire [3:0] load_acc_s1;
+  input wire [AMV_FP_W-1:0] load_word_s1;
+  output reg mul_wb_valid;
+  output reg [5:0] mul_wb_reg;
+  output reg [AMV_FP_W-1:0] mul_wb_data;
+  output wire pack_wb_valid;
+  output wire [5:0] pack_wb_reg;
+  output wire [AMV_FP_W-1:0] pack_wb_data;
+  output reg overflow;
+  output wire busy;
 
   localparam [1:0] AOP_MAC = 2'd1;
   localparam [1:0] AOP_MACP = 2'd2;

@@ -1,19 +1,19 @@
 // Saliency and edge map store
 module amv_map_store (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [ 1:0] map_set_busy,
-    input  wire        map_wr_valid,
-    output wire        map_wr_ready,
-    input  wire        map_wr_set,
-    input  wire        map_wr_view,
-    input  wire [14:0] map_wr_vertex,
-    input  wire [15:0] map_wr_saliency,
-    input  wire [15:0] map_wr_edge,
-    input  wire [ 1:0] map_rd_en,
-    input  wire        map_rd_set,
-    input  wire [29:0] map_rd_vertex,
-    output wire [63:0] map_rd_data
+    clk,
+    rst_n,
+    map_set_busy,
+    map_wr_valid,
+    map_wr_ready,
+    map_wr_set,
+    map_wr_view,
+    map_wr_vertex,
+    map_wr_saliency,
+    map_wr_edge,
+    map_rd_en,
+    map_rd_set,
+    map_rd_vertex,
+    map_rd_data
 );
 
   `include "amv_sizes.vh"
@@ -22,6 +22,21 @@ module amv_map_store (
   localparam integer SETS = 2;
   localparam integer VIEWS = 2;
   localparam integer SAMPLE_W = 2 * AMV_MAP_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SETS-1:0] map_set_busy;
+  input wire map_wr_valid;
+  output wire map_wr_ready;
+  input wire map_wr_set;
+  input wire map_wr_view;
+  input wire [AMV_VERTEX_W-1:0] map_wr_vertex;
+  input wire [AMV_MAP_W-1:0] map_wr_saliency;
+  input wire [AMV_MAP_W-1:0] map_wr_edge;
+  input wire [VIEWS-1:0] map_rd_en;
+  input wire map_rd_set;
+  input wire [VIEWS*AMV_VERTEX_W-1:0] map_rd_vertex;
+  output wire [VIEWS*SAMPLE_W-1:0] map_rd_data;
 
   reg                run;
   reg                rd_set_s1;

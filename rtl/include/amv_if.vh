@@ -49,6 +49,10 @@ localparam integer AMV_MATCH_LAST_BIT = 65;
 // Map sample at a grid vertex
 localparam integer AMV_MAP_W = 16;
 
+// Feeder word toward an assembly core: {tag, solver word}
+localparam integer AMV_ASM_TAG_W = 3;
+localparam integer AMV_ASM_WORD_W = 35;
+
 // Assembled column toward an engine: {rhs, off_h1, off_h, off_hm1, off_1, diag}
 localparam integer AMV_ASM_COL_W = 192;
 localparam integer AMV_ASM_DIAG_LSB = 0;
