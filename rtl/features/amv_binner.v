@@ -80,7 +80,7 @@ module amv_binner (
   output reg [AMV_AXI_DATA_W-1:0] w_data;
   output wire [AMV_AXI_STRB_W-1:0] w_strb;
   input wire b_valid;
-  input wire [1:0] b_resp;
+  input wire [AMV_AXI_RESP_W-1:0] b_resp;
   output reg bin_done;
   output reg bin_dropped;
   output reg bin_error;

@@ -1,21 +1,42 @@
 // Harris corner score
 module amv_corner (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        en,
-    input  wire [ 9:0] cfg_width,
-    input  wire [ 9:0] cfg_height,
-    input  wire        in_valid,
-    input  wire [ 8:0] in_x,
-    input  wire [ 8:0] in_y,
-    input  wire        in_view,
-    input  wire [39:0] in_column,
-    output wire        out_valid,
-    output wire [ 8:0] out_x,
-    output wire [ 8:0] out_y,
-    output wire        out_view,
-    output wire [15:0] out_score
+    clk,
+    rst_n,
+    en,
+    cfg_width,
+    cfg_height,
+    in_valid,
+    in_x,
+    in_y,
+    in_view,
+    in_column,
+    out_valid,
+    out_x,
+    out_y,
+    out_view,
+    out_score
 );
+
+  `include "amv_sizes.vh"
+  `include "amv_if.vh"
+
+  localparam integer COLUMN_LINES = 5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire en;
+  input wire [9:0] cfg_width;
+  input wire [9:0] cfg_height;
+  input wire in_valid;
+  input wire [AMV_ANA_X_W-1:0] in_x;
+  input wire [AMV_ANA_Y_W-1:0] in_y;
+  input wire in_view;
+  input wire [COLUMN_LINES*AMV_LUMA_W-1:0] in_column;
+  output wire out_valid;
+  output wire [AMV_ANA_X_W-1:0] out_x;
+  output wire [AMV_ANA_Y_W-1:0] out_y;
+  output wire out_view;
+  output wire [AMV_FEAT_SCORE_W-1:0] out_score;
 
   // Beat pipeline: column in, score of (x - 2, y - 2) after LATENCY beats
   localparam integer LATENCY = 10;

@@ -13,12 +13,13 @@ module amv_features (
     feat_data
 );
 
+  `include "amv_sizes.vh"
   `include "amv_if.vh"
 
   input wire clk;
   input wire rst_n;
   input wire cfg_small;
-  input wire [15:0] cfg_threshold;
+  input wire [AMV_FEAT_SCORE_W-1:0] cfg_threshold;
   input wire [3:0] cfg_cap;
   input wire pix_valid;
   output wire pix_ready;
@@ -37,43 +38,43 @@ module amv_features (
   localparam integer DESC_LATENCY = 4;
   localparam integer ALIGN = CORNER_LATENCY + NMS_LATENCY - DESC_LATENCY;
 
-  integer                     stage;
+  integer                        stage;
 
-  reg                         running;
-  reg                         synced;
-  reg     [              8:0] x_count;
-  reg     [              8:0] y_count      [    0:1];
-  reg                         valid_p0;
-  reg     [        POS_W-1:0] pos_p0;
-  reg     [       LUMA_W-1:0] luma_p0;
-  reg     [          ALIGN:1] align_valid;
-  reg     [        POS_W-1:0] align_pos    [1:ALIGN];
-  reg     [DESC_COLUMN_W-1:0] align_column [1:ALIGN];
+  reg                            running;
+  reg                            synced;
+  reg     [     AMV_ANA_X_W-1:0] x_count;
+  reg     [     AMV_ANA_Y_W-1:0] y_count      [    0:1];
+  reg                            valid_p0;
+  reg     [           POS_W-1:0] pos_p0;
+  reg     [          LUMA_W-1:0] luma_p0;
+  reg     [             ALIGN:1] align_valid;
+  reg     [           POS_W-1:0] align_pos    [1:ALIGN];
+  reg     [   DESC_COLUMN_W-1:0] align_column [1:ALIGN];
 
-  wire                        en;
-  wire                        accept;
-  wire                        pix_view;
-  wire                        pix_sof;
-  wire                        pix_eol;
-  wire                        take;
-  wire    [              8:0] pix_x;
-  wire    [              8:0] pix_y;
-  wire    [ LINES*LUMA_W-1:0] line_rd_data;
-  wire    [     5*LUMA_W-1:0] column;
-  wire    [              9:0] width;
-  wire    [              9:0] height;
+  wire                           en;
+  wire                           accept;
+  wire                           pix_view;
+  wire                           pix_sof;
+  wire                           pix_eol;
+  wire                           take;
+  wire    [     AMV_ANA_X_W-1:0] pix_x;
+  wire    [     AMV_ANA_Y_W-1:0] pix_y;
+  wire    [    LINES*LUMA_W-1:0] line_rd_data;
+  wire    [        5*LUMA_W-1:0] column;
+  wire    [                 9:0] width;
+  wire    [                 9:0] height;
 
-  wire                        corner_valid;
-  wire    [              8:0] corner_x;
-  wire    [              8:0] corner_y;
-  wire                        corner_view;
-  wire    [             15:0] corner_score;
-  wire                        nms_valid;
-  wire    [              8:0] nms_x;
-  wire    [              8:0] nms_y;
-  wire                        nms_view;
-  wire    [             15:0] nms_score;
-  wire    [            255:0] descriptor;
+  wire                           corner_valid;
+  wire    [     AMV_ANA_X_W-1:0] corner_x;
+  wire    [     AMV_ANA_Y_W-1:0] corner_y;
+  wire                           corner_view;
+  wire    [AMV_FEAT_SCORE_W-1:0] corner_score;
+  wire                           nms_valid;
+  wire    [     AMV_ANA_X_W-1:0] nms_x;
+  wire    [     AMV_ANA_Y_W-1:0] nms_y;
+  wire                           nms_view;
+  wire    [AMV_FEAT_SCORE_W-1:0] nms_score;
+  wire    [      AMV_DESC_W-1:0] descriptor;
 
   assign width = cfg_small ? 10'd256 : 10'd512;
   assign height = cfg_small ? 10'd144 : 10'd288;

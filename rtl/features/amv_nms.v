@@ -1,20 +1,38 @@
 // Non-maximum suppression and threshold
 module amv_nms (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        en,
-    input  wire [15:0] cfg_threshold,
-    input  wire        in_valid,
-    input  wire [ 8:0] in_x,
-    input  wire [ 8:0] in_y,
-    input  wire        in_view,
-    input  wire [15:0] in_score,
-    output wire        out_valid,
-    output wire [ 8:0] out_x,
-    output wire [ 8:0] out_y,
-    output wire        out_view,
-    output wire [15:0] out_score
+    clk,
+    rst_n,
+    en,
+    cfg_threshold,
+    in_valid,
+    in_x,
+    in_y,
+    in_view,
+    in_score,
+    out_valid,
+    out_x,
+    out_y,
+    out_view,
+    out_score
 );
+
+  `include "amv_sizes.vh"
+  `include "amv_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire en;
+  input wire [AMV_FEAT_SCORE_W-1:0] cfg_threshold;
+  input wire in_valid;
+  input wire [AMV_ANA_X_W-1:0] in_x;
+  input wire [AMV_ANA_Y_W-1:0] in_y;
+  input wire in_view;
+  input wire [AMV_FEAT_SCORE_W-1:0] in_score;
+  output wire out_valid;
+  output wire [AMV_ANA_X_W-1:0] out_x;
+  output wire [AMV_ANA_Y_W-1:0] out_y;
+  output wire out_view;
+  output wire [AMV_FEAT_SCORE_W-1:0] out_score;
 
   // Beat pipeline: score of (x - 2, y - 2) in, kept score of (x - 7, y - 7) out
   localparam integer LATENCY = 4;

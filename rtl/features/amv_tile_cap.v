@@ -16,6 +16,7 @@ module amv_tile_cap (
     feat_data
 );
 
+  `include "amv_sizes.vh"
   `include "amv_if.vh"
 
   input wire clk;
@@ -24,17 +25,17 @@ module amv_tile_cap (
   input wire [3:0] cfg_cap;
   output wire en;
   input wire in_valid;
-  input wire [8:0] in_x;
-  input wire [8:0] in_y;
+  input wire [AMV_ANA_X_W-1:0] in_x;
+  input wire [AMV_ANA_Y_W-1:0] in_y;
   input wire in_view;
-  input wire [15:0] in_score;
-  input wire [255:0] in_descriptor;
+  input wire [AMV_FEAT_SCORE_W-1:0] in_score;
+  input wire [AMV_DESC_W-1:0] in_descriptor;
   output wire feat_valid;
   input wire feat_ready;
   output wire [AMV_FEAT_W-1:0] feat_data;
 
-  localparam integer SCORE_W = 16;
-  localparam integer DESC_W = 256;
+  localparam integer SCORE_W = AMV_FEAT_SCORE_W;
+  localparam integer DESC_W = AMV_DESC_W;
   localparam integer SLOTS = 8;
   localparam integer PTR_W = 3;
   localparam integer ENTRY_W = SCORE_W + 8 + PTR_W;

@@ -1,15 +1,29 @@
 // Walsh-Hadamard cell descriptor
 module amv_wh_desc (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         en,
-    input  wire         in_valid,
-    input  wire [  8:0] in_x,
-    input  wire [  8:0] in_y,
-    input  wire         in_view,
-    input  wire [ 31:0] in_column,
-    output wire [255:0] out_descriptor
+    clk,
+    rst_n,
+    en,
+    in_valid,
+    in_x,
+    in_y,
+    in_view,
+    in_column,
+    out_descriptor
 );
+
+  `include "amv_sizes.vh"
+
+  localparam integer COLUMN_LINES = 4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire en;
+  input wire in_valid;
+  input wire [AMV_ANA_X_W-1:0] in_x;
+  input wire [AMV_ANA_Y_W-1:0] in_y;
+  input wire in_view;
+  input wire [COLUMN_LINES*AMV_LUMA_W-1:0] in_column;
+  output wire [AMV_DESC_W-1:0] out_descriptor;
 
   // Beat pipeline: column of lines y - 3 .. y in, descriptor of (x - 7, y - 7) out
   localparam integer LATENCY = 4;
@@ -22,7 +36,7 @@ module amv_wh_desc (
   localparam integer COLUMN_W = KERNELS * CELL_ROWS;
   localparam integer SPAN = 12;
   localparam integer SIGN_ADDR_W = 12;
-  localparam integer DESC_W = 256;
+  localparam integer DESC_W = AMV_DESC_W;
   localparam [3:0] SEQUENCY_0 = 4'b1111;
   localparam [3:0] SEQUENCY_1 = 4'b1100;
   localparam [3:0] SEQUENCY_2 = 4'b1001;
