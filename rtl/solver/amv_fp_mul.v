@@ -2,19 +2,30 @@
 module amv_fp_mul #(
     parameter integer TAG_W = 1
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             in_valid,
-    input  wire [     31:0] in_a,
-    input  wire [     31:0] in_b,
-    input  wire [TAG_W-1:0] in_tag,
-    output reg              out_valid,
-    output reg  [     31:0] out_word,
-    output reg              out_overflow,
-    output reg  [TAG_W-1:0] out_tag
+    clk,
+    rst_n,
+    in_valid,
+    in_a,
+    in_b,
+    in_tag,
+    out_valid,
+    out_word,
+    out_overflow,
+    out_tag
 );
 
   `include "amv_fp.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [AMV_FP_W-1:0] in_a;
+  input wire [AMV_FP_W-1:0] in_b;
+  input wire [TAG_W-1:0] in_tag;
+  output reg out_valid;
+  output reg [AMV_FP_W-1:0] out_word;
+  output reg out_overflow;
+  output reg [TAG_W-1:0] out_tag;
 
   localparam integer MUL_STAGES = 3;
   localparam integer EXP_SUM_W = 7;

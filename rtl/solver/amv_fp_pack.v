@@ -1,22 +1,33 @@
 // Fixed-point to solver-format normalization
 module amv_fp_pack #(
-    parameter integer IN_W = 108,
-    parameter integer FRAC = 48,
+    parameter integer IN_W  = 108,
+    parameter integer FRAC  = 48,
     parameter integer TAG_W = 1
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             in_valid,
-    input  wire [ IN_W-1:0] in_value,
-    input  wire             in_overflow,
-    input  wire [TAG_W-1:0] in_tag,
-    output reg              out_valid,
-    output reg  [     31:0] out_word,
-    output reg              out_overflow,
-    output reg  [TAG_W-1:0] out_tag
+    clk,
+    rst_n,
+    in_valid,
+    in_value,
+    in_overflow,
+    in_tag,
+    out_valid,
+    out_word,
+    out_overflow,
+    out_tag
 );
 
   `include "amv_fp.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [IN_W-1:0] in_value;
+  input wire in_overflow;
+  input wire [TAG_W-1:0] in_tag;
+  output reg out_valid;
+  output reg [AMV_FP_W-1:0] out_word;
+  output reg out_overflow;
+  output reg [TAG_W-1:0] out_tag;
 
   localparam integer GROUP_W = 8;
   localparam integer GROUP_MIN = 4;

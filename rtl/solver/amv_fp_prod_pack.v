@@ -1,14 +1,21 @@
 // Product normalization
 module amv_fp_prod_pack (
-    input  wire [47:0] product,
-    input  wire [ 6:0] exp_sum,
-    input  wire        sign,
-    input  wire        zero,
-    output reg  [31:0] word,
-    output reg         overflow
+    product,
+    exp_sum,
+    sign,
+    zero,
+    word,
+    overflow
 );
 
   `include "amv_fp.vh"
+
+  input wire [2*AMV_FP_MAN_W-1:0] product;
+  input wire [AMV_FP_EXP_W:0] exp_sum;
+  input wire sign;
+  input wire zero;
+  output reg [AMV_FP_W-1:0] word;
+  output reg overflow;
 
   localparam integer EXP_CALC_W = 8;
 

@@ -2,18 +2,28 @@
 module amv_fp_recip #(
     parameter integer TAG_W = 1
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             in_valid,
-    input  wire [     31:0] in_word,
-    input  wire [TAG_W-1:0] in_tag,
-    output reg              out_valid,
-    output reg  [     31:0] out_word,
-    output reg              out_overflow,
-    output reg  [TAG_W-1:0] out_tag
+    clk,
+    rst_n,
+    in_valid,
+    in_word,
+    in_tag,
+    out_valid,
+    out_word,
+    out_overflow,
+    out_tag
 );
 
   `include "amv_fp.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [AMV_FP_W-1:0] in_word;
+  input wire [TAG_W-1:0] in_tag;
+  output reg out_valid;
+  output reg [AMV_FP_W-1:0] out_word;
+  output reg out_overflow;
+  output reg [TAG_W-1:0] out_tag;
 
   // Register stages: seed 1, first error 5, first estimate 9, second error 13,
   // second estimate 17, remainder 21, result 22

@@ -1,21 +1,31 @@
 // Solver-format to fixed-point conversion
 module amv_fp_to_fixed #(
     parameter integer OUT_W = 32,
-    parameter integer FRAC = 12,
+    parameter integer FRAC  = 12,
     parameter integer TAG_W = 1
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             in_valid,
-    input  wire [     31:0] in_word,
-    input  wire [TAG_W-1:0] in_tag,
-    output reg              out_valid,
-    output reg  [OUT_W-1:0] out_value,
-    output reg              out_overflow,
-    output reg  [TAG_W-1:0] out_tag
+    clk,
+    rst_n,
+    in_valid,
+    in_word,
+    in_tag,
+    out_valid,
+    out_value,
+    out_overflow,
+    out_tag
 );
 
   `include "amv_fp.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [AMV_FP_W-1:0] in_word;
+  input wire [TAG_W-1:0] in_tag;
+  output reg out_valid;
+  output reg [OUT_W-1:0] out_value;
+  output reg out_overflow;
+  output reg [TAG_W-1:0] out_tag;
 
   localparam integer SHIFT_W = 10;
   localparam integer SHIFT_BASE = OUT_W + AMV_FP_EXP_BIAS + AMV_FP_MAN_W - 1 - FRAC;

@@ -21,6 +21,7 @@ module amv_ldlt_engine (
 );
 
   `include "amv_sizes.vh"
+  `include "amv_axi.vh"
   `include "amv_fp.vh"
   `include "amv_if.vh"
 
@@ -48,7 +49,7 @@ module amv_ldlt_engine (
   // L/y records
   output wire out_valid;
   input wire out_ready;
-  output wire [255:0] out_data;
+  output wire [AMV_AXI_DATA_W-1:0] out_data;
   output wire out_last;
 
   localparam integer ADDR_W = 7;

@@ -5,35 +5,59 @@ module amv_ldlt_lanes #(
     parameter integer GROUP  = 16,
     parameter integer GROUPS = (LANES + GROUP - 1) / GROUP
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    // operand read, issue stage, with an enable and row copy for every group of lanes
-    input  wire [       GROUPS-1:0] rd_en,
-    input  wire [GROUPS*ADDR_W-1:0] rd_row,
-    input  wire [       ADDR_W-1:0] rd_base,
-    input  wire [         ADDR_W:0] rd_limit,
-    input  wire [              1:0] rd_kind,
-    input  wire                     rd_parity,
-    // operands, one cycle later
-    output wire [     LANES*32-1:0] operand_a,
-    output wire [     LANES*32-1:0] operand_b,
-    // write-back
-    input  wire                     l_wr_en,
-    input  wire [       ADDR_W-1:0] l_wr_bank,
-    input  wire [       ADDR_W-1:0] l_wr_row,
-    input  wire [             31:0] l_wr_data,
-    input  wire                     d_wr_en,
-    input  wire [       ADDR_W-1:0] d_wr_lane,
-    input  wire [             31:0] d_wr_data,
-    input  wire                     z_wr_en,
-    input  wire [       ADDR_W-1:0] z_wr_lane,
-    input  wire [             31:0] z_wr_data,
-    input  wire                     w_wr_en,
-    input  wire                     w_wr_parity,
-    input  wire [     LANES*32-1:0] w_wr_data
+    clk,
+    rst_n,
+    rd_en,
+    rd_row,
+    rd_base,
+    rd_limit,
+    rd_kind,
+    rd_parity,
+    operand_a,
+    operand_b,
+    l_wr_en,
+    l_wr_bank,
+    l_wr_row,
+    l_wr_data,
+    d_wr_en,
+    d_wr_lane,
+    d_wr_data,
+    z_wr_en,
+    z_wr_lane,
+    z_wr_data,
+    w_wr_en,
+    w_wr_parity,
+    w_wr_data
 );
 
   `include "amv_fp.vh"
+
+  input wire clk;
+  input wire rst_n;
+  // operand read, issue stage, with an enable and row copy for every group of lanes
+  input wire [GROUPS-1:0] rd_en;
+  input wire [GROUPS*ADDR_W-1:0] rd_row;
+  input wire [ADDR_W-1:0] rd_base;
+  input wire [ADDR_W:0] rd_limit;
+  input wire [1:0] rd_kind;
+  input wire rd_parity;
+  // operands, one cycle later
+  output wire [LANES*AMV_FP_W-1:0] operand_a;
+  output wire [LANES*AMV_FP_W-1:0] operand_b;
+  // write-back
+  input wire l_wr_en;
+  input wire [ADDR_W-1:0] l_wr_bank;
+  input wire [ADDR_W-1:0] l_wr_row;
+  input wire [AMV_FP_W-1:0] l_wr_data;
+  input wire d_wr_en;
+  input wire [ADDR_W-1:0] d_wr_lane;
+  input wire [AMV_FP_W-1:0] d_wr_data;
+  input wire z_wr_en;
+  input wire [ADDR_W-1:0] z_wr_lane;
+  input wire [AMV_FP_W-1:0] z_wr_data;
+  input wire w_wr_en;
+  input wire w_wr_parity;
+  input wire [LANES*AMV_FP_W-1:0] w_wr_data;
 
   localparam [1:0] KIND_D = 2'd0;
   localparam [1:0] KIND_Z = 2'd1;

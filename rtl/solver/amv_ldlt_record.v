@@ -2,29 +2,48 @@
 module amv_ldlt_record #(
     parameter integer BAND_W = 7
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              clear,
-    input  wire [BAND_W-1:0] band,
-    // slot allocation, one per column in order
-    input  wire              alloc,
-    input  wire [BAND_W-1:0] alloc_fill,
-    output wire              slot_free,
-    // words from the engine
-    input  wire              wr_en,
-    input  wire [       1:0] wr_slot,
-    input  wire [BAND_W-1:0] wr_word,
-    input  wire [      31:0] wr_data,
-    input  wire              wr_last,
-    // records toward memory
-    output wire              out_valid,
-    input  wire              out_ready,
-    output wire [     255:0] out_data,
-    output wire              out_last,
-    output wire              idle
+    clk,
+    rst_n,
+    clear,
+    band,
+    alloc,
+    alloc_fill,
+    slot_free,
+    wr_en,
+    wr_slot,
+    wr_word,
+    wr_data,
+    wr_last,
+    out_valid,
+    out_ready,
+    out_data,
+    out_last,
+    idle
 );
 
   `include "amv_fp.vh"
+  `include "amv_axi.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire [BAND_W-1:0] band;
+  // slot allocation, one per column in order
+  input wire alloc;
+  input wire [BAND_W-1:0] alloc_fill;
+  output wire slot_free;
+  // words from the engine
+  input wire wr_en;
+  input wire [1:0] wr_slot;
+  input wire [BAND_W-1:0] wr_word;
+  input wire [AMV_FP_W-1:0] wr_data;
+  input wire wr_last;
+  // records toward memory
+  output wire out_valid;
+  input wire out_ready;
+  output wire [AMV_AXI_DATA_W-1:0] out_data;
+  output wire out_last;
+  output wire idle;
 
   localparam integer SLOTS = 4;
   localparam integer WORDS_PER_BEAT = 8;

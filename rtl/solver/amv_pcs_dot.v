@@ -5,26 +5,44 @@ module amv_pcs_dot #(
     parameter integer SEG_W = 8,
     parameter integer TAG_W = 1
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  in_valid,
-    input  wire [LANES*32-1:0]   in_a,
-    input  wire [LANES*32-1:0]   in_b,
-    input  wire [   LANES-1:0]   in_negate,
-    input  wire                  in_terms_en,
-    input  wire [        31:0]   in_addend,
-    input  wire [   TAG_W-1:0]   in_tag,
-    output wire                  out_valid,
-    output wire [        31:0]   out_word,
-    output wire                  out_overflow,
-    output wire [   TAG_W-1:0]   out_tag,
-    output wire                  prod_valid,
-    output wire [LANES*32-1:0]   prod_word,
-    output wire [   LANES-1:0]   prod_overflow,
-    output wire [   TAG_W-1:0]   prod_tag
+    clk,
+    rst_n,
+    in_valid,
+    in_a,
+    in_b,
+    in_negate,
+    in_terms_en,
+    in_addend,
+    in_tag,
+    out_valid,
+    out_word,
+    out_overflow,
+    out_tag,
+    prod_valid,
+    prod_word,
+    prod_overflow,
+    prod_tag
 );
 
   `include "amv_fp.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [LANES*AMV_FP_W-1:0] in_a;
+  input wire [LANES*AMV_FP_W-1:0] in_b;
+  input wire [LANES-1:0] in_negate;
+  input wire in_terms_en;
+  input wire [AMV_FP_W-1:0] in_addend;
+  input wire [TAG_W-1:0] in_tag;
+  output wire out_valid;
+  output wire [AMV_FP_W-1:0] out_word;
+  output wire out_overflow;
+  output wire [TAG_W-1:0] out_tag;
+  output wire prod_valid;
+  output wire [LANES*AMV_FP_W-1:0] prod_word;
+  output wire [LANES-1:0] prod_overflow;
+  output wire [TAG_W-1:0] prod_tag;
 
   function integer log2_ceil;
     input integer value;

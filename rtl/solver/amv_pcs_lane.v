@@ -2,19 +2,30 @@
 module amv_pcs_lane #(
     parameter integer TREE_W = 108
 ) (
-    input  wire              clk,
-    input  wire [      31:0] in_a,
-    input  wire [      31:0] in_b,
-    input  wire              in_negate,
-    input  wire              term_en_s3,
-    output reg  [TREE_W-1:0] leaf_sum_s4,
-    output reg               leaf_carry_s4,
-    output reg               term_overflow_s4,
-    output reg  [      31:0] product_word_s4,
-    output reg               product_overflow_s4
+    clk,
+    in_a,
+    in_b,
+    in_negate,
+    term_en_s3,
+    leaf_sum_s4,
+    leaf_carry_s4,
+    term_overflow_s4,
+    product_word_s4,
+    product_overflow_s4
 );
 
   `include "amv_fp.vh"
+
+  input wire clk;
+  input wire [AMV_FP_W-1:0] in_a;
+  input wire [AMV_FP_W-1:0] in_b;
+  input wire in_negate;
+  input wire term_en_s3;
+  output reg [TREE_W-1:0] leaf_sum_s4;
+  output reg leaf_carry_s4;
+  output reg term_overflow_s4;
+  output reg [AMV_FP_W-1:0] product_word_s4;
+  output reg product_overflow_s4;
 
   localparam integer EXP_SUM_W = 7;
   localparam integer PRODUCT_W = 2 * AMV_FP_MAN_W;

@@ -121,7 +121,7 @@ module amv_solve_stage (
   output wire [RD_CLIENTS*AMV_AXI_LEN_W-1:0] rd_arlen;
   input wire [RD_CLIENTS-1:0] rd_rvalid;
   input wire [AMV_AXI_DATA_W-1:0] rd_rdata;
-  input wire [1:0] rd_rresp;
+  input wire [AMV_AXI_RESP_W-1:0] rd_rresp;
   input wire rd_rlast;
 
   // Write clients: solver 0, solver 1, warp 0, warp 1
@@ -134,7 +134,7 @@ module amv_solve_stage (
   output wire [WR_CLIENTS*AMV_AXI_DATA_W-1:0] wr_wdata;
   output wire [WR_CLIENTS*AMV_AXI_STRB_W-1:0] wr_wstrb;
   input wire [WR_CLIENTS-1:0] wr_bvalid;
-  input wire [1:0] wr_bresp;
+  input wire [AMV_AXI_RESP_W-1:0] wr_bresp;
 
   reg [STATE_W-1:0] state;
   reg [CLEAR_W-1:0] clear_count;

@@ -75,7 +75,7 @@ module amv_solver_ly_read (
   output reg [AMV_AXI_LEN_W-1:0] cl_arlen;
   input wire cl_rvalid;
   input wire [AMV_AXI_DATA_W-1:0] cl_rdata;
-  input wire [1:0] cl_rresp;
+  input wire [AMV_AXI_RESP_W-1:0] cl_rresp;
   input wire cl_rlast;
 
   // Records toward backward substitution, last column first

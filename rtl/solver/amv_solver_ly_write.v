@@ -79,7 +79,7 @@ module amv_solver_ly_write (
   output wire [AMV_AXI_DATA_W-1:0] cl_wdata;
   output wire [AMV_AXI_STRB_W-1:0] cl_wstrb;
   input wire cl_bvalid;
-  input wire [1:0] cl_bresp;
+  input wire [AMV_AXI_RESP_W-1:0] cl_bresp;
 
   reg [BEAT_COUNT_W-1:0] in_left;
   reg [BEAT_COUNT_W-1:0] request_left;

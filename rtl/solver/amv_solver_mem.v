@@ -114,7 +114,7 @@ module amv_solver_mem (
   output wire [ENGINES*AMV_AXI_LEN_W-1:0] cl_arlen;
   input wire [ENGINES-1:0] cl_rvalid;
   input wire [AMV_AXI_DATA_W-1:0] cl_rdata;
-  input wire [1:0] cl_rresp;
+  input wire [AMV_AXI_RESP_W-1:0] cl_rresp;
   input wire cl_rlast;
 
   // Write clients: solver 0, solver 1, warp 0, warp 1
@@ -127,7 +127,7 @@ module amv_solver_mem (
   output wire [WRITERS*AMV_AXI_DATA_W-1:0] cl_wdata;
   output wire [WRITERS*AMV_AXI_STRB_W-1:0] cl_wstrb;
   input wire [WRITERS-1:0] cl_bvalid;
-  input wire [1:0] cl_bresp;
+  input wire [AMV_AXI_RESP_W-1:0] cl_bresp;
 
   reg running;
   reg aborting;
