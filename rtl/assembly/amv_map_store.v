@@ -19,7 +19,7 @@ module amv_map_store (
   `include "amv_sizes.vh"
   `include "amv_if.vh"
 
-  localparam integer SETS = 2;
+  localparam integer SETS = AMV_BIN_SETS;
   localparam integer VIEWS = 2;
   localparam integer SAMPLE_W = 2 * AMV_MAP_W;
 

@@ -97,7 +97,7 @@ module amv_frame_sched (
   input wire ana_done;
   input wire ana_truncated;
   input wire ana_scene_cut;
-  output wire [1:0] bin_set_busy;
+  output wire [AMV_BIN_SETS-1:0] bin_set_busy;
   output wire bin_start_allowed;
 
   // Solve stage

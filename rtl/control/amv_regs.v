@@ -87,9 +87,9 @@ module amv_regs (
   input wire [AMV_APB_ADDR_W-1:0] apb_paddr;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [AMV_APB_DATA_W-1:0] apb_pwdata;
-  input wire [3:0] apb_pstrb;
+  input wire [AMV_APB_STRB_W-1:0] apb_pstrb;
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [2:0] apb_pprot;
+  input wire [AMV_APB_PROT_W-1:0] apb_pprot;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [AMV_APB_DATA_W-1:0] apb_prdata;
   output wire apb_pready;
@@ -100,7 +100,7 @@ module amv_regs (
   output wire ctrl_enable;
   output wire ctrl_stop;
   output wire [AMV_AXI_ADDR_W-1:0] scratch_base;
-  output wire [31:0] wdog_budget;
+  output wire [AMV_WDOG_BUDGET_W-1:0] wdog_budget;
 
   // Frame context of the newest slot
   input wire slot_start;
@@ -140,9 +140,9 @@ module amv_regs (
   input wire cnt_late_inc;
   input wire cnt_early_inc;
   input wire cnt_matches_load;
-  input wire [31:0] cnt_matches_value;
+  input wire [AMV_CNT_W-1:0] cnt_matches_value;
   input wire cnt_solve_cycles_load;
-  input wire [31:0] cnt_solve_cycles_value;
+  input wire [AMV_CNT_W-1:0] cnt_solve_cycles_value;
   input wire sums_load;
   input wire [SUM_W-1:0] sum_emitted;
   input wire [SUM_W-1:0] sum_retired;
@@ -186,7 +186,7 @@ module amv_regs (
   endfunction
 
   function [31:0] byte_mask;
-    input [3:0] strobe;
+    input [AMV_APB_STRB_W-1:0] strobe;
     begin
       byte_mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
     end
@@ -206,7 +206,7 @@ module amv_regs (
   reg [AMV_ERROR_INFO_W-1:0] error_info_q;
   reg [31:12] scratch_lo_q;
   reg [7:0] scratch_hi_q;
-  reg [31:0] wdog_budget_q;
+  reg [AMV_WDOG_BUDGET_W-1:0] wdog_budget_q;
 
   reg [31:0] desc_in_lo_q;
   reg [7:0] desc_in_hi_q;

@@ -15,7 +15,7 @@ module amv_watchdog (
 
   `include "amv_regs.vh"
 
-  localparam integer BUDGET_W = 32;
+  localparam integer BUDGET_W = AMV_WDOG_BUDGET_W;
 
   input wire clk;
   input wire rst_n;

@@ -6,6 +6,8 @@
 
 localparam integer AMV_APB_ADDR_W = 16;
 localparam integer AMV_APB_DATA_W = 32;
+localparam integer AMV_APB_STRB_W = 4;
+localparam integer AMV_APB_PROT_W = 3;
 
 // Identification
 localparam [15:0] AMV_REG_ID = 16'h0000;
@@ -50,6 +52,7 @@ localparam integer AMV_ILLEGAL_INFO_W = 8;
 localparam [15:0] AMV_REG_SCRATCH_LO = 16'h0020;
 localparam [15:0] AMV_REG_SCRATCH_HI = 16'h0024;
 localparam [15:0] AMV_REG_WDOG_BUDGET = 16'h0028;
+localparam integer AMV_WDOG_BUDGET_W = 32;
 
 // Frame descriptor staging and queue (memory-to-memory build)
 localparam [15:0] AMV_REG_DESC_IN_LO = 16'h0040;
@@ -95,6 +98,7 @@ localparam [15:0] AMV_REG_SHADOW_LAST = 16'h0178;
 localparam integer AMV_SHADOW_WORDS = 31;
 
 // Counters, read-only
+localparam integer AMV_CNT_W = 32;
 localparam [15:0] AMV_REG_CNT_FRAMES_IN = 16'h0200;
 localparam [15:0] AMV_REG_CNT_FRAMES_OUT = 16'h0204;
 localparam [15:0] AMV_REG_CNT_TRUNCATED = 16'h0208;

@@ -33,6 +33,7 @@ localparam integer AMV_VERTEX_W = 15;
 localparam integer AMV_MATCHES_PER_CELL = 4;
 localparam integer AMV_PROBLEMS = 4;
 localparam integer AMV_WARP_SLOTS = 3;
+localparam integer AMV_BIN_SETS = 2;
 localparam integer AMV_WARP_ROWS_PADDED = 112;
 
 // Solver band

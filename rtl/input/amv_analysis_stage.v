@@ -62,7 +62,7 @@ module amv_analysis_stage (
 
   localparam integer UP_W = AMV_PIXEL_W + AMV_VIEW_X_W + AMV_VIEW_Y_W + 2;
   localparam integer THUMB_W = AMV_LUMA_W + AMV_GRID_X_W + AMV_GRID_Y_W;
-  localparam integer COUNT_W = 32;
+  localparam integer COUNT_W = AMV_CNT_W;
 
   parameter integer INLINE = 0;
 

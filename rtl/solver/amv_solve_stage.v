@@ -60,7 +60,7 @@ module amv_solve_stage (
   localparam integer DATA_W = AMV_FP_W + 3;
   localparam integer MAP_PAIR_W = 2 * AMV_MAP_W;
   localparam integer PAGE_W = AMV_AXI_ADDR_W - 12;
-  localparam integer COUNT_W = 32;
+  localparam integer COUNT_W = AMV_CNT_W;
 
   // Read client slots, in the arbiter's order from AMV_RID_SOLVER0 up
   localparam integer RD_SOLVER0 = 0;
@@ -98,7 +98,7 @@ module amv_solve_stage (
   output reg solve_abort_ack;
   output reg [COUNT_W-1:0] solve_cycles;
   output reg solve_cycles_load;
-  input wire [1:0] bin_set_busy;
+  input wire [AMV_BIN_SETS-1:0] bin_set_busy;
 
   // Program RAM writes
   input wire prog_wr_en;

@@ -94,8 +94,8 @@ module amv_core (
   input wire apb_pwrite;
   input wire [AMV_APB_ADDR_W-1:0] apb_paddr;
   input wire [AMV_APB_DATA_W-1:0] apb_pwdata;
-  input wire [3:0] apb_pstrb;
-  input wire [2:0] apb_pprot;
+  input wire [AMV_APB_STRB_W-1:0] apb_pstrb;
+  input wire [AMV_APB_PROT_W-1:0] apb_pprot;
   output wire [AMV_APB_DATA_W-1:0] apb_prdata;
   output wire apb_pready;
   output wire apb_pslverr;
@@ -107,21 +107,21 @@ module amv_core (
   output wire [AMV_AXI_ID_W-1:0] axi_arid;
   output wire [AMV_AXI_ADDR_W-1:0] axi_araddr;
   output wire [AMV_AXI_LEN_W-1:0] axi_arlen;
-  output wire [2:0] axi_arsize;
-  output wire [1:0] axi_arburst;
+  output wire [AMV_AXI_SIZE_W-1:0] axi_arsize;
+  output wire [AMV_AXI_BURST_W-1:0] axi_arburst;
   input wire axi_rvalid;
   output wire axi_rready;
   input wire [AMV_AXI_ID_W-1:0] axi_rid;
   input wire [AMV_AXI_DATA_W-1:0] axi_rdata;
-  input wire [1:0] axi_rresp;
+  input wire [AMV_AXI_RESP_W-1:0] axi_rresp;
   input wire axi_rlast;
   output wire axi_awvalid;
   input wire axi_awready;
   output wire [AMV_AXI_ID_W-1:0] axi_awid;
   output wire [AMV_AXI_ADDR_W-1:0] axi_awaddr;
   output wire [AMV_AXI_LEN_W-1:0] axi_awlen;
-  output wire [2:0] axi_awsize;
-  output wire [1:0] axi_awburst;
+  output wire [AMV_AXI_SIZE_W-1:0] axi_awsize;
+  output wire [AMV_AXI_BURST_W-1:0] axi_awburst;
   output wire axi_wvalid;
   input wire axi_wready;
   output wire [AMV_AXI_DATA_W-1:0] axi_wdata;
@@ -130,7 +130,7 @@ module amv_core (
   input wire axi_bvalid;
   output wire axi_bready;
   input wire [AMV_AXI_ID_W-1:0] axi_bid;
-  input wire [1:0] axi_bresp;
+  input wire [AMV_AXI_RESP_W-1:0] axi_bresp;
 
   // Synchronized core reset, for the panel output path beside the core
   output wire core_rst_sync_n;
@@ -164,7 +164,7 @@ module amv_core (
   wire ctrl_enable;
   wire ctrl_stop;
   wire [AMV_AXI_ADDR_W-1:0] scratch_base;
-  wire [31:0] wdog_budget;
+  wire [AMV_WDOG_BUDGET_W-1:0] wdog_budget;
   wire [AMV_SET_W-1:0] frame_set;
   wire desc_valid;
   wire desc_pop;
@@ -194,7 +194,7 @@ module amv_core (
   wire ana_done;
   wire ana_truncated;
   wire ana_scene_cut;
-  wire [1:0] bin_set_busy;
+  wire [AMV_BIN_SETS-1:0] bin_set_busy;
   wire bin_start_allowed;
   wire solve_start;
   wire [AMV_SET_W-1:0] solve_set;
@@ -215,9 +215,9 @@ module amv_core (
   wire render_done;
 
   // Stage results
-  wire [31:0] ana_matches;
+  wire [AMV_CNT_W-1:0] ana_matches;
   wire solve_stage_busy;
-  wire [31:0] solve_cycles;
+  wire [AMV_CNT_W-1:0] solve_cycles;
   wire solve_cycles_load;
   wire render_busy;
   wire map_wr_valid;
@@ -251,7 +251,7 @@ module amv_core (
   wire [AMV_RD_CLIENTS*AMV_AXI_LEN_W-1:0] rd_arlen;
   wire [AMV_RD_CLIENTS-1:0] rd_rvalid;
   wire [AMV_AXI_DATA_W-1:0] rd_rdata;
-  wire [1:0] rd_rresp;
+  wire [AMV_AXI_RESP_W-1:0] rd_rresp;
   wire rd_rlast;
   wire rd_illegal_valid;
   wire [AMV_AXI_ID_W-1:0] rd_illegal_client;
@@ -265,7 +265,7 @@ module amv_core (
   wire [AMV_WR_CLIENTS*AMV_AXI_DATA_W-1:0] wr_wdata;
   wire [AMV_WR_CLIENTS*AMV_AXI_STRB_W-1:0] wr_wstrb;
   wire [AMV_WR_CLIENTS-1:0] wr_bvalid;
-  wire [1:0] wr_bresp;
+  wire [AMV_AXI_RESP_W-1:0] wr_bresp;
   wire wr_illegal_valid;
   wire [AMV_AXI_ID_W-1:0] wr_illegal_client;
   wire [AMV_AXI_CHECK_W-1:0] wr_illegal_check;
@@ -280,7 +280,7 @@ module amv_core (
   wire arb_rready;
   wire [AMV_AXI_ID_W-1:0] arb_rid;
   wire [AMV_AXI_DATA_W-1:0] arb_rdata;
-  wire [1:0] arb_rresp;
+  wire [AMV_AXI_RESP_W-1:0] arb_rresp;
   wire arb_rlast;
   wire arb_awvalid;
   wire arb_awready;
@@ -294,14 +294,14 @@ module amv_core (
   wire arb_bvalid;
   wire arb_bready;
   wire [AMV_AXI_ID_W-1:0] arb_bid;
-  wire [1:0] arb_bresp;
+  wire [AMV_AXI_RESP_W-1:0] arb_bresp;
   wire axi_idle;
 
   // AXI error capture
   reg axi_error_event_q;
-  reg [3:0] axi_err_client_q;
+  reg [AMV_AXI_ID_W-1:0] axi_err_client_q;
   reg axi_err_write_q;
-  reg [1:0] axi_err_resp_q;
+  reg [AMV_AXI_RESP_W-1:0] axi_err_resp_q;
   wire read_error;
   wire write_error;
   wire axi_illegal_event;
