@@ -108,7 +108,7 @@ module amv_analysis_stage (
   output wire [AMV_AXI_LEN_W-1:0] rd_arlen;
   input wire rd_rvalid;
   input wire [AMV_AXI_DATA_W-1:0] rd_rdata;
-  input wire [1:0] rd_rresp;
+  input wire [AMV_AXI_RESP_W-1:0] rd_rresp;
 
   // Frame stream (inline build). vid_ready is the stream's own ready, high when every consumer
   // takes the pixel, and vid_accept is this stage's share of it.
@@ -132,7 +132,7 @@ module amv_analysis_stage (
   output wire [AMV_AXI_DATA_W-1:0] binl_w_data;
   output wire [AMV_AXI_STRB_W-1:0] binl_w_strb;
   input wire binl_b_valid;
-  input wire [1:0] binl_b_resp;
+  input wire [AMV_AXI_RESP_W-1:0] binl_b_resp;
   output wire binr_aw_valid;
   input wire binr_aw_ready;
   output wire [AMV_AXI_ADDR_W-1:0] binr_aw_addr;
@@ -142,7 +142,7 @@ module amv_analysis_stage (
   output wire [AMV_AXI_DATA_W-1:0] binr_w_data;
   output wire [AMV_AXI_STRB_W-1:0] binr_w_strb;
   input wire binr_b_valid;
-  input wire [1:0] binr_b_resp;
+  input wire [AMV_AXI_RESP_W-1:0] binr_b_resp;
 
   // Map store writes of the saliency unit
   output wire map_wr_valid;

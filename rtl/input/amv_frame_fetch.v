@@ -64,7 +64,7 @@ module amv_frame_fetch (
   output wire [AMV_AXI_LEN_W-1:0] ff_arlen;
   input wire ff_rvalid;
   input wire [AMV_AXI_DATA_W-1:0] ff_rdata;
-  input wire [1:0] ff_rresp;
+  input wire [AMV_AXI_RESP_W-1:0] ff_rresp;
 
   // Pixels
   output reg ff_out_valid;

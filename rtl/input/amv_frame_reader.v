@@ -78,7 +78,7 @@ module amv_frame_reader (
 
   // Shared read data
   input wire [AMV_AXI_DATA_W-1:0] rd_rdata;
-  input wire [1:0] rd_rresp;
+  input wire [AMV_AXI_RESP_W-1:0] rd_rresp;
 
   // Frame stream toward the unpacker
   output wire ana_valid;

@@ -1,42 +1,70 @@
 // Grid vertex sampler
 module amv_grid_sample (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        gs_start,
-    input  wire        gs_small,
-    input  wire [15:0] gs_step_x,
-    input  wire [15:0] gs_step_y,
-    input  wire [ 7:0] gs_grid_cols,
-    input  wire [ 6:0] gs_grid_rows,
-    input  wire [15:0] gs_grid_step_x,
-    input  wire [15:0] gs_grid_step_y,
-    input  wire        gs_set,
-    input  wire        gs_view,
-    output reg         gs_busy,
-    output reg         gs_done,
-    input  wire        in_valid,
-    output wire        in_ready,
-    input  wire [26:0] in_sum,
-    input  wire [12:0] in_edge,
-    output reg         map_wr_valid,
-    input  wire        map_wr_ready,
-    output reg         map_wr_set,
-    output reg         map_wr_view,
-    output reg  [14:0] map_wr_vertex,
-    output reg  [15:0] map_wr_saliency,
-    output reg  [15:0] map_wr_edge
+    clk,
+    rst_n,
+    gs_start,
+    gs_small,
+    gs_step_x,
+    gs_step_y,
+    gs_grid_cols,
+    gs_grid_rows,
+    gs_grid_step_x,
+    gs_grid_step_y,
+    gs_set,
+    gs_view,
+    gs_busy,
+    gs_done,
+    in_valid,
+    in_ready,
+    in_sum,
+    in_edge,
+    map_wr_valid,
+    map_wr_ready,
+    map_wr_set,
+    map_wr_view,
+    map_wr_vertex,
+    map_wr_saliency,
+    map_wr_edge
 );
 
   `include "amv_sizes.vh"
+  `include "amv_if.vh"
 
   localparam integer SUM_W = 27;
   localparam integer EDGE_W = 13;
+  localparam integer STEP_W = 16;
+
+  input wire clk;
+  input wire rst_n;
+  input wire gs_start;
+  input wire gs_small;
+  input wire [STEP_W-1:0] gs_step_x;
+  input wire [STEP_W-1:0] gs_step_y;
+  input wire [AMV_GRID_X_W-1:0] gs_grid_cols;
+  input wire [AMV_GRID_Y_W-1:0] gs_grid_rows;
+  input wire [STEP_W-1:0] gs_grid_step_x;
+  input wire [STEP_W-1:0] gs_grid_step_y;
+  input wire gs_set;
+  input wire gs_view;
+  output reg gs_busy;
+  output reg gs_done;
+  input wire in_valid;
+  output wire in_ready;
+  input wire [SUM_W-1:0] in_sum;
+  input wire [EDGE_W-1:0] in_edge;
+  output reg map_wr_valid;
+  input wire map_wr_ready;
+  output reg map_wr_set;
+  output reg map_wr_view;
+  output reg [AMV_VERTEX_W-1:0] map_wr_vertex;
+  output reg [AMV_MAP_W-1:0] map_wr_saliency;
+  output reg [AMV_MAP_W-1:0] map_wr_edge;
+
   localparam integer PIX_W = SUM_W + EDGE_W;
   localparam integer COL_W = 9;
   localparam integer HALF_W = 8;
   localparam integer FRAC_W = 9;
   localparam integer ENTRY_W = COL_W + FRAC_W;
-  localparam integer STEP_W = 16;
   localparam integer RECIP_W = 18;
   localparam integer QUOT_W = 29;
   localparam integer REM_W = 17;

@@ -1,31 +1,58 @@
 // Saliency and edge unit
 module amv_saliency (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        sal_start,
-    input  wire        sal_small,
-    input  wire [15:0] sal_step_x,
-    input  wire [15:0] sal_step_y,
-    input  wire [ 7:0] sal_grid_cols,
-    input  wire [ 6:0] sal_grid_rows,
-    input  wire [15:0] sal_grid_step_x,
-    input  wire [15:0] sal_grid_step_y,
-    input  wire        sal_set,
-    output reg         sal_done,
-    output reg         sal_busy,
-    input  wire        apix_valid,
-    output wire        apix_ready,
-    input  wire [34:0] apix_data,
-    output wire        map_wr_valid,
-    input  wire        map_wr_ready,
-    output wire        map_wr_set,
-    output wire        map_wr_view,
-    output wire [14:0] map_wr_vertex,
-    output wire [15:0] map_wr_saliency,
-    output wire [15:0] map_wr_edge
+    clk,
+    rst_n,
+    sal_start,
+    sal_small,
+    sal_step_x,
+    sal_step_y,
+    sal_grid_cols,
+    sal_grid_rows,
+    sal_grid_step_x,
+    sal_grid_step_y,
+    sal_set,
+    sal_done,
+    sal_busy,
+    apix_valid,
+    apix_ready,
+    apix_data,
+    map_wr_valid,
+    map_wr_ready,
+    map_wr_set,
+    map_wr_view,
+    map_wr_vertex,
+    map_wr_saliency,
+    map_wr_edge
 );
 
   `include "amv_if.vh"
+  `include "amv_sizes.vh"
+
+  localparam integer STEP_W = 16;
+
+  input wire clk;
+  input wire rst_n;
+  input wire sal_start;
+  input wire sal_small;
+  input wire [STEP_W-1:0] sal_step_x;
+  input wire [STEP_W-1:0] sal_step_y;
+  input wire [AMV_GRID_X_W-1:0] sal_grid_cols;
+  input wire [AMV_GRID_Y_W-1:0] sal_grid_rows;
+  input wire [STEP_W-1:0] sal_grid_step_x;
+  input wire [STEP_W-1:0] sal_grid_step_y;
+  input wire sal_set;
+  output reg sal_done;
+  output reg sal_busy;
+  input wire apix_valid;
+  output wire apix_ready;
+  input wire [AMV_APIX_W-1:0] apix_data;
+  output wire map_wr_valid;
+  input wire map_wr_ready;
+  output wire map_wr_set;
+  output wire map_wr_view;
+  output wire [AMV_VERTEX_W-1:0] map_wr_vertex;
+  output wire [AMV_MAP_W-1:0] map_wr_saliency;
+  output wire [AMV_MAP_W-1:0] map_wr_edge;
 
   localparam integer COL_W = 9;
   localparam [9:0] RING_LINES = 10'd32;

@@ -1,21 +1,33 @@
 // Sobel edge magnitude
 module amv_sobel (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        sobel_clear,
-    input  wire [ 9:0] sobel_width,
-    input  wire        in_valid,
-    output wire        in_ready,
-    input  wire [ 7:0] in_luma,
-    output reg         out_valid,
-    input  wire        out_ready,
-    output reg  [12:0] out_edge
+    clk,
+    rst_n,
+    sobel_clear,
+    sobel_width,
+    in_valid,
+    in_ready,
+    in_luma,
+    out_valid,
+    out_ready,
+    out_edge
 );
 
   localparam integer LUMA_W = 8;
+  localparam integer EDGE_W = 13;
+
+  input wire clk;
+  input wire rst_n;
+  input wire sobel_clear;
+  input wire [9:0] sobel_width;
+  input wire in_valid;
+  output wire in_ready;
+  input wire [LUMA_W-1:0] in_luma;
+  output reg out_valid;
+  input wire out_ready;
+  output reg [EDGE_W-1:0] out_edge;
+
   localparam integer COL_W = 9;
   localparam integer GRAD_W = 12;
-  localparam integer EDGE_W = 13;
 
   wire                    enable;
   wire                    accept;
