@@ -1,23 +1,37 @@
 // Saliency box filter
 module amv_box_filter (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        box_clear,
-    input  wire [ 9:0] box_width,
-    input  wire        in_valid,
-    output wire        in_ready,
-    input  wire [19:0] in_value,
-    input  wire [12:0] in_edge,
-    output reg         out_valid,
-    input  wire        out_ready,
-    output reg  [26:0] out_sum,
-    output reg  [12:0] out_edge
+    clk,
+    rst_n,
+    box_clear,
+    box_width,
+    in_valid,
+    in_ready,
+    in_value,
+    in_edge,
+    out_valid,
+    out_ready,
+    out_sum,
+    out_edge
 );
 
   localparam integer VALUE_W = 20;
-  localparam integer HSUM_W = 24;
   localparam integer VSUM_W = 27;
   localparam integer EDGE_W = 13;
+
+  input wire clk;
+  input wire rst_n;
+  input wire box_clear;
+  input wire [9:0] box_width;
+  input wire in_valid;
+  output wire in_ready;
+  input wire [VALUE_W-1:0] in_value;
+  input wire [EDGE_W-1:0] in_edge;
+  output reg out_valid;
+  input wire out_ready;
+  output reg [VSUM_W-1:0] out_sum;
+  output reg [EDGE_W-1:0] out_edge;
+
+  localparam integer HSUM_W = 24;
   localparam integer COL_W = 9;
   localparam integer EXT_W = 10;
   localparam integer ROW_W = 9;

@@ -1,30 +1,48 @@
 // Stripe saliency and edges
 module amv_qft_stripe (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        qs_start,
-    input  wire        qs_small,
-    output reg         qs_busy,
-    output reg         qs_done,
-    input  wire [ 8:0] ring_lines,
-    output reg  [ 8:0] ring_first_line,
-    output wire        ring_rd_en,
-    output wire [14:0] ring_rd_addr,
-    input  wire [31:0] ring_rd_data,
-    output wire        out_valid,
-    input  wire        out_ready,
-    output wire        out_view,
-    output wire [19:0] out_value,
-    output wire [12:0] out_edge
+    clk,
+    rst_n,
+    qs_start,
+    qs_small,
+    qs_busy,
+    qs_done,
+    ring_lines,
+    ring_first_line,
+    ring_rd_en,
+    ring_rd_addr,
+    ring_rd_data,
+    out_valid,
+    out_ready,
+    out_view,
+    out_value,
+    out_edge
 );
+
+  localparam integer SAL_W = 20;
+  localparam integer EDGE_W = 13;
+
+  input wire clk;
+  input wire rst_n;
+  input wire qs_start;
+  input wire qs_small;
+  output reg qs_busy;
+  output reg qs_done;
+  input wire [8:0] ring_lines;
+  output reg [8:0] ring_first_line;
+  output wire ring_rd_en;
+  output wire [14:0] ring_rd_addr;
+  input wire [31:0] ring_rd_data;
+  output wire out_valid;
+  input wire out_ready;
+  output wire out_view;
+  output wire [SAL_W-1:0] out_value;
+  output wire [EDGE_W-1:0] out_edge;
 
   localparam integer DATA_W = 22;
   localparam integer WORD_W = 2 * DATA_W;
   localparam integer COL_W = 9;
   localparam integer ROW_W = 5;
   localparam integer ADDR_W = COL_W + ROW_W;
-  localparam integer SAL_W = 20;
-  localparam integer EDGE_W = 13;
   localparam integer OWN_DEPTH = 18 * 512;
   localparam [10:0] FLUSH_EXTRA = 11'd45;
   localparam [5:0] STRIPE_LAST = 6'd31;
