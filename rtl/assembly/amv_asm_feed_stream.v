@@ -80,15 +80,15 @@ module amv_asm_feed_stream (
   input wire req_ready;
   output wire req_dest;
   output reg [AMV_ASM_TAG_W-1:0] req_tag;
-  output reg [2:0] req_mode;
+  output reg [AMV_ASM_MODE_W-1:0] req_mode;
   output reg [AMV_FP_W-1:0] req_value;
-  output wire [15:0] req_scale;
+  output wire [AMV_MAP_W-1:0] req_scale;
   output wire [AMV_MATCH_CONF_W-1:0] req_conf;
   output wire [AMV_COORD_W-1:0] req_pos_x;
   output wire [AMV_COORD_W-1:0] req_pos_y;
   output wire [AMV_GRID_X_W-1:0] req_col;
   output wire [AMV_GRID_Y_W-1:0] req_row;
-  output wire [1:0] req_corner;
+  output wire [AMV_ASM_CORNER_W-1:0] req_corner;
 
   localparam integer STATE_W = 3;
   localparam [STATE_W-1:0] ST_IDLE = 3'd0;

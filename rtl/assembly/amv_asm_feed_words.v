@@ -35,15 +35,15 @@ module amv_asm_feed_words (
   input wire in_stream;
   input wire in_dest;
   input wire [AMV_ASM_TAG_W-1:0] in_tag;
-  input wire [2:0] in_mode;
+  input wire [AMV_ASM_MODE_W-1:0] in_mode;
   input wire [AMV_FP_W-1:0] in_value;
-  input wire [15:0] in_scale;
+  input wire [AMV_MAP_W-1:0] in_scale;
   input wire [AMV_MATCH_CONF_W-1:0] in_conf;
   input wire [AMV_COORD_W-1:0] in_pos_x;
   input wire [AMV_COORD_W-1:0] in_pos_y;
   input wire [AMV_GRID_X_W-1:0] in_col;
   input wire [AMV_GRID_Y_W-1:0] in_row;
-  input wire [1:0] in_corner;
+  input wire [AMV_ASM_CORNER_W-1:0] in_corner;
   output wire out_valid;
   output wire out_stream;
   output wire out_dest;

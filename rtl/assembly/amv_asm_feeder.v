@@ -171,15 +171,15 @@ module amv_asm_feeder (
   wire    [               CORES-1:0] req_grant;
   wire    [               CORES-1:0] req_dest;
   wire    [       AMV_ASM_TAG_W-1:0] req_tag        [0:CORES-1];
-  wire    [                     2:0] req_mode       [0:CORES-1];
+  wire    [      AMV_ASM_MODE_W-1:0] req_mode       [0:CORES-1];
   wire    [            AMV_FP_W-1:0] req_value      [0:CORES-1];
-  wire    [                    15:0] req_scale      [0:CORES-1];
+  wire    [           AMV_MAP_W-1:0] req_scale      [0:CORES-1];
   wire    [    AMV_MATCH_CONF_W-1:0] req_conf       [0:CORES-1];
   wire    [         AMV_COORD_W-1:0] req_pos_x      [0:CORES-1];
   wire    [         AMV_COORD_W-1:0] req_pos_y      [0:CORES-1];
   wire    [        AMV_GRID_X_W-1:0] req_col        [0:CORES-1];
   wire    [        AMV_GRID_Y_W-1:0] req_row        [0:CORES-1];
-  wire    [                     1:0] req_corner     [0:CORES-1];
+  wire    [    AMV_ASM_CORNER_W-1:0] req_corner     [0:CORES-1];
   reg                                last_grant;
   wire                               pick;
 

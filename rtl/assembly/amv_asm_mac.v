@@ -25,24 +25,28 @@ module amv_asm_mac (
 
   `include "amv_fp.vh"
 
+  localparam integer OP_W = 2;
+  localparam integer ACC_INDEX_W = 4;
+  localparam integer REG_W = 6;
+
   input wire clk;
   input wire rst_n;
   input wire clear;
   input wire op_valid;
-  input wire [1:0] op_code;
+  input wire [OP_W-1:0] op_code;
   input wire op_negate;
-  input wire [3:0] op_acc;
-  input wire [5:0] op_dst;
+  input wire [ACC_INDEX_W-1:0] op_acc;
+  input wire [REG_W-1:0] op_dst;
   input wire [AMV_FP_W-1:0] op_a;
   input wire [AMV_FP_W-1:0] op_b;
   input wire load_valid_s1;
-  input wire [3:0] load_acc_s1;
+  input wire [ACC_INDEX_W-1:0] load_acc_s1;
   input wire [AMV_FP_W-1:0] load_word_s1;
   output reg mul_wb_valid;
-  output reg [5:0] mul_wb_reg;
+  output reg [REG_W-1:0] mul_wb_reg;
   output reg [AMV_FP_W-1:0] mul_wb_data;
   output wire pack_wb_valid;
-  output wire [5:0] pack_wb_reg;
+  output wire [REG_W-1:0] pack_wb_reg;
   output wire [AMV_FP_W-1:0] pack_wb_data;
   output reg overflow;
   output wire busy;
@@ -69,7 +73,7 @@ module amv_asm_mac (
   wire [   AMV_ACC_W-1:0] leaf_sum_s4;
   wire                    leaf_carry_s4;
   wire                    term_overflow_s4;
-  wire [            31:0] product_word_s4;
+  wire [    AMV_FP_W-1:0] product_word_s4;
   wire                    product_overflow_s4;
   wire [       SIDE_W-1:0] side_s4;
   wire                    mac_s4;

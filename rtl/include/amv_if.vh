@@ -53,6 +53,10 @@ localparam integer AMV_MAP_W = 16;
 localparam integer AMV_ASM_TAG_W = 3;
 localparam integer AMV_ASM_WORD_W = 35;
 
+// Word request inside the feeder: conversion mode and grid cell corner
+localparam integer AMV_ASM_MODE_W = 3;
+localparam integer AMV_ASM_CORNER_W = 2;
+
 // Assembled column toward an engine: {rhs, off_h1, off_h, off_hm1, off_1, diag}
 localparam integer AMV_ASM_COL_W = 192;
 localparam integer AMV_ASM_DIAG_LSB = 0;
