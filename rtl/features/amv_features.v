@@ -20,7 +20,7 @@ module amv_features (
   input wire rst_n;
   input wire cfg_small;
   input wire [AMV_FEAT_SCORE_W-1:0] cfg_threshold;
-  input wire [3:0] cfg_cap;
+  input wire [AMV_TILE_CAP_W-1:0] cfg_cap;
   input wire pix_valid;
   output wire pix_ready;
   input wire [AMV_APIX_W-1:0] pix_data;

@@ -22,7 +22,7 @@ module amv_tile_cap (
   input wire clk;
   input wire rst_n;
   input wire cfg_small;
-  input wire [3:0] cfg_cap;
+  input wire [AMV_TILE_CAP_W-1:0] cfg_cap;
   output wire en;
   input wire in_valid;
   input wire [AMV_ANA_X_W-1:0] in_x;

@@ -20,6 +20,7 @@ localparam integer AMV_ANA_Y_W = 9;
 localparam integer AMV_LUMA_W = 8;
 localparam integer AMV_TILE_SIZE = 16;
 localparam integer AMV_TILE_CAP_MAX = 8;
+localparam integer AMV_TILE_CAP_W = 4;
 localparam integer AMV_DESC_W = 256;
 localparam integer AMV_STRIPES = 16;
 
@@ -32,6 +33,7 @@ localparam integer AMV_VERTEX_MAX = 20736;
 localparam integer AMV_VERTEX_W = 15;
 localparam integer AMV_MATCHES_PER_CELL = 4;
 localparam integer AMV_PROBLEMS = 4;
+localparam integer AMV_PROBLEM_W = 2;
 localparam integer AMV_WARP_SLOTS = 3;
 localparam integer AMV_BIN_SETS = 2;
 localparam integer AMV_WARP_ROWS_PADDED = 112;

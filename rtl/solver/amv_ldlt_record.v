@@ -24,6 +24,8 @@ module amv_ldlt_record #(
   `include "amv_fp.vh"
   `include "amv_axi.vh"
 
+  localparam integer SLOT_W = 2;
+
   input wire clk;
   input wire rst_n;
   input wire clear;
@@ -34,7 +36,7 @@ module amv_ldlt_record #(
   output wire slot_free;
   // words from the engine
   input wire wr_en;
-  input wire [1:0] wr_slot;
+  input wire [SLOT_W-1:0] wr_slot;
   input wire [BAND_W-1:0] wr_word;
   input wire [AMV_FP_W-1:0] wr_data;
   input wire wr_last;

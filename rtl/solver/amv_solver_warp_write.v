@@ -56,7 +56,7 @@ module amv_solver_warp_write (
 
   // Problem start and state
   input wire start;
-  input wire [1:0] start_problem;
+  input wire [AMV_PROBLEM_W-1:0] start_problem;
   input wire [AMV_WARP_SLOT_W-1:0] start_slot;
   input wire [AMV_GRID_Y_W-1:0] start_rows;
   input wire [AMV_GRID_X_W-1:0] start_cols;
@@ -116,7 +116,7 @@ module amv_solver_warp_write (
   // Region of the slot and problem inside the scratch area
   function [OFFSET_W-1:0] region_offset;
     input [AMV_WARP_SLOT_W-1:0] slot;
-    input [1:0] problem;
+    input [AMV_PROBLEM_W-1:0] problem;
     reg [OFFSET_W-1:0] slot_part;
     reg [OFFSET_W-1:0] problem_part;
     begin
