@@ -22,16 +22,17 @@ module amv_matcher (
 );
 
   `include "amv_if.vh"
+  `include "amv_regs.vh"
 
   input wire clk;
   input wire rst_n;
-  input wire [8:0] cfg_threshold;
-  input wire [4:0] cfg_tolerance;
-  input wire [3:0] cfg_conf_shift;
-  input wire [9:0] cfg_disp_min;
-  input wire [9:0] cfg_disp_max;
-  input wire [15:0] cfg_step_x;
-  input wire [15:0] cfg_step_y;
+  input wire [AMV_MATCH_CFG_THRESHOLD_W-1:0] cfg_threshold;
+  input wire [AMV_MATCH_CFG_TOLERANCE_W-1:0] cfg_tolerance;
+  input wire [AMV_MATCH_CFG_CONF_SHIFT_W-1:0] cfg_conf_shift;
+  input wire [AMV_MATCH_RANGE_FIELD_W-1:0] cfg_disp_min;
+  input wire [AMV_MATCH_RANGE_FIELD_W-1:0] cfg_disp_max;
+  input wire [AMV_ANA_STEP_FIELD_W-1:0] cfg_step_x;
+  input wire [AMV_ANA_STEP_FIELD_W-1:0] cfg_step_y;
   input wire feat_valid;
   output wire feat_ready;
   input wire [AMV_FEAT_W-1:0] feat_data;

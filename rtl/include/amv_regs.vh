@@ -151,6 +151,13 @@ localparam integer AMV_OUT_DELAY_LINES_LSB = 0;
 localparam integer AMV_OUT_DELAY_MARGIN_LSB = 16;
 localparam integer AMV_OUT_DELAY_FIELD_W = 6;
 
+// Shadow field widths read by the analysis stage
+localparam integer AMV_ANA_STEP_FIELD_W = 16;
+localparam integer AMV_MATCH_CFG_THRESHOLD_W = 9;
+localparam integer AMV_MATCH_CFG_TOLERANCE_W = 5;
+localparam integer AMV_MATCH_CFG_CONF_SHIFT_W = 4;
+localparam integer AMV_MATCH_RANGE_FIELD_W = 10;
+
 // Configuration error codes, reported in ERROR_INFO[15:8]
 localparam integer AMV_CFG_CODE_W = 8;
 localparam [7:0] AMV_CFG_OK = 8'd0;
