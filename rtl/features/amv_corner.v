@@ -25,8 +25,8 @@ module amv_corner (
   input wire clk;
   input wire rst_n;
   input wire en;
-  input wire [9:0] cfg_width;
-  input wire [9:0] cfg_height;
+  input wire [AMV_ANA_SIZE_W-1:0] cfg_width;
+  input wire [AMV_ANA_SIZE_W-1:0] cfg_height;
   input wire in_valid;
   input wire [AMV_ANA_X_W-1:0] in_x;
   input wire [AMV_ANA_Y_W-1:0] in_y;

@@ -61,8 +61,8 @@ module amv_features (
   wire    [     AMV_ANA_Y_W-1:0] pix_y;
   wire    [    LINES*LUMA_W-1:0] line_rd_data;
   wire    [        5*LUMA_W-1:0] column;
-  wire    [                 9:0] width;
-  wire    [                 9:0] height;
+  wire    [  AMV_ANA_SIZE_W-1:0] width;
+  wire    [  AMV_ANA_SIZE_W-1:0] height;
 
   wire                           corner_valid;
   wire    [     AMV_ANA_X_W-1:0] corner_x;

@@ -17,6 +17,7 @@ localparam integer AMV_ANA_W_MAX = 512;
 localparam integer AMV_ANA_H_MAX = 288;
 localparam integer AMV_ANA_X_W = 9;
 localparam integer AMV_ANA_Y_W = 9;
+localparam integer AMV_ANA_SIZE_W = 10;
 localparam integer AMV_LUMA_W = 8;
 localparam integer AMV_TILE_SIZE = 16;
 localparam integer AMV_TILE_CAP_MAX = 8;

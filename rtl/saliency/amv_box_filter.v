@@ -14,6 +14,8 @@ module amv_box_filter (
     out_edge
 );
 
+  `include "amv_sizes.vh"
+
   localparam integer VALUE_W = 20;
   localparam integer VSUM_W = 27;
   localparam integer EDGE_W = 13;
@@ -21,7 +23,7 @@ module amv_box_filter (
   input wire clk;
   input wire rst_n;
   input wire box_clear;
-  input wire [9:0] box_width;
+  input wire [AMV_ANA_SIZE_W-1:0] box_width;
   input wire in_valid;
   output wire in_ready;
   input wire [VALUE_W-1:0] in_value;

@@ -12,13 +12,15 @@ module amv_sobel (
     out_edge
 );
 
+  `include "amv_sizes.vh"
+
   localparam integer LUMA_W = 8;
   localparam integer EDGE_W = 13;
 
   input wire clk;
   input wire rst_n;
   input wire sobel_clear;
-  input wire [9:0] sobel_width;
+  input wire [AMV_ANA_SIZE_W-1:0] sobel_width;
   input wire in_valid;
   output wire in_ready;
   input wire [LUMA_W-1:0] in_luma;
