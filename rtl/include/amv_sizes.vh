@@ -17,9 +17,11 @@ localparam integer AMV_ANA_W_MAX = 512;
 localparam integer AMV_ANA_H_MAX = 288;
 localparam integer AMV_ANA_X_W = 9;
 localparam integer AMV_ANA_Y_W = 9;
+localparam integer AMV_ANA_SIZE_W = 10;
 localparam integer AMV_LUMA_W = 8;
 localparam integer AMV_TILE_SIZE = 16;
 localparam integer AMV_TILE_CAP_MAX = 8;
+localparam integer AMV_TILE_CAP_W = 4;
 localparam integer AMV_DESC_W = 256;
 localparam integer AMV_STRIPES = 16;
 
@@ -32,7 +34,9 @@ localparam integer AMV_VERTEX_MAX = 20736;
 localparam integer AMV_VERTEX_W = 15;
 localparam integer AMV_MATCHES_PER_CELL = 4;
 localparam integer AMV_PROBLEMS = 4;
+localparam integer AMV_PROBLEM_W = 2;
 localparam integer AMV_WARP_SLOTS = 3;
+localparam integer AMV_BIN_SETS = 2;
 localparam integer AMV_WARP_ROWS_PADDED = 112;
 
 // Solver band
