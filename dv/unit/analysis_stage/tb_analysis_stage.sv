@@ -51,7 +51,13 @@ module tb_analysis_stage;
   logic [CLIENTS*32-1:0] cl_wstrb;
   logic [CLIENTS-1:0] cl_bvalid;
   logic [1:0] cl_bresp;
-  logic [CLIENTS-1:0] cl_error;
+  logic cl_illegal;
+  logic cl_illegal_seen = 1'b0;
+
+  // Note every illegal request that an arbiter reports
+  always @(posedge clk) begin
+    if (cl_illegal === 1'b1) cl_illegal_seen <= 1'b1;
+  end
   logic m_awvalid;
   logic m_awready;
   logic [3:0] m_awid;
@@ -393,7 +399,9 @@ module tb_analysis_stage;
       .cl_wstrb  (cl_wstrb),
       .cl_bvalid (cl_bvalid),
       .cl_bresp  (cl_bresp),
-      .cl_error  (cl_error),
+      .illegal_valid (cl_illegal),
+      .illegal_client(),
+      .illegal_check (),
       .m_awvalid (m_awvalid),
       .m_awready (m_awready),
       .m_awid    (m_awid),
@@ -1000,6 +1008,10 @@ module tb_analysis_stage;
     if (dram.error_count != 0) begin
       mismatches++;
       $error("the DRAM model reported %0d protocol errors", dram.error_count);
+    end
+    if (cl_illegal_seen) begin
+      mismatches++;
+      $error("the write arbiter reported an illegal request");
     end
     $display("analysis_stage: %0d frames, %0d mismatches", table_words[0], mismatches);
     if (mismatches != 0) begin

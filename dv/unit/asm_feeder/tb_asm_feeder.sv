@@ -39,7 +39,13 @@ module tb_asm_feeder;
   logic [                  255:0] cl_rdata;
   logic [                    1:0] cl_rresp;
   logic                           cl_rlast;
-  logic [     AMV_RD_CLIENTS-1:0] cl_error;
+  logic cl_illegal;
+  logic cl_illegal_seen = 1'b0;
+
+  // Note every illegal request that an arbiter reports
+  always @(posedge clk) begin
+    if (cl_illegal === 1'b1) cl_illegal_seen <= 1'b1;
+  end
   logic                           bin_arvalid;
   logic [                   39:0] bin_araddr;
   logic [                    7:0] bin_arlen;
@@ -167,7 +173,9 @@ module tb_asm_feeder;
       .cl_rdata  (cl_rdata),
       .cl_rresp  (cl_rresp),
       .cl_rlast  (cl_rlast),
-      .cl_error  (cl_error),
+      .illegal_valid (cl_illegal),
+      .illegal_client(),
+      .illegal_check (),
       .m_arvalid (m_arvalid),
       .m_arready (m_arready),
       .m_arid    (m_arid),
@@ -495,8 +503,8 @@ module tb_asm_feeder;
       $error("%s: %0d warp reads without a previous warp", name, warp_requests);
       errors++;
     end
-    if (cl_error != '0) begin
-      $error("%s: arbiter saw an illegal request (%b)", name, cl_error);
+    if (cl_illegal_seen) begin
+      $error("%s: arbiter saw an illegal request", name);
       errors++;
     end
   endtask

@@ -53,7 +53,13 @@ module tb_render_stage #(
   logic [7:0] tex_arlen;
   logic [AMV_RD_CLIENTS-1:0] cl_arready;
   logic [AMV_RD_CLIENTS-1:0] cl_rvalid;
-  logic [AMV_RD_CLIENTS-1:0] cl_rerror;
+  logic cl_rillegal;
+  logic cl_rillegal_seen = 1'b0;
+
+  // Note every illegal request that an arbiter reports
+  always @(posedge clk) begin
+    if (cl_rillegal === 1'b1) cl_rillegal_seen <= 1'b1;
+  end
   logic [255:0] cl_rdata;
   logic [1:0] cl_rresp;
   logic cl_rlast;
@@ -68,7 +74,13 @@ module tb_render_stage #(
   logic [AMV_WR_CLIENTS-1:0] cl_awready;
   logic [AMV_WR_CLIENTS-1:0] cl_wready;
   logic [AMV_WR_CLIENTS-1:0] cl_bvalid;
-  logic [AMV_WR_CLIENTS-1:0] cl_werror;
+  logic cl_willegal;
+  logic cl_willegal_seen = 1'b0;
+
+  // Note every illegal request that an arbiter reports
+  always @(posedge clk) begin
+    if (cl_willegal === 1'b1) cl_willegal_seen <= 1'b1;
+  end
   logic [1:0] cl_bresp;
 
   // Memory side
@@ -208,7 +220,9 @@ module tb_render_stage #(
       .cl_rdata  (cl_rdata),
       .cl_rresp  (cl_rresp),
       .cl_rlast  (cl_rlast),
-      .cl_error  (cl_rerror),
+      .illegal_valid (cl_rillegal),
+      .illegal_client(),
+      .illegal_check (),
       .m_arvalid (m_arvalid),
       .m_arready (m_arready),
       .m_arid    (m_arid),
@@ -235,7 +249,9 @@ module tb_render_stage #(
       .cl_wstrb  ({{(AMV_WR_CLIENTS - 1) {32'd0}}, fw_wstrb}),
       .cl_bvalid (cl_bvalid),
       .cl_bresp  (cl_bresp),
-      .cl_error  (cl_werror),
+      .illegal_valid (cl_willegal),
+      .illegal_client(),
+      .illegal_check (),
       .m_awvalid (m_awvalid),
       .m_awready (m_awready),
       .m_awid    (m_awid),
@@ -959,6 +975,10 @@ module tb_render_stage #(
     end
     dram.report();
     errors += dram.error_count;
+    if (cl_rillegal_seen || cl_willegal_seen) begin
+      $error("an arbiter reported an illegal request");
+      errors++;
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

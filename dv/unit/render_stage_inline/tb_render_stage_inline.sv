@@ -85,7 +85,13 @@ module tb_render_stage_inline;
   logic fw_wvalid;
   logic [AMV_RD_CLIENTS-1:0] cl_arready;
   logic [AMV_RD_CLIENTS-1:0] cl_rvalid;
-  logic [AMV_RD_CLIENTS-1:0] cl_rerror;
+  logic cl_rillegal;
+  logic cl_rillegal_seen = 1'b0;
+
+  // Note every illegal request that an arbiter reports
+  always @(posedge clk) begin
+    if (cl_rillegal === 1'b1) cl_rillegal_seen <= 1'b1;
+  end
   logic [255:0] cl_rdata;
   logic [1:0] cl_rresp;
   logic cl_rlast;
@@ -248,7 +254,9 @@ module tb_render_stage_inline;
       .cl_rdata  (cl_rdata),
       .cl_rresp  (cl_rresp),
       .cl_rlast  (cl_rlast),
-      .cl_error  (cl_rerror),
+      .illegal_valid (cl_rillegal),
+      .illegal_client(),
+      .illegal_check (),
       .m_arvalid (m_arvalid),
       .m_arready (m_arready),
       .m_arid    (m_arid),
@@ -717,6 +725,10 @@ module tb_render_stage_inline;
     $display("Output: %0d underrun cycles, %0d pixels discarded", underruns, discards);
     dram.report();
     errors += dram.error_count;
+    if (cl_rillegal_seen) begin
+      $error("the read arbiter reported an illegal request");
+      errors++;
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
