@@ -33,6 +33,9 @@ module amv_apb_master #(
   int last_wait_states = 0;
   bit last_saw_reset = 1'b0;
 
+  // Callers in parallel threads take turns on the bus
+  semaphore bus = new(1);
+
   initial begin
     psel = 1'b0;
     penable = 1'b0;
@@ -51,6 +54,7 @@ module amv_apb_master #(
                           output logic [DATA_W-1:0] rdata, output logic slverr);
     int waits;
     bit saw_reset;
+    bus.get(1);
 
     // Setup phase
     @(posedge clk);
@@ -92,6 +96,7 @@ module amv_apb_master #(
     access_count++;
     last_wait_states = waits;
     last_saw_reset = saw_reset;
+    bus.put(1);
 
     // Check wait states
     if (check_wait_states && !saw_reset && waits != expected_wait_states) begin
