@@ -25,12 +25,15 @@ class InputFrame:
     """One input frame as the stream presents it.
 
     size is any value that differs when the view or grid size differs, cut is
-    the input line of an early start of frame (None for a complete frame), and
-    solve_fails marks a frame whose solve fails or is aborted.
+    the input line of an early start of frame (None for a complete frame),
+    truncated marks a complete frame that the input flags as truncated (a line
+    too long or too short, or a late start of frame), and solve_fails marks a
+    frame whose solve fails or is aborted.
     """
 
     size: tuple = (0, 0)
     cut: int = None
+    truncated: bool = False
     config_error: int = 0
     solve_fails: bool = False
 
@@ -75,7 +78,8 @@ def schedule(frames):
 
         # Latch the render warp
         plan = SlotPlan(frame=index, rendered=frame.config_error == 0,
-                        truncated=frame.cut is not None and frame.config_error == 0)
+                        truncated=(frame.cut is not None or frame.truncated)
+                        and frame.config_error == 0)
         rendered_slot = None
         if plan.rendered and newest is not None and newest.size == frame.size:
             plan.warp_from = newest.frame
@@ -85,7 +89,7 @@ def schedule(frames):
         # Start the solve of the previous frame in a free slot
         if index > 0:
             previous = frames[index - 1]
-            if previous.config_error == 0 and previous.cut is None:
+            if previous.config_error == 0 and previous.cut is None and not previous.truncated:
                 busy = {newest.slot if newest else None, rendered_slot}
                 slot = min(s for s in range(WARP_SLOTS) if s not in busy)
                 plan.solves = index - 1

@@ -43,6 +43,13 @@ def test_truncated_frame_is_rendered_but_never_solved():
     assert plans[3].warp_from == 0
 
 
+def test_flagged_complete_frame_is_rendered_in_full_but_never_solved():
+    plans = inline.schedule(frames(4, f1={"truncated": True}))
+    assert plans[1].truncated and plans[1].rendered
+    assert plans[2].solves is None
+    assert [plan.warp_from for plan in plans] == [None, None, 0, 0]
+
+
 def test_failed_solve_keeps_last_good_warp():
     plans = inline.schedule(frames(5, f1={"solve_fails": True}))
     assert [plan.warp_from for plan in plans] == [None, None, 0, 0, 2]
