@@ -369,6 +369,10 @@ module tb_inline;
 
   // Pixels without a start of frame, which the input takes and drops between frames
   task automatic send_lines(input int lines, input int width);
+    // Drive behind the clock edge, so that a caller returning on the edge cannot have the first
+    // pixel sampled in that time step and again at the next edge
+    @(posedge clk);
+    #(EDGE_OFFSET);
     for (int line = 0; line < lines; line++) begin
       for (int x = 0; x < width; x++)
       source.send_pixel(32'(line * width + x), 1'b0, x == width - 1);
