@@ -8,7 +8,7 @@ import os
 import sys
 import time
 from concurrent.futures import ProcessPoolExecutor
-from dataclasses import dataclass
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -43,12 +43,47 @@ DELAY_DEFAULT = 12
 
 @dataclass
 class Case:
-    """Input frames of one test: clip frame, early start of frame, delay."""
+    """Input frames of one test: clip frame, early start of frame, delay.
+
+    faults gives a stream fault per input frame as (kind, line, value): a line
+    made longer by value pixels, a line cut short to value pixels, a line
+    without its end of line, or value extra lines after the frame. sources
+    takes a frame from another test source, sizes gives a frame another view
+    size, and words the register set that a frame takes. writes are register
+    accesses at an input line of a frame, as (frame, line, "w" or "r", name,
+    value). aborted frames have their solve aborted at its deadline, and the
+    warps of the frames in warps are checked in memory at the end.
+    """
 
     clips: tuple
     delay: int = DELAY_DEFAULT
     cut: tuple = None
     reset_frame: int = None
+    faults: dict = field(default_factory=dict)
+    sources: dict = field(default_factory=dict)
+    sizes: dict = field(default_factory=dict)
+    words: dict = field(default_factory=dict)
+    writes: tuple = ()
+    aborted: tuple = ()
+    warps: tuple = ()
+
+
+# Second register sets of the shadow and resolution change tests
+LATTICE_SECOND = 1 | 3 << 4 | 5 << 8 | 9 << 12
+LATTICE_THIRD = 2 | 3 << 4 | 7 << 8 | 9 << 12
+ZERO_CODE_THIRD = 0x155
+RESIZE = (256, 144)
+
+
+def resized_words(width, height):
+    return {
+        "IN_SIZE": width | height << 16,
+        "ANA_STEP": e2e.fixed(width / 256, 12) | e2e.fixed(height / 144, 12) << 16,
+        "GRID_STEP": e2e.fixed(width / (e2e.GRID_COLS - 1), 8)
+        | e2e.fixed(height / (e2e.GRID_ROWS - 1), 8) << 16,
+        "GRID_RECIP": e2e.fixed((e2e.GRID_COLS - 1) / width, 16)
+        | e2e.fixed((e2e.GRID_ROWS - 1) / height, 16) << 16,
+    }
 
 
 # The early start of frame comes in the middle of line 90, halfway through the render
@@ -63,6 +98,26 @@ TESTS = {
     "core_reset_video": Case(clips=(0, 1), reset_frame=0),
     "panel_reset_video": Case(clips=(0, 1), reset_frame=0),
     "config_error": Case(clips=(0,)),
+    "inline_errors": Case(clips=(0, 1, 2, 3, 4),
+                          faults={0: ("long", 40, 9), 1: ("short", 60, 400), 2: ("no_tlast", 100, 0),
+                                  3: ("extra_line", 0, 1)}),
+    "deadline": Case(clips=(0, 1, 2, 3), aborted=(1,), warps=(2,),
+                     writes=((1, 170, "w", "WDOG_BUDGET", 2000), (2, 20, "w", "WDOG_BUDGET", 0))),
+    "scene_cut": Case(clips=(0, 1, 2, 3), sources={1: ("mandelbrot", 0), 2: ("mandelbrot", 1),
+                                                   3: ("mandelbrot", 2)}, warps=(1, 2)),
+    "shadow": Case(clips=(0, 1, 2), words={1: {"LATTICE": LATTICE_SECOND}, 2: {"LATTICE": LATTICE_SECOND}},
+                   writes=((0, 60, "w", "LATTICE", LATTICE_SECOND), (0, 60, "w", "COMMIT", 1),
+                           (0, 61, "r", "COMMIT", 1), (1, 10, "r", "COMMIT", 0),
+                           (1, 10, "r", "LATTICE", LATTICE_SECOND),
+                           (1, 60, "w", "LATTICE", LATTICE_THIRD), (1, 60, "w", "COMMIT", 1),
+                           (1, 60, "w", "ZERO_CODE", ZERO_CODE_THIRD), (1, 61, "r", "COMMIT", 0),
+                           (2, 10, "r", "LATTICE", LATTICE_THIRD), (2, 10, "r", "COMMIT", 0))),
+    "trunc_resize": Case(clips=(0, 1, 2, 3), cut=(1, 90, 300), sizes={2: RESIZE, 3: RESIZE},
+                         words={2: resized_words(*RESIZE), 3: resized_words(*RESIZE)}, warps=(2,),
+                         writes=tuple((1, 40, "w", name, value)
+                                      for name, value in resized_words(*RESIZE).items())
+                         + ((1, 40, "w", "COMMIT", 1),)),
+    "por": Case(clips=(0, 1, 2), reset_frame=1),
 }
 
 
@@ -149,29 +204,81 @@ class Generator:
             self.views = e2e.clip_views(max(count, 4))
         return [e2e.make_frame(index, self.views[index], False) for index in range(count)]
 
-    def solves(self, frames, plans):
-        """Warps of the frames that the plans solve, in slot order, from the model."""
+    @staticmethod
+    def source_frame(source, clip, size, index):
+        """Frame clip of a test source at a view size, packed as the clip frames are."""
+        width, height = size
+        left = clips.source_frames(source, clip + 1, width, height)[clip]
+        packed = clips.pack_frame(left, clips.right_view(left, clips.Shift())).astype(np.int64)
+        return e2e.Frame(index, packed[:, :width], packed[:, width:], False, 0, 0)
+
+    @staticmethod
+    def faulted_frame(frame, fault):
+        """Frame stream that the input makes of a frame with a fault, and its name suffix."""
+        kind, line, value = fault
+        width = frame.left.shape[1]
+        height = frame.left.shape[0]
+        stream = np.concatenate([frame.left, frame.right], axis=1)
+        if kind == "short":
+            stream[line, value:] = 0
+        elif kind == "no_tlast":
+            stream[line + 1:height - 1] = stream[line + 2:].copy()
+            stream[height - 1] = 0
+        else:
+            return frame, ""
+        return replace(frame, left=stream[:, :width].copy(), right=stream[:, width:].copy()), "_" + kind
+
+    def frame_words(self, case, index):
+        return dict(self.words, **case.words.get(index, {}))
+
+    def solves(self, case, frames, plans):
+        """Warps of the frames that the plans solve, in slot order, from the model.
+
+        The temporal term of a solve pulls toward the newest complete warp, so
+        an aborted solve leaves the previous warp in place. A warp of another
+        view size counts as absent.
+        """
         scene = e2e.SceneCut()
         results = {}
         previous = None
-        needed = {plan.warp_from for plan in plans if plan.warp_from is not None}
+        previous_size = None
+        needed = {plan.warp_from for plan in plans if plan.warp_from is not None} | set(case.warps)
         if not needed:
             return results
         for plan in plans:
             frame = frames[plan.frame]
-            if plan.frame > max(needed):
-                break
-            e2e.analyse(frame, self.words, plan.frame % 2)
-            frame.cut = scene.check(frame.thumbs, self.words["SCENE_CUT"])
+            words = self.frame_words(case, plan.frame)
+            e2e.analyse(frame, words, plan.frame % 2)
+            frame.cut = scene.check(frame.thumbs, words["SCENE_CUT"])
             e2e.log_frame(frame)
         for plan in plans:
             if plan.solves is None or plan.solves > max(needed):
                 continue
+            if plan.solves in case.aborted:
+                print(f"gen: solve of input frame {plan.solves} aborted at its deadline, warp slot "
+                      f"{plan.solve_slot} left incomplete", flush=True)
+                continue
             frame = frames[plan.solves]
-            result = e2e.solve(frame, self.words, previous, plan.solve_slot, True)
+            words = self.frame_words(case, plan.solves)
+            size = case.sizes.get(plan.solves, (VIEW_W, VIEW_H))
+            if previous is not None and previous_size != size:
+                print(f"gen: the newest warp is of another view size, so the solve of input frame "
+                      f"{plan.solves} pulls toward the regular grid", flush=True)
+                previous = None
+            result = e2e.solve(frame, words, previous, plan.solve_slot, True)
             e2e.log_solve(frame, result, True)
+            if frame.cut:
+                frame.cut = False
+                kept = e2e.solve(frame, words, previous, plan.solve_slot, True)
+                frame.cut = True
+                if kept.words == result.words:
+                    raise SystemExit(f"gen: the temporal term leaves the warp of input frame {plan.solves} "
+                                     "unchanged, so a scene cut would not show")
+                print(f"gen: input frame {plan.solves} is a scene cut, and its warp with the temporal "
+                      "term differs", flush=True)
             if not result.failed:
                 previous = result
+                previous_size = size
             results[plan.solves] = result
         return results
 
@@ -184,17 +291,48 @@ class Generator:
             for name, value in words.items():
                 handle.write(f"{e2e.register_offset(name):04x} {value:08x}\n")
 
+    def write_warp(self, name, result):
+        values = [word & 0xFFFF_FFFF for problem in range(4) for word in result.words[problem]]
+        hexfile.write_words(self.path(f"warp_{name}.hex"), values,
+                            f"warp in slot {result.slot}: problems 0 to 3, column-major vertices")
+
     def run(self, test):
         case = TESTS[test]
         frames = self.clip_frames(max(case.clips) + 1)
-        stream = [frames[index] for index in case.clips]
+        stream = []
+        for index, clip in enumerate(case.clips):
+            if index in case.sources:
+                source, number = case.sources[index]
+                stream.append(self.source_frame(source, number, (VIEW_W, VIEW_H), 100 + number))
+            elif index in case.sizes:
+                stream.append(self.source_frame(e2e.SOURCE, clip, case.sizes[index], 200 + clip))
+            else:
+                stream.append(frames[clip])
+        sent = list(stream)
 
-        # Slot plan; a core reset starts the schedule again, so its frame renders with no warp
-        inputs = [inline.InputFrame(size=(VIEW_W, VIEW_H)) for _ in stream]
+        # Frame streams as the input passes them on, and the frames that it flags
+        cuts = {}
         if case.cut is not None:
-            inputs[case.cut[0]].cut = case.cut[1]
+            cuts[case.cut[0]] = case.cut[1:]
+        suffixes = [""] * len(stream)
+        inputs = [inline.InputFrame(size=case.sizes.get(index, (VIEW_W, VIEW_H))) for index in range(len(stream))]
+        for index, fault in case.faults.items():
+            stream[index], suffixes[index] = self.faulted_frame(stream[index], fault)
+            kind = fault[0]
+            if kind in ("long", "short"):
+                inputs[index].truncated = True
+            elif kind == "no_tlast":
+                cuts[index] = (stream[index].left.shape[0] - 1, 0)
+            elif kind == "extra_line" and index + 1 < len(stream):
+                inputs[index + 1].truncated = True
+        for index, (line, _) in cuts.items():
+            inputs[index].cut = line
+        for index in case.aborted:
+            inputs[index].solve_fails = True
+
+        # Slot plan; a reset starts the schedule again, so its frame renders with no warp
         plans = inline.schedule(inputs)
-        if case.reset_frame is not None and test == "core_reset_video":
+        if case.reset_frame is not None and test in ("core_reset_video", "por"):
             after = inline.schedule(inputs[case.reset_frame + 1:])
             for plan in after:
                 plan.frame += case.reset_frame + 1
@@ -204,22 +342,27 @@ class Generator:
                     plan.solves += case.reset_frame + 1
             plans = plans[:case.reset_frame + 1] + after
         print(f"gen: {test}: clip frames {list(case.clips)}, delay {case.delay} lines, "
-              f"warp lag {inline.warp_lag(plans)}", flush=True)
+              f"warp lag {inline.warp_lag(plans)}, truncated {[plan.truncated for plan in plans]}",
+              flush=True)
         if test == "config_error":
             plans = []
-        results = self.solves(stream, plans)
+        results = self.solves(case, stream, plans)
 
         # Renders, from the cache where they were made before
         names, tasks = [], []
         for plan in plans:
             frame = stream[plan.frame]
-            source = None if plan.warp_from is None else case.clips[plan.warp_from]
+            words = self.frame_words(case, plan.frame)
+            source = None if plan.warp_from is None else plan.warp_from
             result = identity_solve() if source is None else results[plan.warp_from]
-            name = f"f{frame.index}" + ("_id" if source is None else f"_w{source}")
-            key = (frame.index, source, render_words(self.words),
+            label = f"f{frame.index}{suffixes[plan.frame]}"
+            name = label + ("_id" if source is None else f"_w{stream[source].index}")
+            if words != self.words:
+                name += f"_set{plan.frame}"
+            key = (label, source, render_words(words),
                    None if source is None else tuple(map(tuple, result.words)))
             names.append(name)
-            tasks.append((frame, self.words, result, cache_path(self.cache, key)))
+            tasks.append((frame, words, result, cache_path(self.cache, key)))
         with ProcessPoolExecutor(max_workers=self.jobs) as pool:
             outputs = list(pool.map(render_job, *zip(*tasks))) if tasks else []
 
@@ -236,11 +379,11 @@ class Generator:
 
         # Expected frames and the frame list
         self.write_common(case.delay, margin)
-        for index, frame in enumerate(stream):
+        for index, frame in enumerate(sent):
             hexfile.write_words(self.path(f"in_{index}.hex"),
                                 np.concatenate([frame.left, frame.right], axis=1).ravel(),
                                 f"input frame {index} (clip frame {frame.index}), "
-                                f"{2 * VIEW_W}x{VIEW_H}")
+                                f"{2 * frame.left.shape[1]}x{frame.left.shape[0]}")
         lines = ["// input frame, cut line, cut pixel, expected output, most rows, emitted weight"]
         for plan, name, out in zip(plans, names, outputs):
             codes, float_codes, emitted, share, _, passes = out
@@ -251,9 +394,10 @@ class Generator:
             compare = frame_misses(codes, float_codes)
             rows = PANEL_H
             cut_line, cut_pixel = -1, -1
-            if plan.truncated:
-                cut_line, cut_pixel = case.cut[1], case.cut[2]
-                rows = inline.truncated_rows(cut_line, case.delay, margin, STEP_Y, VIEW_H, PANEL_H)
+            if plan.frame in cuts:
+                cut_line, cut_pixel = cuts[plan.frame]
+                height = stream[plan.frame].left.shape[0]
+                rows = inline.truncated_rows(cut_line, case.delay, margin, STEP_Y, height, PANEL_H)
             lines.append(f"{plan.frame} {cut_line} {cut_pixel} {name} {rows} {emitted}")
             print(f"gen: frame {plan.frame} renders {name}: emitted weight {emitted}, "
                   f"{rows} rows, model within {e2e.CODE_TOLERANCE} codes of float64 "
@@ -264,11 +408,36 @@ class Generator:
         with open(self.path("frames.txt"), "w") as handle:
             handle.write("\n".join(lines) + "\n")
 
+        # Stream faults, register accesses during frames and warps to check in memory
+        with open(self.path("faults.txt"), "w") as handle:
+            handle.write("// input frame, fault, line, value; flagged marks a frame flagged truncated\n")
+            for index, (kind, line, value) in sorted(case.faults.items()):
+                handle.write(f"{index} {kind} {line} {value}\n")
+            for index, frame in enumerate(inputs):
+                if frame.truncated and index not in case.faults:
+                    handle.write(f"{index} flagged 0 0\n")
+        with open(self.path("writes.txt"), "w") as handle:
+            handle.write("// input frame, input line, w or r, register offset, value\n")
+            for index, line, access, name, value in case.writes:
+                handle.write(f"{index} {line} {access} {e2e.register_offset(name):04x} {value:08x}\n")
+        with open(self.path("warps.txt"), "w") as handle:
+            handle.write("// warp name and its slot\n")
+            for index in case.warps:
+                name = f"f{stream[index].index}"
+                self.write_warp(name, results[index])
+                handle.write(f"{name} {results[index].slot}\n")
+                print(f"gen: warp of input frame {index} expected in slot {results[index].slot}", flush=True)
+
         meta = dict(view_w=VIEW_W, view_h=VIEW_H, panel_w=PANEL_W, panel_h=PANEL_H,
                     scratch=e2e.SCRATCH, delay=case.delay, margin=margin, step_y=STEP_Y,
                     line_period=LINE_PERIOD, blank_lines=BLANK_LINES, panel_period=PANEL_PERIOD,
                     frames=len(stream), delay_low=DELAY_MIN - 1, delay_high=DELAY_MAX + 1,
-                    margin_high=inline.MARGIN_MAX + 1, render_slack=render_slack)
+                    margin_high=inline.MARGIN_MAX + 1, render_slack=render_slack,
+                    grid_cols=e2e.GRID_COLS, grid_rows=e2e.GRID_ROWS,
+                    scene_cuts=sum(1 for frame in stream[:len(plans)] if frame.cut))
+        for index, (width, height) in case.sizes.items():
+            meta[f"view_w_{index}"] = width
+            meta[f"view_h_{index}"] = height
         with open(self.path("meta.txt"), "w") as handle:
             for key, value in meta.items():
                 handle.write(f"{key} {int(value)}\n")

@@ -538,8 +538,24 @@ module tb_inline;
     longint out_wait;
   } sums_t;
 
+  typedef struct {
+    string kind;
+    int line;
+    int value;
+  } fault_t;
+
+  typedef struct {
+    int frame;
+    int line;
+    string access;
+    logic [15:0] addr;
+    logic [31:0] value;
+  } frame_access_t;
+
   longint meta_values[string];
   frame_plan_t plans[$];
+  fault_t faults[int];
+  frame_access_t frame_accesses[$];
   pacing_t pacing = PACE_LINES;
   bit check_line_rate = 1'b0;
   logic [31:0] input_pixels[$];
@@ -629,6 +645,54 @@ module tb_inline;
     end
     $display("video: %0d frames planned, delay %0d lines, margin %0d rows", plans.size(),
              meta("delay"), meta("margin"));
+    load_faults();
+  endfunction
+
+  // Stream faults and register accesses during input frames
+  function automatic void load_faults();
+    int fd;
+    string line;
+    int frame;
+    fault_t fault;
+    frame_access_t access;
+    fd = open_file("faults.txt");
+    if (fd != 0) begin
+      while (next_line(fd, line)) begin
+        if ($sscanf(line, "%d %s %d %d", frame, fault.kind, fault.line, fault.value) == 4) begin
+          faults[frame] = fault;
+        end
+      end
+      $fclose(fd);
+    end
+    fd = open_file("writes.txt");
+    if (fd != 0) begin
+      while (next_line(fd, line)) begin
+        if ($sscanf(line, "%d %d %s %h %h", access.frame, access.line, access.access, access.addr,
+                    access.value) == 5) begin
+          frame_accesses.push_back(access);
+        end
+      end
+      $fclose(fd);
+    end
+    if (faults.size() != 0 || frame_accesses.size() != 0) begin
+      $display("video: %0d stream faults, %0d register accesses during frames", faults.size(),
+               frame_accesses.size());
+    end
+  endfunction
+
+  function automatic int frame_width(input int index);
+    string key = $sformatf("view_w_%0d", index);
+    return meta_values.exists(key) ? int'(meta_values[key]) : int'(meta("view_w"));
+  endfunction
+
+  function automatic int frame_height(input int index);
+    string key = $sformatf("view_h_%0d", index);
+    return meta_values.exists(key) ? int'(meta_values[key]) : int'(meta("view_h"));
+  endfunction
+
+  // A frame that the input flags as truncated, by its own fault or by a late start of frame
+  function automatic bit flagged(input int index);
+    return faults.exists(index) && faults[index].kind != "extra_line";
   endfunction
 
   // Record input starts of frame and count the lines since the last one
@@ -737,7 +801,7 @@ module tb_inline;
   // A cut line stops the frame before pixel cut_pixel of that line, with no end of line.
   task automatic send_input(input int index, input int first_line, input int last_line,
                             input int cut_line, input int cut_pixel);
-    int width = 2 * int'(meta("view_w"));
+    int width = 2 * frame_width(index);
     longint period = meta("line_period");
     longint line_start;
     int held = 0;
@@ -956,10 +1020,13 @@ module tb_inline;
       begin
         fork
           foreach (plans[i]) begin
-            send_input(plans[i].input_frame, 0, int'(meta("view_h")), plans[i].cut_line,
-                       plans[i].cut_pixel);
-            if (plans[i].cut_line < 0) blank_lines(int'(meta("blank_lines")));
+            automatic int index = plans[i].input_frame;
+            automatic bit faulted = faults.exists(index) && faults[index].kind != "flagged";
+            if (faulted) send_faulty(index, faults[index]);
+            else send_input(index, 0, frame_height(index), plans[i].cut_line, plans[i].cut_pixel);
+            if (plans[i].cut_line < 0 || faulted) blank_lines(int'(meta("blank_lines")));
           end
+          run_frame_accesses(vin_sof_cycle.size());
         join_none
         foreach (plans[i]) begin
           wait_output(i, 3 * frame_cycles(), closed);
@@ -969,6 +1036,7 @@ module tb_inline;
           repeat (200) @(posedge clk);
           check_frame(i, plans[i], 1'b0);
           check_sums(i, plans[i], previous, current, expect_no_wait && plans[i].cut_line < 0);
+          if (faults.size() != 0) check_truncation(i, current);
           if (measure_delay) check_delay(i, i);
           previous = current;
         end
@@ -1217,6 +1285,297 @@ module tb_inline;
   endtask
 
   //----------------------------------------------------------------------------
+  // Input faults, deadline, scene cut, shadow set, resolution change and power-on reset
+
+  localparam logic [31:0] DEADLINE_BIT = 32'h1 << AMV_IRQ_DEADLINE_BIT;
+  localparam logic [31:0] SCENE_CUT_BIT = 32'h1 << AMV_IRQ_SCENE_CUT_BIT;
+  localparam logic [31:0] IDLE = 32'h1 << AMV_STATUS_IDLE_BIT;
+  localparam int WARP_ROWS = 112;
+  localparam logic [31:0] FAULT_FILL = 32'h2AAA_AAAA;
+
+  // Send a whole input frame with one stream fault: a line longer or shorter than 2W, a line
+  // without its end of line, or extra lines after the last one
+  task automatic send_faulty(input int index, input fault_t fault);
+    int width = 2 * frame_width(index);
+    int height = frame_height(index);
+    int lines = height + (fault.kind == "extra_line" ? fault.value : 0);
+    longint period = meta("line_period");
+    longint line_start;
+    read_words($sformatf("in_%0d.hex", index), input_pixels);
+    if (input_pixels.size() != width * height) begin
+      fail($sformatf("input frame %0d holds %0d pixels, %0d needed", index, input_pixels.size(),
+                     width * height));
+      return;
+    end
+    source.valid_percent = 100;
+    $display("video: input frame %0d with fault %s at line %0d, value %0d", index, fault.kind,
+             fault.line, fault.value);
+    for (int line = 0; line < lines; line++) begin
+      int length = width;
+      int row = line < height ? line : height - 1;
+      line_start = cycle;
+      #(EDGE_OFFSET);
+      if (line == fault.line && fault.kind == "long") length = width + fault.value;
+      if (line == fault.line && fault.kind == "short") length = fault.value;
+      for (int x = 0; x < length; x++) begin
+        logic [31:0] data = x < width ? input_pixels[row*width+x] : FAULT_FILL;
+        logic last = x == length - 1 && !(fault.kind == "no_tlast" && line == fault.line);
+        source.send_pixel(data, line == 0 && x == 0, last);
+      end
+      if (line % 45 == 0 || line >= height) begin
+        $display("video: input frame %0d line %0d sent at cycle %0d", index, line, cycle);
+      end
+      source.idle(0);
+      wait_until(line_start + period);
+    end
+    source.idle(0);
+  endtask
+
+  // Register writes and reads at input lines of the planned frames, frame counted from sof_base
+  task automatic run_frame_accesses(input int sof_base);
+    foreach (frame_accesses[k]) begin
+      frame_access_t access = frame_accesses[k];
+      while (!(vin_sof_cycle.size() > sof_base + access.frame
+               && (vin_sof_cycle.size() > sof_base + access.frame + 1 || vin_lines >= access.line))) begin
+        @(posedge clk);
+      end
+      $display("video: input frame %0d line %0d: %s 0x%h, value 0x%h", access.frame, vin_lines,
+               access.access == "w" ? "write" : "read", access.addr, access.value);
+      if (access.access == "w") reg_write(access.addr, access.value);
+      else reg_expect(access.addr, access.value);
+    end
+  endtask
+
+  // Truncation count after output frame frame. The count of a frame may follow its output, which
+  // can close before its slot finishes, so the frame before it must be counted by then, and the
+  // next one at most.
+  task automatic check_truncation(input int frame, input sums_t current);
+    logic [31:0] count;
+    int low = 0;
+    int high = 0;
+    for (int k = 0; k < plans.size() && k <= frame + 1; k++) begin
+      if (flagged(plans[k].input_frame) || plans[k].cut_line >= 0) begin
+        if (k < frame) low++;
+        high++;
+      end
+    end
+    reg_read(AMV_REG_CNT_TRUNCATED, count);
+    $display("video: CNT_TRUNCATED %0d after output frame %0d, expected %0d to %0d", count, frame,
+             low, high);
+    if (count < low || count > high) begin
+      fail($sformatf("CNT_TRUNCATED is %0d after output frame %0d, expected %0d to %0d", count,
+                     frame, low, high));
+    end
+    if (plans[frame].cut_line >= 0 && current.discarded == 0) begin
+      fail($sformatf("output frame %0d ended early with no weight discarded", frame));
+    end
+  endtask
+
+  function automatic int truncated_frames();
+    int count = 0;
+    foreach (plans[i]) count += flagged(plans[i].input_frame) || plans[i].cut_line >= 0;
+    return count;
+  endfunction
+
+  // Warps of warps.txt, word by word in the DRAM model, once every solve has ended
+  task automatic check_warps();
+    int fd;
+    string line;
+    string name;
+    int slot;
+    int count = 0;
+    int cols = int'(meta("grid_cols"));
+    int rows = int'(meta("grid_rows"));
+    logic [39:0] scratch = 40'(meta("scratch"));
+    poll_status(IDLE, 2 * frame_cycles(), "STATUS.IDLE before the warp check");
+    fd = open_file("warps.txt");
+    if (fd == 0) return;
+    while (next_line(fd, line)) begin
+      logic [31:0] expected[$];
+      int wrong = 0;
+      if ($sscanf(line, "%s %d", name, slot) != 2) continue;
+      count++;
+      read_words({"warp_", name, ".hex"}, expected);
+      if (expected.size() != 4 * cols * rows) begin
+        fail($sformatf("warp_%s.hex holds %0d words", name, expected.size()));
+        continue;
+      end
+      for (int problem = 0; problem < 4; problem++) begin
+        for (int column = 0; column < cols; column++) begin
+          for (int row = 0; row < rows; row++) begin
+            logic [39:0] address = scratch + AMV_SCR_WARP + AMV_SCR_WARP_SLOT * 40'(slot)
+                + AMV_SCR_WARP_PROBLEM * 40'(problem) + 40'(4 * (WARP_ROWS * column + row));
+            logic [31:0] got = dram.read32(address);
+            logic [31:0] model = expected[(problem*cols+column)*rows+row];
+            if (got !== model) begin
+              if (wrong < 8) begin
+                $display("video: warp %s problem %0d vertex (%0d, %0d) at 0x%h is 0x%h, model 0x%h",
+                         name, problem, column, row, address, got, model);
+              end
+              wrong++;
+            end
+          end
+        end
+      end
+      $display("video: warp %s in slot %0d: %0d of %0d words differ from the model", name, slot,
+               wrong, expected.size());
+      if (wrong != 0) fail($sformatf("warp %s in slot %0d differs from the model", name, slot));
+    end
+    $fclose(fd);
+    if (count == 0) fail("warps.txt names no warp");
+  endtask
+
+  task automatic check_event(input string what, input logic [15:0] counter, input int count,
+                             input logic [31:0] bit_mask);
+    reg_expect(counter, 32'(count));
+    apb.read_expect(AMV_REG_IRQ_STATUS, count != 0 ? bit_mask : 32'h0, bit_mask, 1'b0);
+    $display("%s: counter and interrupt bit checked, %0d expected", what, count);
+  endtask
+
+  // Long line, short line, missing end of line and a late start of frame, each in its own frame
+  task automatic test_inline_errors();
+    video_setup();
+    run_frames(1'b0, 1'b0);
+    poll_status(IDLE, 2 * frame_cycles(), "STATUS.IDLE after the last frame");
+    check_counters(plans.size(), truncated_frames());
+    check_event("inline_errors", AMV_REG_CNT_TRUNCATED, truncated_frames(), TRUNCATED_BIT);
+  endtask
+
+  // The solve of frame 1 runs against a small budget and is aborted; frame 3 renders with the
+  // warp of frame 0 and the solve of frame 2 completes
+  task automatic test_deadline();
+    video_setup();
+    run_frames(1'b0, 1'b0);
+    check_warps();
+    check_event("deadline", AMV_REG_CNT_DEADLINE, 1, DEADLINE_BIT);
+    reg_expect(AMV_REG_CNT_TRUNCATED, 32'h0);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0);
+    reg_expect(AMV_REG_CNT_FRAMES_IN, 32'(plans.size()));
+    apb.read_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID, 1'b0);
+  endtask
+
+  // A cut from one test source to another: the warp of the cut frame has no temporal term
+  task automatic test_scene_cut();
+    video_setup();
+    run_frames(1'b0, 1'b0);
+    check_warps();
+    check_event("scene_cut", AMV_REG_CNT_SCENE_CUT, int'(meta("scene_cuts")), SCENE_CUT_BIT);
+    check_counters(plans.size(), 0);
+  endtask
+
+  // Shadow writes and commits during frames, each frame against the set it took
+  task automatic test_shadow();
+    video_setup();
+    run_frames(1'b0, 1'b0);
+    check_counters(plans.size(), 0);
+  endtask
+
+  // An early start of frame, then two frames at another view size committed during the cut one
+  task automatic test_trunc_resize();
+    video_setup();
+    run_frames(1'b0, 1'b0);
+    check_warps();
+    check_counters(plans.size(), truncated_frames());
+    check_event("trunc_resize", AMV_REG_CNT_TRUNCATED, truncated_frames(), TRUNCATED_BIT);
+  endtask
+
+  // Every reset input at once, as at power-up, released right behind edge 1 after the release
+  task automatic power_on_reset_now(input int cycles);
+    #(EDGE_OFFSET);
+    por_n = 1'b0;
+    rst_n = 1'b0;
+    panel_rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #(EDGE_OFFSET);
+    por_n = 1'b1;
+    rst_n = 1'b1;
+    panel_rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Power-on reset in mid-frame with video flowing and AXI transactions open, a read and an
+  // input pixel in the first cycle after it, then a frame without a warp against the model
+  task automatic test_por();
+    int reset_line;
+    int height;
+    sums_t previous;
+    sums_t current;
+    bit closed;
+    logic [31:0] data;
+    logic slverr;
+    int waited = 0;
+    video_setup();
+    reset_line = int'(meta("delay")) + 20;
+    height = int'(meta("view_h"));
+    set_timeout(7 * frame_cycles());
+
+    $display("por: frame 0 complete, against the model");
+    read_sums(previous);
+    fork
+      begin
+        send_input(plans[0].input_frame, 0, height, -1, -1);
+        blank_lines(int'(meta("blank_lines")));
+      end
+      begin
+        wait_output(0, 3 * frame_cycles(), closed);
+        if (closed) begin
+          repeat (200) @(posedge clk);
+          check_frame(0, plans[0], 1'b0);
+          check_sums(0, plans[0], previous, current, 1'b0);
+        end
+      end
+    join
+
+    $display("por: frame 1 up to line %0d, then a power-on reset while AXI transfers are open",
+             reset_line);
+    send_input(plans[1].input_frame, 0, reset_line, -1, -1);
+    fork
+      send_input(plans[1].input_frame, reset_line, height, -1, -1);
+      begin
+        @(posedge clk);
+        while (!(axi_arvalid === 1'b1 || axi_awvalid === 1'b1 || axi_rvalid === 1'b1
+                 || axi_wvalid === 1'b1 || axi_bvalid === 1'b1) && waited < 200_000) begin
+          @(posedge clk);
+          waited++;
+        end
+        $display("por: reset at cycle %0d, arvalid %b awvalid %b rvalid %b wvalid %b bvalid %b",
+                 cycle, axi_arvalid, axi_awvalid, axi_rvalid, axi_wvalid, axi_bvalid);
+        if (waited >= 200_000) fail("no AXI transfer in 200,000 cycles of frame 1");
+        power_on_reset_now(12);
+        apb.read(AMV_REG_ID, data, slverr);
+        if (slverr !== 1'b0 || data !== AMV_ID_VALUE) begin
+          fail($sformatf("read in the first cycle after the reset returned 0x%h with pslverr %b",
+                         data, slverr));
+        end
+      end
+    join
+    $display("por: input valid %b and taken %b in the first cycle after the reset, first pixel taken at edge %0d after the release",
+             vin_first_valid, vin_first_taken, vin_first_offset + 1);
+    if (vin_first_valid !== 1'b1 || vin_first_taken !== 1'b0 || vin_first_offset != 3) begin
+      fail("the input pixel offered in the first cycle after the reset was not taken in the second");
+    end
+    check_reset_values("after the power-on reset");
+    blank_lines(int'(meta("blank_lines")));
+
+    $display("por: configured again, frame 2 renders with no warp");
+    video_configure();
+    read_sums(previous);
+    fork
+      send_input(plans[2].input_frame, 0, height, -1, -1);
+      begin
+        wait_output(out_frames, 3 * frame_cycles(), closed);
+        if (closed) begin
+          repeat (200) @(posedge clk);
+          check_frame(out_frames - 1, plans[2], 1'b0);
+          check_sums(out_frames - 1, plans[2], previous, current, 1'b0);
+        end
+      end
+    join
+    check_frame(1, plans[1], 1'b1);
+    check_counters(1, 0);
+  endtask
+
+  //----------------------------------------------------------------------------
   // Target run at 1080p geometry, outside the regular suite
 
   task automatic poll_status(input logic [31:0] mask, input longint max_cycles, input string what);
@@ -1337,6 +1696,12 @@ module tb_inline;
       "core_reset_video": test_core_reset_video();
       "panel_reset_video": test_panel_reset_video();
       "config_error": test_config_error();
+      "inline_errors": test_inline_errors();
+      "deadline": test_deadline();
+      "scene_cut": test_scene_cut();
+      "shadow": test_shadow();
+      "trunc_resize": test_trunc_resize();
+      "por": test_por();
       "target": begin
         load_meta();
         test_target();
