@@ -1479,6 +1479,19 @@ module tb_inline;
     check_event("trunc_resize", AMV_REG_CNT_TRUNCATED, truncated_frames(), TRUNCATED_BIT);
   endtask
 
+  // AXI transactions open on the port: addresses taken, last responses not yet taken
+  int axi_open = 0;
+  always @(posedge clk) begin
+    if (por_n !== 1'b1) begin
+      axi_open <= 0;
+    end else begin
+      axi_open <= axi_open + int'(axi_arvalid === 1'b1 && axi_arready === 1'b1)
+          + int'(axi_awvalid === 1'b1 && axi_awready === 1'b1)
+          - int'(axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rlast === 1'b1)
+          - int'(axi_bvalid === 1'b1 && axi_bready === 1'b1);
+    end
+  end
+
   // Every reset input at once, as at power-up, released right behind edge 1 after the release
   task automatic power_on_reset_now(input int cycles);
     #(EDGE_OFFSET);
@@ -1532,15 +1545,17 @@ module tb_inline;
     fork
       send_input(plans[1].input_frame, reset_line, height, -1, -1);
       begin
+        // Wait for a cycle with an AXI transaction open and an input pixel offered, so that a
+        // pixel is waiting in the first cycle after the reset
         @(posedge clk);
-        while (!(axi_arvalid === 1'b1 || axi_awvalid === 1'b1 || axi_rvalid === 1'b1
-                 || axi_wvalid === 1'b1 || axi_bvalid === 1'b1) && waited < 200_000) begin
+        while (!((axi_open > 0 || axi_arvalid === 1'b1 || axi_awvalid === 1'b1)
+                 && vin_tvalid === 1'b1) && waited < 600_000) begin
           @(posedge clk);
           waited++;
         end
-        $display("por: reset at cycle %0d, arvalid %b awvalid %b rvalid %b wvalid %b bvalid %b",
-                 cycle, axi_arvalid, axi_awvalid, axi_rvalid, axi_wvalid, axi_bvalid);
-        if (waited >= 200_000) fail("no AXI transfer in 200,000 cycles of frame 1");
+        $display("por: reset at cycle %0d with %0d AXI transactions open, arvalid %b awvalid %b, vin_tvalid %b",
+                 cycle, axi_open, axi_arvalid, axi_awvalid, vin_tvalid);
+        if (waited >= 600_000) fail("no AXI transaction open with an input pixel in 600,000 cycles of frame 1");
         power_on_reset_now(12);
         apb.read(AMV_REG_ID, data, slverr);
         if (slverr !== 1'b0 || data !== AMV_ID_VALUE) begin
