@@ -132,6 +132,8 @@ the weaknesses found so far.
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints, which only the lead of the project may change. |
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
 | Inline frame without render | Weakness | A frame that starts no render (for example one dropped for a configuration error) fills the source-line buffer and stalls the input until a reset. An early end that arrives before the render of its frame has started is not handled, and the render then waits. |
+| Interrupt status after reset, inline build | Failing | After a power-on or core reset `IRQ_STATUS` reads 0x00000X00: the `SCENE_CUT` bit is unknown where the register map gives 0 (`make inline-reg_reset`, `inline-core_reset`, `inline-panel_reset`, `inline-por`). Every other check of these tests passes. The video tests read only the bits they check, so they do not see it. |
+| Inline deadline at a start of frame | Not covered | `make inline-deadline` aborts a solve through `WDOG_BUDGET`. A solve still running when the next input start of frame arrives is not reached at the test clip's frame rate, so that abort runs in no top-level test. |
 | Inline padding | Weakness | After an early start of frame the stream input pads the rest of the frame at one pixel a cycle with `vin_tready` low, up to one frame's worth of cycles, so a source that cannot wait loses pixels of the next frame. |
 | Inline analysis rate | Not measured | The analysis of a 1080p side-by-side stream is argued to keep pace from the saliency unit's measured rate (`doc/analysis.rst`), but no full-size inline run has checked it. |
 | Source-line buffer area | Not measured | The inline source-line buffer holds 16,384 pixels in register-file macros and has not been synthesized. A single-port SRAM of two pixels a word would be smaller. |
