@@ -40,12 +40,12 @@ First review
      - A frame ended by an early start of frame leaves its rows live, and the next frame accumulates onto them.
      - Data corruption
      - Live rows are read and cleared into a discarded-weight counter before the next frame renders.
-     - Unit test ``window`` checks the discard and the weight sums, and unit test ``render_stage_inline`` an early end with every L1 holding entries, followed by a full frame that matches the model. Not in the suite yet: a truncated frame followed by a resolution change at the top level.
+     - Unit test ``window`` checks the discard and the weight sums, and unit test ``render_stage_inline`` an early end with every L1 holding entries, followed by a full frame that matches the model. Top-level test ``inline-inline_errors`` ends a frame early through a lost end of line and checks its discarded weight, its bounded rows and the next frame against the model. Top-level test ``inline-trunc_resize`` ends a frame early and then changes the view size, and both frames after it match the model.
    * - R5
      - After a truncated frame and a resolution change, the temporal term reads a warp of another size.
      - Data corruption over several frames
      - A warp of another grid or view size counts as absent, and the temporal target becomes the regular grid.
-     - Unit tests ``frame_sched`` and ``frame_sched_inline`` check that a warp of another grid is reported absent. Not in the suite yet: the same case at the top level.
+     - Unit tests ``frame_sched`` and ``frame_sched_inline`` check that a warp of another grid is reported absent. Top-level test ``inline-trunc_resize`` checks the same after a truncated frame and a resolution change: both frames of the new size render with no warp, and the warp of the first of them, solved toward the regular grid, matches the model in memory.
    * - R6
      - The saliency spacing term of the y problems sits on offset h, so a frame without matches after a scene cut lands every row on a slant.
      - Wrong geometry
@@ -101,7 +101,7 @@ plan as it stood and was fixed as shown.
      - A core reset in mid-burst leaves the AXI port with a half-sent write burst and outstanding reads, so the next burst's beats complete the old one.
      - Data corruption or hang
      - AXI port guard on the power-on reset. It completes presented requests, finishes write bursts with strobes off, absorbs the responses and holds new requests until none is outstanding.
-     - Unit test ``axi_guard`` with 80 resets at random points of bursts, and top-level tests ``core_reset`` and ``core_reset_desc`` with a reset in AXI traffic and an access or a descriptor in the first cycle after it.
+     - Unit test ``axi_guard`` with 80 resets at random points of bursts, and top-level tests ``core_reset`` and ``core_reset_desc`` with a reset in AXI traffic and an access or a descriptor in the first cycle after it. Top-level test ``inline-por`` gives the power-on reset in AXI traffic of the inline build, with a read and an input pixel in the first cycle after it.
    * - S4
      - In the inline build a sink that is always ready takes rows faster than the render finishes them, and late contributions are dropped.
      - Late splats
@@ -111,7 +111,7 @@ plan as it stood and was fixed as shown.
      - A second register update during a pending commit gives one frame the old A, B, C with the new N.
      - Mixed register set
      - A write to any shadow register clears a pending commit.
-     - Unit test ``ctrl_regs`` (the mixed-set case) and top-level test ``commit``.
+     - Unit test ``ctrl_regs`` (the mixed-set case) and top-level test ``commit``. Top-level test ``inline-shadow`` withdraws a commit by a later shadow write during an inline frame, and the next frame matches the model of the set before it.
 
 Review of the accumulation rate and the inline data path
 --------------------------------------------------------

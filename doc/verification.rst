@@ -211,7 +211,59 @@ Test                   Stimulus and checks beyond the above
                        top/bottom input: each frame is refused with its code in
                        ``ERROR_INFO``, no panel pixel and no change of
                        ``CNT_FRAMES_IN``
+``inline_errors``      Five frames: line 40 nine pixels long, line 60 cut to 400
+                       pixels, line 100 without ``tlast`` (so the next line is
+                       dropped and the next start of frame comes early), then a
+                       complete frame with one extra line, which makes the start
+                       of the fifth frame late. The model renders the frame
+                       stream that the input forms (the short line padded with
+                       zero, the lines after the lost one moved up), and the
+                       schedule solves none of the flagged frames, so a solved
+                       one would change a later frame's warp. ``CNT_TRUNCATED``
+                       is read after every output frame, the early-ended frame
+                       must discard weight, and ``TRUNCATED`` is set.
+``deadline``           Four frames with ``WDOG_BUDGET`` at 2,000 cycles for the
+                       solve of frame 1 and back at zero for the next. Frame 3
+                       renders with the warp of frame 0, the solve of frame 2
+                       is compared word by word in the DRAM model once the block
+                       is idle, and ``DEADLINE`` and ``CNT_DEADLINE`` show one
+                       abort.
+``scene_cut``          A ``testsrc2`` frame, then three ``mandelbrot`` frames.
+                       The warps of frame 1 (the cut, no temporal term) and frame
+                       2 (term back) are compared in the DRAM model. The
+                       generator solves the cut frame with the term as well and
+                       stops if the two warps agree. ``CNT_SCENE_CUT`` and
+                       ``SCENE_CUT`` against the model's cut count.
+``shadow``             ``LATTICE`` written and committed at line 60 of frame 0,
+                       which frame 1 takes and frame 0 does not. At line 60 of
+                       frame 1 a new ``LATTICE``, a commit and a ``ZERO_CODE``
+                       write, which withdraws the commit, so frame 2 keeps the
+                       set of frame 1. ``COMMIT`` and the shadow copies are read
+                       back at set lines, and each frame is checked against a
+                       model render of its own set.
+``trunc_resize``       A complete frame, then an early start of frame at line 90
+                       pixel 300 of the next, with a 256x144 view size (analysis
+                       step, grid step and reciprocal to match) written and
+                       committed at line 40 of that frame. Two 256x144 frames
+                       follow, both rendered with no warp because the only warp
+                       is of the old size. The solve of the first of them, whose
+                       temporal term must then pull toward the regular grid, is
+                       compared in the DRAM model.
+``por``                A complete frame, then a power-on reset (all three reset
+                       inputs) in the next frame, after line 32 in the first
+                       cycle with an AXI request or response valid and an input
+                       pixel offered. A read and an input pixel in the first
+                       cycle after it, every register at reset, and a frame
+                       without a warp after the block is configured again.
+                       The DRAM model is reset with it, as the rest of the
+                       system is at power-up, because ``por_n`` may not be
+                       asserted alone while AXI transactions are outstanding.
 =====================  ============================================================
+
+The frames of ``inline_errors``, ``deadline``, ``scene_cut``, ``shadow`` and
+``trunc_resize`` are listed in ``dv/tb/gen_inline.py`` with their faults and the
+register accesses made during them. The testbench makes each access when the
+input has received the given number of lines of the given frame.
 
 The model shows a limit of the zero-wait rule. Once the last input line of a
 frame has arrived, every remaining row may be granted, and the last rows wait
@@ -248,6 +300,33 @@ subpixels within 2 codes of float64 and zero late, early and output-wait
 counts, and the weight sums balance in every frame. ``make inline-target``
 builds and starts, but has not been run to its end.
 
+``make inline-inline_errors`` passes. The frames with a long and a short line
+and the frame after the late start of frame are complete and match the model
+of the frame stream that the input forms. The frame that lost its end of line
+delivers 336 rows, the bound of ``truncated_rows``, discards 262,663,984 of its
+4,365,156,458 emitted weight and balances its sums. The output waits 7,693
+cycles in that frame, which the test allows because the frame ends early.
+``CNT_TRUNCATED`` counts a frame once its slot has finished, which can be after
+its output has closed, so the test reads it again once the block is idle and
+finds all four. ``make inline-deadline`` passes: the third and fourth frames
+render with the warp of the first (the fourth because the solve of the second
+was aborted), and the solve after the aborted one writes its slot bit for bit
+as the model.
+ ``make inline-trunc_resize`` passes: the frame ended early
+delivers 158 rows, the bound of ``truncated_rows``, and both 256x144 frames and
+the warp of the first of them match the model. ``make inline-shadow`` passes:
+frame 0 matches the model
+of the set it started with, frame 1 that of the set committed during frame 0,
+and frame 2, after the withdrawn commit, that of frame 1.
+
+``make inline-reg_reset``, ``inline-core_reset``, ``inline-panel_reset`` and
+``inline-por`` fail on one check, listed in the README's known issues: after a
+power-on or core reset ``IRQ_STATUS`` reads 0x00000X00, with the ``SCENE_CUT``
+bit unknown. Their other checks pass, and in ``inline-por`` the frames before
+and after the reset match the model.
+
+Each test was run once on seed 1.
+
 Cover points
 ------------
 
@@ -263,14 +342,17 @@ pipeline                                       (band 3) and every end-to-end tes
 A frame with no correspondences at all         ``asm_core``, ``solve_stage`` and
                                                ``e2e_nomatch``
 A scene cut                                    ``scene_cut``, ``analysis_stage``,
-                                               ``asm_core`` and ``e2e_nomatch``
+                                               ``asm_core`` and ``e2e_nomatch``, and
+                                               ``inline-scene_cut`` in the inline build
 A missed solve deadline                        ``watchdog``, ``frame_sched`` and
-                                               ``frame_sched_inline``. No top-level
-                                               test yet.
+                                               ``frame_sched_inline``, and
+                                               ``inline-deadline`` (budget abort) in
+                                               the inline build
 A truncated frame followed by a resolution     ``frame_sched`` and ``e2e_axi_error``
 change                                         cover the truncated frame, and
                                                ``warp_interp`` the warp of another grid.
-                                               No test has both in one run yet.
+                                               ``inline-trunc_resize`` has both in one
+                                               run of the inline build.
 Views extrapolated to twice the baseline       ``warp_interp``, ``ewa_unit``,
                                                ``render_stage`` and ``e2e_baseline2``
 =============================================  ==========================================
