@@ -311,13 +311,12 @@ its output has closed, so the test reads it again once the block is idle and
 finds all four. ``make inline-deadline`` passes: the third and fourth frames
 render with the warp of the first (the fourth because the solve of the second
 was aborted), and the solve after the aborted one writes its slot bit for bit
-as the model.
- ``make inline-trunc_resize`` passes: the frame ended early
+as the model. ``make inline-trunc_resize`` passes: the frame ended early
 delivers 158 rows, the bound of ``truncated_rows``, and both 256x144 frames and
 the warp of the first of them match the model. ``make inline-shadow`` passes:
-frame 0 matches the model
-of the set it started with, frame 1 that of the set committed during frame 0,
-and frame 2, after the withdrawn commit, that of frame 1.
+frame 0 matches the model of the set it started with, frame 1 that of the set
+committed during frame 0, and frame 2, after the withdrawn commit, that of
+frame 1.
 
 ``make inline-reg_reset``, ``inline-core_reset``, ``inline-panel_reset`` and
 ``inline-por`` fail on one check, listed in the README's known issues: after a
