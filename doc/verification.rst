@@ -316,7 +316,10 @@ delivers 158 rows, the bound of ``truncated_rows``, and both 256x144 frames and
 the warp of the first of them match the model. ``make inline-shadow`` passes:
 frame 0 matches the model of the set it started with, frame 1 that of the set
 committed during frame 0, and frame 2, after the withdrawn commit, that of
-frame 1.
+frame 1. ``make inline-scene_cut`` passes: the warps of the cut frame, solved
+without the temporal term, and of the frame after it, solved with the term,
+match the model bit for bit, every output frame matches the model, and
+``CNT_SCENE_CUT`` counts the one cut.
 
 ``make inline-reg_reset``, ``inline-core_reset``, ``inline-panel_reset`` and
 ``inline-por`` fail on one check, listed in the README's known issues: after a
