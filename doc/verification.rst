@@ -250,9 +250,9 @@ Test                   Stimulus and checks beyond the above
                        temporal term must then pull toward the regular grid, is
                        compared in the DRAM model.
 ``por``                A complete frame, then a power-on reset (all three reset
-                       inputs) in the next frame, after line 32 in the first
-                       cycle with an AXI request or response valid and an input
-                       pixel offered. A read and an input pixel in the first
+                       inputs) in the next frame, whose lines after line 32 are
+                       sent without gaps, in the first cycle with an AXI
+                       transaction open and an input pixel offered. A read and an input pixel in the first
                        cycle after it, every register at reset, and a frame
                        without a warp after the block is configured again.
                        The DRAM model is reset with it, as the rest of the

@@ -1542,6 +1542,10 @@ module tb_inline;
     $display("por: frame 1 up to line %0d, then a power-on reset while AXI transfers are open",
              reset_line);
     send_input(plans[1].input_frame, 0, reset_line, -1, -1);
+
+    // Send the rest of the frame without gaps, so that a pixel is offered whenever the AXI port
+    // is busy. At the line rate the port was found idle while pixels were offered.
+    pacing = PACE_FULL;
     fork
       send_input(plans[1].input_frame, reset_line, height, -1, -1);
       begin
@@ -1570,6 +1574,7 @@ module tb_inline;
       fail("the input pixel offered in the first cycle after the reset was not taken in the second");
     end
     check_reset_values("after the power-on reset");
+    pacing = PACE_LINES;
     blank_lines(int'(meta("blank_lines")));
 
     $display("por: configured again, frame 2 renders with no warp");
