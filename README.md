@@ -140,6 +140,7 @@ the weaknesses found so far.
 | Inline frame without render | Restriction | The render stage's line buffer keeps every frame it is given until a render reads it, and ignores an early end while no render runs. The core never gives it such a frame or early end: the stream input drops at the port every frame that starts no render (for example one refused for its configuration), and the scheduler starts the render in the cycle in which it lets the start of frame in. `make inline-target` renders a 1080p frame at the programmed delay right after a frame dropped for its configuration. A render stage used outside the core must keep to the same order. |
 | Interrupt status after reset, inline build | Failing | After a power-on or core reset `IRQ_STATUS` reads 0x00000X00: the `SCENE_CUT` bit is unknown where the register map gives 0 (`make inline-reg_reset`, `inline-core_reset`, `inline-panel_reset`, `inline-por`). Every other check of these tests passes. The video tests read only the bits they check, so they do not see it. |
 | Inline deadline at a start of frame | Not covered | `make inline-deadline` aborts a solve through `WDOG_BUDGET`. A solve still running when the next input start of frame arrives is not reached at the test clip's frame rate, so that abort runs in no top-level test. |
+| Inline corner cases | Not covered | A grid whose band is shorter than the solver pipeline, a frame with no correspondences and views at twice the baseline run at the top level of the memory-to-memory build only (`make top-e2e_short_band`, `top-e2e_nomatch`, `top-e2e_baseline2`). No top-level test of the inline build covers them. |
 | Inline padding | Weakness | After an early start of frame the stream input pads the rest of the frame for the analysis with `vin_tready` low, no faster than one pixel a cycle and as fast as the analysis takes it, so a 1080p frame that ends in its first lines holds the input for most of a frame period, and a source that cannot wait loses pixels of the next frame. Padding without holding the input needs the analysis units to end a frame without its missing lines, which is not built. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Source-line buffer area | Not measured | The inline source-line buffer holds 16,384 pixels in register-file macros and has not been synthesized. A single-port SRAM of two pixels a word would be smaller. |
@@ -152,3 +153,4 @@ the weaknesses found so far.
 | Memory macros | To confirm | The RAM wrappers assume that a register file returns the old word on a read and a write of one address and that enables and mask bits are active high, which the platform does not document. |
 | Illegal AXI requests | Weakness | The arbiters' local SLVERR answers are checked in simulation only (`make unit-axi_rd_arb`, `unit-axi_wr_arb`). Their proof harnesses assume legal requests. No top-level test makes a unit issue an illegal request. An illegal write keeps its place in the data order, so a client that cannot present all `len` + 1 data beats of it stops the write data of every client until a core reset, and an illegal read answered with more beats than the client's buffer holds overruns that buffer. |
 | EWA frame start | Restriction | An EWA unit's frame start must come while it is idle, because its lattice tables are rebuilt at once. |
+| Literal port widths | Open | Ports, records and registers carry named widths across the render, assembly, feature, solver and control units. Some ports still have literal widths: the 22-bit signed samples and lengths of `amv_fft`, `amv_fft_stage` and `amv_phase_norm` (the formatter fails on signed non-ANSI declarations), the ring ports of `amv_qft_stripe`, `amv_scaler_hpass` and `amv_scaler_vpass`, the reciprocals of `amv_asm_feed_words`, the stall count and read kind of the LDLT engine, the AXI error fields of `amv_regs`, the generated tables and the top-level ports. |
