@@ -443,10 +443,9 @@ match the model bit for bit, every output frame matches the model, and
 ``CNT_SCENE_CUT`` counts the one cut.
 
 ``make inline-reg_reset``, ``inline-core_reset``, ``inline-panel_reset`` and
-``inline-por`` fail on one check, listed in the README's known issues: after a
-power-on or core reset ``IRQ_STATUS`` reads 0x00000X00, with the ``SCENE_CUT``
-bit unknown. Their other checks pass, and in ``inline-por`` the frames before
-and after the reset match the model.
+``inline-por`` pass. In ``inline-por`` the reset comes with an AXI write address
+valid and a pixel offered, the read and the pixel in the first cycle after it
+are served, and the frames before and after the reset match the model.
 
 Each test was run once on seed 1.
 
