@@ -18,6 +18,7 @@ module amv_regs_miter (
     axi_err_client,
     axi_err_write,
     axi_err_resp,
+    axi_illegal_info,
     config_error_code,
     cnt_frames_in_inc,
     cnt_frames_out_inc,
@@ -65,6 +66,7 @@ module amv_regs_miter (
   input wire [3:0] axi_err_client;
   input wire axi_err_write;
   input wire [1:0] axi_err_resp;
+  input wire [AMV_ILLEGAL_INFO_W-1:0] axi_illegal_info;
   input wire [AMV_CFG_CODE_W-1:0] config_error_code;
   input wire cnt_frames_in_inc;
   input wire cnt_frames_out_inc;
