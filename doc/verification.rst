@@ -397,7 +397,9 @@ subpixels within 2 codes of float64 and zero late, early and output-wait
 counts, and the weight sums balance in every frame.
 
 ``make inline-target`` gave the following figures on the same build, and
-fails. The solve of its first frame made the warp complete about 5.4 M cycles
+fails. The first run measured a delay of 10 lines and then 16. The second,
+``make inline-target TARGET_PLUSARGS=+target_largest_first``, measured 16 and
+then 10, so that the largest delay follows no early-ended frame. The solve of its first frame made the warp complete about 5.4 M cycles
 after the start of the dropped frame's slot, and the padding of the third
 frame after its early end took about 4.1 M cycles.
 
@@ -406,15 +408,20 @@ Delay   Output start, input lines       Late        Early        Output waits
         received at the ports           splats      splats       (``CNT_OUT_WAIT``)
 ======  ==============================  ==========  ===========  ==============
 10      10 (9.44 line periods)          0           0            0
-16      9                               0           0            76,789
+16      9, behind an early end          0           0            76,789
+16      16 (15.44 line periods)         0           0            0
+10      9, behind an early end          0           0            122,165
 ======  ==============================  ==========  ===========  ==============
 
-The counts cover the first 64 input lines of each frame, and those at 16
-lines also the early end of the third frame. At a delay of 16 lines the
-target is missed twice: the output frame starts after 9 input lines, and the
-output waits on the render. The cause has not been found. Unlike
-``early_sof``, this frame follows an early end with padding of 1,016 lines and
-has another delay than the frame before it. The time from the
+The first two rows come from the first run and the last two from the second.
+
+The counts cover the first 64 input lines of each frame, and those of the
+second frame of each run also the early end of the frame before it. Both
+delays meet the target in a frame that follows a complete one. In the frame
+after the early end the target is missed at either delay: the output frame
+starts after 9 input lines, and the output waits on the render. The cause has
+not been found. Unlike ``early_sof``, this frame follows an early end with
+padding of 1,016 lines and has another delay than the frame before it. The time from the
 input start of frame (476.56 line periods) is not meaningful for this frame,
 because the port takes the early start of frame into its register slice
 before the padding. The third frame's weight sums balance: 9,308,402,158

@@ -116,7 +116,8 @@ measurements below have targets of their own.
 | Inline render stage at 320x180, delays of 10 and 16 lines, panel-rate sink: late, early and output-wait counts | 0 | 0, 0 and 0 | `make unit-render_stage_inline` |
 | The same for the warp interpolation and render units alone | 8,889 cycles | 5,763 cycles (0.999 splats a cycle) | `make unit-render_stage-full FULL_PLUSARGS=+frontend` |
 | Inline build at 1080p geometry (3840x2160 panel, nine views, solved 192x108 warp), delay of 10 lines, panel-rate sink, first 64 input lines: output delay, then late, early and output-wait counts | 10 lines, 0 | 10 lines received (9.44 line periods), 0, 0 and 0 | `make inline-target` |
-| The same at a delay of 16 lines, behind an early-ended frame | 16 lines, 0 | 9 lines received, then 0, 0 and 76,789 (missed, see Known issues) | `make inline-target` |
+| The same at a delay of 16 lines | 16 lines, 0 | 16 lines received (15.44 line periods), 0, 0 and 0 | `make inline-target TARGET_PLUSARGS=+target_largest_first` |
+| The frame after an early-ended 1080p frame, delays of 16 and 10 lines | 16 and 10 lines, 0 | 9 lines received in both, late and early 0, output waits 76,789 and 122,165 (missed, see Known issues) | `make inline-target`, with and without `TARGET_PLUSARGS=+target_largest_first` |
 | Weight sums of the early-ended 1080p frame | balanced | 9,308,402,158 emitted = 8,073,217,793 retired + 1,235,184,365 discarded | `make inline-target` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
 | Core clock worst slack at the slow corner, memory-to-memory build (4.66 M cells, 734,723 registers, 2.52 M um2) | 0 ps | -30 ps | `make synth` |
@@ -132,7 +133,7 @@ the weaknesses found so far.
 
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
-| Inline target | Failing | `make inline-target` solves one 1080p frame and drops the next for its delay before the measured frames. At a delay of 10 lines it meets the target: output delay 10 lines, zero late, early and output-wait counts over the first 64 lines. At a delay of 16 lines, in the frame that follows an early-ended one, the output frame starts after 9 input lines and `CNT_OUT_WAIT` rises by 76,789 (late and early stay at zero), so the test fails. The cause has not been found. Its input has no rows of wide splats (all but a few splats of the counted lines take one EWA pass), so it does not exercise review finding R11. |
+| Inline target after an early end | Failing | `make inline-target` solves one 1080p frame and drops the next for its delay, then measures two frames of 64 lines, the second after an early end of the first. A frame that follows a complete one meets the target at both delays: output delay 10 and 16 lines with zero late, early and output-wait counts (the first measured frame of each order). The frame after the early end misses it at either delay, best figure after two runs: the output starts after 9 input lines, and `CNT_OUT_WAIT` rises by 76,789 (delay 16) and 122,165 (delay 10), late and early at zero. The cause has not been found; `make inline-early_sof` passes the same sequence at 320x180. The input has no rows of wide splats (all but a few splats of the counted lines take one EWA pass), so the run does not exercise review finding R11. |
 | Core clock, memory-to-memory build | Missed timing | `make synth` gives -30 ps by the layout estimate, best figure after two attempts since the full-rate render (-111 ps, then -30 ps). The latest path enters the assembly cores' program RAM, where the read address bit that chooses one of two macro rows drives the read enable, timed against an estimated share of the period at the wrapper border. Inside the flat logic the L1 cache compare (group hit flags and miss count) and the LDLT record FIFO read address are at -23 ps. See doc/synthesis.rst, Results. |
 | Core clock, inline build | Missed timing | `make synth` gives -30 ps by the layout estimate, best figure after two attempts since the inline build was integrated (-79 ps, then -30 ps), on the same program RAM path as the memory-to-memory build. The L1 cache compare path has +0.4 ps in this build. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints, which only the lead of the project may change. |
