@@ -1113,12 +1113,28 @@ module tb_inline;
   endtask
 
   // Core reset in mid-frame with video flowing, an APB read and a pixel in the first cycle after
-  task automatic test_core_reset_video();
-    int reset_line;
-    int height;
+  // Send one whole frame and check its output frame and weight sums against the model
+  task automatic send_checked_frame(input frame_plan_t plan, input int height);
     sums_t previous;
     sums_t current;
     bit closed;
+    read_sums(previous);
+    fork
+      send_input(plan.input_frame, 0, height, -1, -1);
+      begin
+        wait_output(out_frames, 3 * frame_cycles(), closed);
+        if (closed) begin
+          repeat (200) @(posedge clk);
+          check_frame(out_frames - 1, plan, 1'b0);
+          check_sums(out_frames - 1, plan, previous, current, 1'b0);
+        end
+      end
+    join
+  endtask
+
+  task automatic test_core_reset_video();
+    int reset_line;
+    int height;
     logic [31:0] data;
     logic slverr;
     int rows_before;
@@ -1153,18 +1169,7 @@ module tb_inline;
 
     $display("core_reset_video: configured again, frame 1 renders with no warp");
     video_configure();
-    read_sums(previous);
-    fork
-      send_input(plans[1].input_frame, 0, height, -1, -1);
-      begin
-        wait_output(out_frames, 3 * frame_cycles(), closed);
-        if (closed) begin
-          repeat (200) @(posedge clk);
-          check_frame(out_frames - 1, plans[1], 1'b0);
-          check_sums(out_frames - 1, plans[1], previous, current, 1'b0);
-        end
-      end
-    join
+    send_checked_frame(plans[1], height);
     check_frame(0, plans[0], 1'b1);
     check_counters(1, 0);
   endtask
@@ -1579,18 +1584,7 @@ module tb_inline;
 
     $display("por: configured again, frame 2 renders with no warp");
     video_configure();
-    read_sums(previous);
-    fork
-      send_input(plans[2].input_frame, 0, height, -1, -1);
-      begin
-        wait_output(out_frames, 3 * frame_cycles(), closed);
-        if (closed) begin
-          repeat (200) @(posedge clk);
-          check_frame(out_frames - 1, plans[2], 1'b0);
-          check_sums(out_frames - 1, plans[2], previous, current, 1'b0);
-        end
-      end
-    join
+    send_checked_frame(plans[2], height);
     check_frame(1, plans[1], 1'b1);
     check_counters(1, 0);
   endtask
