@@ -6,31 +6,120 @@ import concurrent.futures
 import glob
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TIME_LIMIT_S = 300
 
 
 def log(message):
     print(message, flush=True)
 
 
-def tasks_of(path):
-    tasks = []
-    section = None
+def read_list(path):
+    entries = {}
+    if not os.path.exists(path):
+        return entries
     with open(path) as handle:
         for line in handle:
             line = line.strip()
-            if line.startswith("["):
-                section = line
-            elif section == "[tasks]" and line and not line.startswith("#"):
-                tasks.append(line.split()[0])
-    return tasks or [None]
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            entries[name] = reason.strip()
+    return entries
 
 
-def run_one(sby, task, build, timeout):
+def task_applies(prefix, task):
+    # A line prefix names tasks, each possibly negated with ~
+    names = prefix.replace(",", " ").split()
+    negated = [name[1:] for name in names if name.startswith("~")]
+    plain = [name for name in names if not name.startswith("~")]
+    if plain:
+        return task in plain
+    return task not in negated
+
+
+def read_config(path):
+    tasks = []
+    sections = {}
+    section = None
+    with open(path) as handle:
+        for line in handle:
+            stripped = line.strip()
+            if stripped.startswith("[") and stripped.endswith("]"):
+                section = stripped[1:-1]
+                sections.setdefault(section, [])
+            elif section == "tasks" and stripped and not stripped.startswith("#"):
+                tasks.append(stripped.split()[0])
+            elif section is not None and stripped and not stripped.startswith("#"):
+                sections[section].append(stripped)
+    return tasks or [None], sections
+
+
+def section_lines(sections, name, task):
+    lines = []
+    for line in sections.get(name, []):
+        match = re.match(r"^([~\w, ]+):\s+(.*)$", line)
+        if match and task is not None:
+            if task_applies(match.group(1), task):
+                lines.append(match.group(2))
+        elif not match:
+            lines.append(line)
+    return lines
+
+
+def describe(sections, task):
+    options = {}
+    for line in section_lines(sections, "options", task):
+        key, _, value = line.partition(" ")
+        options[key] = value.strip()
+    engines = section_lines(sections, "engines", task)
+    mode = options.get("mode", "?")
+    kind = {"prove": "full", "bmc": "BMC", "cover": "cover"}.get(mode, mode)
+    if mode in ("bmc", "cover"):
+        kind += " %s" % options.get("depth", "20")
+    elif mode == "prove" and engines and engines[0].split()[0] == "smtbmc":
+        kind = "k-ind %s" % options.get("depth", "20")
+    return kind, " ".join(engines[0].split()[:2]) if engines else "?"
+
+
+def descendants(pid):
+    children = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open("/proc/%s/stat" % entry) as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(entry))
+    found = []
+    pending = [pid]
+    while pending:
+        parent = pending.pop()
+        for child in children.get(parent, []):
+            found.append(child)
+            pending.append(child)
+    return found
+
+
+def stop(process):
+    # Kill sby and every process below it, since it starts the provers in their own process groups
+    victims = descendants(process.pid)
+    for pid in [process.pid] + victims:
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    process.wait()
+
+
+def run_one(sby, task, build, limit):
     name = os.path.splitext(os.path.basename(sby))[0]
     label = name + (":" + task if task else "")
     work = os.path.join(build, name + ("_" + task if task else ""))
@@ -38,58 +127,115 @@ def run_one(sby, task, build, timeout):
     os.makedirs(build, exist_ok=True)
     log_path = work + ".log"
     start = time.time()
+    timed_out = False
     with open(log_path, "w") as handle:
         try:
-            subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+            process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        except OSError as error:
+            handle.write("cannot start sby: %s\n" % error)
+            return label, "ERROR", 0.0, [], log_path
+        try:
+            process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
-            handle.write("\nwall-clock limit of %d s reached\n" % timeout)
+            stop(process)
+            timed_out = True
+    seconds = time.time() - start
     with open(log_path, errors="replace") as handle:
         text = handle.read()
-    status = "UNDECIDED"
-    match = re.search(r"DONE \((\w+), rc=\d+\)", text)
-    if match:
-        status = match.group(1)
-    if "wall-clock limit" in text:
+
+    # Take the verdict from the last summary line of sby, and nothing else
+    status = "ERROR"
+    matches = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
+    if matches:
+        status = matches[-1][0]
+        if status == "PASS" and (process.returncode != 0 or matches[-1][1] != "0"):
+            status = "ERROR"
+    if status == "UNKNOWN":
+        status = "UNDECIDED"
+    if timed_out:
         status = "TIMEOUT"
     failed = re.findall(r"failed assertion \S+?\.(\S+) at", text)
-    return label, status, time.time() - start, sorted(set(failed)), log_path
+    failed += re.findall(r"Assert failed in \S+: \S+ \((\S+)\)", text)
+    return label, status, seconds, sorted(set(failed)), log_path
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join("build", "formal"))
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one proof, s")
-    parser.add_argument("targets", nargs="*", help="property files to run, e.g. amv_l1_cache")
+    parser.add_argument("--timeout", type=int, default=TIME_LIMIT_S, help="wall-clock limit of one proof, s")
+    parser.add_argument("--list", action="store_true", help="list the proofs and stop")
+    parser.add_argument("targets", nargs="*", help="property files or tasks to run, e.g. amv_l1_cache or amv_window:ownership")
     args = parser.parse_args()
 
     build = os.path.abspath(args.build)
     files = sorted(glob.glob(os.path.join(ROOT, "dv", "formal", "*.sby")))
-    if args.targets:
-        files = [path for path in files if os.path.splitext(os.path.basename(path))[0] in args.targets]
-    jobs = [(path, task) for path in files for task in tasks_of(path)]
-    log("formal: %d proofs from %d property files on %d jobs" % (len(jobs), len(files), args.jobs))
+    known = read_list(os.path.join(ROOT, "dv", "formal", "known_failures.txt"))
 
-    # Run every task of every property file
-    results = []
+    # Collect every task of every property file
+    jobs = []
+    for path in files:
+        name = os.path.splitext(os.path.basename(path))[0]
+        tasks, sections = read_config(path)
+        for task in tasks:
+            label = name + (":" + task if task else "")
+            if args.targets and name not in args.targets and label not in args.targets:
+                continue
+            kind, engine = describe(sections, task)
+            jobs.append((label, path, task, kind, engine))
+    if args.list:
+        for label, _, _, kind, engine in jobs:
+            log("%-34s %-10s %s" % (label, kind, engine))
+        return 0
+    if not jobs:
+        log("formal: no proof matches %s" % " ".join(args.targets))
+        return 1
+    for name in known:
+        if name not in [job[0] for job in jobs] and not args.targets:
+            log("formal: known failure %s names no proof" % name)
+            return 1
+    log("formal: %d proofs on %d jobs, limit %d s each" % (len(jobs), args.jobs, args.timeout))
+
+    # Run the proofs, the slowest files first as listed
+    start = time.time()
+    results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, path, task, build, args.timeout) for path, task in jobs]
+        futures = {pool.submit(run_one, path, task, build, args.timeout): label
+                   for label, path, task, _, _ in jobs}
         for future in concurrent.futures.as_completed(futures):
             label, status, seconds, failed, log_path = future.result()
-            results.append((label, status))
-            log("formal: %-36s %-9s %6.0f s" % (label, status, seconds))
+            results[label] = (status, seconds)
+            log("formal: %-34s %-9s %5.0f s" % (label, status, seconds))
             for prop in failed:
                 log("formal:   failed %s" % prop)
             if status != "PASS":
                 log("formal:   log %s" % os.path.relpath(log_path, ROOT))
 
-    # Summary
-    bad = sorted(label for label, status in results if status != "PASS")
-    log("formal: %d of %d proofs passed" % (len(results) - len(bad), len(results)))
+    # Summarize every proof, known failures apart
+    log("")
+    log("%-34s %-10s %-11s %-10s %6s" % ("proof", "kind", "engine", "result", "time"))
+    bad = []
+    known_failed = []
+    for label, _, _, kind, engine in jobs:
+        status, seconds = results[label]
+        result = status
+        if status == "FAIL" and label in known:
+            result = "KNOWN FAIL"
+            known_failed.append(label)
+        elif status != "PASS":
+            bad.append(label)
+        elif label in known:
+            result = "PASS (listed as a known failure)"
+        log("%-34s %-10s %-11s %-10s %5.0f s" % (label, kind, engine, result, seconds))
+    log("")
+    for label in known_failed:
+        log("formal: known failure %s: %s" % (label, known[label]))
+    log("formal: %d passed, %d known failures, %d failed, undecided or errors, %.0f s in all" %
+        (len(jobs) - len(bad) - len(known_failed), len(known_failed), len(bad), time.time() - start))
     if bad:
         log("formal: not passed: " + " ".join(bad))
     log("FORMAL %s" % ("PASSED" if not bad else "FAILED"))
-    return 0 if not bad else 1
+    return 1 if bad else 0
 
 
 if __name__ == "__main__":
