@@ -1,16 +1,20 @@
 [tasks]
 safety
+answer
 progress
 
 [options]
 mode prove
+~safety: depth 8
 
 [engines]
-abc pdr
+safety: abc pdr
+~safety: smtbmc yices
 
 [script]
 safety: read_slang -I . amv_axi_rd_arb.v amv_axi_rd_arb_formal.sv --top amv_axi_rd_arb_formal
-progress: read_slang -D PROGRESS -I . amv_axi_rd_arb.v amv_axi_rd_arb_formal.sv --top amv_axi_rd_arb_formal
+answer: read_slang -D ANSWER -D INVARIANTS -I . amv_axi_rd_arb.v amv_axi_rd_arb_formal.sv --top amv_axi_rd_arb_formal
+progress: read_slang -D PROGRESS -D INVARIANTS -I . amv_axi_rd_arb.v amv_axi_rd_arb_formal.sv --top amv_axi_rd_arb_formal
 prep -top amv_axi_rd_arb_formal
 
 [files]
