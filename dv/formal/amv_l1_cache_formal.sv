@@ -12,9 +12,9 @@ module amv_l1_cache_formal (
     input logic        out_ready
 );
 
-  localparam int ENTRIES = 4;
-  localparam int ENTRY_W = 2;
-  localparam int RESERVE = 2;
+  localparam int ENTRIES = 8;
+  localparam int ENTRY_W = 3;
+  localparam int RESERVE = 3;
   localparam int MERGE_MAX = 2;
   localparam int LANES = 3;
   localparam int SUBPIXELS = 4;
