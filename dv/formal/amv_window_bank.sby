@@ -13,6 +13,7 @@ read_slang -I . amv_window_bank.v amv_ram_1r1w.v amv_window_bank_formal.sv --top
 prep -top amv_window_bank_formal
 
 [files]
+amv_if.vh rtl/include/amv_if.vh
 amv_window_bank.v rtl/render/amv_window_bank.v
 amv_ram_1r1w.v rtl/common/amv_ram_1r1w.v
 amv_window_bank_formal.sv dv/formal/amv_window_bank_formal.sv
