@@ -21,7 +21,9 @@ module amv_axi_wr_arb_formal (
   localparam int DATA_W = 256;
   localparam int STALL_MAX = 2;
   localparam int GRANT_BOUND = 64;
+  localparam int ANSWER_BOUND = 4;
   localparam int REF_DEPTH = 8;
+  localparam logic [1:0] SLVERR = 2'd2;
 
   logic [CLIENTS-1:0] cl_awready;
   logic [CLIENTS-1:0] cl_wready;
@@ -74,19 +76,22 @@ module amv_axi_wr_arb_formal (
       .m_bresp   (m_bresp)
   );
 
-  function automatic logic burst_legal(logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len);
-    return len <= 8'd15 && addr[4:0] == 5'd0 && {1'b0, addr[11:5]} + {4'd0, len[3:0]} < 8'd128;
+  // Failed checks of a burst: bit 0 not aligned, bit 1 over 16 beats, bit 2 across a 4 KB page
+  function automatic logic [2:0] burst_checks(logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len);
+    return {{1'b0, addr[11:5]} + {1'b0, len} > 9'd127, len > 8'd15, addr[4:0] != 5'd0};
   endfunction
 
   logic [CLIENTS-1:0] legal;
   logic [CLIENTS-1:0] taken;
   logic [CLIENTS-1:0] beat_taken;
+  logic response_in;
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
-      legal[c] = burst_legal(cl_awaddr[c*ADDR_W+:ADDR_W], cl_awlen[c*LEN_W+:LEN_W]);
+      legal[c] = burst_checks(cl_awaddr[c*ADDR_W+:ADDR_W], cl_awlen[c*LEN_W+:LEN_W]) == '0;
     end
     taken = cl_awvalid & cl_awready;
     beat_taken = cl_wvalid & cl_wready;
+    response_in = m_bvalid && m_bready;
   end
 
   // Start in reset
@@ -97,9 +102,10 @@ module amv_axi_wr_arb_formal (
     if (!started) assume (!rst_n);
   end
 
-  // Clients ask for legal bursts only; the local answer to an illegal one is checked in simulation
+  // Keep lengths below 32, so that the beat counters stay small. Every length bit takes the same
+  // logic as the ones kept.
   always_comb begin
-    if (rst_n) assume ((cl_awvalid & ~legal) == '0);
+    for (int c = 0; c < CLIENTS; c++) assume (cl_awlen[c*LEN_W+5+:3] == '0);
   end
 
   // Clients hold a request with its fields until it is taken, and tag their data with their number
@@ -125,73 +131,173 @@ module amv_axi_wr_arb_formal (
     end
   end
 
-  // Reference queue of granted bursts, read once by the address and once by the data channel
+  // Every granted burst in grant order, read by the client data
+  logic [3:0] all_id [REF_DEPTH];
+  logic [LEN_W-1:0] all_len [REF_DEPTH];
+  logic all_local [REF_DEPTH];
+  logic [3:0] all_push;
+  logic [3:0] all_cw;
+  logic [LEN_W-1:0] all_beat;
+  logic client_last;
+  assign client_last = all_beat == all_len[all_cw[2:0]];
+
+  // Legal bursts in grant order, read by the address and data channels and then by the response
   logic [3:0] ref_id [REF_DEPTH];
   logic [3:0] ref_len [REF_DEPTH];
   logic [3:0] ref_push;
   logic [3:0] ref_aw;
   logic [3:0] ref_w;
+  logic [3:0] ref_b;
   logic [3:0] ref_beat;
-  logic [3:0] ref_cw;
-  logic [3:0] ref_cbeat;
-  logic client_last;
   logic aw_done;
   logic w_done;
+  logic b_open;
   assign aw_done = m_awvalid && m_awready;
   assign w_done = m_wvalid && m_wready;
-  assign client_last = ref_cbeat == ref_len[ref_cw[2:0]];
+  assign b_open = ref_b != ref_aw && ref_b != ref_w;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      all_push <= '0;
+      all_cw <= '0;
+      all_beat <= '0;
       ref_push <= '0;
       ref_aw <= '0;
       ref_w <= '0;
+      ref_b <= '0;
       ref_beat <= '0;
-      ref_cw <= '0;
-      ref_cbeat <= '0;
     end else begin
-      if (beat_taken != '0 && client_last) ref_cw <= ref_cw + 1'b1;
-      if (beat_taken != '0) ref_cbeat <= client_last ? 4'd0 : ref_cbeat + 1'b1;
-      if (taken != '0) ref_push <= ref_push + 1'b1;
+      if (taken != '0) all_push <= all_push + 1'b1;
+      if (beat_taken != '0 && client_last) all_cw <= all_cw + 1'b1;
+      if (beat_taken != '0) all_beat <= client_last ? '0 : all_beat + 1'b1;
+      if ((taken & legal) != '0) ref_push <= ref_push + 1'b1;
       if (aw_done) ref_aw <= ref_aw + 1'b1;
       if (w_done && m_wlast) ref_w <= ref_w + 1'b1;
       if (w_done) ref_beat <= m_wlast ? 4'd0 : ref_beat + 1'b1;
+      if (b_open) ref_b <= ref_b + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CLIENTS; c++) begin
       if (taken[c]) begin
+        all_id[all_push[2:0]] <= 4'(c);
+        all_len[all_push[2:0]] <= cl_awlen[c*LEN_W+:LEN_W];
+        all_local[all_push[2:0]] <= !legal[c];
+      end
+      if (taken[c] && legal[c]) begin
         ref_id[ref_push[2:0]] <= 4'(c);
         ref_len[ref_push[2:0]] <= cl_awlen[c*LEN_W+:4];
       end
     end
   end
 
-  // Bursts whose data a client still owes
+  // Open bursts of each client from grant to response, and those that memory may answer
+  logic [6:0] open [CLIENTS];
+  logic [6:0] answerable [CLIENTS];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        open[c] <= '0;
+        answerable[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        open[c] <= open[c] + 7'(taken[c] && legal[c]) - 7'(response_in && m_bid == 4'(c));
+        answerable[c] <= answerable[c] + 7'(b_open && ref_id[ref_b[2:0]] == 4'(c)) -
+            7'(response_in && m_bid == 4'(c));
+      end
+    end
+  end
+
+  // A client keeps at most 63 bursts open, as the port guard allows
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (rst_n && open[c] >= 7'd63) assume (!(cl_awvalid[c] && legal[c]));
+    end
+  end
+
+  // Memory answers bursts whose address and last beat it has taken, and holds B until taken
+  logic past_bvalid;
+  logic past_bready;
+  logic [3:0] past_bid;
+  logic [1:0] past_bresp;
+  always_ff @(posedge clk) begin
+    past_bvalid <= rst_n && m_bvalid;
+    past_bready <= m_bready;
+    past_bid <= m_bid;
+    past_bresp <= m_bresp;
+  end
+
+  always_comb begin
+    if (rst_n && m_bvalid) assume (m_bid < CLIENTS && answerable[m_bid[1:0]] != 0);
+    if (rst_n && past_rst_n && past_bvalid && !past_bready) begin
+      assume (m_bvalid && m_bid == past_bid && m_bresp == past_bresp);
+    end
+  end
+
+  // Illegal requests still to answer, whether their data is in, and the report due
   logic [CLIENTS-1:0] owes;
+  logic [CLIENTS-1:0] pending;
+  logic [CLIENTS-1:0] data_in;
+  logic report_due;
+  logic [3:0] report_client;
+  logic [2:0] report_check;
+  logic [CLIENTS-1:0] from_memory;
+  logic [CLIENTS-1:0] local_b;
+  logic [CLIENTS-1:0] held;
   logic [3:0] data_head;
+
   always_comb begin
     owes = '0;
     for (int slot = 0; slot < REF_DEPTH; slot++) begin
-      if (3'(slot - ref_cw[2:0]) < ref_push - ref_cw && ref_id[slot] < CLIENTS) begin
-        owes[ref_id[slot][1:0]] = 1'b1;
+      if (3'(slot - all_cw[2:0]) < all_push - all_cw && all_id[slot] < CLIENTS) begin
+        owes[all_id[slot][1:0]] = 1'b1;
       end
     end
-    data_head = ref_id[ref_cw[2:0]];
+    data_head = all_id[all_cw[2:0]];
+    for (int c = 0; c < CLIENTS; c++) begin
+      from_memory[c] = past_bvalid && past_bready && past_bid == 4'(c);
+    end
+    local_b = cl_bvalid & ~from_memory;
+    held = pending & ~local_b;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= '0;
+      data_in <= '0;
+      report_due <= 1'b0;
+      report_client <= '0;
+      report_check <= '0;
+    end else begin
+      report_due <= (taken & ~legal) != '0;
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (local_b[c]) begin
+          pending[c] <= 1'b0;
+          data_in[c] <= 1'b0;
+        end
+        if (beat_taken[c] && client_last && all_local[all_cw[2:0]]) data_in[c] <= 1'b1;
+        if (taken[c] && !legal[c]) begin
+          pending[c] <= 1'b1;
+          report_client <= 4'(c);
+          report_check <= burst_checks(cl_awaddr[c*ADDR_W+:ADDR_W], cl_awlen[c*LEN_W+:LEN_W]);
+        end
+      end
+    end
   end
 
 `ifdef PROGRESS
   // Memory takes addresses and beats within STALL_MAX cycles, and clients send owed data at once
-  int aw_stall;
-  int w_stall;
+  logic [1:0] aw_stall;
+  logic [1:0] w_stall;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_stall <= 0;
-      w_stall <= 0;
+      aw_stall <= '0;
+      w_stall <= '0;
     end else begin
-      aw_stall <= (m_awvalid && !m_awready) ? aw_stall + 1 : 0;
-      w_stall <= (m_wvalid && !m_wready) ? w_stall + 1 : 0;
+      aw_stall <= (m_awvalid && !m_awready) ? aw_stall + 1'b1 : '0;
+      w_stall <= (m_wvalid && !m_wready) ? w_stall + 1'b1 : '0;
     end
   end
 
@@ -200,45 +306,88 @@ module amv_axi_wr_arb_formal (
     if (w_stall >= STALL_MAX) assume (m_wready);
     if (rst_n) assume ((owes & ~cl_wvalid) == '0);
   end
-`endif
 
-  // Count the cycles a request waits with no lower client asking
-  int wait_cycles [CLIENTS];
+  // Count the cycles a request waits with no lower client asking, and an answer whose data is in
+  // with no lower client owed one
+  logic [6:0] wait_cycles [CLIENTS];
+  logic [2:0] answer_wait [CLIENTS];
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < CLIENTS; c++) wait_cycles[c] <= 0;
+      for (int c = 0; c < CLIENTS; c++) begin
+        wait_cycles[c] <= '0;
+        answer_wait[c] <= '0;
+      end
     end else begin
       for (int c = 0; c < CLIENTS; c++) begin
-        if (cl_awvalid[c] && legal[c] && !cl_awready[c] &&
-            (cl_awvalid & legal & CLIENTS'((1 << c) - 1)) == '0) begin
-          wait_cycles[c] <= wait_cycles[c] + 1;
+        if (cl_awvalid[c] && !held[c] && !cl_awready[c] &&
+            (cl_awvalid & ~held & CLIENTS'((1 << c) - 1)) == '0) begin
+          wait_cycles[c] <= wait_cycles[c] + 1'b1;
         end else begin
-          wait_cycles[c] <= 0;
+          wait_cycles[c] <= '0;
+        end
+        if (pending[c] && data_in[c] && open[c] == 0 && !local_b[c] &&
+            (pending & CLIENTS'((1 << c) - 1)) == '0) begin
+          answer_wait[c] <= answer_wait[c] + 1'b1;
+        end else begin
+          answer_wait[c] <= '0;
         end
       end
     end
-  end
-
-  // Route check of the write responses
-  logic past_bvalid;
-  logic [3:0] past_bid;
-  logic [1:0] past_bresp;
-  always_ff @(posedge clk) begin
-    past_bvalid <= m_bvalid;
-    past_bid <= m_bid;
-    past_bresp <= m_bresp;
   end
 
   // Properties
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
     always_ff @(posedge clk) begin
       if (rst_n && past_rst_n) begin
-        p_grant_legal : assert (!taken[c] || legal[c]);
-        p_bvalid_route : assert (cl_bvalid[c] == (past_bvalid && past_bid == 4'(c)));
-        p_data_owner : assert (!beat_taken[c] || (ref_push != ref_cw && data_head == 4'(c)));
-`ifdef PROGRESS
         p_grant_bound : assert (wait_cycles[c] < GRANT_BOUND);
-`endif
+        p_answer_bound : assert (answer_wait[c] < ANSWER_BOUND);
+      end
+    end
+  end
+`elsif ANSWER
+  // Properties
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    always_ff @(posedge clk) begin
+      if (rst_n && past_rst_n) begin
+        p_b_route : assert (!from_memory[c] || cl_bvalid[c]);
+        p_b_local : assert (!local_b[c] || (pending[c] && data_in[c] && open[c] == 0 && cl_bresp == SLVERR));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && past_rst_n) begin
+      p_one_response : assert ((cl_bvalid & (cl_bvalid - 1'b1)) == '0);
+      p_bresp_route : assert (from_memory == '0 || cl_bresp == past_bresp);
+      p_bready : assert ((local_b != '0) == !past_bready);
+    end
+  end
+`elsif ORDER
+  // Properties
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    always_ff @(posedge clk) begin
+      if (rst_n && past_rst_n) begin
+        p_data_owner : assert (!beat_taken[c] || (all_push != all_cw && data_head == 4'(c)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && past_rst_n) begin
+      p_ref_room : assert (4'(ref_push - ref_b) <= REF_DEPTH && 4'(all_push - all_cw) <= REF_DEPTH);
+      p_aw_order : assert (!m_awvalid || (ref_push != ref_aw && m_awid == ref_id[ref_aw[2:0]] &&
+                                          m_awlen[3:0] == ref_len[ref_aw[2:0]]));
+      p_w_granted : assert (!m_wvalid || ref_push != ref_w);
+      p_w_order : assert (!m_wvalid || m_wdata[3:0] == ref_id[ref_w[2:0]]);
+      p_w_last : assert (!m_wvalid || m_wlast == (ref_beat == ref_len[ref_w[2:0]]));
+    end
+  end
+`else
+  // Properties
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    always_ff @(posedge clk) begin
+      if (rst_n && past_rst_n) begin
+        p_held_refused : assert (!held[c] || !cl_awready[c]);
       end
     end
   end
@@ -246,18 +395,12 @@ module amv_axi_wr_arb_formal (
   always_ff @(posedge clk) begin
     if (rst_n && past_rst_n) begin
       p_one_grant : assert ((taken & (taken - 1'b1)) == '0);
-      p_no_report : assert (!illegal_valid);
       p_one_writer : assert ((cl_wready & (cl_wready - 1'b1)) == '0);
-      p_ref_room : assert (4'(ref_push - ref_w) <= REF_DEPTH);
-      p_aw_order : assert (!m_awvalid || (4'(ref_push - ref_aw) != 0 && m_awid == ref_id[ref_aw[2:0]] &&
-                                          m_awlen[3:0] == ref_len[ref_aw[2:0]]));
-      p_aw_legal : assert (!m_awvalid || (burst_legal(m_awaddr, m_awlen) && m_awid < CLIENTS));
-      p_w_granted : assert (!m_wvalid || 4'(ref_push - ref_w) != 0);
-      p_w_order : assert (!m_wvalid || m_wdata[3:0] == ref_id[ref_w[2:0]]);
-      p_w_last : assert (!m_wvalid || m_wlast == (ref_beat == ref_len[ref_w[2:0]]));
-      p_bresp_route : assert (!(|cl_bvalid) || cl_bresp == past_bresp);
-      p_bready : assert (m_bready);
+      p_aw_legal : assert (!m_awvalid || (burst_checks(m_awaddr, m_awlen) == '0 && m_awid < CLIENTS));
+      p_report : assert (illegal_valid == report_due && (!illegal_valid ||
+                         (illegal_client == report_client && illegal_check == report_check)));
     end
   end
+`endif
 
 endmodule
