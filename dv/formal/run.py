@@ -196,7 +196,7 @@ def main():
             return 1
     log("formal: %d proofs on %d jobs, limit %d s each" % (len(jobs), args.jobs, args.timeout))
 
-    # Run the proofs, the slowest files first as listed
+    # Run the proofs two at a time
     start = time.time()
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -213,7 +213,7 @@ def main():
 
     # Summarize every proof, known failures apart
     log("")
-    log("%-34s %-10s %-11s %-10s %6s" % ("proof", "kind", "engine", "result", "time"))
+    log("%-34s %-10s %-13s %-10s %6s" % ("proof", "kind", "engine", "result", "time"))
     bad = []
     known_failed = []
     for label, _, _, kind, engine in jobs:
@@ -226,7 +226,7 @@ def main():
             bad.append(label)
         elif label in known:
             result = "PASS (listed as a known failure)"
-        log("%-34s %-10s %-11s %-10s %5.0f s" % (label, kind, engine, result, seconds))
+        log("%-34s %-10s %-13s %-10s %5.0f s" % (label, kind, engine, result, seconds))
     log("")
     for label in known_failed:
         log("formal: known failure %s: %s" % (label, known[label]))
