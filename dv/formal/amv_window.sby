@@ -1,17 +1,25 @@
 [tasks]
 ownership
-conservation
+records
+sums
 
 [options]
-mode bmc
-depth 170
+ownership: mode bmc
+ownership: depth 170
+records: mode prove
+records: depth 4
+sums: mode prove
+sums: depth 12
 
 [engines]
-abc bmc3
+ownership: abc bmc3
+records: smtbmc yices
+sums: smtbmc yices
 
 [script]
 ownership: read_slang -D OWNERSHIP -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
-conservation: read_slang -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
+records: read_slang -D RECORDS -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
+sums: read_slang -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
 prep -top amv_window_formal
 
 [files]

@@ -203,11 +203,42 @@ module amv_window_formal (
       p_live_row_kept : assert (!(watch_add && owner_valid) || owner_row == watch_row);
     end
   end
-`else
-  // Count the records taken and applied, and follow the sums of taken and late weight
+`elsif RECORDS
+  // Count the records taken and applied
   logic [15:0] taken_count;
   logic [15:0] popped_count;
   logic [15:0] queued_count;
+
+  // Sum the levels of the 128 bank queues
+  logic [15:0] level_sum[UNITS*BANKS+1];
+  assign level_sum[0] = '0;
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      assign level_sum[unit*BANKS+bank+1] = level_sum[unit*BANKS+bank] +
+          16'(dut.g_port[unit].u_port.g_queue[bank].u_queue.count);
+    end
+  end
+  assign queued_count = level_sum[UNITS*BANKS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_count <= '0;
+      popped_count <= '0;
+    end else begin
+      taken_count <= taken_count + 16'($countones(dut.take_mask));
+      popped_count <= popped_count + 16'($countones(dut.pop));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      p_records_kept : assert (taken_count == popped_count + queued_count);
+      p_one_outcome : assert ((dut.route_late & dut.route_early) == '0 &&
+                              ((dut.route_late | dut.route_early) & dut.route_valid) == '0);
+    end
+  end
+`else
+  // Follow the sums of taken and late weight
   logic [47:0] taken_weight;
   logic [47:0] late_weight;
   logic [47:0] taken_total;
@@ -226,21 +257,15 @@ module amv_window_formal (
     end
   end
 
-  // Sum the levels of the 128 bank queues
-  logic [15:0] level_sum[UNITS*BANKS+1];
-  assign level_sum[0] = '0;
-  for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
-    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-      assign level_sum[unit*BANKS+bank+1] = level_sum[unit*BANKS+bank] +
-          16'(dut.g_port[unit].u_port.g_queue[bank].u_queue.count);
-    end
-  end
-  assign queued_count = level_sum[UNITS*BANKS];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      taken_count <= '0;
-      popped_count <= '0;
+      taken_total <= '0;
+      late_total <= '0;
+      for (int stage = 0; stage < SUM_LATENCY - 1; stage++) begin
+        taken_delay[stage] <= '0;
+        late_delay[stage] <= '0;
+      end
+    end else if (win_frame_start) begin
       taken_total <= '0;
       late_total <= '0;
       for (int stage = 0; stage < SUM_LATENCY - 1; stage++) begin
@@ -248,33 +273,19 @@ module amv_window_formal (
         late_delay[stage] <= '0;
       end
     end else begin
-      taken_count <= taken_count + 16'($countones(dut.take_mask));
-      popped_count <= popped_count + 16'($countones(dut.pop));
-      if (win_frame_start) begin
-        taken_total <= '0;
-        late_total <= '0;
-        for (int stage = 0; stage < SUM_LATENCY - 1; stage++) begin
-          taken_delay[stage] <= '0;
-          late_delay[stage] <= '0;
-        end
-      end else begin
-        taken_total <= taken_total + taken_weight;
-        late_total <= late_total + late_weight;
-        taken_delay[0] <= taken_total;
-        late_delay[0] <= late_total;
-        for (int stage = 1; stage < SUM_LATENCY - 1; stage++) begin
-          taken_delay[stage] <= taken_delay[stage-1];
-          late_delay[stage] <= late_delay[stage-1];
-        end
+      taken_total <= taken_total + taken_weight;
+      late_total <= late_total + late_weight;
+      taken_delay[0] <= taken_total;
+      late_delay[0] <= late_total;
+      for (int stage = 1; stage < SUM_LATENCY - 1; stage++) begin
+        taken_delay[stage] <= taken_delay[stage-1];
+        late_delay[stage] <= late_delay[stage-1];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      p_records_kept : assert (taken_count == popped_count + queued_count);
-      p_one_outcome : assert ((dut.route_late & dut.route_early) == '0 &&
-                              ((dut.route_late | dut.route_early) & dut.route_valid) == '0);
       p_sum_in : assert (win_sum_in == taken_delay[SUM_LATENCY-2]);
       p_sum_late : assert (win_sum_late == late_delay[SUM_LATENCY-2]);
     end
