@@ -478,7 +478,8 @@ The full build has not been synthesized again.
 cycles, 14,006 groups compared again, 4.62 records a splat and 0.861 groups a
 cycle). The cache checker now asserts that the compare registers hold the
 group that the stage compares, and that the input buffer holds a group until
-it is taken. The formal proofs of the cache were not run after the change.
+it is taken. Both formal proofs of the cache pass on the changed design
+(``make formal``, BMC at 12 and 10 cycles).
 
 Back substitution abort
 ~~~~~~~~~~~~~~~~~~~~~~~

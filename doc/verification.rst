@@ -21,7 +21,7 @@ Command                             Runs
 ``make unit-<test>``                One unit test, output in ``build/unit/<test>``
 ``make top-<test>``                 One top-level test, output in
                                     ``build/top/<test>``
-``python3 dv/formal/run.py``        Every formal proof, output in ``build/formal``
+``make formal``                      Every formal proof, output in ``build/formal``
 ``python3 dv/coverage/run.py``      Every testbench in Verilator with coverage,
                                     report in ``build/coverage/report.txt``
 ==================================  ==============================================
@@ -491,33 +491,66 @@ Formal proofs
 
 Each proof target has a harness ``dv/formal/<unit>_formal.sv`` and a property
 file ``dv/formal/<unit>.sby``. The harness instantiates the unit at a small
-size, constrains its inputs to legal handshakes with assumptions and states
-the properties as immediate assertions, because the proof tool takes no
-sequences. A reference model in the harness supplies the expected order and
-contents wherever the property concerns data. Every property is also written
-as concurrent SVA in the unit's bound checker in ``dv/checkers``, so it runs in
-simulation as well.
+size, constrains its inputs with assumptions and states the properties as
+immediate assertions, because the proof tool takes no sequences. A reference
+model in the harness supplies the expected order and contents wherever the
+property concerns data. The properties are also written as concurrent SVA in
+the bound checkers in ``dv/checkers`` and run in simulation. The ones that
+have no such counterpart yet are listed at the end of this section.
 
-A full proof (PDR) holds for every depth. A bounded proof holds up to the
-stated number of clock cycles from reset. Where a property needs the
-environment to make progress (a memory that takes requests, a client that
-sends its data), it sits in a separate ``progress`` task whose assumptions are
-listed below, so that the safety properties are proved without them.
+Three kinds of proof are used:
 
-``run.py`` runs every task of every property file, two at a time, and prints
-PASS or FAIL per task. A failed or unfinished proof fails the run.
+* A full proof (PDR) holds for every depth.
+* A k-induction proof of depth k also holds for every depth. It checks the
+  first k cycles from reset and shows that any k cycles in which the
+  assertions hold are followed by a cycle in which they hold. Where the
+  properties alone are not inductive, the harness adds strengthening
+  invariants on the unit's own state (open counts, held requests, answer
+  counters). These are assertions like the others and are proved with them.
+* A bounded proof (BMC) holds up to the stated number of clock cycles from
+  reset. Its depth is given below, with the reason why it covers the
+  property where that has been worked out.
+
+Where a property needs the environment to make progress (a memory that takes
+requests, a client that sends its data), it sits in a separate ``progress``
+task whose assumptions are listed below, so that the safety properties are
+proved without them.
+
+Running the proofs
+~~~~~~~~~~~~~~~~~~
+
+``make formal`` runs ``dv/formal/run.py``, which runs every task of every
+property file, two at a time, in ``build/formal``. Each proof has a wall-clock
+limit of 300 s (``--timeout``), after which the prover and all its processes
+are stopped. The script prints each result as it arrives and ends with a table
+of every proof with its kind, engine, result and time. It exits with 1 when any
+proof fails, stays undecided, runs into the limit or cannot be built.
+
+A proof that fails on the design as it stands can be listed in
+``dv/formal/known_failures.txt`` with its reason, as ``dv/known_failures.txt``
+does for tests. It still runs and is reported as ``KNOWN FAIL`` without
+failing the run. Only a proof with a counterexample can be excused this way,
+never an undecided one or a time-out. The file is empty.
+
+To run a single property file or task, name it, for example
+``python3 dv/formal/run.py amv_axi_rd_arb`` or
+``python3 dv/formal/run.py amv_window:sums``. ``--list`` prints the proofs
+with their kind and engine.
 
 L1 cache
 ~~~~~~~~
 
 The harness runs the cache at 8 entries with ``RESERVE`` 3 and ``MERGE_MAX``
 2, so that eviction ahead of need and full entries are reached within the
-depth. Three lanes of each group are used, over four subpixels with 4-bit
-weights and values, and token row 3 stands for the frame end. The harness
-checks the output against the specification, not against a model of the
-eviction rules. It keeps the weight and value still owed to every subpixel,
-for the row segment at the output and the one behind it, and it assumes that
-a token is offered only when no other token is inside the cache.
+depth. The cache needs ``ENTRY_W`` of at least 3, so 8 entries is the smallest
+size that builds. Three lanes of each group are used, over four subpixels with
+4-bit weights and values, and token row 3 stands for the frame end. The
+harness checks the output against the specification, not against a model of
+the eviction rules. It keeps the weight and value still owed to every
+subpixel, for the row segment at the output and the one behind it, and it
+assumes that a token is offered only when no other token is inside the cache.
+The compare registers load from the input, the skid buffer, the compare stage
+or the waiting group, so the harness needs no change for them.
 
 =====================  ========================================================
 Property               Meaning
@@ -536,15 +569,21 @@ Property               Meaning
 =====================  ========================================================
 
 The first two properties are the ``unique`` task and the others the ``model``
-task.
+task. Both are bounded. A contribution takes at least six cycles from the
+input to the output (input buffer, merge stage, entry, evict and read stages,
+output buffer), so the ``model`` task at depth 10 sees only a few row segments
+leave. A run of the ``model`` task to depth 12 on the 4-entry harness had not
+finished cycle 10 after 30 minutes. With a planted fault that let the group
+behind a token hit the entries flushed with it, the ``model`` task failed at
+cycle 9.
 
 Window
 ~~~~~~
 
-The window is proved in three parts. The bank harness runs ``amv_window_bank``
-with 4 addresses against reference sums applied in arrival order. The queue
-harness runs one bank queue of 4 entries against a reference queue, with up to
-four pushes placed as the port places them and a pop in every cycle. The window
+The window is proved in parts. The bank harness runs ``amv_window_bank`` with
+4 addresses against reference sums applied in arrival order. The queue harness
+runs one bank queue of 4 entries against a reference queue, with up to four
+pushes placed as the port places them and a pop in every cycle. The window
 harness runs ``amv_window`` with a 32-pixel panel (3 words a bank and row),
 free RAM contents and free groups of up to four records from every unit, which
 is sound for its properties because none of them depends on stored sums. The
@@ -563,51 +602,112 @@ Property             Meaning
 ``p_order``          The head is the oldest record not yet popped (queue)
 ``p_live_row_kept``  Between two clears a bank address takes contributions of
                      one row only, so a live row is never reassigned
+                     (``ownership``)
 ``p_records_kept``   Every record taken from a unit is in a bank queue or has
-                     been selected by its bank, once
+                     been selected by its bank, once (``records``)
 ``p_one_outcome``    A selected record is late, early or accumulated, exactly
-                     one of them
+                     one of them (``records``)
 ``p_sum_in``         ``win_sum_in`` is the weight of every record taken, nine
-                     cycles later
+                     cycles later (``sums``)
 ``p_sum_late``       ``win_sum_late`` is the weight of every late record, nine
-                     cycles later
+                     cycles later (``sums``)
 ===================  ==========================================================
 
 With ``p_old_sums``, every accumulated weight leaves by exactly one retire or
 discard read, which completes in = retired + late + early + discarded.
 
+The bank harness runs to 16 cycles, which covers an address cleared, added to
+through the three-cycle read-modify-write with forwarding and cleared again
+several times over.
+
+The window takes its first record only after the 144 cycles of the clearing
+sweep after reset, and an ownership fault needs a row retired and a record of
+the row 48 later on the same address, so the ownership task must run to about
+170 cycles. None of the three window tasks is decided. The conversion of the
+32-bank window with its 128 bank queues for the bit-level provers did not
+finish within 10 minutes, so neither the 170-cycle BMC nor PDR gets to start.
+The ``records`` and ``sums`` tasks are k-induction proofs on the word-level
+model instead, whose conversion takes under two minutes. Their properties
+should be inductive over a few cycles, because a queue level and its flags
+agree one cycle after any state and the sums follow the taken and late weights
+through a pipeline of nine cycles. The solver is the limit: the ``records``
+task at depth 4 still had the base case of its third cycle open after
+10 minutes. The ``sums`` task at depth 12 had its base case at cycle 8 and its
+inductive step open when stopped at 300 s. The window properties are checked in simulation by ``amv_window_checker`` and
+``amv_window_bank_checker``, while the bank and its queues are proved on their
+own.
+
 AXI arbiters
 ~~~~~~~~~~~~
 
-Both arbiters run with three clients. The write harness keeps a queue of
-granted bursts, and each client tags its data with its own number. The clients
-ask for legal bursts only, so the proofs do not cover the local SLVERR answer
-to an illegal request. That answer, its order behind the client's open bursts
-and its report are checked in simulation by the bound checkers and by
-``axi_rd_arb`` and ``axi_wr_arb``.
+Both arbiters run with three clients, and the clients may ask for illegal
+bursts. The harness checks every request itself (aligned to 32 bytes, ``len``
+of at most 15, inside its 4 KB page) and follows each client's open bursts,
+from the grant to the last read beat or to the write response, and its illegal
+request until the answer. Memory returns read beats and write responses only
+for bursts that it has taken, and holds a beat or response while ready is low.
+A client keeps at most 63 bursts open, as the port guard allows. In both
+harnesses ``len`` stays below 32, and in the read harness memory data has 8
+free bits, the other bits being zero, so that the answer counters and the data
+path stay small. The write
+harness keeps a queue of every granted burst for the client data and one of the
+legal bursts for the port, and each client tags its data with its own number.
 
 =======================  ======================================================
 Property                 Meaning
 =======================  ======================================================
-``p_grant_legal``        Only legal requests are granted, one at a time
-``p_no_report``          No illegal request is reported
-``p_issue_fields``       The issued address is the granted request (read)
-``p_aw_order``           Addresses leave in grant order (write)
+``p_one_grant``          At most one request is taken in a cycle
+``p_held_refused``       A client with an illegal request is not granted again
+                         before its answer has reached it
+``p_report``             ``illegal_valid`` is high in exactly the cycle after an
+                         illegal request is taken, with its client and failed
+                         checks
+``p_issue_matches``,     The issued read is the last legal request granted,
+``p_issue_fields``       with its ID, address and length (read)
+``p_issue_legal``,       Only legal bursts reach the port
+``p_aw_legal``
+``p_aw_order``           Addresses leave in the grant order of legal bursts
+                         (write)
 ``p_data_owner``         Data is taken only from the client at the head of the
-                         grant queue (write)
-``p_w_order``            Write data leaves in address order, one burst at a
-                         time, with ``p_w_last`` placing WLAST on its last beat
-``p_rvalid_route``,      Read beats and write responses reach the client of
-``p_bvalid_route``       their ID in the next cycle, with their payload
-``p_rready``,            ``m_rready`` and ``m_bready`` stay high, since no local
-``p_bready``             answer is sent
-``p_grant_bound``        A legal request with no lower-numbered one is granted
-                         within 4 cycles (read) or 64 cycles (write)
+                         grant queue, illegal bursts included (write)
+``p_w_order``,           Port data leaves in the order of legal bursts, one
+``p_w_granted``,         burst at a time, with WLAST on its last beat, so the
+``p_w_last``             data of an illegal burst is dropped (write)
+``p_r_route``,           A beat or response from memory reaches the client of
+``p_b_route``,           its ID in the next cycle with its payload
+``p_rdata_route``,
+``p_bresp_route``
+``p_r_local``            Every other read beat is an answer to the client's
+                         illegal request, sent when the client has no open
+                         burst, with zero data and SLVERR, and RLAST on beat
+                         ``len`` + 1, so exactly ``len`` + 1 beats are sent
+``p_b_local``            Every other write response is the one answer to the
+                         client's illegal request, SLVERR, sent after its last
+                         data beat was taken and when the client has no open
+                         burst
+``p_one_reader``,        At most one client gets a beat or response in a cycle
+``p_one_response``
+``p_rready``,            ``m_rready`` and ``m_bready`` are low in exactly the
+``p_bready``             cycles before a local beat or response
+``p_grant_bound``        A request with no lower-numbered request that is not
+                         held is granted within 4 cycles (read) or 64 cycles
+                         (write)
+``p_answer_bound``       An answer that is due, with no lower-numbered client
+                         owed one, waits at most 2 cycles in which no local
+                         beat is sent (read), or gets its response within 3
+                         cycles (write)
 =======================  ======================================================
 
-The ``progress`` tasks assume that the memory takes an address or a write beat
-after at most two cycles of waiting, and that a client with a granted burst
-presents its data without a pause, as the client rules require.
+Each arbiter has three tasks. ``safety`` holds the grant, issue, order and
+report properties, ``answer`` the response path, and ``progress`` the two
+bounds. The ``progress`` tasks assume that memory takes an address or a write
+beat after at most two cycles of waiting, and that a client with a granted
+burst presents its data without a pause, as the client rules require. The read
+arbiter's ``answer`` and ``progress`` tasks are k-induction proofs with
+invariants that tie the harness to the arbiter's open counts, held requests
+and answer counter (``p_open_kept``, ``p_issued_kept``, ``p_held_kept``,
+``p_local_source``, ``p_left_waiting``, ``p_left_answering``, ``p_left_last``
+and ``p_answer_owner``).
 
 AXI port guard
 ~~~~~~~~~~~~~~
@@ -626,6 +726,7 @@ Property             Meaning
 ``p_aw_held``,       holds, across core resets too
 ``p_w_held``
 ``p_w_after_aw``     No write beat leaves ahead of its address
+``p_w_owed``         No write beat leaves that no burst owes
 ``p_wlast``          WLAST sits on the last beat of every burst, filled or not
 ``p_idle``           ``axi_idle`` is high only when nothing was open in the
                      cycle before
@@ -633,6 +734,11 @@ Property             Meaning
                      fewer than 8 cycles (``progress`` task, the memory taking
                      an address or a beat after at most two cycles of waiting)
 ===================  ==========================================================
+
+Both guard tasks are bounded at 16 cycles, because full proofs of them did not
+finish within 30 minutes. Whether 16 cycles cover the longest sequence that
+``p_closed`` and ``p_fill_progress`` need, a core reset in mid-burst followed by
+the fill of every owed beat, has not been worked out.
 
 Clock-crossing FIFO
 ~~~~~~~~~~~~~~~~~~~
@@ -651,66 +757,115 @@ Property             Meaning
 ``p_wr_closed``
 ===================  ==========================================================
 
-The ``prove`` task fails. When one side is reset again before the handshake of
-the previous reset has finished on both sides, the read side can take the
-stale acknowledge, start reading while the write side is still clearing its
-pointer, and present a word that the write side then drops and overwrites.
-The ``settled`` task assumes that a reset starts only while both sides run
-(taking the request at a clock edge), and ``reach`` shows that a word is read
-after both sides were reset.
+The ``prove`` task is a full proof with free resets on both sides. An earlier
+version of the FIFO failed ``p_held`` in 10 s there: a second reset of one
+side before the handshake of the first had finished let the read side take
+the stale acknowledge and present a word that the write side then dropped.
+The FIFO now resets the handshake of both sides from the combined,
+synchronized reset. On this design PDR proves two of the five properties and
+finds no counterexample, but it does not finish within the limit, so the task
+is undecided. The ``settled`` task assumes that a reset starts only while both
+sides run (taking the request at a clock edge) and runs to 40 global steps,
+two to a clock edge. ``reach`` shows that a word is read after both
+sides were reset.
 
 Results
 ~~~~~~~
 
-The table gives the last result of each task and the time it took on a loaded
-two-core machine. A bounded proof states its depth in clock cycles from reset
-(global steps for the two-clock FIFO, two steps to an edge).
+The table gives the last result of each proof and its wall-clock time on two
+cores of a machine shared with other jobs (a load of about 20 on 8 cores). A
+time-out is the limit of the run that was stopped. The FIFO's ``prove`` task
+and the window's ``ownership`` and ``records`` tasks were stopped at 600 s,
+before the limit was lowered to 300 s.
 
-=====================  ============  ===========  ==============================
-Property file          Task          Proof        Result
-=====================  ============  ===========  ==============================
-``amv_l1_cache``       unique        BMC 12       pass, 256 s
-``amv_l1_cache``       model         BMC 10       pass, 284 s
-``amv_window_bank``    bounded       BMC 16       pass, 158 s
-``amv_window_queue``   prove         PDR          pass, 19 s
-``amv_window``         ownership     BMC 170      undecided, time limit of 30 min
-``amv_window``         conservation  BMC 170      undecided, time limit of 30 min
-``amv_axi_rd_arb``     safety        PDR          pass, 9 s
-``amv_axi_rd_arb``     progress      PDR          pass, 28 s
-``amv_axi_wr_arb``     safety        PDR          pass, 24 min
-``amv_axi_wr_arb``     progress      PDR          undecided after 40 min, not
-                                                  rerun on the current arbiter
-``amv_axi_guard``      safety        BMC 16       pass, 15 s
-``amv_axi_guard``      progress      BMC 16       pass, 15 s
-``amv_async_fifo``     prove         PDR          undecided, 3 of 5 proved
-``amv_async_fifo``     settled       BMC 40       pass, 85 s
-``amv_async_fifo``     reach         cover 64     reached, 3 s
-=====================  ============  ===========  ==============================
+============================  ===========  =============  ============================
+Proof                         Kind         Engine         Result and time
+============================  ===========  =============  ============================
+``amv_l1_cache:unique``       BMC 12       abc bmc3       pass, 585 s
+``amv_l1_cache:model``        BMC 10       abc bmc3       pass, 326 s
+``amv_window_bank``           BMC 16       abc bmc3       pass, 204 s
+``amv_window_queue``          full         abc pdr        pass, 18 s
+``amv_window:ownership``      BMC 170      abc bmc3       undecided, still converting
+                                                          at 600 s
+``amv_window:records``        k-ind 4      smtbmc yices   undecided, base case of
+                                                          cycle 3 open at 600 s
+``amv_window:sums``           k-ind 12     smtbmc yices   undecided, base case at
+                                                          cycle 8 at 300 s
+``amv_axi_rd_arb:safety``     full         abc pdr        pass, 14 s
+``amv_axi_rd_arb:answer``     k-ind 8      smtbmc yices   pass, 8 s
+``amv_axi_rd_arb:progress``   k-ind 8      smtbmc yices   pass, 7 s
+``amv_axi_wr_arb:safety``     full         abc pdr        pass, 9 s
+``amv_axi_wr_arb:order``      full         abc pdr        undecided, 300 s
+``amv_axi_wr_arb:answer``     full         abc pdr        undecided, 300 s
+``amv_axi_wr_arb:progress``   full         abc pdr        undecided, 300 s
+``amv_axi_guard:safety``      BMC 16       abc bmc3       pass, 15 s
+``amv_axi_guard:progress``    BMC 16       abc bmc3       pass, 16 s
+``amv_async_fifo:prove``      full         abc pdr        undecided, 2 of 5 proved
+                                                          at 600 s
+``amv_async_fifo:settled``    BMC 40       smtbmc yices   pass, 86 s
+``amv_async_fifo:reach``      cover 64     smtbmc yices   reached, 4 s
+============================  ===========  =============  ============================
 
-The first version of the asynchronous FIFO failed ``p_held`` in 10 s: a second
-reset of one side before the first reset handshake had finished let the read
-side take the old acknowledge and present a word that the write side then
-dropped. The FIFO now resets both sides from the combined, synchronized reset.
-On the new design the prove task had proved three of its five properties with
-no counterexample when its run was stopped, so it counts as undecided.
+The proofs that pass take 1,292 s together, about 11 minutes on two cores. With
+the seven undecided proofs each stopped at 300 s, ``make formal`` takes about
+28 minutes, against the 10 minutes planned for it in CI. Most of the L1 time
+is the conversion of the design for the prover (about 3 minutes for each task).
+A full proof of ``p_unique`` and ``p_merge_limit`` by PDR had not started its
+first frames after the 5 minutes of that conversion and was stopped.
 
-Full proofs of the guard (both tasks) did not finish within 30 minutes, so
-they run bounded. The L1 cache proofs are bounded as well, and a full proof of
-the cache was not tried. A contribution takes at least six cycles from the
-input to the output (input buffer, merge stage, entry, evict and read stages,
-output buffer), so the model task at depth 10 sees only a few row segments
-leave. A run of the model task to depth 12 had not finished cycle 10 after
-30 minutes and was stopped. With a planted fault that let the group behind a
-token hit the entries flushed with it, the model task failed at cycle 9.
+The write arbiter's ``order``, ``answer`` and ``progress`` proofs need the
+prover to relate the harness's queue of granted bursts to the contents of the
+arbiter's order FIFO, its RAM and its two-entry head buffer. PDR does not find
+that relation within the limit, with four FIFO entries as with two. The read
+arbiter has no such queue, and its answer and progress proofs became
+k-induction proofs with the invariants listed above. The same approach for the
+write arbiter needs invariants over the order FIFO's entries.
 
-The window takes its first record only after the 144 cycles of the clearing
-sweep after reset, so its bounded proofs run to 170 cycles. With 32 banks and
-128 bank queues neither task got past the conversion of the design for the
-prover within 30 minutes, and the earlier 16-bank window had left PDR and
-k-induction undecided as well. The window properties are therefore checked in
-simulation only for now, by ``amv_window_checker`` and
-``amv_window_bank_checker``, while the bank and its queues are proved on their
-own.
+When the proofs were first run on the committed harnesses, the L1 cache and
+window bank harnesses did not build. The L1 harness used 4 entries, below the
+3-bit entry index that the ranked miss blocks of the cache now need, and the
+bank harness lacked the include that the bank now reads its port widths from.
+Both run again after those harness changes and pass. The read arbiter's
+progress proof and the write arbiter's safety and progress proofs on their
+legal-only harnesses ran into the 600 s limit of that run.
+
+Properties without a checker counterpart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every formal property was compared with the concurrent assertions of the bound
+checkers in ``dv/checkers``. The ones below have no concurrent SVA that states
+the same rule, so they are checked only by their proof and, where noted, by a
+scoreboard in a testbench. The strengthening invariants of the read arbiter
+and ``p_ref_room`` of the write harness concern the harness itself and are not
+listed.
+
+============================  =================================================
+Property                      What simulation has instead
+============================  =================================================
+``p_address``, ``p_sums``,    The scoreboard of the ``l1_cache`` test
+``p_token_row`` (L1)
+``p_sweep_flag`` (bank)       Nothing
+``p_count``, ``p_space``      Nothing, the queues have no checker of their own
+(queue)
+``p_w_after_aw``,             ``amv_axi_checker`` lets a write beat lead its
+``p_w_owed`` (guard)          address and checks only the beat count
+``p_idle`` (guard)            ``a_idle_quiet`` checks the port quiet while idle,
+                              not idle only after a quiet cycle
+``p_fill_progress``           Nothing
+(guard)
+``p_written`` (FIFO)          ``a_read_written`` checks that a word read was
+                              written and in order, not the bound of 6 writes
+``p_issue_matches``,          ``u_issue`` checks the handshake only
+``p_issue_fields`` (read)
+``p_rdata_route``,            ``a_r_route`` and ``a_b_route`` check the valid, not
+``p_bresp_route``             the payload
+``p_r_local`` zero data       The checker has no ``cl_rdata`` port
+``p_rready``, ``p_bready``    Nothing
+``p_aw_order`` (write)        The checker orders the data, not the address IDs
+``p_grant_bound``             ``a_grant_when_free`` checks the grant when the
+                              output is free, not the bound in cycles
+``p_answer_bound``            Nothing
+============================  =================================================
 
 Coverage
 --------
