@@ -521,8 +521,9 @@ Running the proofs
 
 ``make formal`` runs ``dv/formal/run.py``, which runs every task of every
 property file, two at a time, in ``build/formal``. Each proof has a wall-clock
-limit of 300 s (``--timeout``), after which the prover and all its processes
-are stopped. The script prints each result as it arrives and ends with a table
+limit of 600 s (``--timeout``), after which the prover and all its processes
+are stopped. The limit is set by the longest proof that passes, the L1
+``unique`` task, which takes about 460 s of processor time. The script prints each result as it arrives and ends with a table
 of every proof with its kind, engine, result and time. It exits with 1 when any
 proof fails, stays undecided, runs into the limit or cannot be built.
 
@@ -774,9 +775,7 @@ Results
 
 The table gives the last result of each proof and its wall-clock time on two
 cores of a machine shared with other jobs (a load of about 20 on 8 cores). A
-time-out is the limit of the run that was stopped. The FIFO's ``prove`` task
-and the window's ``ownership`` and ``records`` tasks were stopped at 600 s,
-before the limit was lowered to 300 s.
+time-out is the limit of the run that was stopped.
 
 ============================  ===========  =============  ============================
 Proof                         Kind         Engine         Result and time
@@ -807,11 +806,13 @@ Proof                         Kind         Engine         Result and time
 ============================  ===========  =============  ============================
 
 The proofs that pass take 1,292 s together, about 11 minutes on two cores. With
-the seven undecided proofs each stopped at 300 s, ``make formal`` takes about
-28 minutes, against the 10 minutes planned for it in CI. Most of the L1 time
-is the conversion of the design for the prover (about 3 minutes for each task).
-A full proof of ``p_unique`` and ``p_merge_limit`` by PDR had not started its
-first frames after the 5 minutes of that conversion and was stopped.
+the seven undecided proofs each running into the limit of 600 s, ``make
+formal`` takes about 46 minutes, against the 10 minutes planned for it in CI.
+The undecided proofs in this table were stopped at 300 s or 600 s. The
+conversion of the L1 cache for the prover takes 2 to 5 minutes of each L1
+task. A full proof of ``p_unique`` and ``p_merge_limit`` by PDR was tried and
+had reached only its second frame when it was stopped after 400 s, most of
+them spent in that conversion.
 
 The write arbiter's ``order``, ``answer`` and ``progress`` proofs need the
 prover to relate the harness's queue of granted bursts to the contents of the
