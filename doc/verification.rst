@@ -631,10 +631,12 @@ The ``records`` and ``sums`` tasks are k-induction proofs on the word-level
 model instead, whose conversion takes under two minutes. Their properties
 should be inductive over a few cycles, because a queue level and its flags
 agree one cycle after any state and the sums follow the taken and late weights
-through a pipeline of nine cycles. The solver is the limit: the ``records``
+through a pipeline of nine cycles. The solver is the limit. The ``records``
 task at depth 4 still had the base case of its third cycle open after
-10 minutes. The ``sums`` task at depth 12 had its base case at cycle 8 and its
-inductive step open when stopped at 300 s. The window properties are checked in simulation by ``amv_window_checker`` and
+10 minutes with Yices. With Bitwuzla its base case passed after about
+8 minutes, and its inductive step was still open after 17 minutes. The
+``sums`` task at depth 12 passed its base case after about 9 minutes, and its
+inductive step was still open after 20 minutes. The window properties are checked in simulation by ``amv_window_checker`` and
 ``amv_window_bank_checker``, while the bank and its queues are proved on their
 own.
 
@@ -788,8 +790,8 @@ Proof                         Kind         Engine         Result and time
                                                           at 600 s
 ``amv_window:records``        k-ind 4      smtbmc yices   undecided, base case of
                                                           cycle 3 open at 600 s
-``amv_window:sums``           k-ind 12     smtbmc yices   undecided, base case at
-                                                          cycle 8 at 300 s
+``amv_window:sums``           k-ind 12     smtbmc yices   undecided, induction
+                                                          open at 1,200 s
 ``amv_axi_rd_arb:safety``     full         abc pdr        pass, 14 s
 ``amv_axi_rd_arb:answer``     k-ind 8      smtbmc yices   pass, 8 s
 ``amv_axi_rd_arb:progress``   k-ind 8      smtbmc yices   pass, 7 s

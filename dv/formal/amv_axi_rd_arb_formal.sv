@@ -71,7 +71,6 @@ module amv_axi_rd_arb_formal (
 
   logic [CLIENTS-1:0] legal;
   logic [CLIENTS-1:0] taken;
-  logic [CLIENTS-1:0] lower_asking;
   logic beat_in;
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
@@ -90,7 +89,8 @@ module amv_axi_rd_arb_formal (
   end
 
   // Keep lengths below 32 and memory data to 8 bits, so that the answer counters and the data
-  // path stay small. Every length and data bit takes the same logic as the ones kept.
+  // path stay small. The upper length bits only widen the same checks and counters, and every
+  // data bit has the same path.
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) assume (cl_arlen[c*LEN_W+5+:3] == '0);
     assume (m_rdata[255:8] == '0);

@@ -102,8 +102,8 @@ module amv_axi_wr_arb_formal (
     if (!started) assume (!rst_n);
   end
 
-  // Keep lengths below 32, so that the beat counters stay small. Every length bit takes the same
-  // logic as the ones kept.
+  // Keep lengths below 32, so that the beat counters stay small. The upper length bits only
+  // widen the same checks and counters.
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) assume (cl_awlen[c*LEN_W+5+:3] == '0);
   end
