@@ -810,7 +810,7 @@ Proof                         Kind         Engine         Result and time
 The proofs that pass take 1,292 s together, about 11 minutes on two cores. With
 the seven undecided proofs each running into the limit of 600 s, ``make
 formal`` takes about 46 minutes, against the 10 minutes planned for it in CI.
-The undecided proofs in this table were stopped at 300 s or 600 s. The
+The undecided proofs in this table were stopped at 300 s, 600 s or 1,200 s. The
 conversion of the L1 cache for the prover takes 2 to 5 minutes of each L1
 task. A full proof of ``p_unique`` and ``p_merge_limit`` by PDR was tried and
 had reached only its second frame when it was stopped after 400 s, most of
