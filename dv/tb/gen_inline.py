@@ -118,6 +118,7 @@ TESTS = {
                                       for name, value in resized_words(*RESIZE).items())
                          + ((1, 40, "w", "COMMIT", 1),)),
     "por": Case(clips=(0, 1, 2), reset_frame=1),
+    "deadline_sof": Case(clips=(0, 1, 2, 3), aborted=(1,), warps=(2,)),
 }
 
 

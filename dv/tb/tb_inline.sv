@@ -1459,6 +1459,202 @@ module tb_inline;
     apb.read_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID, 1'b0);
   endtask
 
+  //----------------------------------------------------------------------------
+  // Deadline at a start of frame, reached behind a busy memory
+
+  localparam int SOF_BUSY_FRAME = 2;
+  localparam int SOF_BUSY_LATENCY_MIN = 2000;
+  localparam int SOF_BUSY_LATENCY_MAX = 4000;
+  localparam int SOF_BUSY_R_VALID_PERCENT = 1;
+  localparam int SOF_BUSY_AR_READY_PERCENT = 10;
+  localparam int SOF_PORT_PIXELS = 2;
+
+  function automatic bit solver_read_id(input logic [3:0] id);
+    return id >= AMV_RID_SOLVER0 && id <= AMV_RID_FEED_WARP;
+  endfunction
+
+  function automatic bit solver_write_id(input logic [3:0] id);
+    return id >= AMV_WID_SOLVER0 && id <= AMV_WID_WARP1;
+  endfunction
+
+  // Count solver transactions open on the port
+  int solver_open = 0;
+  always @(posedge clk) begin
+    if (por_n !== 1'b1) begin
+      solver_open <= 0;
+    end else begin
+      automatic int opened = int'(axi_arvalid === 1'b1 && axi_arready === 1'b1 && solver_read_id(axi_arid))
+          + int'(axi_awvalid === 1'b1 && axi_awready === 1'b1 && solver_write_id(axi_awid));
+      automatic int closed = int'(axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rlast === 1'b1
+                                  && solver_read_id(axi_rid))
+          + int'(axi_bvalid === 1'b1 && axi_bready === 1'b1 && solver_write_id(axi_bid));
+      solver_open <= solver_open + opened - closed;
+    end
+  end
+
+  // Follow one start of frame through its hold at the port: the pixels taken before tready
+  // falls, the first cycle with no solver transaction open, and the first pixel taken after
+  int sof_seen = 0;
+  int hold_sof = -1;
+  int hold_pixels = 0;
+  int hold_open_at_sof = 0;
+  longint hold_sof_cycle = -1;
+  longint hold_low_cycle = -1;
+  longint hold_drained_cycle = -1;
+  longint hold_release_cycle = -1;
+  longint irq_rise_cycle = -1;
+  logic irq_last = 1'b0;
+  always @(posedge clk) begin
+    if (vin_tvalid === 1'b1 && vin_tready === 1'b1 && vin_tuser === 1'b1) begin
+      if (sof_seen == hold_sof) begin
+        hold_sof_cycle = cycle;
+        hold_open_at_sof = solver_open;
+      end
+      sof_seen++;
+    end
+    if (hold_sof_cycle >= 0 && hold_release_cycle < 0) begin
+      if (vin_tvalid === 1'b1 && vin_tready === 1'b1) begin
+        if (hold_low_cycle >= 0) hold_release_cycle = cycle;
+        else hold_pixels++;
+      end else if (vin_tready !== 1'b1 && hold_low_cycle < 0) begin
+        hold_low_cycle = cycle;
+      end
+      if (solver_open == 0 && hold_drained_cycle < 0) hold_drained_cycle = cycle;
+    end
+    if (irq === 1'b1 && irq_last !== 1'b1 && irq_rise_cycle < 0) irq_rise_cycle = cycle;
+    irq_last = irq;
+  end
+
+  // Slow the DRAM model's reads, as a memory shared with a busy master would be
+  int saved_read_latency_min;
+  int saved_read_latency_max;
+  int saved_r_valid_percent;
+  int saved_ar_ready_percent;
+
+  task automatic memory_busy();
+    saved_read_latency_min = dram.read_latency_min;
+    saved_read_latency_max = dram.read_latency_max;
+    saved_r_valid_percent = dram.r_valid_percent;
+    saved_ar_ready_percent = dram.ar_ready_percent;
+    dram.read_latency_min = SOF_BUSY_LATENCY_MIN;
+    dram.read_latency_max = SOF_BUSY_LATENCY_MAX;
+    dram.r_valid_percent = SOF_BUSY_R_VALID_PERCENT;
+    dram.ar_ready_percent = SOF_BUSY_AR_READY_PERCENT;
+  endtask
+
+  task automatic memory_free();
+    dram.read_latency_min = saved_read_latency_min;
+    dram.read_latency_max = saved_read_latency_max;
+    dram.r_valid_percent = saved_r_valid_percent;
+    dram.ar_ready_percent = saved_ar_ready_percent;
+  endtask
+
+  function automatic int slots_started(input logic [31:0] desc_status);
+    return int'(desc_status[23:16]);
+  endfunction
+
+  // Make the memory busy from the start of frame 2 until frame 3 is let in, and check the hold of
+  // frame 3 at the port
+  task automatic watch_deadline_sof(input int sof_base, input int slots_base);
+    longint limit = 2 * frame_cycles();
+    longint start;
+    logic [31:0] desc_status;
+    logic [31:0] irq_status;
+    logic [31:0] solve_cycles;
+    hold_sof = sof_base + SOF_BUSY_FRAME + 1;
+
+    while (sof_seen <= sof_base + SOF_BUSY_FRAME) @(posedge clk);
+    memory_busy();
+    $display("deadline_sof: input frame %0d started at cycle %0d; reads now wait %0d to %0d cycles, %0d%% of read beats and %0d%% of read addresses go through",
+             SOF_BUSY_FRAME, cycle, SOF_BUSY_LATENCY_MIN, SOF_BUSY_LATENCY_MAX, SOF_BUSY_R_VALID_PERCENT,
+             SOF_BUSY_AR_READY_PERCENT);
+
+    // Read the slot count during the next start of frame's hold
+    start = cycle;
+    while (hold_sof_cycle < 0 && cycle - start < limit) @(posedge clk);
+    if (hold_sof_cycle < 0) begin
+      fail($sformatf("input frame %0d not taken at the port within %0d cycles", SOF_BUSY_FRAME + 1, limit));
+      memory_free();
+      return;
+    end
+    $display("deadline_sof: start of frame %0d taken at the port at cycle %0d with %0d solver transactions open",
+             SOF_BUSY_FRAME + 1, hold_sof_cycle, hold_open_at_sof);
+    reg_read(AMV_REG_DESC_STATUS, desc_status);
+    reg_read(AMV_REG_CNT_SOLVE_CYCLES, solve_cycles);
+    $display("deadline_sof: CNT_SOLVE_CYCLES %0d, the last complete solve", solve_cycles);
+    if (hold_release_cycle >= 0) begin
+      fail("the input took the frame again before the slot count could be read");
+    end else if (slots_started(desc_status) != slots_base + SOF_BUSY_FRAME + 1) begin
+      fail($sformatf("%0d slots started while the start of frame is held, expected %0d",
+                     slots_started(desc_status), slots_base + SOF_BUSY_FRAME + 1));
+    end
+
+    // Wait until the input takes pixels again
+    while (hold_release_cycle < 0 && cycle - hold_sof_cycle < limit) @(posedge clk);
+    memory_free();
+    $display("deadline_sof: %0d pixels taken at the port with the start of frame, tready low at cycle %0d, solver drained at cycle %0d, irq rose at cycle %0d, input taken again at cycle %0d after %0d cycles; memory free again",
+             hold_pixels, hold_low_cycle, hold_drained_cycle, irq_rise_cycle, hold_release_cycle,
+             hold_release_cycle - hold_sof_cycle);
+    if (hold_release_cycle < 0) begin
+      fail($sformatf("the input was held for more than %0d cycles", limit));
+      return;
+    end
+
+    // Check the abort and the drain
+    if (hold_open_at_sof == 0) begin
+      fail("no solver transaction open at the start of frame, so the busy memory did not keep the solve running");
+    end
+    if (hold_pixels > SOF_PORT_PIXELS) begin
+      fail($sformatf("%0d pixels taken at the port before tready fell, at most %0d", hold_pixels, SOF_PORT_PIXELS));
+    end
+    if (irq_rise_cycle >= 0 && irq_rise_cycle <= hold_sof_cycle) begin
+      fail($sformatf("DEADLINE raised at cycle %0d, before the start of frame", irq_rise_cycle));
+    end
+    if (hold_drained_cycle < 0 || hold_drained_cycle > hold_release_cycle) begin
+      fail("the input took the frame again with solver transactions open");
+    end
+    if (irq_rise_cycle < 0) begin
+      fail("irq did not rise during the hold");
+    end else if (irq_rise_cycle < hold_drained_cycle) begin
+      fail($sformatf("irq rose at cycle %0d, before the solver drained at cycle %0d", irq_rise_cycle,
+                     hold_drained_cycle));
+    end
+
+    // Check the slot start and the report
+    reg_read(AMV_REG_DESC_STATUS, desc_status);
+    reg_read(AMV_REG_IRQ_STATUS, irq_status);
+    $display("deadline_sof: %0d slots started after the hold, IRQ_STATUS 0x%h, irq %b", slots_started(desc_status),
+             irq_status, irq);
+    if (slots_started(desc_status) != slots_base + SOF_BUSY_FRAME + 2) begin
+      fail($sformatf("%0d slots started after the hold, expected %0d", slots_started(desc_status),
+                     slots_base + SOF_BUSY_FRAME + 2));
+    end
+    if ((irq_status & DEADLINE_BIT) == 0 || irq !== 1'b1) fail("DEADLINE or irq not set after the hold");
+  endtask
+
+  // The solve of frame 1 meets a busy memory and still runs at the start of frame 3. The budget
+  // is armed at twice the frame period, so only the start of frame can end that solve.
+  task automatic test_deadline_sof();
+    logic [31:0] desc_status;
+    longint budget;
+    video_setup();
+    budget = 2 * frame_cycles();
+    reg_write(AMV_REG_WDOG_BUDGET, 32'(budget));
+    reg_write(AMV_REG_IRQ_ENABLE, DEADLINE_BIT);
+    reg_read(AMV_REG_DESC_STATUS, desc_status);
+    $display("deadline_sof: WDOG_BUDGET %0d cycles, frame period %0d cycles", budget, frame_cycles());
+    fork
+      run_frames(1'b0, 1'b0);
+      watch_deadline_sof(sof_seen, slots_started(desc_status));
+    join
+    check_warps();
+    check_event("deadline_sof", AMV_REG_CNT_DEADLINE, 1, DEADLINE_BIT);
+    reg_expect(AMV_REG_CNT_TRUNCATED, 32'h0);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0);
+    reg_expect(AMV_REG_CNT_FRAMES_IN, 32'(plans.size()));
+    apb.read_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID, 1'b0);
+  endtask
+
   // A cut from one test source to another: the warp of the cut frame has no temporal term
   task automatic test_scene_cut();
     video_setup();
@@ -1750,6 +1946,7 @@ module tb_inline;
       "config_error": test_config_error();
       "inline_errors": test_inline_errors();
       "deadline": test_deadline();
+      "deadline_sof": test_deadline_sof();
       "scene_cut": test_scene_cut();
       "shadow": test_shadow();
       "trunc_resize": test_trunc_resize();
