@@ -25,7 +25,7 @@ First review
      - The solve of frame n-1 reads single-buffered bins for about 4.6 M cycles while frame n's binners rewrite them from the top.
      - Data corruption every frame
      - Two bin sets per view, chosen per frame in the frame context. A binner starts a set only after the solve reading it has ended or been aborted and drained.
-     - Unit test ``frame_sched`` checks the set chosen per frame and the start rule, and ``frame_sched_inline`` the same in the inline build with the solve beside the next analysis. Top-level tests ``e2e_bins`` and ``e2e_warp`` check the bins of both sets and the warp of every solve against the model, frame after frame.
+     - Unit test ``frame_sched`` checks the set chosen per frame and the start rule, and ``frame_sched_inline`` the same in the inline build with the solve beside the next analysis. Top-level tests ``e2e_bins`` and ``e2e_warp`` check the bins of both sets and the warp of every solve against the model, frame after frame. Top-level test ``inline-deadline_sof`` aborts a solve at the next start of frame while its reads are open, and checks that the next slot, whose binner takes the set of the aborted solve, starts only after every solver transaction on the port has closed.
    * - R2
      - A prefetch read overtakes the write it depends on across AXI IDs and returns last frame's record.
      - Data corruption, intermittent

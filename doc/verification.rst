@@ -311,6 +311,23 @@ Test                   Stimulus and checks beyond the above
                        is compared word by word in the DRAM model once the block
                        is idle, and ``DEADLINE`` and ``CNT_DEADLINE`` show one
                        abort.
+``deadline_sof``       Four frames with ``WDOG_BUDGET`` at twice the frame
+                       period, so that it cannot end a solve first. From the
+                       start of frame 2 until frame 3 is let in, the DRAM model
+                       answers reads as a memory busy with another master
+                       would: after 2,000 to 4,000 cycles, with a read beat in
+                       1 % of cycles and a read address taken in 10 %. The
+                       solve of frame 1 therefore still runs at the start of
+                       frame 3. The port may take that start of frame and one
+                       more pixel, and must then hold ``vin_tready`` low until
+                       every solver transaction on the port (read IDs 2 to 5,
+                       write IDs 1 to 4) has closed. ``irq``, with only
+                       ``DEADLINE`` enabled, must rise after the start of frame
+                       and after that drain, and ``DESC_STATUS`` must count the
+                       slot of frame 3 as started only after the hold. Frame 3
+                       renders with the warp of frame 0, the solve of frame 2
+                       is compared in the DRAM model, and ``DEADLINE`` and
+                       ``CNT_DEADLINE`` show one abort.
 ``scene_cut``          A ``testsrc2`` frame, then three ``mandelbrot`` frames.
                        The warps of frame 1 (the cut, no temporal term) and frame
                        2 (term back) are compared in the DRAM model. The
@@ -449,6 +466,16 @@ without the temporal term, and of the frame after it, solved with the term,
 match the model bit for bit, every output frame matches the model, and
 ``CNT_SCENE_CUT`` counts the one cut.
 
+``make inline-deadline_sof`` passes. At the start of frame 3 the solve of
+frame 1 had 30 transactions open on the port. The port took the start of frame
+and one more pixel and then held the input for 45,906 cycles (8.8 line
+periods), which a source must be able to wait. ``irq`` rose 12 cycles after the
+last response of the aborted solve, and the input took pixels again 6 cycles
+later. Frame 3 matches the model of the warp of frame 0, and the warp of frame
+2 matches the model in memory. Frame 2, rendered while the memory was busy,
+made its output wait 50,035 cycles (``CNT_OUT_WAIT``), which this test allows,
+and matches the model in every pixel.
+
 ``make inline-reg_reset``, ``inline-core_reset``, ``inline-panel_reset`` and
 ``inline-por`` pass. In ``inline-por`` the reset comes with an AXI write address
 valid and a pixel offered, the read and the pixel in the first cycle after it
@@ -477,7 +504,10 @@ A scene cut                                    ``scene_cut``, ``analysis_stage``
 A missed solve deadline                        ``watchdog``, ``frame_sched``,
                                                ``frame_sched_inline`` and
                                                ``e2e_deadline``, and ``inline-deadline``
-                                               (budget abort) in the inline build
+                                               (budget abort) and
+                                               ``inline-deadline_sof`` (abort at the
+                                               next start of frame) in the inline
+                                               build
 A truncated frame followed by a resolution     ``frame_sched``, ``warp_interp`` and
 change                                         ``e2e_trunc_resize``, and
                                                ``inline-trunc_resize`` in the inline
