@@ -327,6 +327,7 @@ module amv_render_stage (
       reg discard_pulse;
       reg window_live;
       reg [AMV_PANEL_Y_W:0] grants_held;
+      reg grants_stale;
       reg [AMV_PANEL_Y_W-1:0] rows_out;
       reg output_done;
       wire input_sof;
@@ -378,12 +379,25 @@ module amv_render_stage (
       assign grant_pass = window_live & ~frame_abort & (grants_held != {(AMV_PANEL_Y_W + 1) {1'b0}});
       assign win_grant = grant_pass;
 
+      // Drop the grants from an early end up to the next input start of frame. The output goes on
+      // pacing the ended frame while the input pads it, and the next render can start before its
+      // start of frame reaches the stage, so a grant held from the padding would reach the new frame.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          grants_stale <= 1'b0;
+        end else if (input_sof) begin
+          grants_stale <= 1'b0;
+        end else if (vid_frame_abort) begin
+          grants_stale <= 1'b1;
+        end
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           grants_held <= {(AMV_PANEL_Y_W + 1) {1'b0}};
           window_live <= 1'b0;
         end else begin
-          if (input_sof) begin
+          if (input_sof || vid_frame_abort || grants_stale) begin
             grants_held <= {(AMV_PANEL_Y_W + 1) {1'b0}};
           end else begin
             grants_held <= grants_held + {{AMV_PANEL_Y_W{1'b0}}, out_retire_grant} -
