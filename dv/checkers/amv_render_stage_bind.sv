@@ -30,5 +30,8 @@ bind amv_render_stage amv_render_stage_checker u_render_stage_checker (
     .merged_valid  (merged_valid),
     .merged_ready  (merged_ready),
     .merged_mask   (merged_mask),
-    .merged_data   (merged_data)
+    .merged_data   (merged_data),
+    .frame_go      (frame_go),
+    .stream_sof    (vid_valid & vid_ready & vid_sof),
+    .win_grant     (win_grant)
 );

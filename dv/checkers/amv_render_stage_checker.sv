@@ -29,7 +29,10 @@ module amv_render_stage_checker (
     input logic [  3:0] merged_valid,
     input logic [  3:0] merged_ready,
     input logic [ 15:0] merged_mask,
-    input logic [1119:0] merged_data
+    input logic [1119:0] merged_data,
+    input logic         frame_go,
+    input logic         stream_sof,
+    input logic         win_grant
 );
 
   // Every splat weight is accounted for once at the frame end
@@ -66,6 +69,24 @@ module amv_render_stage_checker (
   a_done_once :
   assert property (@(posedge clk) disable iff (!rst_n) rs_done |=> !rs_busy && !rs_done)
   else $error("%m: busy or done after the done pulse");
+
+  // Count frame starts against stream starts of frame, which may come first after an early end
+  logic [7:0] frames_started;
+  logic [7:0] frames_arrived;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_started <= '0;
+      frames_arrived <= '0;
+    end else begin
+      if (frame_go) frames_started <= frames_started + 8'd1;
+      if (stream_sof) frames_arrived <= frames_arrived + 8'd1;
+    end
+  end
+
+  a_grant_after_sof :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_grant |-> $signed(frames_arrived - frames_started) >= 0)
+  else $error("%m: row grant passed before the start of frame of the running frame");
 
   // No AXI request from the second edge of a reset on
   a_quiet_in_reset :
