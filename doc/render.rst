@@ -599,7 +599,12 @@ allows one more row, and the window retires that row only when the retire
 rule above also holds. The stage counts the grants from the input start of
 frame and hands them to the window once the window runs that frame, because
 an early end can hold the next render start past the first grants of its
-frame. ``out_wait`` is high in each cycle in which a granted row waits for a
+frame. Grants that come after an early end and before the next input start of
+frame are dropped. The output goes on pacing the ended frame while the stream
+input pads it, and in ``amv_core`` the next render starts a few cycles before
+its start of frame reaches the stage, so a grant kept from the padding would
+let the window retire the first row of the next frame ahead of its delay.
+``out_wait`` is high in each cycle in which a granted row waits for a
 render unit, and it drives ``CNT_OUT_WAIT``. The stage pulses ``rs_done``
 when the warp interpolation and the window have finished and the last row has
 left toward the panel output.
