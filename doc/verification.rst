@@ -252,8 +252,8 @@ Every complete output frame is checked as follows:
 * ``SUM_EMITTED`` against the model and equal to ``SUM_RETIRED``, with no late,
   early or discarded weight, and no change of ``CNT_LATE`` or ``CNT_EARLY``.
 
-In ``frames``, ``delay_min``, ``delay_max``, ``input_gaps`` and ``early_sof``
-no input line after line 0 of a frame may be held past its period, because the
+In ``frames``, ``delay_min``, ``delay_max``, ``input_gaps``, ``early_sof`` and
+``early_end`` no input line after line 0 of a frame may be held past its period, because the
 input must not stall a stream at the 1080p rate. Line 0 may wait for its slot
 to start.
 
@@ -284,6 +284,12 @@ Test                   Stimulus and checks beyond the above
                        frame, at 10 lines into a panel-rate sink. Weight sums of
                        both frames, ``TRUNCATED`` and ``CNT_TRUNCATED``, and no
                        output wait in the second frame (R12, R14).
+``early_end``          A start of frame right after the end of line 19, then a
+                       complete frame, at 10 lines into a panel-rate sink. The
+                       output goes on pacing the ended frame while the input pads
+                       it and grants a row during the padding. The second frame
+                       must start with 10 input lines received, measured as in
+                       ``delay_min``, and ``CNT_OUT_WAIT`` must not rise.
 ``core_reset_video``   A core reset in mid-frame with the output flowing, an APB
                        read and an input pixel in the first cycle after it, then
                        the next frame rendered with no warp

@@ -118,6 +118,7 @@ TESTS = {
                                       for name, value in resized_words(*RESIZE).items())
                          + ((1, 40, "w", "COMMIT", 1),)),
     "por": Case(clips=(0, 1, 2), reset_frame=1),
+    "early_end": Case(clips=(0, 1), delay=DELAY_MIN, cut=(0, 20, 0)),
 }
 
 

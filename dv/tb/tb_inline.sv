@@ -1112,6 +1112,17 @@ module tb_inline;
     apb.read_expect(AMV_REG_IRQ_STATUS, TRUNCATED_BIT, TRUNCATED_BIT, 1'b0);
   endtask
 
+  // Early start of frame right after a line end, then a frame whose delay is measured at the ports
+  task automatic test_early_end();
+    load_plan();
+    sink.pace_period = int'(meta("panel_period"));
+    sink.pace_pixels = int'(meta("panel_w"));
+    video_configure();
+    check_line_rate = 1'b1;
+    run_frames(1'b1, 1'b1);
+    check_counters(plans.size(), 1);
+  endtask
+
   // Core reset in mid-frame with video flowing, an APB read and a pixel in the first cycle after
   // Send one whole frame and check its output frame and weight sums against the model
   task automatic send_checked_frame(input frame_plan_t plan, input int height);
@@ -1754,6 +1765,7 @@ module tb_inline;
       "shadow": test_shadow();
       "trunc_resize": test_trunc_resize();
       "por": test_por();
+      "early_end": test_early_end();
       "target": begin
         load_meta();
         test_target();
