@@ -425,9 +425,23 @@ The counts cover the first 64 input lines of each frame, and those of the
 second frame of each run also the early end of the frame before it. Both
 delays meet the target in a frame that follows a complete one. In the frame
 after the early end the target is missed at either delay: the output frame
-starts after 9 input lines, and the output waits on the render. The cause has
-not been found. Unlike ``early_sof``, this frame follows an early end with
-padding of 1,016 lines and has another delay than the frame before it. The time from the
+starts after 9 input lines, and the output waits on the render. The cause was
+a row grant that the panel output gave while the stream input padded the
+ended frame. The render stage held it and passed it to the window of the next
+frame, whose render starts a few cycles before its start of frame reaches the
+stage, so row 0 was retired as soon as the render units had passed it with
+the margin of 16 rows (after 9 input lines at either delay). Every later row
+was then granted one row ahead of the pacing, which is the likely source of
+the output waits. The stage now drops the grants from an early end up to the
+next input start of frame. ``early_sof`` does not measure the output delay
+of the frame after its early end, and it reads the counters of the cut frame
+only once the next output frame has started. Before the change those counters
+held 7,693 output-wait cycles in ``early_sof`` and ``early_end`` alike, and
+after it they hold none, so the next frame's first row had waited there on the
+same grant. ``early_end`` measures the delay. It failed with 3 input lines
+received at a delay of 10 before the change (row 0 passed with the margin of
+5 rows) and passes with 10 after it. ``make inline-target`` has not been rerun to its
+end since the change. The time from the
 input start of frame (476.56 line periods) is not meaningful for this frame,
 because the port takes the early start of frame into its register slice
 before the padding. The third frame's weight sums balance: 9,308,402,158
