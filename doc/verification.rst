@@ -252,8 +252,8 @@ Every complete output frame is checked as follows:
 * ``SUM_EMITTED`` against the model and equal to ``SUM_RETIRED``, with no late,
   early or discarded weight, and no change of ``CNT_LATE`` or ``CNT_EARLY``.
 
-In ``frames``, ``delay_min``, ``delay_max``, ``input_gaps`` and ``early_sof``
-no input line after line 0 of a frame may be held past its period, because the
+In ``frames``, ``delay_min``, ``delay_max``, ``input_gaps``, ``early_sof`` and
+``early_end`` no input line after line 0 of a frame may be held past its period, because the
 input must not stall a stream at the 1080p rate. Line 0 may wait for its slot
 to start.
 
@@ -284,6 +284,12 @@ Test                   Stimulus and checks beyond the above
                        frame, at 10 lines into a panel-rate sink. Weight sums of
                        both frames, ``TRUNCATED`` and ``CNT_TRUNCATED``, and no
                        output wait in the second frame (R12, R14).
+``early_end``          A start of frame right after the end of line 19, then a
+                       complete frame, at 10 lines into a panel-rate sink. The
+                       output goes on pacing the ended frame while the input pads
+                       it and grants a row during the padding. The second frame
+                       must start with 10 input lines received, measured as in
+                       ``delay_min``, and ``CNT_OUT_WAIT`` must not rise.
 ``core_reset_video``   A core reset in mid-frame with the output flowing, an APB
                        read and an input pixel in the first cycle after it, then
                        the next frame rendered with no warp
@@ -436,9 +442,23 @@ The counts cover the first 64 input lines of each frame, and those of the
 second frame of each run also the early end of the frame before it. Both
 delays meet the target in a frame that follows a complete one. In the frame
 after the early end the target is missed at either delay: the output frame
-starts after 9 input lines, and the output waits on the render. The cause has
-not been found. Unlike ``early_sof``, this frame follows an early end with
-padding of 1,016 lines and has another delay than the frame before it. The time from the
+starts after 9 input lines, and the output waits on the render. The cause was
+a row grant that the panel output gave while the stream input padded the
+ended frame. The render stage held it and passed it to the window of the next
+frame, whose render starts a few cycles before its start of frame reaches the
+stage, so row 0 was retired as soon as the render units had passed it with
+the margin of 16 rows (after 9 input lines at either delay). Every later row
+was then granted one row ahead of the pacing, which is the likely source of
+the output waits. The stage now drops the grants from an early end up to the
+next input start of frame. ``early_sof`` does not measure the output delay
+of the frame after its early end, and it reads the counters of the cut frame
+only once the next output frame has started. Before the change those counters
+held 7,693 output-wait cycles in ``early_sof`` and ``early_end`` alike, and
+after it they hold none, so the next frame's first row had waited there on the
+same grant. ``early_end`` measures the delay. It failed with 3 input lines
+received at a delay of 10 before the change (row 0 passed with the margin of
+5 rows) and passes with 10 after it. ``make inline-target`` has not been rerun to its
+end since the change. The time from the
 input start of frame (476.56 line periods) is not meaningful for this frame,
 because the port takes the early start of frame into its register slice
 before the padding. The third frame's weight sums balance: 9,308,402,158

@@ -119,6 +119,7 @@ TESTS = {
                          + ((1, 40, "w", "COMMIT", 1),)),
     "por": Case(clips=(0, 1, 2), reset_frame=1),
     "deadline_sof": Case(clips=(0, 1, 2, 3), aborted=(1,), warps=(2,)),
+    "early_end": Case(clips=(0, 1), delay=DELAY_MIN, cut=(0, 20, 0)),
 }
 
 
