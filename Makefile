@@ -82,6 +82,17 @@ top-%: tools-check
 	  && grep -q "TEST PASSED" $(BUILD)/top/$*/sim.log \
 	  || { tail -n 40 $(BUILD)/top/$*/sim.log; exit 1; }
 
+# Top-level tests of the memory-to-memory build with expected files from the model, outside the e2e_ names
+TOP_MODEL_TESTS := illegal_axi
+
+$(addprefix top-,$(TOP_MODEL_TESTS)): top-%: tools-check
+	@rm -rf $(BUILD)/top/$* && mkdir -p $(BUILD)/top/$*
+	@$(PYTHON) dv/tb/gen_e2e.py $(BUILD)/top/$* $* --cache $(BUILD)/top/model_cache > $(BUILD)/top/$*/gen.log 2>&1 \
+	  || { cat $(BUILD)/top/$*/gen.log; exit 1; }
+	@$(call SIM_RUN,dv/tb/tb_m2m.f,tb_m2m,$(BUILD)/top/$*,$(SEED),+test=$*) \
+	  && grep -q "TEST PASSED" $(BUILD)/top/$*/sim.log \
+	  || { tail -n 40 $(BUILD)/top/$*/sim.log; exit 1; }
+
 # Deliberate test bugs of dv/mutants/mutants.tsv, each run on a copy
 mutants:
 	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants

@@ -51,6 +51,7 @@ SUBPIXEL_SHARE = 0.99
 
 TESTS = ("e2e_bins", "e2e_warp", "e2e_nomatch", "e2e_frames", "e2e_axi_error", "e2e_baseline2",
          "e2e_short_band", "e2e_deadline", "e2e_scene_cut", "e2e_trunc_resize", "e2e_shadow")
+TESTS += ("illegal_axi",)
 
 # Second source of the scene-cut clip, and the view size that follows a resolution change
 CUT_SOURCE = "mandelbrot"
@@ -742,6 +743,27 @@ def gen_shadow(vectors, words, with_maps):
     vectors.meta["cuts"] = sum(frame.cut for frame in frames)
 
 
+def gen_illegal_axi(vectors, words, with_maps):
+    """Frame 0 truncated by an illegal read, frame 1 whose solve fails on an illegal write, frame 2."""
+    views = clip_views(3)
+    frames = [make_frame(index, views[index], False) for index in range(3)]
+
+    # Frame 0 is never solved, so frame 1 takes its bin set again
+    vectors.add_frame(frames[0])
+    analyse_frames(vectors, frames[1:], [words] * 2, [0, 1])
+
+    # No warp is ever complete before the solve of frame 2, which therefore has no temporal
+    # target and takes the lowest slot
+    result = solved(frames[2], words, None, 0, with_maps)
+    for frame in frames:
+        vectors.add_slot(frame)
+    vectors.add_slot(None)
+    vectors.bins("f1", frames[1])
+    vectors.bins("f2", frames[2])
+    vectors.warp("f2", result)
+    vectors.meta["cuts"] = 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder")
@@ -789,6 +811,8 @@ def main():
         gen_trunc_resize(vectors, words, not args.zero_maps, args.cache)
     elif args.test == "e2e_shadow":
         gen_shadow(vectors, words, not args.zero_maps)
+    elif args.test == "illegal_axi":
+        gen_illegal_axi(vectors, words, not args.zero_maps)
     else:
         gen_axi_error(vectors, words, not args.zero_maps)
     vectors.write(args.test)
