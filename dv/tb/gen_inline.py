@@ -66,6 +66,7 @@ class Case:
     writes: tuple = ()
     aborted: tuple = ()
     warps: tuple = ()
+    failed: tuple = ()
 
 
 # Second register sets of the shadow and resolution change tests
@@ -119,6 +120,9 @@ TESTS = {
                          + ((1, 40, "w", "COMMIT", 1),)),
     "por": Case(clips=(0, 1, 2), reset_frame=1),
 }
+
+# The testbench fails the solves of frames 1 and 2 with an illegal read and an illegal write
+TESTS["illegal_axi"] = Case(clips=(0, 1, 2, 3, 4), failed=(1, 2), warps=(0, 3))
 
 
 def render_words(words):
@@ -258,6 +262,10 @@ class Generator:
                 print(f"gen: solve of input frame {plan.solves} aborted at its deadline, warp slot "
                       f"{plan.solve_slot} left incomplete", flush=True)
                 continue
+            if plan.solves in case.failed:
+                print(f"gen: solve of input frame {plan.solves} fails, warp slot {plan.solve_slot} "
+                      "left incomplete", flush=True)
+                continue
             frame = frames[plan.solves]
             words = self.frame_words(case, plan.solves)
             size = case.sizes.get(plan.solves, (VIEW_W, VIEW_H))
@@ -328,6 +336,8 @@ class Generator:
         for index, (line, _) in cuts.items():
             inputs[index].cut = line
         for index in case.aborted:
+            inputs[index].solve_fails = True
+        for index in case.failed:
             inputs[index].solve_fails = True
 
         # Slot plan; a reset starts the schedule again, so its frame renders with no warp
