@@ -91,7 +91,7 @@ plan as it stood and was fixed as shown.
      - After an early start of frame, the next frame has the parity of the running solve, so its binner waits about 4.5 M cycles and its maps overwrite those being assembled.
      - Input stall and data corruption
      - A truncated frame is never solved, so the next frame takes its bin and map sets again once its writes have drained. The map store follows the bins' ownership rule.
-     - Unit test ``frame_sched`` and top-level tests ``e2e_axi_error`` and ``e2e_trunc_resize`` check that the frame after a truncated one reuses its bin set. The map store holds its writer off a set that a solve reads (unit test ``asm_feeder``).
+     - Unit test ``frame_sched`` and top-level tests ``e2e_axi_error``, ``e2e_trunc_resize`` and ``illegal_axi`` check that the frame after a truncated one reuses its bin set. The map store holds its writer off a set that a solve reads (unit test ``asm_feeder``).
    * - S2
      - Absolute positions in the truncating format shrink a solution with strong edge coupling and no matches by about 0.9 %, which is 9 pixels at x = 1000.
      - Missed accuracy

@@ -456,6 +456,66 @@ are served, and the frames before and after the reset match the model.
 
 Each test was run once on seed 1.
 
+Illegal AXI requests
+~~~~~~~~~~~~~~~~~~~~
+
+No register setting makes a unit issue an illegal AXI request, so the test
+``illegal_axi`` of each testbench makes one. It waits for a new request of the
+chosen client, forces the core's net that carries that client's address into
+the arbiter until the arbiter takes the request, and then releases it. The
+client keeps its own length, so the local answer gives it exactly the beats it
+asked for. A request over 16 beats is therefore left to the unit tests
+``axi_rd_arb`` and ``axi_wr_arb``.
+
+Both tests check the following for every forced request:
+
+* the bound checkers and the DRAM model see only legal bursts at the AXI port,
+  and no request with the forced address and length reaches it;
+* a read client gets ``len`` + 1 SLVERR beats with one ``rlast``, and a write
+  client one SLVERR response;
+* ``irq`` rises with only ``AXI_ILLEGAL`` enabled and falls when the bit is
+  cleared, and ``AXI_ERROR`` stays clear;
+* ``ERROR_INFO`` holds the client, the direction and exactly the failed checks
+  in bits 23:16, and zero in the fields of AXI and configuration errors.
+
+===========================  =======================================================
+Test                         Stimulus and checks beyond the above
+===========================  =======================================================
+``make top-illegal_axi``     Read 41 of the frame reader (client 6) in frame 0 is
+                             moved 16 bytes, so it fails the alignment check alone.
+                             The frame is truncated (``TRUNCATED``,
+                             ``CNT_TRUNCATED``), and frame 1 takes its bin set again
+                             with bins equal to the model and no solve. In the solve
+                             of frame 1, record write 3 of engine 0 (client 1) is
+                             moved so that its 16 beats cross a 4 KB page. The solve
+                             fails (``SOLVE_FAIL``, ``CNT_SOLVE_FAIL``, no
+                             ``WARP_VALID``), frame 2's bins match the model, and a
+                             flush solves frame 2, with no complete warp before it,
+                             bit for bit as the model.
+``make inline-illegal_axi``  Five frames. The solve of frame 0 completes. In the
+                             solve of frame 1 the first bin read of the feeder
+                             (client 4) after the start of frame 2 is moved across
+                             a 4 KB page, and in the solve of frame 2 record write 3
+                             of engine 1 (client 2) is moved to 16 bytes past a
+                             beat and across a page. Both solves fail
+                             (``CNT_SOLVE_FAIL`` is 2), frames 2 to 4 render with
+                             the warp of frame 0, every output frame matches the
+                             model, and the warp of frame 0 and that of the solve of
+                             frame 3 toward it match the model in memory.
+===========================  =======================================================
+
+``make top-illegal_axi`` passes on seed 1. The forced read (16 beats at
+0x01_0000_4D80, taken at 0x01_0000_4D90) was answered with 16 SLVERR beats and
+reported as 0x0026_0000 in ``ERROR_INFO``, and the forced write (16 beats at
+0x00_4030_0400, taken at 0x00_4030_0E20) with one SLVERR response, reported as
+0x0091_0000. The bins of frames 1 and 2 and every word of the warp of frame 2
+matched the model.
+
+``make inline-illegal_axi`` has not been run to its end. On seed 1 the
+simulator started the run anew twice after an internal fault of its own, and
+it had checked output frame 0, which matched the model, but reached no forced
+request before the run had to be stopped.
+
 Cover points
 ------------
 
@@ -584,7 +644,7 @@ granted bursts, and each client tags its data with its own number. The clients
 ask for legal bursts only, so the proofs do not cover the local SLVERR answer
 to an illegal request. That answer, its order behind the client's open bursts
 and its report are checked in simulation by the bound checkers and by
-``axi_rd_arb`` and ``axi_wr_arb``.
+``axi_rd_arb`` and ``axi_wr_arb``, and at the top level by ``illegal_axi``.
 
 =======================  ======================================================
 Property                 Meaning
