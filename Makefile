@@ -125,6 +125,7 @@ synth-module: tools-check
 # Inline tests with video, with their expected files from the model; renders are kept between tests
 INLINE_VIDEO_TESTS := frames sink_random delay_min delay_max input_gaps full_rate early_sof \
 	core_reset_video panel_reset_video config_error inline_errors deadline scene_cut shadow trunc_resize por
+INLINE_VIDEO_TESTS += short_band nomatch baseline2
 
 $(addprefix inline-,$(INLINE_VIDEO_TESTS)): inline-%: tools-check
 	@rm -rf $(BUILD)/inline/$* && mkdir -p $(BUILD)/inline/$*

@@ -19,6 +19,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gen_e2e as e2e  # noqa: E402
 from amv_model import clips, hexfile, microcode, render, warp_interp  # noqa: E402
 from amv_model import inline  # noqa: E402
+from amv_model import fpformat as fp  # noqa: E402
 
 VIEW_W = e2e.VIEW_W
 VIEW_H = e2e.VIEW_H
@@ -53,6 +54,9 @@ class Case:
     accesses at an input line of a frame, as (frame, line, "w" or "r", name,
     value). aborted frames have their solve aborted at its deadline, and the
     warps of the frames in warps are checked in memory at the end.
+    registers replaces the register set of every frame, the frames in blank
+    are flat grey frames without features, and matches has CNT_MATCHES read
+    at the start of every frame after the first.
     """
 
     clips: tuple
@@ -66,6 +70,9 @@ class Case:
     writes: tuple = ()
     aborted: tuple = ()
     warps: tuple = ()
+    registers: dict = None
+    blank: tuple = ()
+    matches: bool = False
 
 
 # Second register sets of the shadow and resolution change tests
@@ -118,6 +125,11 @@ TESTS = {
                                       for name, value in resized_words(*RESIZE).items())
                          + ((1, 40, "w", "COMMIT", 1),)),
     "por": Case(clips=(0, 1, 2), reset_frame=1),
+    "short_band": Case(clips=(0, 1, 2), warps=(0, 1),
+                       registers=e2e.register_words(grid_rows=e2e.SHORT_BAND_ROWS)),
+    "nomatch": Case(clips=(0, 1, 2), blank=(1,), warps=(1,), matches=True),
+    "baseline2": Case(clips=(0, 1, 2), warps=(0, 1),
+                      registers=e2e.register_words(baseline=2.0, first=-0.5, last=1.5)),
 }
 
 
@@ -143,8 +155,8 @@ def cache_path(cache, key):
     return os.path.join(cache, f"render_{digest}.npz")
 
 
-def identity_solve():
-    return e2e.Solve([[0] * (e2e.GRID_COLS * e2e.GRID_ROWS)] * 4, None, True, 0)
+def identity_solve(rows=e2e.GRID_ROWS):
+    return e2e.Solve([[0] * (e2e.GRID_COLS * rows)] * 4, None, True, 0, rows)
 
 
 def render_job(frame, words, result, path):
@@ -168,7 +180,7 @@ def render_fresh(frame, words, result, path):
     codes, float_codes, emitted, share = e2e.render_frame(frame, words, result)
     cfg = warp_interp.WarpConfig.from_registers(words, scratch=e2e.SCRATCH, slot=result.slot)
     valid = not result.failed
-    problems = np.array(result.words, dtype=np.int64).reshape(4, e2e.GRID_COLS, e2e.GRID_ROWS)
+    problems = np.array(result.words, dtype=np.int64).reshape(4, *e2e.grid_shape(words))
     jobs = warp_interp.interpolate(cfg, problems if valid else None, frame.left, frame.right,
                                    valid=valid)
     reach = inline.row_reach(jobs, STEP_Y, words["SIGMA2_DISP"], PANEL_H)
@@ -211,6 +223,43 @@ class Generator:
         left = clips.source_frames(source, clip + 1, width, height)[clip]
         packed = clips.pack_frame(left, clips.right_view(left, clips.Shift())).astype(np.int64)
         return e2e.Frame(index, packed[:, :width], packed[:, width:], False, 0, 0)
+
+    @staticmethod
+    def flat_frame(index):
+        """Grey frame without features, packed as the clip frames are."""
+        grey = np.full((VIEW_H, VIEW_W, 3), 128, dtype=np.uint8)
+        packed = clips.pack_frame(grey, clips.right_view(grey, clips.Shift())).astype(np.int64)
+        return e2e.Frame(index, packed[:, :VIEW_W], packed[:, VIEW_W:], False, 0, 0)
+
+    @staticmethod
+    def match_reads(case, stream, plans):
+        """Reads of CNT_MATCHES at the start of each frame, which hold the count of the frame before."""
+        if not case.matches:
+            return ()
+        reads = []
+        for plan in plans[1:]:
+            before = stream[plan.frame - 1]
+            reads.append((plan.frame, 0, "r", "CNT_MATCHES", before.matches))
+            print(f"gen: CNT_MATCHES read at the start of input frame {plan.frame}, expected "
+                  f"{before.matches}", flush=True)
+        return tuple(reads)
+
+    @staticmethod
+    def check_nomatch(case, stream, results):
+        """Stop unless the flat frames have no matches and solve to the regular grid."""
+        for index in case.blank:
+            if stream[index].matches != 0:
+                raise SystemExit(f"gen: flat input frame {index} has {stream[index].matches} matches")
+            if index not in results:
+                continue
+            largest = max(abs(fp.signed(word & 0xFFFF_FFFF, 32)) for problem in results[index].words
+                          for word in problem) / (1 << e2e.WARP_FRAC)
+            print(f"gen: warp of flat input frame {index} lies within {largest:.4f} pixel of the "
+                  "regular grid", flush=True)
+            if largest >= 0.5:
+                raise SystemExit(f"gen: the warp of flat input frame {index} is not the regular grid")
+        if all(stream[index].matches == 0 for index in range(len(stream))):
+            raise SystemExit("gen: no input frame has matches, so CNT_MATCHES proves nothing")
 
     @staticmethod
     def faulted_frame(frame, fault):
@@ -298,10 +347,14 @@ class Generator:
 
     def run(self, test):
         case = TESTS[test]
+        if case.registers is not None:
+            self.words = dict(case.registers)
         frames = self.clip_frames(max(case.clips) + 1)
         stream = []
         for index, clip in enumerate(case.clips):
-            if index in case.sources:
+            if index in case.blank:
+                stream.append(self.flat_frame(300 + index))
+            elif index in case.sources:
                 source, number = case.sources[index]
                 stream.append(self.source_frame(source, number, (VIEW_W, VIEW_H), 100 + number))
             elif index in case.sizes:
@@ -347,6 +400,8 @@ class Generator:
         if test == "config_error":
             plans = []
         results = self.solves(case, stream, plans)
+        if case.blank:
+            self.check_nomatch(case, stream, results)
 
         # Renders, from the cache where they were made before
         names, tasks = [], []
@@ -354,7 +409,7 @@ class Generator:
             frame = stream[plan.frame]
             words = self.frame_words(case, plan.frame)
             source = None if plan.warp_from is None else plan.warp_from
-            result = identity_solve() if source is None else results[plan.warp_from]
+            result = identity_solve(e2e.grid_shape(words)[1]) if source is None else results[plan.warp_from]
             label = f"f{frame.index}{suffixes[plan.frame]}"
             name = label + ("_id" if source is None else f"_w{stream[source].index}")
             if words != self.words:
@@ -418,7 +473,7 @@ class Generator:
                     handle.write(f"{index} flagged 0 0\n")
         with open(self.path("writes.txt"), "w") as handle:
             handle.write("// input frame, input line, w or r, register offset, value\n")
-            for index, line, access, name, value in case.writes:
+            for index, line, access, name, value in case.writes + self.match_reads(case, stream, plans):
                 handle.write(f"{index} {line} {access} {e2e.register_offset(name):04x} {value:08x}\n")
         with open(self.path("warps.txt"), "w") as handle:
             handle.write("// warp name and its slot\n")
@@ -433,8 +488,10 @@ class Generator:
                     line_period=LINE_PERIOD, blank_lines=BLANK_LINES, panel_period=PANEL_PERIOD,
                     frames=len(stream), delay_low=DELAY_MIN - 1, delay_high=DELAY_MAX + 1,
                     margin_high=inline.MARGIN_MAX + 1, render_slack=render_slack,
-                    grid_cols=e2e.GRID_COLS, grid_rows=e2e.GRID_ROWS,
+                    grid_cols=e2e.GRID_COLS, grid_rows=e2e.grid_shape(self.words)[1],
                     scene_cuts=sum(1 for frame in stream[:len(plans)] if frame.cut))
+        if case.matches:
+            meta["matches_last"] = stream[len(plans) - 1].matches
         for index, (width, height) in case.sizes.items():
             meta[f"view_w_{index}"] = width
             meta[f"view_h_{index}"] = height

@@ -1590,6 +1590,97 @@ module tb_inline;
   endtask
 
   //----------------------------------------------------------------------------
+  // Corner cases: short band, no correspondences and twice the baseline
+
+  localparam logic [31:0] HALF_PIXEL = 32'd2048;
+
+  // Every vertex of the warps of warps.txt within half a pixel of the regular grid
+  task automatic check_near_grid();
+    int fd;
+    string line;
+    string name;
+    int slot;
+    int cols = int'(meta("grid_cols"));
+    int rows = int'(meta("grid_rows"));
+    logic [39:0] scratch = 40'(meta("scratch"));
+    fd = open_file("warps.txt");
+    if (fd == 0) return;
+    while (next_line(fd, line)) begin
+      int far = 0;
+      if ($sscanf(line, "%s %d", name, slot) != 2) continue;
+      for (int problem = 0; problem < AMV_PROBLEMS; problem++) begin
+        for (int column = 0; column < cols; column++) begin
+          for (int row = 0; row < rows; row++) begin
+            logic [39:0] address = scratch + AMV_SCR_WARP + AMV_SCR_WARP_SLOT * 40'(slot)
+                + AMV_SCR_WARP_PROBLEM * 40'(problem) + 40'(4 * (WARP_ROWS * column + row));
+            logic signed [31:0] got = dram.read32(address);
+            if (got > $signed(HALF_PIXEL) || got < -$signed(HALF_PIXEL)) far++;
+          end
+        end
+      end
+      $display("video: warp %s in slot %0d: %0d vertices more than 0.5 pixel off the regular grid",
+               name, slot, far);
+      if (far != 0) fail($sformatf("warp %s: %0d vertices off the regular grid", name, far));
+    end
+    $fclose(fd);
+  endtask
+
+  // Fill every warp slot with a pattern, so that a warp word the solve never wrote shows
+  task automatic preload_warp_slots();
+    logic [39:0] scratch = 40'(meta("scratch"));
+    int cols = int'(meta("grid_cols"));
+    for (int slot = 0; slot < AMV_WARP_SLOTS; slot++) begin
+      for (int problem = 0; problem < AMV_PROBLEMS; problem++) begin
+        for (int column = 0; column < cols; column++) begin
+          for (int row = 0; row < WARP_ROWS; row++) begin
+            logic [39:0] address = scratch + AMV_SCR_WARP + AMV_SCR_WARP_SLOT * 40'(slot)
+                + AMV_SCR_WARP_PROBLEM * 40'(problem) + 40'(4 * (WARP_ROWS * column + row));
+            dram.write32(address, {16'hA5C3, 2'(slot), 2'(problem), 12'(WARP_ROWS * column + row)});
+          end
+        end
+      end
+    end
+    $display("video: warp slots filled with a pattern");
+  endtask
+
+  // Three frames on a 32x4 grid, whose band of five is shorter than the scalar product
+  task automatic test_short_band();
+    video_setup();
+    preload_warp_slots();
+    reg_expect(AMV_REG_GRID_SIZE, 32'(meta("grid_rows")) << 16 | 32'(meta("grid_cols")));
+    $display("short_band: %0dx%0d grid, band %0d", meta("grid_cols"), meta("grid_rows"),
+             meta("grid_rows") + 1);
+    run_frames(1'b0, 1'b0);
+    check_warps();
+    apb.read_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID, 1'b0);
+    check_counters(plans.size(), 0);
+  endtask
+
+  // A clip frame, a flat frame without features after a cut, then another clip frame; the
+  // match count of each frame is read at the start of the next one
+  task automatic test_nomatch();
+    video_setup();
+    preload_warp_slots();
+    run_frames(1'b0, 1'b0);
+    check_warps();
+    check_near_grid();
+    reg_expect(AMV_REG_CNT_MATCHES, 32'(meta("matches_last")));
+    check_event("nomatch", AMV_REG_CNT_SCENE_CUT, int'(meta("scene_cuts")), SCENE_CUT_BIT);
+    apb.read_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID, 1'b0);
+    check_counters(plans.size(), 0);
+  endtask
+
+  // Views from -0.5 to 1.5 at twice the baseline, the last frame rendered with a solved warp
+  task automatic test_baseline2();
+    video_setup();
+    preload_warp_slots();
+    run_frames(1'b0, 1'b0);
+    check_warps();
+    apb.read_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID, 1'b0);
+    check_counters(plans.size(), 0);
+  endtask
+
+  //----------------------------------------------------------------------------
   // Target run at 1080p geometry, outside the regular suite
 
   task automatic poll_status(input logic [31:0] mask, input longint max_cycles, input string what);
@@ -1754,6 +1845,9 @@ module tb_inline;
       "shadow": test_shadow();
       "trunc_resize": test_trunc_resize();
       "por": test_por();
+      "short_band": test_short_band();
+      "nomatch": test_nomatch();
+      "baseline2": test_baseline2();
       "target": begin
         load_meta();
         test_target();
