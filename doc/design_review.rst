@@ -50,7 +50,7 @@ First review
      - The saliency spacing term of the y problems sits on offset h, so a frame without matches after a scene cut lands every row on a slant.
      - Wrong geometry
      - Term table per problem in *Constraint assembly microcode*.
-     - Unit test ``asm_core`` runs a frame with no matches and a scene cut, and the top-level test ``e2e_nomatch`` solves such a frame to the regular grid within 0.5 pixel.
+     - Unit test ``asm_core`` runs a frame with no matches and a scene cut, and the top-level test ``e2e_nomatch`` solves such a frame to the regular grid within 0.5 pixel. Top-level test ``inline-nomatch`` does the same in the inline build and compares the warp with the model in memory.
    * - R7
      - A 16x16 multiply in one stage leaves 0.17 ns for flop overhead, skew and wires at 600 MHz.
      - Missed clock

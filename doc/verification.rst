@@ -341,7 +341,28 @@ Test                   Stimulus and checks beyond the above
                        The DRAM model is reset with it, as the rest of the
                        system is at power-up, because ``por_n`` may not be
                        asserted alone while AXI transactions are outstanding.
+``short_band``         Three frames on a 32x4 grid, so the band (5) is shorter
+                       than the 14-cycle scalar product. The warps of frames 0
+                       and 1 are compared in the DRAM model, and frame 2 renders
+                       with the warp of frame 0.
+``nomatch``            A clip frame, a cut to a flat grey frame without
+                       features, then another clip frame. ``CNT_MATCHES`` is
+                       read when each frame after the first is let in, and
+                       again at the end, and must hold the model's match count
+                       of the frame before (zero after the flat one). The warp
+                       of the flat frame, solved without the temporal term, is
+                       compared in the DRAM model, and every vertex must lie
+                       within 0.5 pixel of the regular grid. ``CNT_SCENE_CUT``
+                       against the model's cut count.
+``baseline2``          Three frames with nine views from -0.5 to 1.5 at twice
+                       the baseline (``VIEW_CFG[31:16]`` of 2.0). Frame 2
+                       renders with the warp of frame 0, and the warps of frames
+                       0 and 1 are compared in the DRAM model.
 =====================  ============================================================
+
+In ``short_band``, ``nomatch`` and ``baseline2`` the three warp slots are
+filled with a pattern before the first frame, so a warp word that the solve
+never wrote differs from the model.
 
 The frames of ``inline_errors``, ``deadline``, ``scene_cut``, ``shadow`` and
 ``trunc_resize`` are listed in ``dv/tb/gen_inline.py`` with their faults and the
@@ -454,6 +475,13 @@ match the model bit for bit, every output frame matches the model, and
 valid and a pixel offered, the read and the pixel in the first cycle after it
 are served, and the frames before and after the reset match the model.
 
+``make inline-nomatch`` passes. ``CNT_MATCHES`` read 38 when the flat frame
+was let in and 0 when the frame after it was, as the model counts, and 49 at
+the end. The warp of the flat frame matches the model in every word and lies
+exactly on the regular grid, every output frame matches the model, and
+``CNT_SCENE_CUT`` counts the two cuts, into and out of the flat frame. The test
+simulates 3.18 M core cycles.
+
 Each test was run once on seed 1.
 
 Cover points
@@ -467,9 +495,11 @@ Corner case                                    Covered by
 =============================================  ==========================================
 A grid whose band is shorter than the solver   ``ldlt_engine`` (band 3), ``back_sub``
 pipeline                                       (band 3) and ``e2e_short_band`` (32x4
-                                               grid, band 5)
+                                               grid, band 5), and ``inline-short_band``
+                                               in the inline build
 A frame with no correspondences at all         ``asm_core``, ``solve_stage`` and
-                                               ``e2e_nomatch``
+                                               ``e2e_nomatch``, and ``inline-nomatch``
+                                               in the inline build
 A scene cut                                    ``scene_cut``, ``analysis_stage``,
                                                ``asm_core``, ``e2e_nomatch`` and
                                                ``e2e_scene_cut``, and ``inline-scene_cut``
@@ -483,7 +513,9 @@ change                                         ``e2e_trunc_resize``, and
                                                ``inline-trunc_resize`` in the inline
                                                build
 Views extrapolated to twice the baseline       ``warp_interp``, ``ewa_unit``,
-                                               ``render_stage`` and ``e2e_baseline2``
+                                               ``render_stage`` and ``e2e_baseline2``,
+                                               and ``inline-baseline2`` in the inline
+                                               build
 =============================================  ==========================================
 
 Formal proofs
