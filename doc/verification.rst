@@ -480,7 +480,9 @@ was let in and 0 when the frame after it was, as the model counts, and 49 at
 the end. The warp of the flat frame matches the model in every word and lies
 exactly on the regular grid, every output frame matches the model, and
 ``CNT_SCENE_CUT`` counts the two cuts, into and out of the flat frame. The test
-simulates 3.18 M core cycles.
+simulates 3.18 M core cycles. ``make inline-short_band`` and
+``inline-baseline2`` simulate about as many. Their expected files were
+generated, but neither has been run to its end.
 
 Each test was run once on seed 1.
 
@@ -496,7 +498,7 @@ Corner case                                    Covered by
 A grid whose band is shorter than the solver   ``ldlt_engine`` (band 3), ``back_sub``
 pipeline                                       (band 3) and ``e2e_short_band`` (32x4
                                                grid, band 5), and ``inline-short_band``
-                                               in the inline build
+                                               in the inline build (not yet run)
 A frame with no correspondences at all         ``asm_core``, ``solve_stage`` and
                                                ``e2e_nomatch``, and ``inline-nomatch``
                                                in the inline build
@@ -515,7 +517,7 @@ change                                         ``e2e_trunc_resize``, and
 Views extrapolated to twice the baseline       ``warp_interp``, ``ewa_unit``,
                                                ``render_stage`` and ``e2e_baseline2``,
                                                and ``inline-baseline2`` in the inline
-                                               build
+                                               build (not yet run)
 =============================================  ==========================================
 
 Formal proofs
