@@ -480,9 +480,14 @@ was let in and 0 when the frame after it was, as the model counts, and 49 at
 the end. The warp of the flat frame matches the model in every word and lies
 exactly on the regular grid, every output frame matches the model, and
 ``CNT_SCENE_CUT`` counts the two cuts, into and out of the flat frame. The test
-simulates 3.18 M core cycles. ``make inline-short_band`` and
-``inline-baseline2`` simulate about as many. Their expected files were
-generated, but neither has been run to its end.
+simulates 3.18 M core cycles.
+
+``make inline-baseline2`` passes. The frame rendered with the solved warp at
+twice the baseline matches the model in every pixel, with 99.965 % of
+subpixels within 2 codes of float64, and the weight sums balance. Both warps
+match the model in memory. ``make inline-short_band`` simulates about as many
+cycles as the other two. Its expected files were generated, but it has not been
+run to its end.
 
 Each test was run once on seed 1.
 
@@ -517,7 +522,7 @@ change                                         ``e2e_trunc_resize``, and
 Views extrapolated to twice the baseline       ``warp_interp``, ``ewa_unit``,
                                                ``render_stage`` and ``e2e_baseline2``,
                                                and ``inline-baseline2`` in the inline
-                                               build (not yet run)
+                                               build
 =============================================  ==========================================
 
 Formal proofs
