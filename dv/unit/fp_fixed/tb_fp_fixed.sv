@@ -131,27 +131,35 @@ module tb_fp_fixed;
     @(posedge clk);
 
     // Drive both converters with random gaps
+    // Assign each valid once per cycle, because Verilator commits two nonblocking assignments
+    // to one variable in one time step in source order rather than in the order they ran.
     fork
-      for (int index = 0; index < from_count; index++) begin
-        while ($urandom_range(3) == 0) begin
-          from_valid <= 1'b0;
+      begin
+        for (int index = 0; index < from_count;) begin
+          if ($urandom_range(3) == 0) begin
+            from_valid <= 1'b0;
+          end else begin
+            from_valid <= 1'b1;
+            from_value <= from_in[index];
+            from_tag <= index[15:0];
+            index++;
+          end
           @(posedge clk);
         end
-        from_valid <= 1'b1;
-        from_value <= from_in[index];
-        from_tag <= index[15:0];
-        @(posedge clk);
         from_valid <= 1'b0;
       end
-      for (int index = 0; index < to_count; index++) begin
-        while ($urandom_range(3) == 0) begin
-          to_valid <= 1'b0;
+      begin
+        for (int index = 0; index < to_count;) begin
+          if ($urandom_range(3) == 0) begin
+            to_valid <= 1'b0;
+          end else begin
+            to_valid <= 1'b1;
+            to_word <= to_in[index];
+            to_tag <= index[15:0];
+            index++;
+          end
           @(posedge clk);
         end
-        to_valid <= 1'b1;
-        to_word <= to_in[index];
-        to_tag <= index[15:0];
-        @(posedge clk);
         to_valid <= 1'b0;
       end
     join
