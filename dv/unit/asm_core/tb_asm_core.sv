@@ -127,6 +127,7 @@ module tb_asm_core;
   // Push the configuration and data words with random gaps
   task automatic feed();
     integer index;
+    bit     offered;
     index = 0;
     while (index < cfg_count && feeding) begin
       cfg_valid <= 1'b1;
@@ -136,17 +137,23 @@ module tb_asm_core;
     end
     cfg_valid <= 1'b0;
     index = 0;
+    offered = 1'b0;
+
+    // Assign data_valid once per cycle. Verilator commits two nonblocking assignments to one
+    // variable in one time step in source order, so a clear at the end of a loop body would
+    // win over the set at the top of the next pass.
     while (index < data_count && feeding) begin
-      if (!data_valid && $urandom_range(0, 99) < gaps) begin
-        @(posedge clk);
-        continue;
-      end
-      data_valid <= 1'b1;
-      data_data  <= data_words[index];
-      @(posedge clk);
-      if (data_ready) begin
-        index = index + 1;
+      if (!offered && $urandom_range(0, 99) < gaps) begin
         data_valid <= 1'b0;
+      end else begin
+        data_valid <= 1'b1;
+        data_data  <= data_words[index];
+        offered = 1'b1;
+      end
+      @(posedge clk);
+      if (offered && data_ready) begin
+        index   = index + 1;
+        offered = 1'b0;
       end
     end
     data_valid <= 1'b0;

@@ -131,8 +131,9 @@ module tb_fp_fixed;
     @(posedge clk);
 
     // Drive both converters with random gaps
-    // Assign each valid once per cycle, because Verilator commits two nonblocking assignments
-    // to one variable in one time step in source order rather than in the order they ran.
+    // Assign each valid once per cycle. Verilator commits two nonblocking assignments to one
+    // variable in one time step in source order, so a clear at the end of a loop body would
+    // win over the set at the top of the next pass.
     fork
       begin
         for (int index = 0; index < from_count;) begin
