@@ -14,6 +14,7 @@ bind amv_asm_core amv_asm_core_checker u_asm_core_checker (
     .data_ready   (data_ready),
     .cfg_valid    (cfg_valid),
     .cfg_ready    (cfg_ready),
+    .cfg_data     (cfg_data),
     .pending      (pending),
     .mul_wb_valid (mul_wb_valid),
     .mul_wb_reg   (mul_wb_reg),

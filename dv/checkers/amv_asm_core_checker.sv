@@ -13,6 +13,7 @@ module amv_asm_core_checker (
     input logic         data_ready,
     input logic         cfg_valid,
     input logic         cfg_ready,
+    input logic [ 31:0] cfg_data,
     input logic [ 63:0] pending,
     input logic         mul_wb_valid,
     input logic [  5:0] mul_wb_reg,
@@ -52,5 +53,28 @@ module amv_asm_core_checker (
 
   // No transfer offered or taken in reset
   a_reset_quiet : assert property (@(posedge clk) !rst_n |-> !col_valid && !data_ready && !cfg_ready);
+
+  // Find the match count among the configuration words of a problem
+  localparam int NPTS_WORD = 6;
+  localparam logic [31:0] FP_ZERO = 32'h4000_0000;
+
+  int   cfg_index;
+  logic no_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_index <= 0;
+      no_match  <= 1'b0;
+    end else if (asm_start) begin
+      cfg_index <= 0;
+      no_match  <= 1'b0;
+    end else if (cfg_valid && cfg_ready) begin
+      cfg_index <= cfg_index + 1;
+      if (cfg_index == NPTS_WORD) no_match <= (cfg_data == FP_ZERO);
+    end
+  end
+
+  // Problem without a single match assembled to the end
+  c_no_match : cover property (@(posedge clk) disable iff (!rst_n) asm_done && no_match);
 
 endmodule

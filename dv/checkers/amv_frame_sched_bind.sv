@@ -21,5 +21,9 @@ bind amv_frame_sched amv_frame_sched_checker u_sched_checker (
     .render_warp_slot (render_warp_slot),
     .render_warp_valid(render_warp_valid),
     .newest_q         (newest_q),
-    .newest_valid_q   (newest_valid_q)
+    .newest_valid_q   (newest_valid_q),
+    .r_truncated_q    (r_truncated_q),
+    .view_changed     (
+        {r_set_q[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_H_LSB+:AMV_IN_SIZE_H_W],
+         r_set_q[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_W_LSB+:AMV_IN_SIZE_W_W]} != solve_view)
 );

@@ -20,7 +20,9 @@ module amv_frame_sched_checker (
     input logic [1:0] render_warp_slot,
     input logic render_warp_valid,
     input logic [1:0] newest_q,
-    input logic newest_valid_q
+    input logic newest_valid_q,
+    input logic r_truncated_q,
+    input logic view_changed
 );
 
   default clocking cb @(posedge clk);
@@ -63,5 +65,9 @@ module amv_frame_sched_checker (
 
   c_abort :
   cover property (solve_aborted);
+
+  // Solve of a frame at a new view size right behind a truncated frame
+  c_trunc_resize :
+  cover property (solve_start && r_truncated_q && view_changed);
 
 endmodule

@@ -98,4 +98,20 @@ module amv_ldlt_engine_checker #(
   endproperty
   a_fifo_room : assert property (p_fifo_room) else $error("ldlt engine: record FIFO overrun");
 
+  // Remember whether the running band is shorter than the scalar product's latency
+  localparam int DOT_LATENCY = 14;
+
+  logic short_band;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      short_band <= 1'b0;
+    end else if (start && !busy) begin
+      short_band <= (cfg_p < DOT_LATENCY);
+    end
+  end
+
+  // Short band factorized to the end
+  c_short_band : cover property (@(posedge clk) disable iff (!rst_n) short_band && $fell(busy));
+
 endmodule

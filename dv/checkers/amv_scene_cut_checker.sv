@@ -73,4 +73,7 @@ module amv_scene_cut_checker (
   assert property (@(posedge clk) disable iff (!rst_n) cut_flag |-> cut_done)
   else $error("%m: cut flag outside the done pulse");
 
+  // Scene cut found
+  c_scene_cut : cover property (@(posedge clk) disable iff (!rst_n) cut_done && cut_flag);
+
 endmodule

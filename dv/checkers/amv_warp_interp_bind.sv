@@ -3,7 +3,8 @@
 bind amv_warp_interp amv_warp_interp_checker #(
     .FIFO_DEPTH (FIFO_DEPTH),
     .CREDIT_W   (CREDIT_W),
-    .VALID_DEPTH(VALID_DEPTH)
+    .VALID_DEPTH(VALID_DEPTH),
+    .VIEWS      (AMV_VIEWS_MAX)
 ) u_warp_interp_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -26,5 +27,8 @@ bind amv_warp_interp amv_warp_interp_checker #(
     .issue_mask   (issue_mask),
     .fifo_in_ready(fifo_in_ready),
     .push         (mask_pipe[VALID_DEPTH]),
-    .credit       (credit)
+    .credit       (credit),
+    .cfg_views    (cfg_views),
+    .cfg_baseline (cfg_baseline),
+    .view_k       (view_k)
 );

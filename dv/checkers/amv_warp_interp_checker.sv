@@ -2,7 +2,8 @@
 module amv_warp_interp_checker #(
     parameter int FIFO_DEPTH = 32,
     parameter int CREDIT_W = 6,
-    parameter int VALID_DEPTH = 23
+    parameter int VALID_DEPTH = 23,
+    parameter int VIEWS = 9
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -25,7 +26,10 @@ module amv_warp_interp_checker #(
     input logic [         3:0] issue_mask,
     input logic [         3:0] fifo_in_ready,
     input logic [         3:0] push,
-    input logic [CREDIT_W-1:0] credit       [4]
+    input logic [CREDIT_W-1:0] credit       [4],
+    input logic [         3:0] cfg_views,
+    input logic [        15:0] cfg_baseline,
+    input logic [        15:0] view_k       [VIEWS]
 );
 
   localparam int UNITS = 4;
@@ -141,5 +145,24 @@ module amv_warp_interp_checker #(
       end
     end
   end
+
+  // Find a view beyond either camera, whose factor lies outside 0 to twice the baseline scale
+  localparam logic [2:0] ST_SETUP = 3'd1;
+
+  logic extrapolated;
+
+  always_comb begin
+    extrapolated = 1'b0;
+    for (int view = 0; view < VIEWS; view++) begin
+      if (view < cfg_views && ($signed(view_k[view]) < 0
+                               || $signed(view_k[view]) > $signed({1'b0, cfg_baseline, 1'b0}))) begin
+        extrapolated = 1'b1;
+      end
+    end
+  end
+
+  // Frame set up with an extrapolated view
+  c_extrapolated : cover property (@(posedge clk) disable iff (!rst_n)
+      state != ST_SETUP && $past(state == ST_SETUP) && extrapolated);
 
 endmodule
