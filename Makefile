@@ -189,6 +189,6 @@ unit-render_stage-full: tools-check
 formal:
 	@$(PYTHON) dv/formal/run.py --build $(BUILD)/formal
 
-# Line and branch coverage of every testbench under Verilator
+# Line, branch and cover point coverage under Verilator; COVERAGE_FLAGS passes options to run.py
 coverage:
-	@$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage
+	@$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage $(COVERAGE_FLAGS)
