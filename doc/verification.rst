@@ -22,8 +22,9 @@ Command                             Runs
 ``make top-<test>``                 One top-level test, output in
                                     ``build/top/<test>``
 ``python3 dv/formal/run.py``        Every formal proof, output in ``build/formal``
-``python3 dv/coverage/run.py``      Every testbench in Verilator with coverage,
-                                    report in ``build/coverage/report.txt``
+``make coverage``                   Unit and short top-level tests in Verilator
+                                    with coverage, report in
+                                    ``build/coverage/report.txt``
 ==================================  ==============================================
 
 Model tests
@@ -460,7 +461,8 @@ Cover points
 ------------
 
 The requirements name six corner cases. The table gives the tests that reach
-each one today.
+each one today. Each is also counted by a cover property in ``make coverage``
+(*Cover points* under *Coverage*).
 
 =============================================  ==========================================
 Corner case                                    Covered by
@@ -715,38 +717,107 @@ own.
 Coverage
 --------
 
-``dv/coverage/run.py`` builds every unit testbench and ``tb_m2m`` in Verilator
-with line coverage and assertions, writes each unit's stimulus with its
-``gen.py`` first and passes the same plusargs as ``make unit-<test>`` and
-``make top-<test>``. It merges the runs with ``verilator_coverage`` and
-reports, per RTL file and in total, the lines and the branches (``if``,
-``else`` and ``case`` points) that ran, against 90%. A run that fails, hangs
-or aborts writes no coverage and fails the report, and so does a committed RTL
-file that no test that ran compiles.
+``make coverage`` measures line, branch and cover point coverage of the RTL in
+Verilator. It builds every unit testbench and the top-level tests listed in
+``dv/coverage/top_tests.txt`` with line coverage, cover properties and
+assertions, writes each unit's stimulus with its ``gen.py`` first and passes
+the plusargs of the test's make target. The output goes to
+``build/coverage``, with the summary in ``build/coverage/report.txt``. You
+pass options to ``dv/coverage/run.py`` through ``COVERAGE_FLAGS``, for example
+``make coverage COVERAGE_FLAGS="--jobs 2"``.
 
-Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line with its
-reason.
+The two top-level testbenches are built once each and without C++
+optimization. Verilator inlines every task of a top-level testbench into one
+coroutine, and the build of ``tb_m2m`` at the default optimization did not
+finish within an hour. The top-level list therefore holds short register and
+reset tests only. Tests that need the reference model's renders or run for
+millions of cycles are left to ``make test``.
+
+The figures count every line and every ``if``, ``else`` and ``case`` branch of
+the RTL files in ``rtl/amv_m2m_top.f`` and ``rtl/amv_inline_top.f``. Both
+builds are also compiled into one model (``dv/coverage/amv_builds.sv``), whose
+coverage points are merged with a count of zero, so a file that no run
+reaches counts as uncovered instead of dropping out. RTL files outside both
+builds are listed in the report and not counted.
+
+``make coverage`` exits non-zero when any of these holds:
+
+* lines or branches are below 90%
+* a build, stimulus or run fails, or a run exceeds its wall-clock limit
+  (600 s by default, ``--timeout``)
+* a file of a shipped build is reached by no run that passed
+* a cover point of ``dv/coverage/cover_points.txt`` is never hit
+* an exclusion has no reason or matches no coverage point
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line as a path,
+an optional line range and the reason. They are only for code that no input
+can reach. The file holds no exclusion.
+
+Cover points
+~~~~~~~~~~~~
+
+Each corner case of the requirements is counted by a named cover property in
+a bound checker. The coverage run sums its hits over every run and lists the
+runs that hit it.
+
+==========================================  =================================
+Cover property                              Corner case
+==========================================  =================================
+``amv_ldlt_engine_checker.c_short_band``    A problem whose band is shorter
+                                            than the 14-cycle scalar product
+                                            factorized to the end
+``amv_asm_core_checker.c_no_match``         A problem assembled with a match
+                                            count of zero
+``amv_scene_cut_checker.c_scene_cut``       A scene cut found
+``amv_watchdog_checker.c_abort``            A solve aborted at its deadline
+``amv_frame_sched_checker.c_trunc_resize``  A solve at a new view size right
+                                            behind a truncated frame
+``amv_warp_interp_checker.c_extrapolated``  A frame set up with a view factor
+                                            below zero or above twice the
+                                            baseline scale
+==========================================  =================================
 
 Figures
 ~~~~~~~
 
-The last complete run covered 38 testbench runs, all unit tests of the time and
-the top-level tests of ``tb_m2m``. Over the RTL files that those runs
-compile, 5818 of 5902 lines (98.6%) and 2930 of 3009 branches (97.4%) ran.
-The run still fails the 90% target, because 20 committed RTL files are not
-compiled by any test that ran, and because three runs did not pass:
+A complete run of ``make coverage`` had not finished when these figures were
+taken. It was started on a shared machine with a load average of 20 to 26 on 8
+cores and with the limits raised (``COVERAGE_FLAGS="--timeout 2400
+--build-timeout 3600"``). After 57 minutes, 34 runs had written coverage: 31
+unit testbenches and none of the top-level tests, which wait behind the unit
+runs. Over every file of both builds, 7816 of 9475 lines (82.5%) and 6176 of
+6862 branches (90.0%) had run, with 19 files still reached by no run, among
+them the window, the render stage, the solve stage and ``amv_core``.
 
-=====================  ========================================================
-Run                    Result in Verilator
-=====================  ========================================================
-``unit-asm_core``      Its watchdog ends the run, no coverage written
-``unit-fp_fixed``      Mismatches in ``from_fixed`` and missing results, no
-                       coverage written
-``top-core_reset``     Fails, as listed in ``dv/known_failures.txt``
-=====================  ========================================================
+=============================  ==============================  ===============
+Item                           Processor time                  Wall clock
+=============================  ==============================  ===============
+Model of ``tb_m2m``            685 s                           979 s
+Model of ``tb_inline``         615 s                           870 s
+Model of both shipped builds   762 s                           1096 s
+``unit-analysis_stage``        786 s                           1207 s
+``unit-ewa_unit``              771 s                           1115 s
+Other unit runs                28 s to 161 s each              34 s to 209 s
+=============================  ==============================  ===============
 
-Every other unit testbench runs in Verilator, the window's included. The
-exclusion file is empty.
+On an idle machine with three cores the processor time alone puts the whole
+run at about 30 minutes, twice the 15 minutes aimed at. The unit
+``axi_wr_arb`` fails in Verilator on seeds 1 and 2 and passes on seed 3, and
+passes in the simulator on seeds 1 to 4. At cycle 54,210 of seed 1 the arbiter
+presents a write beat that the testbench's memory takes while the burst's
+address still waits for ``m_awready``, which the testbench reports as write
+data ahead of its address, and every beat after it is checked against the
+wrong burst. The cause was not found.
+
+The cover points hit so far are ``c_short_band`` (2, ``unit-ldlt_engine``),
+``c_no_match`` (1, ``unit-asm_core``), ``c_scene_cut`` (11,
+``unit-scene_cut`` and ``unit-analysis_stage``) and ``c_abort`` (11,
+``unit-frame_sched`` and ``unit-frame_sched_inline``). ``c_trunc_resize`` was
+hit by neither ``unit-frame_sched`` nor ``unit-frame_sched_inline``. The
+top-level tests that reach the corner case (``top-e2e_trunc_resize`` and
+``inline-trunc_resize``) need the reference model's renders and are not in the
+coverage run, so this cover point fails. ``c_extrapolated`` waits for
+``unit-warp_interp`` and the render stage runs.
 
 Mutants
 -------
