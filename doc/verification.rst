@@ -783,11 +783,11 @@ Figures
 A complete run of ``make coverage`` had not finished when these figures were
 taken. It was started on a shared machine with a load average of 20 to 26 on 8
 cores and with the limits raised (``COVERAGE_FLAGS="--timeout 2400
---build-timeout 3600"``). After 57 minutes, 34 runs had written coverage: 31
+--build-timeout 3600"``). After 64 minutes, 41 runs had written coverage: 41
 unit testbenches and none of the top-level tests, which wait behind the unit
-runs. Over every file of both builds, 7816 of 9475 lines (82.5%) and 6176 of
-6862 branches (90.0%) had run, with 19 files still reached by no run, among
-them the window, the render stage, the solve stage and ``amv_core``.
+runs. Over every file of both builds, 8683 of 9475 lines (91.6%) and 6845 of
+7202 branches (95.0%) had run, with 10 files still reached by no run (the
+window, the line buffer, the render stage and ``amv_core``).
 
 =============================  ==============================  ===============
 Item                           Processor time                  Wall clock
@@ -797,7 +797,7 @@ Model of ``tb_inline``         615 s                           870 s
 Model of both shipped builds   762 s                           1096 s
 ``unit-analysis_stage``        786 s                           1207 s
 ``unit-ewa_unit``              771 s                           1115 s
-Other unit runs                28 s to 161 s each              34 s to 209 s
+Other unit runs                21 s to 429 s each              23 s to 437 s
 =============================  ==============================  ===============
 
 On an idle machine with three cores the processor time alone puts the whole
@@ -809,15 +809,16 @@ address still waits for ``m_awready``, which the testbench reports as write
 data ahead of its address, and every beat after it is checked against the
 wrong burst. The cause was not found.
 
-The cover points hit so far are ``c_short_band`` (2, ``unit-ldlt_engine``),
-``c_no_match`` (1, ``unit-asm_core``), ``c_scene_cut`` (11,
-``unit-scene_cut`` and ``unit-analysis_stage``) and ``c_abort`` (11,
-``unit-frame_sched`` and ``unit-frame_sched_inline``). ``c_trunc_resize`` was
+The cover points hit so far are ``c_short_band`` (34, ``unit-ldlt_engine``
+and ``unit-solve_stage``), ``c_no_match`` (3, ``unit-asm_core`` and
+``unit-solve_stage``), ``c_scene_cut`` (11, ``unit-scene_cut`` and
+``unit-analysis_stage``), ``c_abort`` (189, ``unit-watchdog``,
+``unit-frame_sched`` and ``unit-frame_sched_inline``) and ``c_extrapolated``
+(6, ``unit-warp_interp``). ``c_trunc_resize`` was
 hit by neither ``unit-frame_sched`` nor ``unit-frame_sched_inline``. The
 top-level tests that reach the corner case (``top-e2e_trunc_resize`` and
 ``inline-trunc_resize``) need the reference model's renders and are not in the
-coverage run, so this cover point fails. ``c_extrapolated`` waits for
-``unit-warp_interp`` and the render stage runs.
+coverage run, so this cover point fails.
 
 Mutants
 -------

@@ -146,7 +146,7 @@ the weaknesses found so far.
 | Source-line buffer area | Not measured | The inline source-line buffer holds 16,384 pixels in register-file macros and has not been synthesized. A single-port SRAM of two pixels a word would be smaller. |
 | Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal`: the window's two proofs (bounded at 170 cycles) and the write arbiter's progress proof do not finish within their limit. The L1 cache proofs are bounded at 12 and 10 cycles and the port guard's at 16, and the window bank's at 16. The window's bank queue is proved in full. The L1 proofs were not rerun after the compare registers were added. After the arbiters' illegal-request change their safety proofs and the read arbiter's progress proof were rerun and pass, and the write arbiter's progress proof was not rerun. |
-| Coverage | Below target | `make coverage` counts every line and branch of both shipped builds, with files that no run reaches as uncovered, and six cover points. A run on a loaded machine had reached 82.5 % of lines and 90.0 % of branches after 57 minutes, with the top-level tests, the window, render stage and solve stage runs not yet done. Its processor time puts a full run at about 30 minutes on three cores, against the 15 aimed at. `unit-axi_wr_arb` fails in Verilator on seeds 1 and 2 (a write beat taken before its address, cause not found) and passes in the simulator. The cover point of a truncated frame followed by a resolution change is hit by no test in the coverage run. The inline top-level file list now binds every unit checker, and `make inline-frames` with them had passed its first frame with no assertion when the simulator restarted the run after an internal fault. See [doc/verification.rst](doc/verification.rst). |
+| Coverage | Below target | `make coverage` counts every line and branch of both shipped builds, with files that no run reaches as uncovered, and six cover points. A run on a loaded machine had reached 91.6 % of lines and 95.0 % of branches and hit five of the six cover points after 64 minutes, with the top-level tests and the window and render stage runs not yet done. Its processor time puts a full run at about 30 minutes on three cores, against the 15 aimed at. `unit-axi_wr_arb` fails in Verilator on seeds 1 and 2 (a write beat taken before its address, cause not found) and passes in the simulator. The cover point of a truncated frame followed by a resolution change is hit by no test in the coverage run. The inline top-level file list now binds every unit checker, and `make inline-frames` with them had passed its first frame with no assertion when the simulator restarted the run after an internal fault. See [doc/verification.rst](doc/verification.rst). |
 | Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535. That is 0.26 % of the samples of the `mandelbrot` clip and 0.083 % over the four clip sources (`make model-test`, limit 1 %). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
 | Backward substitution | Below plan | 14 cycles a column against the planned 12, inside the limit of 16 (`make unit-back_sub`). |
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
