@@ -46,8 +46,13 @@ set_design_rules -same_polarity
 set_thread_count $threads
 read_sdc syn/constraints.sdc
 
+# Keep the inner stages as hints for the equivalence check when a folder is given
 say "$top: synthesizing"
-synthesize
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  synthesize -stages $::env(SYN_STAGES)
+} else {
+  synthesize
+}
 report_results
 
 # Write the netlist and reports

@@ -44,3 +44,57 @@ define SYN_RUN
 $(SYN_EXE) tools/synth.tcl $(1) $(2) $(3) $(SYN_THREADS) $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS) > $(3)/synth.log 2>&1 \
   && grep -E 'FLOW-04[0-6]' $(3)/synth.log && cat $(3)/summary.txt
 endef
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+# Check that the layout and equivalence tools are installed
+pnr-tools-check:
+	@for tool in $(SYN_EXE) $(PNR_EXE) $(EQ_EXE); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+# Layout of one unit: $(1) unit, $(2) absolute build folder of the unit
+PNR_RESULTS = $(2)/flow/results/asap7/$(1)/base
+PNR_FLOW = cd $(2)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk DESIGN_NAME=$(1) OPENROAD_EXE=$$(command -v $(PNR_EXE))
+
+# Synthesize the unit at the slow corner and keep the stages for the equivalence check
+define PNR_SYN_RUN
+mkdir -p $(2)/syn && SYN_STAGES=$(2)/syn/stages $(SYN_EXE) tools/synth.tcl $(1) $(PNR_FILE_LIST) $(2)/syn $(SYN_THREADS) \
+  $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS) > $(2)/syn/synth.log 2>&1 && grep -E 'FLOW-040' $(2)/syn/synth.log
+endef
+
+# Take the netlist through floorplan, placement, clock tree and routing, then report the routed unit
+define PNR_LAYOUT_RUN
+mkdir -p $(call PNR_RESULTS,$(1),$(2)) \
+  && cp $(2)/syn/$(1).v $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.v \
+  && cp syn/constraints.sdc $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.sdc \
+  && $(call PNR_FLOW,$(1),$(2)) -o ./results/asap7/$(1)/base/1_2_yosys.v -o ./results/asap7/$(1)/base/1_2_yosys.sdc \
+     route > $(2)/layout.log 2>&1 \
+  && $(call PNR_FLOW,$(1),$(2)) run RUN_SCRIPT=$(CURDIR)/pnr/report.tcl RUN_LOG_NAME_STEM=6_report > $(2)/report.log 2>&1
+endef
+
+# Prove the routed netlist equal to the RTL, with the macros compared at their pins
+define PNR_EQ_RUN
+rm -rf $(2)/eq && mkdir -p $(2)/eq/in \
+  && $(SYN_EXE) ref --top $(1) $(foreach lib,$(ASAP7_MACRO_LIBS),--lib $(lib)) -o $(2)/eq/in/ref.v \
+     --findings $(2)/eq/in/ref.found -f $(PNR_FILE_LIST) > $(2)/eq/ref.log 2>&1 \
+  && cp $(call PNR_RESULTS,$(1),$(2))/5_route.v $(2)/eq/in/net.v \
+  && cp -r $(2)/syn/stages $(2)/eq/in/stages \
+  && { echo "input_paths:"; \
+       echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+       echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+       echo "verilog_design1_top: '$(1)'"; \
+       echo "verilog_design2_top: '$(1)'"; \
+       echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS),'$(lib)'))]"; \
+       echo "mode: replace"; \
+       echo "golden_x: free"; \
+       echo "coarse_cells: true"; \
+       echo "clock: ['clk']"; \
+       echo "hints: ['in/stages']"; \
+       echo "threads: $(SYN_THREADS)"; \
+       echo "budget_wall_s: $(PNR_EQ_SECONDS)"; } > $(2)/eq/job.yaml \
+  && cd $(2)/eq && { $(EQ_EXE) --config job.yaml > eq.log 2>&1; echo "equivalence_exit $$?" > ../equivalence.txt; }
+endef
