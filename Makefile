@@ -10,7 +10,7 @@ include tools/tools.mk
 BUILDS := $(basename $(notdir $(wildcard rtl/amv_*_top.f)))
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
-.PHONY: all ci microcode mutants synth synth-module formal coverage lint lint-verilator lint-slang elab test model-test tools-check list-tests
+.PHONY: all ci microcode mutants synth synth-module pnr formal coverage lint lint-verilator lint-slang elab test model-test tools-check list-tests
 
 all: lint elab test
 
@@ -121,6 +121,35 @@ synth-module: tools-check
 	@mkdir -p $(BUILD)/synth/$(TOP)
 	@$(call SYN_RUN,$(TOP),rtl/amv_m2m_top.f,$(BUILD)/synth/$(TOP)) \
 	  || { tail -n 30 $(BUILD)/synth/$(TOP)/synth.log; exit 1; }
+
+# Place and route unit by unit at the slow and fast corners, for example make pnr UNITS=amv_regs;
+# FLOW_HOME names the OpenROAD flow scripts
+PNR_UNITS := amv_ldlt_record amv_regs amv_asm_core amv_l1_cache amv_ewa_unit amv_ldlt_engine
+UNITS ?= $(PNR_UNITS)
+PNR_FILE_LIST ?= rtl/amv_m2m_top.f
+PNR_EQ_SECONDS ?= 3600
+PNR_BUILD = $(abspath $(BUILD))/pnr
+
+pnr: pnr-tools-check
+	@test -n "$(FLOW_HOME)" || { echo "pnr: set FLOW_HOME to the OpenROAD flow scripts"; exit 1; }
+	@for unit in $(UNITS); do \
+	  folder=$(PNR_BUILD)/$$unit; \
+	  rm -rf $$folder && mkdir -p $$folder; \
+	  start=$$(date +%s); \
+	  echo "pnr: $$unit synthesis"; \
+	  ( $(call PNR_SYN_RUN,$$unit,$$folder) ) || { tail -n 20 $$folder/syn/synth.log; continue; }; \
+	  echo "synthesis_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
+	  start=$$(date +%s); \
+	  echo "pnr: $$unit layout"; \
+	  ( $(call PNR_LAYOUT_RUN,$$unit,$$folder) ) || { tail -n 20 $$folder/layout.log $$folder/report.log; continue; }; \
+	  echo "layout_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
+	  start=$$(date +%s); \
+	  echo "pnr: $$unit equivalence"; \
+	  ( $(call PNR_EQ_RUN,$$unit,$$folder) ); \
+	  echo "equivalence_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
+	  $(PYTHON) pnr/check.py $$folder | tail -n 1; \
+	done
+	@$(PYTHON) pnr/check.py $(addprefix $(PNR_BUILD)/,$(UNITS))
 
 # Inline tests with video, with their expected files from the model; renders are kept between tests
 INLINE_VIDEO_TESTS := frames sink_random delay_min delay_max input_gaps full_rate early_sof \

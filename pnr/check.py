@@ -1,0 +1,64 @@
+#!/usr/bin/env python3
+"""Layout results of routed units."""
+
+import argparse
+import pathlib
+import sys
+
+FIGURES = ["cells", "macros", "area", "utilisation", "nets", "unrouted", "drc",
+           "setup_WC", "hold_WC", "setup_BC", "hold_BC"]
+
+
+def read_pairs(path):
+    pairs = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2:
+                pairs[words[0]] = words[1]
+    return pairs
+
+
+def judge(folder):
+    unit = folder.name
+    report = read_pairs(folder / "flow" / "reports" / "asap7" / unit / "base" / "unit_report.txt")
+    report.update(read_pairs(folder / "equivalence.txt"))
+    report.update(read_pairs(folder / "times.txt"))
+    faults = []
+
+    # Refuse a missing section
+    for key in FIGURES + ["equivalence_exit"]:
+        if key not in report:
+            faults.append(f"no {key}")
+
+    # Check the figures
+    if report.get("unrouted", "0") != "0":
+        faults.append(f"{report['unrouted']} nets unrouted")
+    if report.get("drc", "0") != "0":
+        faults.append(f"{report['drc']} router violations")
+    for key in ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]:
+        if key in report and float(report[key]) < 0:
+            faults.append(f"{key} {report[key]} ps")
+    if report.get("equivalence_exit", "0") != "0":
+        faults.append(f"equivalence exit {report['equivalence_exit']}")
+    return unit, report, faults
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folders", nargs="+", type=pathlib.Path)
+    args = parser.parse_args()
+
+    failed = False
+    columns = ["unit"] + FIGURES + ["equivalence_exit", "synthesis_s", "layout_s", "equivalence_s", "result"]
+    print(" ".join(columns))
+    for folder in args.folders:
+        unit, report, faults = judge(folder)
+        result = "pass" if not faults else "FAIL (" + ", ".join(faults) + ")"
+        failed = failed or bool(faults)
+        print(" ".join([unit] + [report.get(key, "-") for key in columns[1:-1]] + [result]))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,92 @@
+# Routed unit report
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 5_route.odb 5_route.sdc
+
+set report [open $::env(REPORTS_DIR)/unit_report.txt w]
+
+proc put {report key value} {
+  puts $report "$key $value"
+  puts "report: $key $value"
+}
+
+# Count cells and area
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if {[string match CORE_SPACER* $type] || [string match CORE_WELLTAP* $type] || [string match ENDCAP* $type]} {
+    continue
+  }
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+put $report cells $cells
+put $report macros $macros
+put $report area [format %.1f [expr {$cell_area + $macro_area}]]
+put $report core_area [format %.1f $core_area]
+put $report utilisation [format %.1f [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
+
+# Check that every signal net with two pins or more has wires
+set nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+    puts "report: unrouted net [$net getName]"
+  }
+}
+put $report nets $nets
+put $report unrouted $unrouted
+
+# Count the router's remaining violations
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if {[file exists $drc_file]} {
+  set handle [open $drc_file]
+  set violations [regexp -all -line {^\s*violation type:} [read $handle]]
+  close $handle
+  put $report drc $violations
+} else {
+  puts "report: no violation report $drc_file"
+}
+
+# Extract the routed parasitics
+define_process_corner -ext_model_index 0 X
+extract_parasitics -ext_model_file $::env(RCX_RULES)
+write_spef $::env(RESULTS_DIR)/5_route.spef
+read_spef $::env(RESULTS_DIR)/5_route.spef
+
+# Report setup and hold at each corner
+foreach corner {WC BC} {
+  put $report "setup_$corner" [format %.1f [worst_slack -max -corner $corner]]
+  put $report "hold_$corner" [format %.1f [worst_slack -min -corner $corner]]
+  report_checks -corner $corner -path_delay max -group_path_count 5 -digits 1 \
+    > $::env(REPORTS_DIR)/unit_setup_$corner.txt
+  report_checks -corner $corner -path_delay min -group_path_count 5 -digits 1 \
+    > $::env(REPORTS_DIR)/unit_hold_$corner.txt
+}
+
+# Write the routed netlist without physical cells
+write_verilog -remove_cells [find_physical_only_masters] $::env(RESULTS_DIR)/5_route.v
+put $report netlist 5_route.v
+close $report
