@@ -5,7 +5,7 @@ import argparse
 import pathlib
 import sys
 
-FIGURES = ["cells", "macros", "area", "utilisation", "nets", "unrouted", "drc",
+FIGURES = ["cells", "macros", "area", "utilisation", "nets", "unrouted", "drc", "ports_without_delay",
            "setup_WC", "hold_WC", "setup_BC", "hold_BC"]
 
 
@@ -24,6 +24,9 @@ def judge(folder):
     report = read_pairs(folder / "flow" / "reports" / "asap7" / unit / "base" / "unit_report.txt")
     report.update(read_pairs(folder / "equivalence.txt"))
     report.update(read_pairs(folder / "times.txt"))
+    synthesis = read_pairs(folder / "syn" / "summary.txt")
+    if "cells" in synthesis:
+        report["synthesis_cells"] = synthesis["cells"]
     faults = []
 
     # Refuse a missing section
@@ -36,6 +39,8 @@ def judge(folder):
         faults.append(f"{report['unrouted']} nets unrouted")
     if report.get("drc", "0") != "0":
         faults.append(f"{report['drc']} router violations")
+    if report.get("ports_without_delay", "0") != "0":
+        faults.append(f"{report['ports_without_delay']} ports without a minimum or maximum delay")
     for key in ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]:
         if key in report and float(report[key]) < 0:
             faults.append(f"{key} {report[key]} ps")
@@ -50,7 +55,7 @@ def main():
     args = parser.parse_args()
 
     failed = False
-    columns = ["unit"] + FIGURES + ["equivalence_exit", "synthesis_s", "layout_s", "equivalence_s", "result"]
+    columns = ["unit", "synthesis_cells"] + FIGURES + ["equivalence_exit", "synthesis_s", "layout_s", "equivalence_s", "result"]
     print(" ".join(columns))
     for folder in args.folders:
         unit, report, faults = judge(folder)

@@ -63,16 +63,41 @@ put $report unrouted $unrouted
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_file]} {
   set handle [open $drc_file]
-  set violations [regexp -all -line {^\s*violation type:} [read $handle]]
+  set text [read $handle]
   close $handle
-  put $report drc $violations
+  set violations [regexp -all -line {^\s*violation type:} $text]
+
+  # Refuse a report that holds text but no violation that can be read
+  if {$violations == 0 && [string trim $text] ne ""} {
+    puts "report: violation report not understood, $drc_file"
+  } else {
+    put $report drc $violations
+  }
 } else {
   puts "report: no violation report $drc_file"
 }
 
+# Count the ports that lack a minimum or maximum delay
+set ports_file $::env(REPORTS_DIR)/unit_port_delays.txt
+check_setup -verbose -no_input_delay -no_output_delay > $ports_file
+set handle [open $ports_file]
+set missing 0
+foreach {line count} [regexp -all -inline {There (?:is|are) (\d+) (?:input|output) ports? missing} [read $handle]] {
+  incr missing $count
+}
+close $handle
+put $report ports_without_delay $missing
+
 # Extract the routed parasitics
+# Extraction keeps no parasitics over a short. Where the router left
+# violations, which fail the unit anyway, faults are let through so that the
+# slacks can still be read.
+set extract_options {}
+if {![info exists violations] || $violations > 0} {
+  set extract_options -allow_connection_faults
+}
 define_process_corner -ext_model_index 0 X
-extract_parasitics -ext_model_file $::env(RCX_RULES)
+extract_parasitics -ext_model_file $::env(RCX_RULES) {*}$extract_options
 write_spef $::env(RESULTS_DIR)/5_route.spef
 read_spef $::env(RESULTS_DIR)/5_route.spef
 
