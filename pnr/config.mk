@@ -26,10 +26,7 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
-
-# Leave 5 um around each macro. With 2 um the router left spacing faults and
-# shorts on metal 4 at the pin edges of register files placed side by side.
-export MACRO_PLACE_HALO = 5 5
+export MACRO_PLACE_HALO = 2 2
 
 export NUM_CORES ?= 2
 
