@@ -250,6 +250,151 @@ the L1 cache compare path, and the first run of the integrated inline build
 gave 4,561,163 cells, 725,703 registers, 2,541,616 um2, -79 ps on the same path
 and +392 ps or more on the panel clock.
 
+Layout
+------
+
+Each build holds about 4.6 M cells, far more than the 40,000 cells that the
+layout flow takes whole, so ``make pnr`` places and routes the design unit by
+unit. Every unit goes through the same steps with one set of layout settings
+(``pnr/config.mk``) and the synthesis constraints (``syn/constraints.sdc``):
+
+#. synthesis of the unit alone at the slow corner, as ``make synth-module``
+   does it,
+#. floorplan with macro placement, placement, clock tree, global and
+   detailed routing in the stock OpenROAD flow scripts on ASAP7,
+#. a report of the routed unit (``pnr/report.tcl``), with parasitics
+   extracted from the routed layout,
+#. an equivalence check of the routed netlist against the unit's RTL, with
+   the macros compared at their pins.
+
+The tool behind each step and its commands are described in
+``tools/README.rst``.
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+Run ``make pnr`` from the repository root with ``FLOW_HOME`` set to the
+OpenROAD flow scripts. The default list of units is ``PNR_UNITS`` in the
+Makefile, and ``make pnr UNITS=amv_regs`` runs one unit. The units run one
+after another on two threads (``SYN_THREADS``, ``NUM_CORES``). The results of
+a unit go to ``build/pnr/<unit>/``:
+
+======================================================  ==================================================
+File                                                    Contents
+======================================================  ==================================================
+``syn/<unit>.v``, ``syn/synth.log``                     Netlist and log of the unit's synthesis
+``layout.log``, ``flow/logs/asap7/<unit>/base/``        Logs of the layout steps
+``flow/reports/asap7/<unit>/base/unit_report.txt``      Figures of the routed unit
+``flow/reports/asap7/<unit>/base/unit_setup_WC.txt``    Five latest paths at each corner, and likewise
+                                                        for hold (``unit_hold_BC.txt``)
+``eq/eq.log``, ``equivalence.txt``                      Log and result of the equivalence check
+``times.txt``                                           Seconds taken by each step
+======================================================  ==================================================
+
+The target prints one line for each unit as it finishes and a table of all
+units at the end, and fails if a unit fails. A unit passes when every one of
+the following holds:
+
+* Every signal net with two pins or more has wires.
+* The router leaves no violation.
+* Every input and output port has a minimum and a maximum delay.
+* Setup and hold slack are zero or more at the slow and the fast corner.
+* The routed netlist is proved equal to the RTL.
+
+A step that fails, or a figure missing from the report, fails the unit.
+
+==========  ===========================================  =======================
+Corner      Standard cells                               Use
+==========  ===========================================  =======================
+``WC``      ASAP7 RVT, SS NLDM                           Slow corner
+``BC``      ASAP7 RVT, FF NLDM                           Fast corner
+==========  ===========================================  =======================
+
+The memory macros have one Liberty corner, which both corners read. The
+unit's ports carry the port budgets of the constraints (667 ps outside the
+block at most, 30 ps hold on inputs and -30 ps on outputs), on the core clock,
+or on the panel clock for the panel ports.
+
+Each macro is placed with a halo of 2 um, the halo that the RAM wrapper counts
+when it chooses between macros and flops.
+
+Hold at the unit's ports
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The minimum input delay of 30 ps is counted from the clock edge at the port,
+while the clock reaches the unit's registers and macros about 70 ps to 270 ps
+later through the clock tree, and the hold check adds the 60 ps of clock
+uncertainty. Almost every path from an input port therefore needs delay
+buffers in a unit laid out alone. The flow's hold repair stops at a buffer
+limit of its own, which left -97 ps at the fast corner in the first run of
+``amv_ldlt_record``, so the hook ``pnr/cts_hold.tcl`` repairs hold again after
+the clock tree without that limit. Inside a build the inputs of a unit are
+driven by registers of the same clock tree, so most of these buffers are
+not needed there. The constraints were not changed for this.
+
+Results
+~~~~~~~
+
+Measured by ``make pnr`` on two threads, one unit at a time. The cells are the
+standard cells of the routed unit without fill and tap cells. The area includes
+the macros, and the utilisation is that area over the core area.
+
+====================================  =================  =================  =================
+Figure                                amv_ldlt_record    amv_regs           amv_asm_core
+====================================  =================  =================  =================
+Cells after synthesis                 7,973              13,091             35,951
+Cells after routing                   17,018             24,388             58,406
+Macros                                16                 0                  11
+Area (um2)                            3,534              3,066              10,297
+Utilisation                           50.6 %             58.8 %             49.3 %
+Signal nets                           17,602             24,803             59,630
+Unrouted nets                         0                  0                  0
+Router violations                     0                  0                  546
+Ports without a min or max delay      0                  0                  0
+Setup slack, slow corner              +142.8 ps          +2.6 ps            +92.5 ps
+Hold slack, slow corner               +85.4 ps           +68.6 ps           +53.5 ps
+Setup slack, fast corner              +581.4 ps          +160.2 ps          +571.2 ps
+Hold slack, fast corner               +6.8 ps            +3.1 ps            +1.0 ps
+Routed netlist equal to the RTL       Proved             Proved             Proved
+Synthesis, layout, equivalence (s)    5, 227, 17         7, 188, 26         24, 825, 116
+Result                                Pass               Pass               Fail
+====================================  =================  =================  =================
+
+The latest setup path of ``amv_regs`` runs from the input port
+``cnt_deadline_inc`` through the 32-bit increment of the deadline counter,
+behind the 667 ps port budget. Synthesis of the unit alone estimated -115 ps on
+the same kind of path (``cnt_early_inc``). In the layout the clock reaches the
+counter's registers 124 ps late, which leaves +2.6 ps. Inside the build these
+inputs come from registers, so the unit's own figure is the pessimistic one.
+
+The routed units hold 1.6 to 2.1 times the cells of their synthesis. Most of
+the added cells are hold buffers on the input paths (see *Hold at the unit's
+ports*). The hold repair inserted about 7,100 buffers in ``amv_ldlt_record``,
+8,700 in ``amv_regs`` and 18,800 in ``amv_asm_core``.
+
+``amv_asm_core`` fails on the router's violations alone. Every violation lies
+on metal 4 at the pin edge of a fakeregfile_128x64 macro (the program and
+matrix RAMs), between a pin and the macro's own power stripes. The platform's
+abstract of this macro starts its metal 4 power stripes 48 nm from the pin edge,
+inside the obstruction, which starts at 100 nm. The fakeregfile_32x46 keeps
+96 nm, and the 16 of them in ``amv_ldlt_record`` route with no violation. A
+halo of 5 um left 835 violations. A trial outside ``make pnr``, with a copy of
+the abstract whose stripes start at 96 nm and a halo of 5 um, routed the same
+netlist with no violation, +98.4 ps and +69.6 ps of setup and hold slack at
+the slow corner and +576.1 ps and +4.7 ps at the fast corner. The abstract of
+the macro that replaces it on a chip must be checked for the same spacing.
+
+The other units of ``PNR_UNITS`` have not been laid out:
+
+* ``amv_l1_cache`` synthesized to 304,231 cells in 229 s. Its global placement
+  was stopped after about 6 minutes and 100 iterations, because at that rate
+  the layout would not have finished in the time available.
+* ``amv_ewa_unit`` and ``amv_ldlt_engine`` have not been run.
+
+The equivalence job names the core clock only, so a unit on the panel clock
+needs that clock added before it can be checked. The gate-level test of the
+synthesized netlist and the reset test from unknown state are not set up.
+
 Open paths
 ----------
 
