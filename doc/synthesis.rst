@@ -364,8 +364,8 @@ The latest setup path of ``amv_regs`` runs from the input port
 ``cnt_deadline_inc`` through the 32-bit increment of the deadline counter,
 behind the 667 ps port budget. Synthesis of the unit alone estimated -115 ps on
 the same kind of path (``cnt_early_inc``). In the layout the clock reaches the
-counter's registers 124 ps late, which leaves +2.6 ps. Inside the build these
-inputs come from registers, so the unit's own figure is the pessimistic one.
+counter's registers 124 ps late, which leaves +2.6 ps. How late the increment
+inputs arrive inside the build is not shown by a unit run.
 
 The routed units hold 1.6 to 2.1 times the cells of their synthesis. Most of
 the added cells are hold buffers on the input paths (see *Hold at the unit's
@@ -373,10 +373,11 @@ ports*). The hold repair inserted about 7,100 buffers in ``amv_ldlt_record``,
 8,700 in ``amv_regs`` and 18,800 in ``amv_asm_core``.
 
 ``amv_asm_core`` fails on the router's violations alone. Every violation lies
-on metal 4 at the pin edge of a fakeregfile_128x64 macro (the program and
-matrix RAMs), between a pin and the macro's own power stripes. The platform's
-abstract of this macro starts its metal 4 power stripes 48 nm from the pin edge,
-inside the obstruction, which starts at 100 nm. The fakeregfile_32x46 keeps
+at the pin edge of a fakeregfile_128x64 macro (the program and matrix RAMs),
+537 of them on metal 4, most between a wire to a pin and the macro's own power
+stripes. The platform's abstract of this macro starts its metal 4 power stripes
+48 nm from the pin edge, nearer than its metal 4 obstruction, which starts at
+100 nm. The fakeregfile_32x46 keeps
 96 nm, and the 16 of them in ``amv_ldlt_record`` route with no violation. A
 halo of 5 um left 835 violations. A trial outside ``make pnr``, with a copy of
 the abstract whose stripes start at 96 nm and a halo of 5 um, routed the same
