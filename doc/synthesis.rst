@@ -339,26 +339,26 @@ Measured by ``make pnr`` on two threads, one unit at a time. The cells are the
 standard cells of the routed unit without fill and tap cells. The area includes
 the macros, and the utilisation is that area over the core area.
 
-====================================  =================  =================  =================
-Figure                                amv_ldlt_record    amv_regs           amv_asm_core
-====================================  =================  =================  =================
-Cells after synthesis                 7,973              13,091             35,951
-Cells after routing                   17,018             24,388             58,406
-Macros                                16                 0                  11
-Area (um2)                            3,534              3,066              10,297
-Utilisation                           50.6 %             58.8 %             49.3 %
-Signal nets                           17,602             24,803             59,630
-Unrouted nets                         0                  0                  0
-Router violations                     0                  0                  546
-Ports without a min or max delay      0                  0                  0
-Setup slack, slow corner              +142.8 ps          +2.6 ps            +92.5 ps
-Hold slack, slow corner               +85.4 ps           +68.6 ps           +53.5 ps
-Setup slack, fast corner              +581.4 ps          +160.2 ps          +571.2 ps
-Hold slack, fast corner               +6.8 ps            +3.1 ps            +1.0 ps
-Routed netlist equal to the RTL       Proved             Proved             Proved
-Synthesis, layout, equivalence (s)    5, 227, 17         7, 188, 26         24, 825, 116
-Result                                Pass               Pass               Fail
-====================================  =================  =================  =================
+==================================  ===============  ===============  ===============  ===============
+Figure                              amv_ldlt_record  amv_regs         amv_asm_core     amv_ewa_unit
+==================================  ===============  ===============  ===============  ===============
+Cells after synthesis               7,973            13,091           35,951           247,198
+Cells after routing                 17,018           24,388           58,406           369,994
+Macros                              16               0                11               0
+Area (um2)                          3,534            3,066            10,297           46,477
+Utilisation                         50.6 %           58.8 %           49.3 %           51.6 %
+Signal nets                         17,602           24,803           59,630           398,307
+Unrouted nets                       0                0                0                0
+Router violations                   0                0                546              0
+Ports without a min or max delay    0                0                0                0
+Setup slack, slow corner            +142.8 ps        +2.6 ps          +92.5 ps         +9.1 ps
+Hold slack, slow corner             +85.4 ps         +68.6 ps         +53.5 ps         +58.3 ps
+Setup slack, fast corner            +581.4 ps        +160.2 ps        +571.2 ps        +188.1 ps
+Hold slack, fast corner             +6.8 ps          +3.1 ps          +1.0 ps          +0.1 ps
+Routed netlist equal to the RTL     Proved           Proved           Proved           Not finished
+Synthesis, layout, equivalence (s)  5, 227, 17       7, 188, 26       24, 825, 116     329, 1,621, -
+Result                              Pass             Pass             Fail             Open
+==================================  ===============  ===============  ===============  ===============
 
 The latest setup path of ``amv_regs`` runs from the input port
 ``cnt_deadline_inc`` through the 32-bit increment of the deadline counter,
@@ -367,10 +367,12 @@ the same kind of path (``cnt_early_inc``). In the layout the clock reaches the
 counter's registers 124 ps late, which leaves +2.6 ps. How late the increment
 inputs arrive inside the build is not shown by a unit run.
 
-The routed units hold 1.6 to 2.1 times the cells of their synthesis. Most of
+The routed units hold 1.5 to 2.1 times the cells of their synthesis. Most of
 the added cells are hold buffers on the input paths (see *Hold at the unit's
 ports*). The hold repair inserted about 7,100 buffers in ``amv_ldlt_record``,
-8,700 in ``amv_regs`` and 18,800 in ``amv_asm_core``.
+8,700 in ``amv_regs``, 18,800 in ``amv_asm_core`` and 104,600 in
+``amv_ewa_unit``. The latest setup path of ``amv_ewa_unit`` also starts at an
+input port (``ewa_panel_w`` to ``cfg_col_max``).
 
 ``amv_asm_core`` fails on the router's violations alone. Every violation lies
 at the pin edge of a fakeregfile_128x64 macro (the program and matrix RAMs),
@@ -385,12 +387,16 @@ netlist with no violation, +98.4 ps and +69.6 ps of setup and hold slack at
 the slow corner and +576.1 ps and +4.7 ps at the fast corner. The abstract of
 the macro that replaces it on a chip must be checked for the same spacing.
 
+The equivalence check of ``amv_ewa_unit`` was still searching after more than
+5 minutes, within its limit of 3,600 s (``PNR_EQ_SECONDS``), when it was
+stopped for lack of time, so that unit has no result yet.
+
 The other units of ``PNR_UNITS`` have not been laid out:
 
 * ``amv_l1_cache`` synthesized to 304,231 cells in 229 s. Its global placement
   was stopped after about 6 minutes and 100 iterations, because at that rate
   the layout would not have finished in the time available.
-* ``amv_ewa_unit`` and ``amv_ldlt_engine`` have not been run.
+* ``amv_ldlt_engine`` has not been run.
 
 The equivalence job names the core clock only, so a unit on the panel clock
 needs that clock added before it can be checked. The gate-level test of the
