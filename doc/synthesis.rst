@@ -355,9 +355,9 @@ Setup slack, slow corner            +142.8 ps        +2.6 ps          +92.5 ps  
 Hold slack, slow corner             +85.4 ps         +68.6 ps         +53.5 ps         +58.3 ps
 Setup slack, fast corner            +581.4 ps        +160.2 ps        +571.2 ps        +188.1 ps
 Hold slack, fast corner             +6.8 ps          +3.1 ps          +1.0 ps          +0.1 ps
-Routed netlist equal to the RTL     Proved           Proved           Proved           Not finished
-Synthesis, layout, equivalence (s)  5, 227, 17       7, 188, 26       24, 825, 116     329, 1,621, -
-Result                              Pass             Pass             Fail             Open
+Routed netlist equal to the RTL     Proved           Proved           Proved           Proved
+Synthesis, layout, equivalence (s)  5, 227, 17       7, 188, 26       24, 825, 116     329, 1,621, 376
+Result                              Pass             Pass             Fail             Pass
 ==================================  ===============  ===============  ===============  ===============
 
 The latest setup path of ``amv_regs`` runs from the input port
@@ -386,10 +386,6 @@ the abstract whose stripes start at 96 nm and a halo of 5 um, routed the same
 netlist with no violation, +98.4 ps and +69.6 ps of setup and hold slack at
 the slow corner and +576.1 ps and +4.7 ps at the fast corner. The abstract of
 the macro that replaces it on a chip must be checked for the same spacing.
-
-The equivalence check of ``amv_ewa_unit`` was still searching after more than
-5 minutes, within its limit of 3,600 s (``PNR_EQ_SECONDS``), when it was
-stopped for lack of time, so that unit has no result yet.
 
 The other units of ``PNR_UNITS`` have not been laid out:
 

@@ -148,7 +148,7 @@ the weaknesses found so far.
 | Inline padding | Weakness | After an early start of frame the stream input pads the rest of the frame for the analysis with `vin_tready` low, no faster than one pixel a cycle and as fast as the analysis takes it, so a 1080p frame that ends in its first lines holds the input for most of a frame period, and a source that cannot wait loses pixels of the next frame. Padding without holding the input needs the analysis units to end a frame without its missing lines, which is not built. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Source-line buffer area | Not measured | The inline source-line buffer holds 16,384 pixels in register-file macros and has not been synthesized. A single-port SRAM of two pixels a word would be smaller. |
-| Place and route | Failing and partly run | `make pnr` lays out the design unit by unit (see doc/synthesis.rst, Layout). `amv_ldlt_record` and `amv_regs` pass: every net routed, no router violation, minimum and maximum delays on every port, no negative setup or hold slack at the slow and fast corners, and the routed netlist proved equal to the RTL. `amv_ewa_unit` (369,994 routed cells) meets the same layout and timing criteria, and its equivalence check was not finished when the figures were taken. `amv_asm_core` fails with 546 router violations at the pin edge of its fakeregfile_128x64 macros, whose platform abstract has its metal 4 power stripes 48 nm from the pins. Its slacks are positive and its routed netlist is proved equal. `amv_l1_cache` (304,231 cells) was stopped during placement, and `amv_ldlt_engine` and the other units have not been laid out. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
+| Place and route | Failing and partly run | `make pnr` lays out the design unit by unit (see doc/synthesis.rst, Layout). `amv_ldlt_record`, `amv_regs` and `amv_ewa_unit` (369,994 routed cells) pass: every net routed, no router violation, minimum and maximum delays on every port, no negative setup or hold slack at the slow and fast corners, and the routed netlist proved equal to the RTL. `amv_asm_core` fails with 546 router violations at the pin edge of its fakeregfile_128x64 macros, whose platform abstract has its metal 4 power stripes 48 nm from the pins. Its slacks are positive and its routed netlist is proved equal. `amv_l1_cache` (304,231 cells) was stopped during placement, and `amv_ldlt_engine` and the other units have not been laid out. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal`: the window's two proofs (bounded at 170 cycles) and the write arbiter's progress proof do not finish within their limit. The L1 cache proofs are bounded at 12 and 10 cycles and the port guard's at 16, and the window bank's at 16. The window's bank queue is proved in full. The L1 proofs were not rerun after the compare registers were added. After the arbiters' illegal-request change their safety proofs and the read arbiter's progress proof were rerun and pass, and the write arbiter's progress proof was not rerun. |
 | Coverage | Below target | `make coverage` reaches 98.6 % of lines and 97.4 % of branches over the RTL its runs compile, but several RTL files are compiled by no testbench that runs in Verilator, and `unit-asm_core` hangs and `unit-fp_fixed` mismatches under Verilator while both pass in the simulator. It has not been rerun on the new render path and inline build. |
 | Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535. That is 0.26 % of the samples of the `mandelbrot` clip and 0.083 % over the four clip sources (`make model-test`, limit 1 %). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
