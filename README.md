@@ -74,6 +74,7 @@ What works today, each covered by the tests named in `doc/verification.rst`:
 | `doc/` | Specification and user guide (reStructuredText) |
 | `sw/` | Register header and the microcode assembler, program and image |
 | `syn/` | Timing constraints |
+| `pnr/` | Layout settings, hold repair hook and the report of a routed unit |
 | `scripts/` | Generators of the constant tables in the RTL |
 | `tools/` | Everything that names the team's EDA tools; see [tools/README.rst](tools/README.rst) |
 
@@ -93,8 +94,9 @@ The test command is `make ci`, which CI runs through `.ci/run`:
 described in [doc/verification.rst](doc/verification.rst). The
 Python packages are NumPy, SciPy and pytest, and the clip generator needs
 Debian's `ffmpeg`. `.ci/run` installs them. Outside CI, `make synth`
-synthesizes and times each build at the slow corner, and the full-size
-measurements below have targets of their own.
+synthesizes and times each build at the slow corner, `make pnr` places and
+routes the design unit by unit (see [doc/synthesis.rst](doc/synthesis.rst),
+Layout), and the full-size measurements below have targets of their own.
 
 ## Measured results
 
@@ -124,6 +126,8 @@ measurements below have targets of their own.
 | Core clock worst slack at the slow corner, memory-to-memory build (4.66 M cells, 734,723 registers, 2.52 M um2) | 0 ps | -30 ps | `make synth` |
 | Core clock worst slack at the slow corner, inline build (4.65 M cells, 730,639 registers, 2.55 M um2) | 0 ps | -30 ps | `make synth` |
 | Panel clock worst slack at the slow corner, inline build | 0 ps | +536 ps or more, before repair | `make synth` |
+| Router violations after layout, `amv_ldlt_record`, `amv_regs`, `amv_asm_core`, `amv_ewa_unit` | 0 | 0, 0, 546, 0 | `make pnr` |
+| Worst setup and hold slack of the same routed units, slow and fast corners | 0 ps or more | setup +2.6 ps (`amv_regs`, slow), hold +0.1 ps (`amv_ewa_unit`, fast) | `make pnr` |
 
 ## Known issues
 
@@ -143,7 +147,7 @@ the weaknesses found so far.
 | Inline padding | Weakness | After an early start of frame the stream input pads the rest of the frame for the analysis with `vin_tready` low, no faster than one pixel a cycle and as fast as the analysis takes it, so a 1080p frame that ends in its first lines holds the input for most of a frame period, and a source that cannot wait loses pixels of the next frame. Padding without holding the input needs the analysis units to end a frame without its missing lines, which is not built. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Source-line buffer area | Not measured | The inline source-line buffer holds 16,384 pixels in register-file macros and has not been synthesized. A single-port SRAM of two pixels a word would be smaller. |
-| Place and route | Not run | `make pnr`, equivalence of routed netlists and the gate-level test from unknown state are not set up. |
+| Place and route | Failing and partly run | `make pnr` lays out the design unit by unit (see doc/synthesis.rst, Layout). `amv_ldlt_record`, `amv_regs` and `amv_ewa_unit` (369,994 routed cells) pass: every net routed, no router violation, minimum and maximum delays on every port, no negative setup or hold slack at the slow and fast corners, and the routed netlist proved equal to the RTL. `amv_asm_core` fails with 546 router violations at the pin edge of its fakeregfile_128x64 macros, whose platform abstract has its metal 4 power stripes 48 nm from the pins. Its slacks are positive and its routed netlist is proved equal. `amv_l1_cache` (304,231 cells) was stopped during placement, and `amv_ldlt_engine` and the other units have not been laid out. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal` runs every proof with a limit of 600 s each and fails on any failure, undecided proof or time-out. The read arbiter, illegal requests and their local SLVERR answers included, passes in full (PDR and k-induction), and so do the write arbiter's grant and report proof and the window's bank queue. The L1 cache passes at 12 and 10 cycles, the port guard at 16 and the window bank at 16. Undecided: the write arbiter's order, answer and progress proofs, the window's ownership proof (its conversion for the prover does not finish in 10 minutes) and its records and sums proofs, and the clock-crossing FIFO's full proof. Several properties have no concurrent assertion in the checkers yet, as listed in the verification plan. On two cores of a loaded machine the proofs that pass take about 11 minutes and the whole run about 46, against the 10 minutes planned for CI. |
 | Coverage | Below target | `make coverage` counts every line and branch of both shipped builds, with files that no run reaches as uncovered, and six cover points. A run on a loaded machine had reached 91.6 % of lines and 95.0 % of branches and hit five of the six cover points after 64 minutes, with the top-level tests and the window and render stage runs not yet done. Its processor time puts a full run at about 30 minutes on three cores, against the 15 aimed at. `unit-axi_wr_arb` fails in Verilator on seeds 1 and 2 (a write beat taken before its address, cause not found) and passes in the simulator. The cover point of a truncated frame followed by a resolution change is hit by no test in the coverage run. The inline top-level file list binds no line buffer, window or render stage checker, so their assertions run in unit tests only. With every unit checker bound, `make inline-frames` passed its first frame with no assertion before the simulator restarted the run after an internal fault, and the binds were left out until the inline suite has run with them. See [doc/verification.rst](doc/verification.rst). |
 | Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535. That is 0.26 % of the samples of the `mandelbrot` clip and 0.083 % over the four clip sources (`make model-test`, limit 1 %). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
