@@ -594,10 +594,12 @@ reported as 0x0026_0000 in ``ERROR_INFO``, and the forced write (16 beats at
 0x0091_0000. The bins of frames 1 and 2 and every word of the warp of frame 2
 matched the model.
 
-``make inline-illegal_axi`` has not been run to its end. On seed 1 the
-simulator started the run anew twice after an internal fault of its own, and
-it had checked output frame 0, which matched the model, but reached no forced
-request before the run had to be stopped.
+``make inline-illegal_axi`` passes on seed 1 in 5,306,313 cycles. The forced
+read (16 beats at 0x00_401E_6000, taken at 0x00_401E_6E20) was answered with 16
+SLVERR beats, one of them with RLAST, and reported as 0x0084_0000. The forced
+write (16 beats at 0x00_414B_8400, taken at 0x00_414B_8E30) was answered with one
+SLVERR response and reported as 0x00B2_0000. Every output frame and both
+checked warps matched the model.
 
 Cover points
 ------------
