@@ -441,8 +441,8 @@ frame matches the bit-accurate model in every pixel, with at least 99.95 % of
 subpixels within 2 codes of float64 and zero late, early and output-wait
 counts, and the weight sums balance in every frame.
 
-``make inline-target`` gave the following figures on the same build, and
-fails. The first run measured a delay of 10 lines and then 16. The second,
+Before the change below, ``make inline-target`` gave the following figures and
+failed. The first run measured a delay of 10 lines and then 16. The second,
 ``make inline-target TARGET_PLUSARGS=+target_largest_first``, measured 16 and
 then 10, so that the largest delay follows no early-ended frame. The solve of its first frame made the warp complete about 5.4 M cycles
 after the start of the dropped frame's slot, and the padding of the third
@@ -479,8 +479,11 @@ held 7,693 output-wait cycles in ``early_sof`` and ``early_end`` alike, and
 after it they hold none, so the next frame's first row had waited there on the
 same grant. ``early_end`` measures the delay. It failed with 3 input lines
 received at a delay of 10 before the change (row 0 passed with the margin of
-5 rows) and passes with 10 after it. ``make inline-target`` has not been rerun to its
-end since the change. The time from the
+5 rows) and passes with 10 after it. After the change ``make inline-target``
+passes in its default order: 10 input lines received at a delay of 10 in the
+first frame, and 16 at a delay of 16 in the frame after the early end, with
+zero late, early and output-wait counts in both. The other order has not been
+rerun since the change. The time from the
 input start of frame (476.56 line periods) is not meaningful for this frame,
 because the port takes the early start of frame into its register slice
 before the padding. The third frame's weight sums balance: 9,308,402,158

@@ -119,7 +119,8 @@ Layout), and the full-size measurements below have targets of their own.
 | The same for the warp interpolation and render units alone | 8,889 cycles | 5,763 cycles (0.999 splats a cycle) | `make unit-render_stage-full FULL_PLUSARGS=+frontend` |
 | Inline build at 1080p geometry (3840x2160 panel, nine views, solved 192x108 warp), delay of 10 lines, panel-rate sink, first 64 input lines: output delay, then late, early and output-wait counts | 10 lines, 0 | 10 lines received (9.44 line periods), 0, 0 and 0 | `make inline-target` |
 | The same at a delay of 16 lines | 16 lines, 0 | 16 lines received (15.44 line periods), 0, 0 and 0 | `make inline-target TARGET_PLUSARGS=+target_largest_first` |
-| The frame after an early-ended 1080p frame, delays of 16 and 10 lines | 16 and 10 lines, 0 | 9 lines received in both, late and early 0, output waits 76,789 and 122,165, measured before the row grants after an early end were dropped and not rerun since (see Known issues) | `make inline-target`, with and without `TARGET_PLUSARGS=+target_largest_first` |
+| The frame after an early-ended 1080p frame, delay of 16 lines | 16 lines, 0 | 16 lines received, 0, 0 and 0 | `make inline-target` |
+| The same at a delay of 10 lines | 10 lines, 0 | 9 lines received, late and early 0, output waits 122,165, measured before the row grants after an early end were dropped and not rerun since (see Known issues) | `make inline-target TARGET_PLUSARGS=+target_largest_first` |
 | The frame after an early start of frame at a line end, 320x180, delay of 10 lines: output delay, then late, early and output-wait counts | 10 lines, 0 | 10 lines received, 0, 0 and 0 (3 lines received before the row grants after an early end were dropped) | `make inline-early_end` |
 | Weight sums of the early-ended 1080p frame | balanced | 9,308,402,158 emitted = 8,073,217,793 retired + 1,235,184,365 discarded | `make inline-target` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
@@ -138,7 +139,7 @@ the weaknesses found so far.
 
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
-| Inline target after an early end | Not rerun | In `make inline-target` the frame after an early end started its output after 9 input lines at delays of 16 and 10, and `CNT_OUT_WAIT` rose by 76,789 and 122,165. The cause was a row grant that the panel output gave while the stream input padded the ended frame. The render stage passed it to the next frame's window, which runs a few cycles before that frame's start of frame reaches the stage, so row 0 left as soon as the render had passed it with the margin, and every later row was granted one row ahead of the pacing. The stage now drops the grants from an early end up to the next input start of frame. `make inline-early_end` reproduces the case at 320x180 and passes with the change (3 input lines received at a delay of 10 before it). `make inline-target` has not been run to its end since the change, so it stays in `dv/known_failures.txt`. The input has no rows of wide splats (all but a few splats of the counted lines take one EWA pass), so the run does not exercise review finding R11. |
+| Inline target after an early end | Partly rerun | The frame after an early end used to start its output after 9 input lines at delays of 16 and 10, with `CNT_OUT_WAIT` rising by 76,789 and 122,165 in `make inline-target`. The cause was a row grant that the panel output gave while the stream input padded the ended frame. The render stage passed it to the next frame's window, which runs a few cycles before that frame's start of frame reaches the stage, so row 0 left as soon as the render had passed it with the margin, and every later row was granted one row ahead of the pacing. The stage now drops the grants from an early end up to the next input start of frame. `make inline-early_end` reproduces the case at 320x180 and passes (3 input lines received at a delay of 10 before the change). `make inline-target` passes again in its default order, with the frame after the early end at a delay of 16 (16 lines received, zero late, early and wait counts). The other order (`TARGET_PLUSARGS=+target_largest_first`, delay 10 after the early end) has not been rerun since the change. The input has no rows of wide splats (all but a few splats of the counted lines take one EWA pass), so the run does not exercise review finding R11. |
 | Core clock, memory-to-memory build | Missed timing | `make synth` gives -30 ps by the layout estimate, best figure after two attempts since the full-rate render (-111 ps, then -30 ps). The latest path enters the assembly cores' program RAM, where the read address bit that chooses one of two macro rows drives the read enable, timed against an estimated share of the period at the wrapper border. Inside the flat logic the L1 cache compare (group hit flags and miss count) and the LDLT record FIFO read address are at -23 ps. See doc/synthesis.rst, Results. |
 | Core clock, inline build | Missed timing | `make synth` gives -30 ps by the layout estimate, best figure after two attempts since the inline build was integrated (-79 ps, then -30 ps), on the same program RAM path as the memory-to-memory build. The L1 cache compare path has +0.4 ps in this build. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints, which only the lead of the project may change. |
