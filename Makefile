@@ -66,15 +66,6 @@ unit-%: tools-check
 	  && grep -q "TEST PASSED" $(BUILD)/unit/$*/sim.log \
 	  || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }
 
-# One end-to-end test of the memory-to-memory build, with its expected files from the model
-top-e2e_%: tools-check
-	@rm -rf $(BUILD)/top/e2e_$* && mkdir -p $(BUILD)/top/e2e_$*
-	@$(PYTHON) dv/tb/gen_e2e.py $(BUILD)/top/e2e_$* e2e_$* --cache $(BUILD)/top/model_cache > $(BUILD)/top/e2e_$*/gen.log 2>&1 \
-	  || { cat $(BUILD)/top/e2e_$*/gen.log; exit 1; }
-	@$(call SIM_RUN,dv/tb/tb_m2m.f,tb_m2m,$(BUILD)/top/e2e_$*,$(SEED),+test=e2e_$*) \
-	  && grep -q "TEST PASSED" $(BUILD)/top/e2e_$*/sim.log \
-	  || { tail -n 40 $(BUILD)/top/e2e_$*/sim.log; exit 1; }
-
 # One top-level test of the memory-to-memory build
 top-%: tools-check
 	@rm -rf $(BUILD)/top/$* && mkdir -p $(BUILD)/top/$*
@@ -82,8 +73,8 @@ top-%: tools-check
 	  && grep -q "TEST PASSED" $(BUILD)/top/$*/sim.log \
 	  || { tail -n 40 $(BUILD)/top/$*/sim.log; exit 1; }
 
-# Top-level tests of the memory-to-memory build with expected files from the model, outside the e2e_ names
-TOP_MODEL_TESTS := illegal_axi
+# Top-level tests of the memory-to-memory build with expected files from the model: the e2e_ tests and illegal_axi
+TOP_MODEL_TESTS := $(filter e2e_%,$(shell awk '!/^#/ {print $$1}' dv/tb/tests.txt)) illegal_axi
 
 $(addprefix top-,$(TOP_MODEL_TESTS)): top-%: tools-check
 	@rm -rf $(BUILD)/top/$* && mkdir -p $(BUILD)/top/$*
