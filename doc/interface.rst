@@ -414,9 +414,19 @@ taken its register set, which takes a few cycles once the previous slot has
 finished. The previous slot normally finishes in the vertical blanking. It has
 finished when its analysis and its solve have ended and the render has taken
 the last pixel of its input frame. The output rows that the render retires
-after that belong to no slot. A solve that still runs when the next start of
-frame arrives has reached its deadline, and the slot starts when the aborted
-solve has drained, so the input must hold the new frame for that time.
+after that belong to no slot.
+
+A solve that still runs when the next start of frame arrives has reached its
+deadline. It is aborted and the new slot starts at once, while the aborted
+solve's AXI transactions drain inside the solver. Two things wait for the
+drain: the next solve, and the first write into the bin or map set that the
+aborted solve was reading. The binners and the map sampler keep taking the new
+frame's data meanwhile, so the wait does not reach the input. The aborted
+solve's warp slot is not chosen for a later solve until the drain is over.
+``vin_tready`` is then held low for at most 256 core cycles at the start of
+frame, as at any start of frame whose previous slot has finished.
+``CNT_SOLVE_CYCLES`` keeps the figure of the last solve that completed, so an
+aborted or failed solve leaves it unchanged.
 
 A start of frame that arrives while ``CTRL.ENABLE`` is clear or ``CTRL.STOP``
 is set starts no slot. The frame is taken and dropped at the input, so the
@@ -452,15 +462,22 @@ at full rate leaves ``CNT_OUT_WAIT``, ``CNT_LATE`` and ``CNT_EARLY`` at zero.
 cannot take a row before its last contributions have arrived.
 
 An input frame that ends early (an early start of frame) ends its output frame
-early too. The render units stop at a splat boundary, the rows still live in
-the window are cleared into ``SUM_DISCARD``, and the output frame carries no
-further rows. The stream input then pads the rest of the ended frame with
-zero pixels for the analysis, at the rate at which the analysis takes a frame
-at one pixel a cycle, and holds the input meanwhile: once its input register
-has taken the pixel with ``vin_tuser`` and the one after it, ``vin_tready``
-stays low until the padding has left and the next slot has started. At 1080p
-that can last most of a frame period. The next output frame starts ``OUT_DELAY`` lines after
-the next input start of frame is taken, complete.
+early too. The render units stop at a splat boundary, the rows of the window
+that hold contributions are cleared into ``SUM_DISCARD``, and the output frame
+carries no further rows. The ended frame is not padded. The analysis units drop
+its partial state and its missing lines, finish or drop the AXI writes they
+have in flight, and take the new frame at once. The ended frame is flagged
+truncated and is not solved. The scene-cut thumbnail keeps the rows of the
+ended frame that arrived, so the next frame is compared over the whole
+thumbnail and a cut at a source switch is reported for that frame.
+
+The pixel with ``vin_tuser`` that ends a frame early is the first pixel of the
+next frame. From the cycle in which it is first offered, ``vin_tready`` is low
+for at most 4,096 core cycles in all, under half an input line period at
+1080p60. This holds for two early starts of frame in a row as well, because
+the window keeps a written flag per row and clears only the rows that hold
+contributions, so a frame that never rendered needs no clear. The next output
+frame starts ``OUT_DELAY`` lines after that start of frame.
 
 Bin and map sets
 ~~~~~~~~~~~~~~~~
@@ -471,6 +488,10 @@ sampler starts writing a set only when the solve that reads it has ended, or
 has been aborted and drained. A truncated frame is never solved, so the frame
 after it takes the truncated frame's sets again once that frame's writes have
 drained, and the set a running solve reads is left alone.
+
+In the memory-to-memory build a truncated frame is still rendered in the slot
+two frames later, with the newest complete warp, and its output frame is
+written. Only its solve is skipped.
 
 Warps
 ~~~~~
@@ -495,7 +516,9 @@ Event                                       Action
 ==========================================  ====================================
 Line longer or shorter than programmed,     Line cropped or padded, frame
 early or late start of frame                flagged truncated and not solved,
-                                            ``TRUNCATED`` and its counter
+                                            ``TRUNCATED`` and its counter. An
+                                            early start of frame is taken at
+                                            once (inline build)
 Configuration out of range                  Frame not started, ``CONFIG_ERROR``
                                             with its code in ``ERROR_INFO``
 Pivot not positive or exponent overflow     Solve failed, warp slot not made
