@@ -31,4 +31,9 @@ export MACRO_PLACE_HALO = 2 2
 export NUM_CORES ?= 2
 
 # Hooks
+export PRE_FLOORPLAN_TCL = $(PNR_DIR)/floorplan_pins.tcl
+
+# The hook after the clock tree sets the minimum port delays from the tree and
+# then repairs timing, so the flow's own repair at that step is skipped.
+export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PNR_DIR)/cts_hold.tcl

@@ -1,8 +1,17 @@
-# Hold repair after the clock tree
+# Port budgets and timing repair after the clock tree
 
-# Repair hold past the flow's buffer limit. The input ports of a unit carry a
-# minimum delay of 30 ps, while the clock tree reaches the registers 70 ps to
-# 270 ps later, so most input paths need delay buffers.
-repair_timing -hold -hold_margin 0 -max_buffer_percent 100
+source [file join [file dirname [info script]] clock_insertion.tcl]
+
+# Time the ports from the unit's own tree
+estimate_parasitics -placement
+apply_clock_insertion
+estimate_parasitics -placement
+
+# Repair setup and hold as the flow does, then hold again past the flow's
+# buffer limit, which stops hold repair short of zero on some units
+repair_timing_helper
+if {[worst_slack -min] < 0} {
+  repair_timing -hold -hold_margin 0 -max_buffer_percent 100
+}
 detailed_placement
 check_placement

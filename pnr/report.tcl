@@ -101,6 +101,14 @@ extract_parasitics -ext_model_file $::env(RCX_RULES) {*}$extract_options
 write_spef $::env(RESULTS_DIR)/5_route.spef
 read_spef $::env(RESULTS_DIR)/5_route.spef
 
+# Time the ports from the routed tree
+source [file join [file dirname [info script]] clock_insertion.tcl]
+apply_clock_insertion
+foreach clock [all_clocks] {
+  set clock_name [get_full_name $clock]
+  put $report "insertion_$clock_name" $::clock_insertion($clock_name)
+}
+
 # Report setup and hold at each corner
 foreach corner {WC BC} {
   put $report "setup_$corner" [format %.1f [worst_slack -max -corner $corner]]
