@@ -124,11 +124,20 @@ synth-module: tools-check
 	@$(call SYN_RUN,$(TOP),rtl/amv_m2m_top.f,$(BUILD)/synth/$(TOP)) \
 	  || { tail -n 30 $(BUILD)/synth/$(TOP)/synth.log; exit 1; }
 
-# Place and route unit by unit at the slow and fast corners, for example make pnr UNITS=amv_regs;
-# FLOW_HOME names the OpenROAD flow scripts
-PNR_UNITS := amv_ldlt_record amv_regs amv_asm_core amv_l1_cache amv_ewa_unit amv_ldlt_engine
+# Place and route unit by unit at the slow and fast corners, for example make pnr UNITS=amv_regs.
+# FLOW_HOME names the OpenROAD flow scripts. The units are listed from the smallest up. The solver
+# engine and the window are laid out as their submodules, the saliency unit as its stripe, box
+# filter and grid sampler.
+PNR_UNITS := amv_watchdog amv_axi_guard amv_axi_rd_arb amv_axi_wr_arb amv_frame_sched amv_unpack \
+	amv_stream_in amv_panel_out amv_frame_fetch amv_frame_writer amv_regs amv_normalize amv_line_buffer \
+	amv_sobel amv_grid_sample amv_box_filter amv_scaler amv_solver_mem amv_asm_feeder amv_back_sub \
+	amv_features amv_binner amv_matcher amv_scene_cut amv_warp_interp amv_map_store amv_qft_stripe \
+	amv_ewa_unit amv_window_port amv_window_bank amv_window_sums amv_ldlt_lanes amv_pcs_dot \
+	amv_fp_recip amv_fp_mul amv_ldlt_record amv_asm_core amv_l1_cache
 UNITS ?= $(PNR_UNITS)
-PNR_FILE_LIST ?= rtl/amv_m2m_top.f
+PNR_FILE_LIST ?= rtl/amv_inline_top.f
+# Units whose own reset synchronizer drives the resets of their registers
+PNR_RESET_SYNC_UNITS := amv_axi_guard amv_panel_out
 PNR_EQ_SECONDS ?= 3600
 PNR_BUILD = $(abspath $(BUILD))/pnr
 
