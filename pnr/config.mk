@@ -28,6 +28,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Repair hold with a margin, because the routed wires differ from the
+# estimate that the repair goes by and the flow repairs no hold after routing
+export HOLD_SLACK_MARGIN = 20
+
 export NUM_CORES ?= 2
 
 # Hooks

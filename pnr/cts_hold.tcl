@@ -10,8 +10,8 @@ estimate_parasitics -placement
 # Repair setup and hold as the flow does, then hold again past the flow's
 # buffer limit, which stops hold repair short of zero on some units
 repair_timing_helper
-if {[worst_slack -min] < 0} {
-  repair_timing -hold -hold_margin 0 -max_buffer_percent 100
+if {[worst_slack -min] < $::env(HOLD_SLACK_MARGIN)} {
+  repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 100
 }
 detailed_placement
 check_placement
