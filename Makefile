@@ -139,6 +139,7 @@ PNR_FILE_LIST ?= rtl/amv_inline_top.f
 # Units whose own reset synchronizer drives the resets of their registers
 PNR_RESET_SYNC_UNITS := amv_axi_guard amv_panel_out
 PNR_EQ_SECONDS ?= 3600
+PNR_CELLS_MAX := 40000
 PNR_BUILD = $(abspath $(BUILD))/pnr
 
 pnr: pnr-tools-check
@@ -150,6 +151,11 @@ pnr: pnr-tools-check
 	  echo "pnr: $$unit synthesis"; \
 	  ( $(call PNR_SYN_RUN,$$unit,$$folder) ) || { tail -n 20 $$folder/syn/synth.log; continue; }; \
 	  echo "synthesis_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
+	  cells=$$(awk '$$1 == "cells" {print $$2}' $$folder/syn/summary.txt); \
+	  if [ "$${cells:-0}" -gt $(PNR_CELLS_MAX) ]; then \
+	    echo "pnr: $$unit has $$cells cells after synthesis, more than $(PNR_CELLS_MAX), so its submodules are laid out instead"; \
+	    continue; \
+	  fi; \
 	  start=$$(date +%s); \
 	  echo "pnr: $$unit layout"; \
 	  ( $(call PNR_LAYOUT_RUN,$$unit,$$folder) ) || { tail -n 20 $$folder/layout.log $$folder/report.log; continue; }; \

@@ -7,6 +7,7 @@ import sys
 
 FIGURES = ["cells", "macros", "area", "utilisation", "nets", "unrouted", "drc", "ports_without_delay",
            "setup_WC", "hold_WC", "setup_BC", "hold_BC"]
+CELLS_MAX = 40000
 
 
 def read_pairs(path):
@@ -28,6 +29,10 @@ def judge(folder):
     if "cells" in synthesis:
         report["synthesis_cells"] = synthesis["cells"]
     faults = []
+
+    # Name a unit that is too large for a layout of its own
+    if int(report.get("synthesis_cells", "0")) > CELLS_MAX and "cells" not in report:
+        return unit, report, [f"{report['synthesis_cells']} cells after synthesis, above {CELLS_MAX}"]
 
     # Refuse a missing section
     for key in FIGURES + ["equivalence_exit"]:
@@ -55,7 +60,8 @@ def main():
     args = parser.parse_args()
 
     failed = False
-    columns = ["unit", "synthesis_cells"] + FIGURES + ["equivalence_exit", "synthesis_s", "layout_s", "equivalence_s", "result"]
+    columns = ["unit", "synthesis_cells"] + FIGURES + ["insertion_clk", "equivalence_exit", "synthesis_s", "layout_s",
+                                                         "equivalence_s", "result"]
     print(" ".join(columns))
     for folder in args.folders:
         unit, report, faults = judge(folder)
