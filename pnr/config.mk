@@ -32,6 +32,11 @@ export MACRO_PLACE_HALO = 2 2
 # estimate that the repair goes by and the flow repairs no hold after routing
 export HOLD_SLACK_MARGIN = 20
 
+# Stop the detailed router after 20 iterations. Units that route clean do so
+# well within that, and the violations left at the pins of the 128 x 64
+# register files would otherwise keep it going for the default 64.
+export DETAILED_ROUTE_END_ITERATION = 20
+
 export NUM_CORES ?= 2
 
 # Hooks
