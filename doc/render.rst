@@ -571,8 +571,16 @@ Inline build
 ~~~~~~~~~~~~
 
 The frame stream (``vid_*``) fills the line buffer, a FIFO of
-``LINE_DEPTH`` pixels behind ``amv_sync_fifo``. A pixel is taken whenever the
-buffer has room, so the input stalls only when the buffer is full. The buffer
+``LINE_DEPTH`` pixels. It stores two pixels in each word of a single-port RAM
+(``amv_ram_1rw``), so that the one port serves a write and a read in every two
+pixels. A line that ends on the first pixel of a word closes the word at once,
+with a flag that marks its second pixel as absent, so every complete line is
+in the RAM when its last pixel is taken. A word is written in the cycle after
+it closes, and a read waits while a write takes the port. The reads fill a
+queue of four words, from which one pixel a cycle leaves. A pixel is taken
+whenever the RAM has room for another word, so the input stalls only when the
+RAM is full. Lines of odd length leave half a word unused, so the buffer then
+holds slightly fewer than ``LINE_DEPTH`` pixels. The buffer
 hands out only whole lines, so the warp interpolation starts source row y
 once line y has arrived and, as in m2m, once the warp band of that row has
 been fetched. At full size the buffer holds 16,384 pixels, about four

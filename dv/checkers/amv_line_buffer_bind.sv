@@ -13,6 +13,8 @@ bind amv_line_buffer amv_line_buffer_checker #(
     .lb_stop       (lb_stop),
     .lb_out_valid  (lb_out_valid),
     .lb_out_ready  (lb_out_ready),
+    .push          (push),
+    .pop           (pop),
     .lines_complete(lines_complete),
-    .level         (u_fifo.level)
+    .stored        (stored)
 );

@@ -12,26 +12,40 @@ module amv_line_buffer_checker #(
     input logic          lb_stop,
     input logic          lb_out_valid,
     input logic          lb_out_ready,
+    input logic          push,
+    input logic          pop,
     input logic [ADDR_W:0] lines_complete,
-    input logic [ADDR_W:0] level
+    input logic [ADDR_W-1:0] stored
 );
 
   logic settled;
+  logic [ADDR_W+1:0] level;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) settled <= 1'b0;
     else settled <= 1'b1;
   end
 
-  // The input waits only on a full buffer, once the first cycle after reset has passed
+  // Count the pixels held, in the RAM, the packer and the head pairs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) level <= '0;
+    else level <= level + (ADDR_W + 2)'(push) - (ADDR_W + 2)'(pop);
+  end
+
+  // The input waits only on a full RAM of pixel pairs, once the first cycle after reset has passed
   a_stall_only_full :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && lb_in_valid && !lb_in_ready |-> level == DEPTH)
-  else $error("%m: input stalled at level %0d", level);
+  assert property (@(posedge clk) disable iff (!rst_n) settled && lb_in_valid && !lb_in_ready |-> stored == DEPTH / 2)
+  else $error("%m: input stalled with %0d pairs stored", stored);
 
   // Complete lines never outnumber the pixels held
   a_lines_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) lines_complete <= level)
+  assert property (@(posedge clk) disable iff (!rst_n) (ADDR_W + 2)'(lines_complete) <= level)
   else $error("%m: %0d complete lines in %0d pixels", lines_complete, level);
+
+  // The pixels held never outnumber the room of the RAM, the packer and the head pairs
+  a_level_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) level <= DEPTH + 9)
+  else $error("%m: %0d pixels held", level);
 
   // The stream to the warp interpolation holds until taken, except when the frame is stopped
   amv_valid_ready_checker #(

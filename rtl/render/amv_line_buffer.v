@@ -42,33 +42,69 @@ module amv_line_buffer #(
   localparam integer SOF_BIT = WORD_W - 1;
   localparam integer EOL_BIT = WORD_W - 2;
 
+  // Two pixels share a RAM word, so that one port serves a write and a read every two pixels.
+  // The top bit marks a word whose second pixel is present, because a line can end on the first.
+  localparam integer PAIR_W = 2 * WORD_W + 1;
+  localparam integer PAIRS = DEPTH / 2;
+  localparam integer PAIR_ADDR_W = ADDR_W - 1;
+  localparam integer LAST_PAIR = PAIRS - 1;
+  localparam integer SECOND_BIT = PAIR_W - 1;
+  localparam integer HEAD_PAIRS = 4;
+
   // Input side
-  reg               skip_input;
-  wire              keep;
-  wire              push;
-  wire              fifo_in_ready;
+  reg                    skip_input;
+  wire                   keep;
+  wire                   push;
+  reg                    room;
+  wire [     WORD_W-1:0] in_word;
+
+  // Pair packer and RAM
+  reg  [     WORD_W-1:0] first_word;
+  reg                    first_held;
+  wire                   pair_done;
+  wire [     PAIR_W-1:0] pair_word;
+  reg                    wr_pending;
+  reg  [     PAIR_W-1:0] wr_pair;
+  reg  [PAIR_ADDR_W-1:0] wr_addr;
+  reg  [PAIR_ADDR_W-1:0] rd_addr;
+  reg  [  PAIR_ADDR_W:0] stored;
+  wire [  PAIR_ADDR_W:0] stored_next;
+  reg  [  PAIR_ADDR_W:0] readable;
+  wire                   ram_read;
+  reg                    rd_pending;
+  wire [     PAIR_W-1:0] ram_rd_data;
+
+  // Head pairs
+  reg  [     PAIR_W-1:0] head_pair           [0:HEAD_PAIRS-1];
+  reg  [            1:0] head_wr_index;
+  reg  [            1:0] head_rd_index;
+  reg  [            2:0] head_count;
+  reg                    head_second;
+  wire [     PAIR_W-1:0] head_current;
+  wire                   head_last;
 
   // Stored words
-  wire              head_valid;
-  wire [WORD_W-1:0] head_word;
-  wire              head_sof;
-  wire              head_eol;
-  wire              pop;
-  reg  [  ADDR_W:0] lines_complete;
-  wire [  ADDR_W:0] lines_complete_next;
-  reg               line_held;
-  wire              line_ready;
+  wire                   head_valid;
+  wire [     WORD_W-1:0] head_word;
+  wire                   head_sof;
+  wire                   head_eol;
+  wire                   pop;
+  reg  [       ADDR_W:0] lines_complete;
+  wire [       ADDR_W:0] lines_complete_next;
+  reg                    line_held;
+  wire                   line_ready;
 
   // Frame position
-  reg               running;
-  reg               seeking;
-  wire              drop;
-  wire              pass;
+  reg                    running;
+  reg                    seeking;
+  wire                   drop;
+  wire                   pass;
 
   // Take the rest of an ended input frame without storing it, up to the next start of frame
   assign keep = ~skip_input | lb_in_sof;
-  assign lb_in_ready = fifo_in_ready | ~keep;
-  assign push = lb_in_valid & keep & fifo_in_ready;
+  assign lb_in_ready = room | ~keep;
+  assign push = lb_in_valid & keep & room;
+  assign in_word = {lb_in_sof, lb_in_eol, lb_in_data[AMV_PIXEL_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,21 +116,104 @@ module amv_line_buffer #(
     end
   end
 
-  amv_sync_fifo #(
-      .WIDTH (WORD_W),
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
-  ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (lb_in_valid & keep),
-      .in_ready (fifo_in_ready),
-      .in_data  ({lb_in_sof, lb_in_eol, lb_in_data[AMV_PIXEL_W-1:0]}),
-      .out_valid(head_valid),
-      .out_ready(pop),
-      .out_data (head_word),
-      .level    ()
+  // Pack the pixels in pairs, closing a pair early at the end of a line so that a whole line is
+  // stored once its last pixel is taken
+  assign pair_done = push & (first_held | lb_in_eol);
+  assign pair_word = first_held ? {1'b1, in_word, first_word} : {1'b0, {WORD_W{1'b0}}, in_word};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_held <= 1'b0;
+    end else if (push) begin
+      first_held <= ~first_held & ~lb_in_eol;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push && !first_held) begin
+      first_word <= in_word;
+    end
+    if (pair_done) begin
+      wr_pair <= pair_word;
+    end
+  end
+
+  // Write each pair in the cycle after it closes. A write takes the port, and the read waits.
+  assign ram_read = (readable != {(PAIR_ADDR_W + 1) {1'b0}}) & ~wr_pending &
+      (({1'b0, head_count} + {3'b000, rd_pending}) < HEAD_PAIRS[3:0]);
+
+  amv_ram_1rw #(
+      .WIDTH (PAIR_W),
+      .DEPTH (PAIRS),
+      .ADDR_W(PAIR_ADDR_W)
+  ) u_ram (
+      .clk    (clk),
+      .en     (wr_pending | ram_read),
+      .wr_en  (wr_pending),
+      .addr   (wr_pending ? wr_addr : rd_addr),
+      .wr_data(wr_pair),
+      .rd_data(ram_rd_data)
   );
+
+  // Count the pairs held in the RAM or waiting to be written. Ready is a flop so that it stays
+  // low in reset.
+  assign stored_next = stored + {{PAIR_ADDR_W{1'b0}}, pair_done} - {{PAIR_ADDR_W{1'b0}}, ram_read};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored <= {(PAIR_ADDR_W + 1) {1'b0}};
+      room <= 1'b0;
+      readable <= {(PAIR_ADDR_W + 1) {1'b0}};
+      wr_pending <= 1'b0;
+      rd_pending <= 1'b0;
+      wr_addr <= {PAIR_ADDR_W{1'b0}};
+      rd_addr <= {PAIR_ADDR_W{1'b0}};
+    end else begin
+      stored <= stored_next;
+      room <= stored_next < PAIRS[PAIR_ADDR_W:0];
+      readable <= readable + {{PAIR_ADDR_W{1'b0}}, wr_pending} - {{PAIR_ADDR_W{1'b0}}, ram_read};
+      wr_pending <= pair_done;
+      rd_pending <= ram_read;
+      if (wr_pending) begin
+        wr_addr <= (wr_addr == LAST_PAIR[PAIR_ADDR_W-1:0]) ? {PAIR_ADDR_W{1'b0}} : wr_addr + 1'b1;
+      end
+      if (ram_read) begin
+        rd_addr <= (rd_addr == LAST_PAIR[PAIR_ADDR_W-1:0]) ? {PAIR_ADDR_W{1'b0}} : rd_addr + 1'b1;
+      end
+    end
+  end
+
+  // Queue the pairs read from the RAM and hand out one pixel at a time
+  assign head_current = head_pair[head_rd_index];
+  assign head_valid = (head_count != 3'd0);
+  assign head_word = head_second ? head_current[2*WORD_W-1:WORD_W] : head_current[WORD_W-1:0];
+  assign head_last = head_second | ~head_current[SECOND_BIT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_wr_index <= 2'd0;
+      head_rd_index <= 2'd0;
+      head_count <= 3'd0;
+      head_second <= 1'b0;
+    end else begin
+      head_count <= head_count + {2'b00, rd_pending} - {2'b00, pop & head_last};
+      if (rd_pending) begin
+        head_wr_index <= head_wr_index + 2'd1;
+      end
+      if (pop) begin
+        head_second <= ~head_last;
+        if (head_last) begin
+          head_rd_index <= head_rd_index + 2'd1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_pending) begin
+      head_pair[head_wr_index] <= ram_rd_data;
+    end
+  end
 
   // Count the complete lines held, so that only whole lines leave. The nonzero flag is a flop to
   // keep the count off the path through the warp interpolation's ready.
