@@ -70,6 +70,14 @@ the wrapper holds at all ones. The fakeram7 macros have one port and no mask.
 The macros have Liberty timing at one corner only (218 ps from clock to read
 data, 50 ps setup), which is used at the slow corner as well.
 
+The only single-port array is the inline source-line buffer
+(``amv_line_buffer``). It holds 8,192 words of 65 bits, two pixels a word
+(see the render unit's description), which the wrapper builds from 8
+fakeram7_2048x39 macros. Synthesized alone (``make pnr UNITS=amv_line_buffer``)
+it takes 27,129 um2 and 2,027 cells. With one pixel a word in the two-port
+wrapper, as it was built before, the same synthesis script gave 35,678 um2 and
+3,296 cells with 128 fakeregfile_128x64 macros.
+
 A two-port array of 1,024 to 4,096 bits is built from register files too when
 that tiling, with a placement halo of 2 um on every side, takes less area than
 flops. The wrapper counts 0.53 um2 for each flop bit with its share of the read
