@@ -125,15 +125,17 @@ synth-module: tools-check
 	  || { tail -n 30 $(BUILD)/synth/$(TOP)/synth.log; exit 1; }
 
 # Place and route unit by unit at the slow and fast corners, for example make pnr UNITS=amv_regs.
-# FLOW_HOME names the OpenROAD flow scripts. The units are listed from the smallest up. The solver
-# engine and the window are laid out as their submodules, the saliency unit as its stripe, box
-# filter and grid sampler.
-PNR_UNITS := amv_watchdog amv_axi_guard amv_axi_rd_arb amv_axi_wr_arb amv_frame_sched amv_unpack \
-	amv_stream_in amv_panel_out amv_frame_fetch amv_frame_writer amv_regs amv_normalize amv_line_buffer \
-	amv_sobel amv_grid_sample amv_box_filter amv_scaler amv_solver_mem amv_asm_feeder amv_back_sub \
-	amv_features amv_binner amv_matcher amv_scene_cut amv_warp_interp amv_map_store amv_qft_stripe \
-	amv_ewa_unit amv_window_port amv_window_bank amv_window_sums amv_ldlt_lanes amv_pcs_dot \
-	amv_fp_recip amv_fp_mul amv_ldlt_record amv_asm_core amv_l1_cache
+# FLOW_HOME names the OpenROAD flow scripts. The units are listed from the smallest up. A unit with
+# more than PNR_CELLS_MAX cells after synthesis is laid out as its submodules: the solver memory,
+# back substitution, warp interpolation, EWA unit, window, LDLT engine and stripe saliency.
+PNR_UNITS := amv_watchdog amv_unpack amv_sobel amv_stream_in amv_fp_mul amv_axi_rd_arb amv_line_buffer \
+	amv_scene_cut amv_box_filter amv_panel_out amv_axi_guard amv_axi_wr_arb amv_solver_ly_write \
+	amv_frame_fetch amv_frame_writer amv_fp_recip amv_ldlt_record amv_solver_ly_read amv_frame_sched \
+	amv_solver_warp_write amv_normalize amv_regs amv_scaler amv_grid_sample amv_features amv_binner \
+	amv_asm_core amv_asm_feeder amv_matcher amv_ewa_lattice amv_ewa_setup amv_ewa_raster amv_warp_fetch \
+	amv_warp_axis amv_warp_view amv_map_store amv_window_queue amv_window_sums amv_window_port \
+	amv_window_bank amv_phase_norm amv_sal_mul amv_fft amv_pcs_lane amv_pcs_add amv_fp_pack \
+	amv_fp_to_fixed amv_ldlt_lanes amv_l1_cache
 UNITS ?= $(PNR_UNITS)
 PNR_FILE_LIST ?= rtl/amv_inline_top.f
 # Units whose own reset synchronizer drives the resets of their registers
