@@ -24,8 +24,14 @@ proc apply_clock_insertion {} {
   foreach clock [all_clocks] {
     set clock_name [get_full_name $clock]
     set arrival [earliest_clock_arrival $clock_name]
+
+    # A unit without registers on the clock has no tree of its own, and an
+    # insertion delay would cancel between its input and output ports
     if {$arrival eq ""} {
-      error "clock insertion: no clock arrival at the registers of $clock_name"
+      if {[llength [all_registers -clock $clock_name]] > 0} {
+        error "clock insertion: no clock arrival at the registers of $clock_name"
+      }
+      set arrival 0
     }
     set ::clock_insertion($clock_name) [format %.1f $arrival]
     puts "clock insertion: $clock_name $::clock_insertion($clock_name) ps"
