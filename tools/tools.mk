@@ -83,9 +83,10 @@ rm -rf $(2)/eq && mkdir -p $(2)/eq/in \
      --findings $(2)/eq/in/ref.found -f $(PNR_FILE_LIST) > $(2)/eq/ref.log 2>&1 \
   && cp $(call PNR_RESULTS,$(1),$(2))/5_route.v $(2)/eq/in/net.v \
   && cp -r $(2)/syn/stages $(2)/eq/in/stages \
-  && clocks="['clk']" && control_rule="" \
+  && clocks="" && control_rule="" \
+  && if grep -qE '^\s*input\s+clk\s*;' $(2)/eq/in/net.v; then clocks="'clk'"; fi \
   && if grep -qE '^\s*input\s+panel_clk\s*;' $(2)/eq/in/net.v; then \
-       clocks="['clk', 'panel_clk']"; control_rule="control_rule: off"; fi \
+       clocks="$${clocks:+$$clocks, }'panel_clk'"; control_rule="control_rule: off"; fi \
   && case " $(PNR_RESET_SYNC_UNITS) " in *" $(1) "*) control_rule="control_rule: off";; esac \
   && { echo "input_paths:"; \
        echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -96,7 +97,7 @@ rm -rf $(2)/eq && mkdir -p $(2)/eq/in \
        echo "mode: replace"; \
        echo "golden_x: free"; \
        echo "coarse_cells: true"; \
-       echo "clock: $$clocks"; \
+       echo "clock: [$$clocks]"; \
        test -z "$$control_rule" || echo "$$control_rule"; \
        echo "hints: ['in/stages']"; \
        echo "threads: $(SYN_THREADS)"; \
