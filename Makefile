@@ -132,7 +132,7 @@ PNR_UNITS := amv_watchdog amv_unpack amv_sobel amv_stream_in amv_fp_mul amv_axi_
 	amv_scene_cut amv_box_filter amv_panel_out amv_axi_guard amv_axi_wr_arb amv_solver_ly_write \
 	amv_frame_fetch amv_frame_writer amv_fp_recip amv_ldlt_record amv_solver_ly_read amv_frame_sched \
 	amv_solver_warp_write amv_normalize amv_regs amv_scaler amv_grid_sample amv_features amv_binner \
-	amv_asm_core amv_asm_feeder amv_matcher amv_ewa_lattice amv_ewa_mul amv_ewa_raster amv_warp_fetch \
+	amv_asm_core amv_asm_feeder amv_matcher amv_ewa_lattice amv_ewa_mul amv_ewa_lane amv_warp_fetch \
 	amv_warp_axis amv_warp_view amv_map_store amv_window_queue amv_window_sums amv_window_port \
 	amv_window_bank amv_phase_norm amv_sal_mul amv_fft_stage amv_pcs_lane amv_pcs_add amv_fp_pack \
 	amv_fp_to_fixed amv_ldlt_lanes amv_l1_cache
