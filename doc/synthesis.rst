@@ -275,17 +275,24 @@ unit. Every unit goes through the same steps with one set of layout settings
 #. an equivalence check of the routed netlist against the unit's RTL, with
    the macros compared at their pins.
 
-The tool behind each step and its commands are described in
-``tools/README.rst``.
+A unit is a module that a build instantiates below ``amv_core`` or its top
+level, synthesized alone with its default parameters, which are the sizes of
+the build. A unit with more than 40,000 cells after synthesis is not laid out
+whole (``PNR_CELLS_MAX``), and its submodules are laid out instead. The
+glue logic of such a unit between its submodules is then not laid out. The
+tool behind each step and its commands are described in ``tools/README.rst``.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 
 Run ``make pnr`` from the repository root with ``FLOW_HOME`` set to the
 OpenROAD flow scripts. The default list of units is ``PNR_UNITS`` in the
-Makefile, and ``make pnr UNITS=amv_regs`` runs one unit. The units run one
-after another on two threads (``SYN_THREADS``, ``NUM_CORES``). The results of
-a unit go to ``build/pnr/<unit>/``:
+Makefile, from the smallest up, and ``make pnr UNITS=amv_regs`` runs one unit.
+The units of one call run one after another on two threads (``SYN_THREADS``,
+``NUM_CORES``). Two calls with different units can run side by side, each
+taking up to about 3 GB for the units below 40,000 cells. The units take the
+inline build's file list, which holds every module of both builds. The
+results of a unit go to ``build/pnr/<unit>/``:
 
 ======================================================  ==================================================
 File                                                    Contents
@@ -318,403 +325,194 @@ Corner      Standard cells                               Use
 ``BC``      ASAP7 RVT, FF NLDM                           Fast corner
 ==========  ===========================================  =======================
 
-The memory macros have one Liberty corner, which both corners read. The
-unit's ports carry the port budgets of the constraints (667 ps outside the
-block at most, 30 ps hold on inputs and -30 ps on outputs), on the core clock,
-or on the panel clock for the panel ports.
+The memory macros have one Liberty corner, which both corners read. Each
+macro is placed with a halo of 2 um, the halo that the RAM wrapper counts
+when it chooses between macros and flops. A unit with many ports gets a lower
+utilization than the 40 % of the settings, so that its die edge holds every
+pin at about 0.125 um of edge a pin (``pnr/floorplan_pins.tcl``).
 
-Each macro is placed with a halo of 2 um, the halo that the RAM wrapper counts
-when it chooses between macros and flops.
+Port budgets of a unit
+~~~~~~~~~~~~~~~~~~~~~~
 
-Hold at the unit's ports
-~~~~~~~~~~~~~~~~~~~~~~~~
+The unit's ports carry the port budgets of the constraints, on the core clock,
+or on the panel clock for the panel ports. The maximum delays are 667 ps
+(674 ps on the panel clock) from the ideal clock edge. The minimum delays are
+30 ps on inputs and -30 ps on outputs, counted from the clock at the register
+on the other side of the port. That register hangs on the same clock tree as
+the unit, so the constraints add the clock insertion delay of the unit's own
+tree to both minimum delays. Before the tree is built the clocks are ideal and
+the insertion delay is zero.
 
-The minimum input delay of 30 ps is counted from the clock edge at the port,
-while the clock reaches the unit's registers and macros about 70 ps to 270 ps
-later through the clock tree, and the hold check adds the 60 ps of clock
-uncertainty. Almost every path from an input port therefore needs delay
-buffers in a unit laid out alone. The flow's hold repair stops at a buffer
-limit of its own, which left -97 ps at the fast corner in the first run of
-``amv_ldlt_record``, so the hook ``pnr/cts_hold.tcl`` repairs hold again after
-the clock tree without that limit. Inside a build the inputs of a unit are
-driven by registers of the same clock tree, so most of these buffers are
-not needed there. The constraints were not changed for this.
+The hook ``pnr/cts_hold.tcl`` runs after clock tree synthesis. It measures the
+earliest rising clock edge at the unit's registers and macros over both
+corners, reads the constraints again with that insertion delay
+(``pnr/clock_insertion.tcl``), and then repairs setup and hold in place of the
+flow's own repair at that step. The report measures the insertion delay again
+on the routed tree with the extracted parasitics and times the unit with it.
+The earliest register is the safe choice for inputs. At an output it assumes
+that the register that takes the data is clocked no later than the unit's
+earliest register, which a unit run cannot show.
+
+The clock reaches the latest registers of a unit up to about 200 ps after its
+earliest one, and the hold check adds the 60 ps of clock uncertainty, so
+inputs that end at late registers still need delay buffers. The flow's hold
+repair stops at a buffer limit of its own, so the hook repairs hold again
+without that limit. Hold is repaired to a margin of 20 ps
+(``HOLD_SLACK_MARGIN``), because the routed wires differ from the estimate
+that the repair goes by and no hold repair runs after routing. A margin of
+0 ps left -1.8 ps at the fast corner in ``amv_line_buffer`` and -0.9 ps in
+``amv_frame_fetch``.
+
+Macro pin edges
+~~~~~~~~~~~~~~~
+
+The platform's abstract of fakeregfile_128x64 has its signal pins on metal 4
+at one edge, each 24 nm long, and its own metal 4 power stripes (96 nm wide)
+start 48 nm inside that edge, 24 nm from the pin ends. The technology asks for
+72 nm of space beside metal wider than 25 nm. Of the 210 signal pins, 52 lie
+beside a stripe, among them ``ren_in``, ``raddr_in[3]``, ``raddr_in[6]`` and
+``waddr_in[2]``, so a wire that reaches such a pin is closer to the stripe
+than the rule allows, whatever the macro's place, orientation or halo. The
+metal 4 obstruction of the abstract starts 100 nm inside the edge, and the
+router also draws wires in the free strip in front of the stripes. The top
+level power grid has no metal 4, so no grid setting moves these shapes.
+
+A routing blockage on metal 4 from 48 nm to 100 nm inside the pin edge of each
+such macro was tried on ``amv_sobel``, whose four macros leave 378 violations
+without it. With it the router left 1,091, most of them between the pin wires
+and the edge of the blockage or of the macro's obstruction, so it was taken
+out again. Every unit with fakeregfile_128x64 macros therefore fails on the
+router's violations at their pins. A trial outside ``make pnr`` with a copy of
+the abstract whose stripes start at 96 nm, as in fakeregfile_64x64 and
+fakeregfile_32x46, routed ``amv_asm_core`` with no violation. The abstract of
+the macro that replaces it on a chip must be checked for the same spacing.
+
+The single-port fakeram7_2048x39 also starts its stripes 48 nm inside its pin
+edge, but its metal 4 obstruction covers the whole macro from the edge, and
+the 8 macros of ``amv_line_buffer`` routed with no violation.
 
 Results
 ~~~~~~~
 
-Measured by ``make pnr`` on two threads, one unit at a time. The cells are the
-standard cells of the routed unit without fill and tap cells. The area includes
-the macros, and the utilisation is that area over the core area.
+Measured by ``make pnr``, two units at a time on two threads each, on a
+machine shared with other jobs. "Cells (syn)" is the cell count after
+synthesis, "Cells" the standard cells of the routed unit without fill and tap
+cells, and the area includes the macros. Slacks are in ps, at the slow (WC)
+and fast (BC) corners, with the port budgets timed from the routed tree. A
+unit marked Split has more than 40,000 cells after synthesis and is laid out
+as the submodules listed below it.
 
-==================================  ===============  ===============  ===============  ===============
-Figure                              amv_ldlt_record  amv_regs         amv_asm_core     amv_ewa_unit
-==================================  ===============  ===============  ===============  ===============
-Cells after synthesis               7,973            13,091           35,951           247,198
-Cells after routing                 17,018           24,388           58,406           369,994
-Macros                              16               0                11               0
-Area (um2)                          3,534            3,066            10,297           46,477
-Utilisation                         50.6 %           58.8 %           49.3 %           51.6 %
-Signal nets                         17,602           24,803           59,630           398,307
-Unrouted nets                       0                0                0                0
-Router violations                   0                0                546              0
-Ports without a min or max delay    0                0                0                0
-Setup slack, slow corner            +142.8 ps        +2.6 ps          +92.5 ps         +9.1 ps
-Hold slack, slow corner             +85.4 ps         +68.6 ps         +53.5 ps         +58.3 ps
-Setup slack, fast corner            +581.4 ps        +160.2 ps        +571.2 ps        +188.1 ps
-Hold slack, fast corner             +6.8 ps          +3.1 ps          +1.0 ps          +0.1 ps
-Routed netlist equal to the RTL     Proved           Proved           Proved           Proved
-Synthesis, layout, equivalence (s)  5, 227, 17       7, 188, 26       24, 825, 116     329, 1,621, 376
-Result                              Pass             Pass             Fail             Pass
-==================================  ===============  ===============  ===============  ===============
+=========================  ===========  ======  ==========  ========  =======  ========  =======  ==========  ===========  =========
+Unit                       Cells (syn)  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Violations  Equivalence  Result
+=========================  ===========  ======  ==========  ========  =======  ========  =======  ==========  ===========  =========
+``amv_watchdog``           232          330     38          +253.1    +39.2    +611.9    +5.0     0           Proved       Pass
+``amv_unpack``             516          1,065   123         +151.2    +24.3    +562.7    +7.3     0           Proved       Pass
+``amv_sobel``              846          2,023   1,328       +59.2     +34.5    +171.5    +17.5    378         Proved       Fail
+``amv_stream_in``          1,476        2,462   298         +399.9    +23.0    +685.3    +6.2     0           Proved       Pass
+``amv_fp_mul``             1,749        2,483   306         +40.7     +48.0    +509.4    +19.1    0           Proved       Pass
+``amv_axi_rd_arb``         1,836        4,683   511         +35.4     +19.9    +157.0    +6.6     0           Proved       Pass
+``amv_line_buffer``        2,027        3,992   27,562      +44.5     +71.6    +167.8    +0.8     0           Proved       Pass
+``amv_scene_cut``          2,182        -       -           -         -        -         -        -           Not run      Stopped
+``amv_box_filter``         2,689        -       -           -         -        -         -        -           Not run      Stopped
+``amv_panel_out``          2,825        4,689   592         +67.9     +22.8    +173.0    +6.2     0           Proved       Pass
+``amv_axi_guard``          3,088        8,130   884         +87.7     +31.6    +185.6    +0.9     0           Proved       Pass
+``amv_axi_wr_arb``         3,121        8,032   835         +31.3     +19.5    +155.1    +4.7     0           Proved       Pass
+``amv_solver_ly_write``    3,877        12,521  1,858       +33.6     +63.1    +168.8    +14.0    0           Proved       Pass
+``amv_frame_fetch``        4,578        12,333  1,928       +127.5    +63.8    +572.4    +17.6    0           Proved       Pass
+``amv_frame_writer``       6,636        13,845  2,287       +64.6     +63.4    +558.0    +16.0    0           Proved       Pass
+``amv_fp_recip``           7,847        13,715  1,703       +61.7     +61.2    +550.7    +18.4    0           Proved       Pass
+``amv_ldlt_record``        7,973        16,548  3,509       +325.8    +49.4    +624.9    +16.8    0           Proved       Pass
+``amv_solver_ly_read``     8,887        19,832  4,467       +21.4     +86.6    +181.1    +19.0    1,383       Proved       Fail
+``amv_frame_sched``        9,007        31,617  3,210       +59.1     +17.7    +175.1    +4.3     0           Proved       Pass
+``amv_solver_warp_write``  9,582        17,637  2,125       +27.1     +44.5    +166.2    +16.6    0           Proved       Pass
+``amv_normalize``          11,579       17,144  2,080       +31.7     +56.6    +162.1    +17.8    0           Proved       Pass
+``amv_regs``               13,091       24,056  2,999       +67.5     +21.8    +180.7    +14.5    0           Proved       Pass
+``amv_scaler``             13,822       -       -           -         -        -         -        -           Not run      Fail
+``amv_grid_sample``        13,980       -       -           -         -        -         -        -           Not run      Fail
+``amv_features``           31,403       -       -           -         -        -         -        -           Not run      Stopped
+``amv_binner``             35,275       -       -           -         -        -         -        -           Not run      Stopped
+``amv_asm_core``           35,951       58,059  10,294      +129.0    +53.7    +593.3    +11.2    503         Proved       Fail
+``amv_asm_feeder``         38,161       88,558  12,871      +29.5     +30.3    +479.1    +16.1    0           Proved       Pass
+``amv_matcher``            40,402       -       -           -         -        -         -        -           Not run      Too large
+``amv_ewa_lattice``        979          2,129   251         +459.0    +56.1    +709.6    +17.9    0           Proved       Pass
+``amv_ewa_mul``            1,020        1,603   185         +20.1     +61.9    +495.9    +17.7    0           Proved       Pass
+``amv_ewa_lane``           8,813        -       -           -         -        -         -        -           Not run      Fail
+``amv_warp_fetch``         3,643        9,047   4,340       +33.1     +69.2    +517.7    +11.5    1,738       Proved       Fail
+``amv_warp_axis``          10,799       16,805  2,176       +29.5     +55.0    +503.8    +16.6    0           Proved       Pass
+``amv_warp_view``          8,811        14,238  1,808       +13.2     +47.5    +500.6    +16.6    0           Proved       Pass
+``amv_map_store``          -            -       -           -         -        -         -        -           Not run      Not run
+``amv_window_queue``       1,341        2,512   304         +161.7    +39.4    +573.5    +19.7    0           Proved       Pass
+``amv_window_sums``        16,321       37,901  4,862       +50.7     +45.2    +677.0    +16.4    0           Proved       Pass
+``amv_window_port``        49,126       -       -           -         -        -         -        -           Not run      Too large
+``amv_window_bank``        -            -       -           -         -        -         -        -           Not run      Not run
+``amv_phase_norm``         15,969       24,652  3,115       +27.3     +36.7    +511.0    +16.9    0           Proved       Pass
+``amv_sal_mul``            1,395        1,963   236         +21.9     +67.6    +499.2    +18.9    0           Proved       Pass
+``amv_fft_stage``          6,381        -       -           -         -        -         -        -           Not run      Fail
+``amv_pcs_lane``           2,740        4,313   511         +143.2    +48.8    +736.0    +18.8    0           Proved       Pass
+``amv_pcs_add``            855          1,324   136         -75.3     +63.8    +104.0    +0.3     0           Proved       Fail
+``amv_fp_pack``            954          1,666   203         +23.8     +51.5    +518.6    +18.5    0           Proved       Pass
+``amv_fp_to_fixed``        401          753     81          +321.7    +49.5    +738.6    +19.4    0           Proved       Pass
+``amv_ldlt_lanes``         -            -       -           -         -        -         -        -           Not run      Not run
+``amv_l1_cache``           -            -       -           -         -        -         -        -           Not run      Not run
+=========================  ===========  ======  ==========  ========  =======  ========  =======  ==========  ===========  =========
 
-The latest setup path of ``amv_regs`` runs from the input port
-``cnt_deadline_inc`` through the 32-bit increment of the deadline counter,
-behind the 667 ps port budget. Synthesis of the unit alone estimated -115 ps on
-the same kind of path (``cnt_early_inc``). In the layout the clock reaches the
-counter's registers 124 ps late, which leaves +2.6 ps. How late the increment
-inputs arrive inside the build is not shown by a unit run.
+The units above 40,000 cells after synthesis are laid out as follows. A
+submodule takes its default parameters, which are not always the widths that
+its parent gives it (``amv_ewa_mul`` is 16 x 16 bits unsigned by default). The
+logic of the parent between its submodules is not laid out.
 
-The routed units hold 1.5 to 2.1 times the cells of their synthesis. Most of
-the added cells are hold buffers on the input paths (see *Hold at the unit's
-ports*). The hold repair inserted about 7,100 buffers in ``amv_ldlt_record``,
-8,700 in ``amv_regs``, 18,800 in ``amv_asm_core`` and 104,600 in
-``amv_ewa_unit``. The latest setup path of ``amv_ewa_unit`` also starts at an
-input port (``ewa_panel_w`` to ``cfg_col_max``).
+======================  ===================  ==================================================
+Unit                    Cells (syn)          Laid out as
+======================  ===================  ==================================================
+``amv_solver_mem``      45,011               ``amv_solver_ly_write``, ``amv_solver_ly_read``,
+                                             ``amv_solver_warp_write``
+``amv_back_sub``        342,287              ``amv_pcs_dot`` as ``amv_pcs_lane``, ``amv_pcs_add``
+                                             and ``amv_fp_pack``, and ``amv_fp_to_fixed``
+``amv_ldlt_engine``     not synthesized      ``amv_ldlt_lanes``, the parts of ``amv_pcs_dot``,
+                        alone                ``amv_fp_recip``, ``amv_fp_mul``, ``amv_ldlt_record``
+``amv_warp_interp``     74,141               ``amv_warp_fetch``, ``amv_warp_axis``,
+                                             ``amv_warp_view``, ``amv_ewa_mul``
+``amv_ewa_unit``        247,198 (earlier)    ``amv_ewa_lattice``, ``amv_ewa_mul`` (for
+                                             ``amv_ewa_setup``, 43,139), ``amv_ewa_lane``
+                                             (for ``amv_ewa_raster``, 211,268)
+``amv_window``          not synthesized      ``amv_window_port`` (49,126, of which only
+                        alone                ``amv_window_queue``), ``amv_window_bank``,
+                                             ``amv_window_sums``
+``amv_saliency``        not synthesized      ``amv_qft_stripe`` as ``amv_phase_norm``,
+                        alone                ``amv_fft_stage`` (for ``amv_fft``, 45,715),
+                                             ``amv_sal_mul`` and ``amv_sobel``, and
+                                             ``amv_box_filter``, ``amv_grid_sample``
+``amv_matcher``         40,402               Not laid out
+``amv_l1_cache``        304,231 (earlier)    Not laid out
+======================  ===================  ==================================================
 
-``amv_asm_core`` fails on the router's violations alone. Every violation lies
-at the pin edge of a fakeregfile_128x64 macro (the program and matrix RAMs),
-537 of them on metal 4, most between a wire to a pin and the macro's own power
-stripes. The platform's abstract of this macro starts its metal 4 power stripes
-48 nm from the pin edge, nearer than its metal 4 obstruction, which starts at
-100 nm. The fakeregfile_32x46 keeps
-96 nm, and the 16 of them in ``amv_ldlt_record`` route with no violation. A
-halo of 5 um left 835 violations. A trial outside ``make pnr``, with a copy of
-the abstract whose stripes start at 96 nm and a halo of 5 um, routed the same
-netlist with no violation, +98.4 ps and +69.6 ps of setup and hold slack at
-the slow corner and +576.1 ps and +4.7 ps at the fast corner. The abstract of
-the macro that replaces it on a chip must be checked for the same spacing.
+``amv_features`` (104 fakeregfile_128x64 macros), ``amv_binner`` (96),
+``amv_scene_cut`` (162) and ``amv_box_filter`` (72) were stopped before the
+end of routing, because their macros fail them on the router's violations in
+any case (see *Macro pin edges*) and the router would not have finished in the
+time available. The box filter had 5,731 violations after three iterations of
+the detailed router, at about four minutes an iteration. ``amv_ldlt_lanes``
+(224 fakeregfile_128x64 macros) and ``amv_window_bank`` (270) have not been
+run for the same reason. ``amv_l1_cache`` has no submodule of its size, and
+``make pnr`` synthesizes a unit at its default parameters only, so it has no
+layout at reduced size yet. ``amv_pcs_add`` is combinational, so its path runs
+from an input budget of 667 ps to an output budget of 667 ps and misses setup,
+which it does not do between the registers of its parent.
 
-The other units of ``PNR_UNITS`` have not been laid out:
+``amv_watchdog``, ``amv_unpack``, ``amv_stream_in``, ``amv_axi_rd_arb``,
+``amv_panel_out``, ``amv_axi_guard``, ``amv_axi_wr_arb`` and
+``amv_frame_sched`` ran before the hold margin of 20 ps was set and were not
+run again. They repaired hold to 0 ps.
 
-* ``amv_l1_cache`` synthesized to 304,231 cells in 229 s. Its global placement
-  was stopped after about 6 minutes and 100 iterations, because at that rate
-  the layout would not have finished in the time available.
-* ``amv_ldlt_engine`` has not been run.
+The insertion delays measured on the routed trees lie between 14 ps
+and 104 ps. Taking the earliest register as the other side of a port removed few
+hold buffers, because most input paths end at registers that the tree clocks
+100 ps to 200 ps later and the hold check adds the 60 ps of clock uncertainty.
+The flow inserted 8,404 hold buffers in ``amv_regs``, 6,702 in
+``amv_ldlt_record`` and 18,480 in ``amv_asm_core``, against about 8,700, 7,100
+and 18,800 with the budgets from the ideal edge and no margin.
 
-The equivalence job names the core clock only, so a unit on the panel clock
-needs that clock added before it can be checked. The gate-level test of the
-synthesized netlist and the reset test from unknown state are not set up.
-
-Open paths
-----------
-
-The first run of the memory-to-memory build missed the core clock by 1,481 ps in
-the sliding window (``amv_window``), whose discarded-weight sum added the old
-weights of all 16 banks and accumulated them in one cycle. The window's sums
-are now pipelined over two stages. The second full run gave the paths below,
-and each now has a fix in the RTL:
-
-=====================================  =======================  ==========  ==========================================
-Path                                   Module                   Slack (ps)  Fix
-=====================================  =======================  ==========  ==========================================
-Stripe RAM read data into the          ``amv_qft_stripe``       -226        Read data registered before the
-squarer (memory-to-memory build)                                            arithmetic and the squarers
-``e0_valid`` to the read enable of     ``amv_ldlt_engine``,     -29         Banks in macros, and one read enable and
-the 112 lane banks                     ``amv_ldlt_lanes``                   read row register for every 16 banks
-``vin_tuser`` to ``vin_tready``        ``amv_stream_in``        -16         Not fixed here
-Adder tree, level 2 to level 4 sums    ``amv_pcs_dot``          -7          Segments of 8 bits instead of 12
-=====================================  =======================  ==========  ==========================================
-
-The stripe unit now registers the words read from its stripe, ring and row
-RAMs, and clears zeroed points as it registers them. Two paths behind them
-missed once the RAM path was gone, and each now has register copies. The phase
-normalization gives each of its four scaling multipliers its own copy of the
-reciprocal, and every FFT stage has its own copy of the halving mode. The
-stripe pipeline and the phase normalization are one cycle longer each, and the
-saliency output is unchanged (``make unit-saliency``).
-
-The stream input refuses an early start of frame by dropping ``vin_tready`` in
-the same cycle, so ``vin_tready`` depends on ``vin_tuser`` through logic. With
-40% of the period taken outside the block on each side, 333 ps remain for that
-path. A register slice at the input, or a smaller port budget for this path,
-is needed, and either is a change at the port that the interface specification
-must state.
-
-Module runs
-~~~~~~~~~~~
-
-Each fix was checked with ``make synth-module`` at the slow corner on two
-threads, before and after the change. The table gives the layout estimate of
-the module's worst slack and the latest path that ``estimate.txt`` lists.
-``amv_pcs_dot`` holds no RAM wrapper, and the script then stopped when it found
-none to keep, so it was run with that one line removed from a copy of the
-script. The script now names the wrapper by a pattern, so a module without one
-runs with the script unchanged.
-``amv_back_sub`` holds the same scalar product with the script unchanged.
-
-====================  ==========  ==========  ====================================================
-Module                Before      After       Latest path after the change
-====================  ==========  ==========  ====================================================
-``amv_qft_stripe``    -115 ps     0 ps        FFT twiddle multiply, second stage (was the input
-                                              port ``ring_rd_data`` to the quaternion channels)
-``amv_saliency``      +22 ps      -1 ps       Grid sampler multiply, second stage
-``amv_ldlt_engine``   +17 ps      +8 ps       Lane multiplier, first stage
-``amv_pcs_dot``       -2 ps       -33 ps      Lane multiplier, first stage
-``amv_back_sub``      +22 ps      -15 ps      Lane multiplier, first stage
-``amv_ldlt_record``   +60 ps      +37 ps      ``out_ready`` to the output FIFO
-``amv_asm_core``      +37 ps      +3 ps       Multiplier of the MAC lane, first stage
-``amv_asm_feeder``    +19 ps      +5 ps       Word unit multiplier, first stage
-``amv_binner``        -159 ps     -159 ps     Input port ``cfg_recip_x`` to its multiplier
-====================  ==========  ==========  ====================================================
-
-Each fixed path has left the list of latest paths:
-
-* In ``amv_ldlt_engine`` the path from ``e0_valid`` to a lane bank read enable
-  was the module's latest at -21 ps. After the change no read enable or read
-  row path is among the latest. The latest path at the border of a lane bank
-  is now its write enable, at -6 ps against the wrapper's estimated share.
-* In ``amv_pcs_dot`` the latest register path ran from the level 2 to the
-  level 4 sums at +6 ps. After the change the four latest register paths are
-  all in the lane multipliers, at +6 ps to +10 ps, so every adder tree path
-  has more than 10 ps.
-* In ``amv_qft_stripe`` the input port ``ring_rd_data`` stood for the late ring
-  RAM in front of the channel arithmetic. The port now goes straight into a
-  register.
-
-The remaining misses are on paths that these changes did not touch. The
-timing of unchanged logic moves by 35 ps or more when other parts of the module
-change. The multipliers of
-``amv_asm_core`` went from +37 ps to +3 ps when only its data queue changed,
-and the FFT twiddle multipliers of ``amv_qft_stripe`` had more than +28 ps in
-one run after the change and -25 ps in the next, so a module figure within
-that spread says little. The binner's figure comes from its configuration
-ports, which are static registers inside the build.
-
-Multiplier stages
-~~~~~~~~~~~~~~~~~
-
-After these fixes the latest paths of five modules lay in two multipliers:
-
-* In the lane multiplier (``amv_mul_24x24``, first stage) each operand
-  register bit drove the recoding of two 12x12 products, and its fan-out took
-  about 340 ps of the stage.
-* In ``amv_sal_mul`` and ``amv_fft_mul`` the second stage added the shifted
-  upper product with one carry across the product width, which synthesis built
-  as a chain of about 26 full adders.
-
-Both were restructured, with the same latency and bit-exact results:
-
-* The scalar-product lane passes its significands straight to
-  ``amv_mul_24x24`` with ``COPY_INPUTS`` set. The multiplier registers a
-  separate copy of the operand halves for each of its four products, in the
-  cycle in which the lane registers the exponents and signs.
-* ``amv_sal_mul`` and ``amv_fft_mul`` add the middle segment of the upper half,
-  form the top segment for a carry in of 0 and of 1, and let the middle carry
-  choose.
-
-The runs were made as above, at the slow corner on two threads, with
-``amv_pcs_dot`` again run from a copy of the script without the RAM wrapper
-step. The figures before the change are those of the previous table.
-
-====================  ==========  ==========  ==============================================
-Module                Before      After       Latest path after the change
-====================  ==========  ==========  ==============================================
-``amv_ldlt_engine``   +8 ps       +2 ps       Lane multiplier, first stage, from a copy
-``amv_pcs_dot``       -33 ps      +15 ps      Lane multiplier, first stage, from a copy
-``amv_back_sub``      -15 ps      -107 ps     Input port ``aborting`` to ``columns_left``
-                                              (lane multiplier +3 ps)
-``amv_saliency``      -1 ps       +22 ps      Phase normalization scaling multiplier, first
-                                              stage
-``amv_qft_stripe``    0 ps        -12 ps      FFT twiddle multiply, first stage
-====================  ==========  ==========  ==============================================
-
-None of the modules reaches +50 ps. Synthesis keeps no margin of its own. It
-builds each path only as fast as the period requires and spends the time left
-on area, so a module's worst slack tends to stay within a few tens of
-picoseconds of zero even where the RTL shortens its latest path. In a trial
-with nine 8x8 products, described below, the lane alone (``amv_pcs_lane``) met
-the clock with 232 ps to spare, but the same logic ended at +12 ps inside
-``amv_pcs_dot``.
-
-To see what each form allows, the modules were also synthesized from a copy of
-the constraints with the clock uncertainty raised from 60 ps to 110 ps, which
-asks for 50 ps more on every path. The table gives the worst slack of these
-runs against the real constraints, that is their own figure plus 50 ps.
-
-====================  ==========  ==========  ==============================================
-Module                Before      After       Latest path after the change
-====================  ==========  ==========  ==============================================
-``amv_ldlt_engine``   +4 ps       +49 ps      Lane multiplier, first stage, from a copy
-``amv_pcs_dot``       +57 ps      +51 ps      Lane multiplier, first stage, from a copy
-``amv_back_sub``      -70 ps      +14 ps      Input port ``aborting`` to ``columns_left``
-                                              (lane multiplier +50 ps)
-``amv_saliency``      +34 ps      +56 ps      FFT twiddle multiply, first stage
-``amv_qft_stripe``    +5 ps       +19 ps      Squarer multiply, first stage
-====================  ==========  ==========  ==============================================
-
-Before the change, the lane multiplier was the latest path of all three solver
-modules in these runs, and in ``amv_back_sub`` it still missed the real clock
-by 70 ps. After the change the multiplier reaches about +50 ps in each of
-them when the constraints ask for it. The margin can therefore be
-had, but only by asking synthesis for it, for example with 50 ps more clock
-uncertainty or a path margin on the multiplier stages in
-``syn/constraints.sdc``. That is a change of the constraints for every module
-and was not made here.
-
-Two kinds of path stay short of +50 ps in those runs. The input ``aborting``
-of ``amv_back_sub`` reaches a 15-bit decrement of ``columns_left`` behind the
-667 ps port budget, so its figure depends on how late that signal is inside the
-build, which a module run does not show. The decrement no longer waits on
-``aborting`` (see *Back substitution abort*). In the
-stripe unit the first stages of the FFT twiddle multiply and of the squarers
-are the latest. A register copy of the twiddle for each multiplier was tried
-and was not kept, because the first stage of the twiddle multiply stayed the
-latest path, at -12 ps in the normal run and +9 ps when 50 ps more were asked
-for. That stage forms a 22 x 10 product in one cycle. A third stage in the
-twiddle multiply, which makes every FFT stage one cycle longer, is the next
-step there.
-
-The copies cost registers. ``amv_pcs_dot`` grew from 45,767 um2 and 51,391
-registers to 47,712 um2 and 56,613 registers, and ``amv_ldlt_engine`` from
-91,134 um2 to 93,633 um2. A form with nine 8x8 products and a copy for each
-reached +12 ps in ``amv_pcs_dot`` and +91 ps in ``amv_ldlt_engine``, but for
-53,432 um2 and 99,539 um2, and it was dropped. Asked for 50 ps more, that form
-reached +54 ps in ``amv_ldlt_engine`` and +100 ps in ``amv_back_sub``, so it is
-the one to take if the lane multiplier must keep more margin than the copies
-give.
-
-L1 cache compare
-~~~~~~~~~~~~~~~~
-
-A later full ``make synth`` of the memory-to-memory build missed the core clock
-by 111 ps, and its latest path lay in ``amv_l1_cache``. It ran from
-``group_stale`` through the select between the waiting group and the next
-group, whose select line fanned out to every lane (about 450 ps of buffer
-tree), then through the 24 x 64 address compare and the miss ranking into
-``group_miss_count``. The cache was changed as follows, with the same cycle
-behaviour:
-
-* The lane addresses and mask to compare are held in registers of their own
-  (``compare_addr``, ``compare_mask``). They are loaded with the waiting group
-  when it goes stale and with the next group otherwise, so no select sits in
-  front of the compare. The input skid buffer is written out in the cache for
-  this, because these registers are loaded from its skid word and input.
-* The misses are found and ranked both for a merge in the current cycle and for
-  none. The merge flag, which arrives late behind the fit test, only selects
-  between the two results.
-* The rank of a lane within its block of six and the base of each block are
-  registered apart, and the merge stage adds them when it forms the slots.
-* The match against the entries that the merge stage allocates reads its own
-  copy of that stage's addresses (``group_addr``).
-
-Measured by ``make synth-module TOP=amv_l1_cache``:
-
-====================================  ================  ================
-Figure                                Before            After
-====================================  ================  ================
-Worst slack, layout estimate          +10 ps            +16 ps
-Spare time of a build for speed       None reported     About 467 ps
-Worst slack before repair             -175 ps           -326 ps
-Registers                             13,228            14,463
-Area (um2)                            34,346            39,344
-====================================  ================  ================
-
-The estimate stays near zero in both runs because synthesis spends spare time
-on area. Before the change the run needed all its speed to meet the clock.
-After it, the run reports that a build for speed would have about 467 ps to
-spare, by a rough guess that leaves out loads. The latest path of the estimate
-now runs from an entry address through the compare and the ranking into
-``group_miss_count``. The slack before repair got worse. Its latest path
-starts with the unbuffered fan-out of an entry address to the 24 lane
-compares, about 540 ps, which repair buffers.
-The full build has not been synthesized again.
-
-``make unit-l1_cache`` gives the same counts as before the change (13,384
-cycles, 14,006 groups compared again, 4.62 records a splat and 0.861 groups a
-cycle). The cache checker now asserts that the compare registers hold the
-group that the stage compares, and that the input buffer holds a group until
-it is taken. Both formal proofs of the cache pass on the changed design
-(``make formal``, BMC at 12 and 10 cycles).
-
-Back substitution abort
-~~~~~~~~~~~~~~~~~~~~~~~
-
-In the module run of ``amv_back_sub`` the input ``aborting`` reached the
-register ``columns_left`` through the carry chain of its 15-bit decrement,
-because the abort cleared the count and synthesis merged that into the
-decrement. The record and column counters now ignore the abort. They were
-cleared only to stop the problem, and ``issue`` and ``in_ready`` already wait
-on ``stopping``, while a start reloads both counters. The abort reaches only
-``busy``, ``stopping``, ``done``, the beat count and the record flag, and the
-unit reacts in the same cycle as before.
-
-Measured by ``make synth-module TOP=amv_back_sub``:
-
-====================================  ================  ================
-Figure                                Before            After
-====================================  ================  ================
-Worst slack, layout estimate          -107 ps           -1 ps
-Latest path                           ``aborting`` to   Lane multiplier,
-                                      ``columns_left``  first stage
-Worst slack before repair             -232 ps           -166 ps
-Registers                             59,922            59,922
-Area (um2)                            49,498            49,531
-====================================  ================  ================
-
-No path from ``aborting`` is among the latest paths of the run after the
-change. ``make unit-back_sub`` and ``make unit-solve_stage`` pass.
-
-Area
-----
-
-The 224 lane banks of the two LDLT engines (112 x 32 bits each) are now each
-one fakeregfile_128x64 behind the wrapper, with the wrapper's hold register
-and row select. Measured by ``make synth-module TOP=amv_ldlt_engine``:
-
-==============================  ================  ================
-Figure                          Flops             Macro
-==============================  ================  ================
-Lane bank                       1,912 um2         294 um2
-224 lane banks                  428,286 um2       65,783 um2
-One engine                      278,850 um2       91,134 um2
-Registers of one engine         490,628           75,633
-Macros of one engine            0                 128
-==============================  ================  ================
-
-These figures were taken before the operand copies of the lane multipliers,
-which add 2,499 um2 to one engine (see *Multiplier stages*). The lane banks
-alone shrink by about 362,000 um2, which is about 41% of the
-inline build's last full-run area. The engine's record RAMs went from 963 um2
-to 186 um2 each, and ``amv_asm_feeder`` from 12,303 um2 to 8,049 um2.
-
-Reads past the end
-------------------
-
-The elaboration check (``make elab``) warns where an index can reach past the
-end of a vector or array, because simulation then reads x there and a netlist
-any value. In the render unit each such read now goes through a copy of the
-table padded with zeros to every value of its index, as the binner does with
-its held-bin row, so that simulation and the netlist agree. The padding is
-constant and costs no logic.
-
-===================  ==============================  ==================  ===========
-Module               Table                           Index               Padded to
-===================  ==============================  ==================  ===========
-``amv_ewa_lane``     Row steps (15)                  Box row, 4 bits     16 entries
-``amv_ewa_lane``     First-candidate offsets (9)     View gap, 4 bits    16 entries
-``amv_ewa_setup``    Candidates per row (24)         Box radius, 5 bits  32 entries
-``amv_ewa_setup``    First-candidate offsets (9)     View gap, 4 bits    16 entries
-``amv_warp_interp``  Phase slots of a source (3)     Phase, 2 bits       4 slots
-``amv_warp_interp``  View factors (9)                View, 4 bits        16 entries
-===================  ==============================  ==================  ===========
-
-The padded entries are never read in operation. The box radius is at most 23,
-the phase stays below the phase count of at most 3, and a slot holds only
-views below the view count. A view gap of 9 or more gave an offset of zero
-before, and the padding gives the same.
-
-The shadow set of ``amv_regs`` is read only among the words that exist, and
-the warp-slot size tables of ``amv_frame_sched`` only at slots that exist.
-After these changes the elaboration logs of both builds (``make elab``) list no
-read past the end.
+``amv_asm_core`` and ``amv_ldlt_record`` are laid out from their RTL as it
+stands in this tree. ``amv_asm_core`` fails on 503 router
+violations, all at the pins of its fakeregfile_128x64 macros. Its slacks are
+positive and its routed netlist is proved equal to the RTL.
