@@ -143,7 +143,7 @@ the weaknesses found so far.
 | Inline target after an early end | Partly rerun | The frame after an early end used to start its output after 9 input lines at delays of 16 and 10, with `CNT_OUT_WAIT` rising by 76,789 and 122,165 in `make inline-target`. The cause was a row grant that the panel output gave while the stream input padded the ended frame. The render stage passed it to the next frame's window, which runs a few cycles before that frame's start of frame reaches the stage, so row 0 left as soon as the render had passed it with the margin, and every later row was granted one row ahead of the pacing. The stage now drops the grants from an early end up to the next input start of frame. `make inline-early_end` reproduces the case at 320x180 and passes (3 input lines received at a delay of 10 before the change). `make inline-target` passes again in its default order, with the frame after the early end at a delay of 16 (16 lines received, zero late, early and wait counts). The other order (`TARGET_PLUSARGS=+target_largest_first`, delay 10 after the early end) has not been rerun since the change. The input has no rows of wide splats (all but a few splats of the counted lines take one EWA pass), so the run does not exercise review finding R11. |
 | Core clock, memory-to-memory build | Missed timing | `make synth` gives -30 ps by the layout estimate, best figure after two attempts since the full-rate render (-111 ps, then -30 ps). The latest path enters the assembly cores' program RAM, where the read address bit that chooses one of two macro rows drives the read enable, timed against an estimated share of the period at the wrapper border. Inside the flat logic the L1 cache compare (group hit flags and miss count) and the LDLT record FIFO read address are at -23 ps. See doc/synthesis.rst, Results. |
 | Core clock, inline build | Missed timing | `make synth` gives -30 ps by the layout estimate, best figure after two attempts since the inline build was integrated (-79 ps, then -30 ps), on the same program RAM path as the memory-to-memory build. The L1 cache compare path has +0.4 ps in this build. |
-| Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints, which only the lead of the project may change. |
+| Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints, which only the lead of the project may change. In layout, the units that hold these multipliers and were run met setup at the slow corner (`amv_fp_mul` +40.7 ps, `amv_sal_mul` +21.9 ps, `amv_ewa_mul` +20.1 ps, `amv_fft_stage` +47.0 ps, `amv_pcs_lane` +143.2 ps, all `make pnr`), so synthesis keeps the same setup margin as the layout. |
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
 | Inline frame without render | Restriction | The render stage's line buffer keeps every frame it is given until a render reads it, and ignores an early end while no render runs. The core never gives it such a frame or early end: the stream input drops at the port every frame that starts no render (for example one refused for its configuration), and the scheduler starts the render in the cycle in which it lets the start of frame in. `make inline-target` renders a 1080p frame at the programmed delay right after a frame dropped for its configuration. A render stage used outside the core must keep to the same order. |
 | Inline hold after a late solve | Weakness | When a solve is still running at an input start of frame, the input holds the new frame with `vin_tready` low until the aborted solve's AXI transactions have drained. In `make inline-deadline_sof`, with a memory that answers reads after 2,000 to 4,000 cycles, that took 45,906 cycles (8.8 line periods). The specification gives no bound for it, so a source with little buffering loses pixels of that frame. |
