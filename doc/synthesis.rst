@@ -276,8 +276,8 @@ unit. Every unit goes through the same steps with one set of layout settings
    the macros compared at their pins.
 
 A unit is a module that a build instantiates below ``amv_core`` or its top
-level, synthesized alone with its default parameters, which are the sizes of
-the build. A unit with more than 40,000 cells after synthesis is not laid out
+level, synthesized alone with its default parameters, which its parent may
+set otherwise. A unit with more than 40,000 cells after synthesis is not laid out
 whole (``PNR_CELLS_MAX``), and its submodules are laid out instead. The
 glue logic of such a unit between its submodules is then not laid out. The
 tool behind each step and its commands are described in ``tools/README.rst``.
@@ -290,7 +290,7 @@ OpenROAD flow scripts. The default list of units is ``PNR_UNITS`` in the
 Makefile, from the smallest up, and ``make pnr UNITS=amv_regs`` runs one unit.
 The units of one call run one after another on two threads (``SYN_THREADS``,
 ``NUM_CORES``). Two calls with different units can run side by side, each
-taking up to about 3 GB for the units below 40,000 cells. The units take the
+taking up to about 2 GB for the units below 40,000 cells. The units take the
 inline build's file list, which holds every module of both builds. The
 results of a unit go to ``build/pnr/<unit>/``:
 
@@ -405,25 +405,25 @@ as the submodules listed below it.
 =========================  ===========  ======  ==========  ========  =======  ========  =======  ==========  ===========  =========
 Unit                       Cells (syn)  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Violations  Equivalence  Result
 =========================  ===========  ======  ==========  ========  =======  ========  =======  ==========  ===========  =========
-``amv_watchdog``           232          330     38          +253.1    +39.2    +611.9    +5.0     0           Proved       Pass
-``amv_unpack``             516          1,065   123         +151.2    +24.3    +562.7    +7.3     0           Proved       Pass
+``amv_watchdog``           232          362     41          +231.5    +70.5    +601.0    +18.9    0           Proved       Pass
+``amv_unpack``             516          1,206   131         +156.7    +45.6    +571.2    +19.8    0           Proved       Pass
 ``amv_sobel``              846          2,023   1,328       +59.2     +34.5    +171.5    +17.5    378         Proved       Fail
-``amv_stream_in``          1,476        2,462   298         +399.9    +23.0    +685.3    +6.2     0           Proved       Pass
+``amv_stream_in``          1,476        2,827   326         +370.5    +48.8    +672.6    +18.5    0           Proved       Pass
 ``amv_fp_mul``             1,749        2,483   306         +40.7     +48.0    +509.4    +19.1    0           Proved       Pass
-``amv_axi_rd_arb``         1,836        4,683   511         +35.4     +19.9    +157.0    +6.6     0           Proved       Pass
+``amv_axi_rd_arb``         1,836        5,390   560         +9.8      +47.6    +144.8    +18.4    0           Proved       Pass
 ``amv_line_buffer``        2,027        3,992   27,562      +44.5     +71.6    +167.8    +0.8     0           Proved       Pass
 ``amv_scene_cut``          2,182        -       -           -         -        -         -        -           Not run      Stopped
 ``amv_box_filter``         2,689        -       -           -         -        -         -        -           Not run      Stopped
-``amv_panel_out``          2,825        4,689   592         +67.9     +22.8    +173.0    +6.2     0           Proved       Pass
-``amv_axi_guard``          3,088        8,130   884         +87.7     +31.6    +185.6    +0.9     0           Proved       Pass
-``amv_axi_wr_arb``         3,121        8,032   835         +31.3     +19.5    +155.1    +4.7     0           Proved       Pass
+``amv_panel_out``          2,825        5,291   640         +39.5     +48.5    +159.3    +19.6    0           Proved       Pass
+``amv_axi_guard``          3,088        9,427   1,012       +61.8     +56.0    +174.3    +17.9    0           Proved       Pass
+``amv_axi_wr_arb``         3,121        8,638   880         +15.9     +56.6    +148.7    +14.9    0           Proved       Pass
 ``amv_solver_ly_write``    3,877        12,521  1,858       +33.6     +63.1    +168.8    +14.0    0           Proved       Pass
 ``amv_frame_fetch``        4,578        12,333  1,928       +127.5    +63.8    +572.4    +17.6    0           Proved       Pass
 ``amv_frame_writer``       6,636        13,845  2,287       +64.6     +63.4    +558.0    +16.0    0           Proved       Pass
 ``amv_fp_recip``           7,847        13,715  1,703       +61.7     +61.2    +550.7    +18.4    0           Proved       Pass
 ``amv_ldlt_record``        7,973        16,548  3,509       +325.8    +49.4    +624.9    +16.8    0           Proved       Pass
 ``amv_solver_ly_read``     8,887        19,832  4,467       +21.4     +86.6    +181.1    +19.0    1,383       Proved       Fail
-``amv_frame_sched``        9,007        31,617  3,210       +59.1     +17.7    +175.1    +4.3     0           Proved       Pass
+``amv_frame_sched``        9,007        28,218  2,867       +29.6     +37.8    +154.1    +12.1    0           Proved       Pass
 ``amv_solver_warp_write``  9,582        17,637  2,125       +27.1     +44.5    +166.2    +16.6    0           Proved       Pass
 ``amv_normalize``          11,579       17,144  2,080       +31.7     +56.6    +162.1    +17.8    0           Proved       Pass
 ``amv_regs``               13,091       24,056  2,999       +67.5     +21.8    +180.7    +14.5    0           Proved       Pass
@@ -436,18 +436,18 @@ Unit                       Cells (syn)  Cells   Area (um2)  Setup WC  Hold WC  S
 ``amv_matcher``            40,402       -       -           -         -        -         -        -           Not run      Too large
 ``amv_ewa_lattice``        979          2,129   251         +459.0    +56.1    +709.6    +17.9    0           Proved       Pass
 ``amv_ewa_mul``            1,020        1,603   185         +20.1     +61.9    +495.9    +17.7    0           Proved       Pass
-``amv_ewa_lane``           8,813        -       -           -         -        -         -        -           Not run      Fail
+``amv_ewa_lane``           8,813        12,804  1,547       +4.2      +36.5    +501.4    +16.7    0           Proved       Pass
 ``amv_warp_fetch``         3,643        9,047   4,340       +33.1     +69.2    +517.7    +11.5    1,738       Proved       Fail
 ``amv_warp_axis``          10,799       16,805  2,176       +29.5     +55.0    +503.8    +16.6    0           Proved       Pass
 ``amv_warp_view``          8,811        14,238  1,808       +13.2     +47.5    +500.6    +16.6    0           Proved       Pass
-``amv_map_store``          -            -       -           -         -        -         -        -           Not run      Not run
+``amv_map_store``          13,187       -       -           -         -        -         -        -           Not run      Stopped
 ``amv_window_queue``       1,341        2,512   304         +161.7    +39.4    +573.5    +19.7    0           Proved       Pass
 ``amv_window_sums``        16,321       37,901  4,862       +50.7     +45.2    +677.0    +16.4    0           Proved       Pass
 ``amv_window_port``        49,126       -       -           -         -        -         -        -           Not run      Too large
 ``amv_window_bank``        -            -       -           -         -        -         -        -           Not run      Not run
 ``amv_phase_norm``         15,969       24,652  3,115       +27.3     +36.7    +511.0    +16.9    0           Proved       Pass
 ``amv_sal_mul``            1,395        1,963   236         +21.9     +67.6    +499.2    +18.9    0           Proved       Pass
-``amv_fft_stage``          6,381        -       -           -         -        -         -        -           Not run      Fail
+``amv_fft_stage``          6,381        8,772   1,624       +47.0     +55.9    +489.1    +17.9    300         Proved       Fail
 ``amv_pcs_lane``           2,740        4,313   511         +143.2    +48.8    +736.0    +18.8    0           Proved       Pass
 ``amv_pcs_add``            855          1,324   136         -75.3     +63.8    +104.0    +0.3     0           Proved       Fail
 ``amv_fp_pack``            954          1,666   203         +23.8     +51.5    +518.6    +18.5    0           Proved       Pass
@@ -487,8 +487,8 @@ Unit                    Cells (syn)          Laid out as
 ======================  ===================  ==================================================
 
 ``amv_features`` (104 fakeregfile_128x64 macros), ``amv_binner`` (96),
-``amv_scene_cut`` (162) and ``amv_box_filter`` (72) were stopped before the
-end of routing, because their macros fail them on the router's violations in
+``amv_scene_cut`` (162), ``amv_box_filter`` (72) and ``amv_map_store`` (648)
+were stopped before the end of routing, because their macros fail them on the router's violations in
 any case (see *Macro pin edges*) and the router would not have finished in the
 time available. The box filter had 5,731 violations after three iterations of
 the detailed router, at about four minutes an iteration. ``amv_ldlt_lanes``
@@ -498,11 +498,6 @@ run for the same reason. ``amv_l1_cache`` has no submodule of its size, and
 layout at reduced size yet. ``amv_pcs_add`` is combinational, so its path runs
 from an input budget of 667 ps to an output budget of 667 ps and misses setup,
 which it does not do between the registers of its parent.
-
-``amv_watchdog``, ``amv_unpack``, ``amv_stream_in``, ``amv_axi_rd_arb``,
-``amv_panel_out``, ``amv_axi_guard``, ``amv_axi_wr_arb`` and
-``amv_frame_sched`` ran before the hold margin of 20 ps was set and were not
-run again. They repaired hold to 0 ps.
 
 The insertion delays measured on the routed trees lie between 14 ps
 and 104 ps. Taking the earliest register as the other side of a port removed few
