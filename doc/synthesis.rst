@@ -427,8 +427,8 @@ Unit                       Cells (syn)  Cells   Area (um2)  Setup WC  Hold WC  S
 ``amv_solver_warp_write``  9,582        17,637  2,125       +27.1     +44.5    +166.2    +16.6    0           Proved       Pass
 ``amv_normalize``          11,579       17,144  2,080       +31.7     +56.6    +162.1    +17.8    0           Proved       Pass
 ``amv_regs``               13,091       24,056  2,999       +67.5     +21.8    +180.7    +14.5    0           Proved       Pass
-``amv_scaler``             13,822       -       -           -         -        -         -        -           Not run      Fail
-``amv_grid_sample``        13,980       -       -           -         -        -         -        -           Not run      Fail
+``amv_scaler``             13,822       26,189  9,787       +16.1     +51.6    +493.6    +14.1    1,759       Proved       Fail
+``amv_grid_sample``        13,980       22,373  5,819       +76.9     +83.7    +513.0    +17.3    496         Proved       Fail
 ``amv_features``           31,403       -       -           -         -        -         -        -           Not run      Stopped
 ``amv_binner``             35,275       -       -           -         -        -         -        -           Not run      Stopped
 ``amv_asm_core``           35,951       58,059  10,294      +129.0    +53.7    +593.3    +11.2    503         Proved       Fail
@@ -453,7 +453,7 @@ Unit                       Cells (syn)  Cells   Area (um2)  Setup WC  Hold WC  S
 ``amv_fp_pack``            954          1,666   203         +23.8     +51.5    +518.6    +18.5    0           Proved       Pass
 ``amv_fp_to_fixed``        401          753     81          +321.7    +49.5    +738.6    +19.4    0           Proved       Pass
 ``amv_ldlt_lanes``         -            -       -           -         -        -         -        -           Not run      Not run
-``amv_l1_cache``           -            -       -           -         -        -         -        -           Not run      Not run
+``amv_l1_cache``           304,231      -       -           -         -        -         -        -           Not run      Too large
 =========================  ===========  ======  ==========  ========  =======  ========  =======  ==========  ===========  =========
 
 The units above 40,000 cells after synthesis are laid out as follows. A

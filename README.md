@@ -150,7 +150,7 @@ the weaknesses found so far.
 | Inline padding | Weakness | After an early start of frame the stream input pads the rest of the frame for the analysis with `vin_tready` low, no faster than one pixel a cycle and as fast as the analysis takes it, so a 1080p frame that ends in its first lines holds the input for most of a frame period, and a source that cannot wait loses pixels of the next frame. Padding without holding the input needs the analysis units to end a frame without its missing lines, which is not built. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Checks in CI | Not yet added | `make ci` runs lint, elab, mutants and test. The requirements add coverage and formal once every unit runs at the top level, which is now so, but neither is in `make ci` yet: `make formal` leaves seven proofs undecided and `make coverage` leaves one cover point unhit and one unit test failing in Verilator (both rows below). The last measured `make ci`, with 88 tests, took 3,311 s against the half hour aimed at, and the suite has grown to 95 tests since. |
-| Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, and the larger ones as their submodules, which doc/synthesis.rst (Layout) lists. 31 of its 49 units pass every check. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, and a routing blockage at the pin edge gave more violations, not fewer. `amv_features`, `amv_binner`, `amv_scene_cut`, `amv_box_filter` and `amv_map_store` (72 to 648 such macros each) were stopped before the end of routing, and `amv_ldlt_lanes` (224) and `amv_window_bank` (270) were not run. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. `amv_matcher` (40,402 cells) and `amv_window_port` (49,126) are above the limit with no submodule of their size, and `amv_l1_cache` (304,231 cells in an earlier run) needs a layout at reduced size, which `make pnr` does not set up. `amv_scaler` and `amv_grid_sample` were not run in the time available. `amv_asm_core` and `amv_ldlt_record` were laid out from their RTL as it stands in this tree. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
+| Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, and the larger ones as their submodules, which doc/synthesis.rst (Layout) lists. 31 of its 49 units pass every check. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, and a routing blockage at the pin edge gave more violations, not fewer. `amv_features`, `amv_binner`, `amv_scene_cut`, `amv_box_filter` and `amv_map_store` (72 to 648 such macros each) were stopped before the end of routing, and `amv_ldlt_lanes` (224) and `amv_window_bank` (270) were not run. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. `amv_matcher` (40,402 cells) and `amv_window_port` (49,126) are above the limit with no submodule of their size, and `amv_l1_cache` (304,231 cells in an earlier run) needs a layout at reduced size, which `make pnr` does not set up. `amv_asm_core` and `amv_ldlt_record` were laid out from their RTL as it stands in this tree. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal` runs every proof with a limit of 600 s each and fails on any failure, undecided proof or time-out. The read arbiter, illegal requests and their local SLVERR answers included, passes in full (PDR and k-induction), and so do the write arbiter's grant and report proof and the window's bank queue. The L1 cache passes at 12 and 10 cycles, the port guard at 16 and the window bank at 16. Undecided: the write arbiter's order, answer and progress proofs, the window's ownership proof (its conversion for the prover does not finish in 10 minutes) and its records and sums proofs, and the clock-crossing FIFO's full proof. Several properties have no concurrent assertion in the checkers yet, as listed in the verification plan. On two cores of a loaded machine the proofs that pass take about 11 minutes and the whole run about 46, against the 10 minutes planned for CI. |
 | Coverage | Below target | `make coverage` counts every line and branch of both shipped builds, with files that no run reaches as uncovered, and six cover points. A run on a loaded machine had reached 91.6 % of lines and 95.0 % of branches and hit five of the six cover points after 64 minutes, with the top-level tests and the window and render stage runs not yet done. Its processor time puts a full run at about 30 minutes on three cores, against the 15 aimed at. `unit-axi_wr_arb` fails in Verilator on seeds 1 and 2 (a write beat taken before its address, cause not found) and passes in the simulator. The cover point of a truncated frame followed by a resolution change is hit by no test in the coverage run. The inline top-level file list binds no line buffer, window or render stage checker, so their assertions run in unit tests only. With every unit checker bound, `make inline-frames` passed its first frame with no assertion before the simulator restarted the run after an internal fault, and the binds were left out until the inline suite has run with them. See [doc/verification.rst](doc/verification.rst). |
 | Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535. That is 0.26 % of the samples of the `mandelbrot` clip and 0.083 % over the four clip sources (`make model-test`, limit 1 %). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
