@@ -124,12 +124,24 @@ synth-module: tools-check
 	@$(call SYN_RUN,$(TOP),rtl/amv_m2m_top.f,$(BUILD)/synth/$(TOP)) \
 	  || { tail -n 30 $(BUILD)/synth/$(TOP)/synth.log; exit 1; }
 
-# Place and route unit by unit at the slow and fast corners, for example make pnr UNITS=amv_regs;
-# FLOW_HOME names the OpenROAD flow scripts
-PNR_UNITS := amv_ldlt_record amv_regs amv_asm_core amv_l1_cache amv_ewa_unit amv_ldlt_engine
+# Place and route unit by unit at the slow and fast corners, for example make pnr UNITS=amv_regs.
+# FLOW_HOME names the OpenROAD flow scripts. The units are listed from the smallest up. A unit with
+# more than PNR_CELLS_MAX cells after synthesis is laid out as its submodules: the solver memory,
+# back substitution, warp interpolation, EWA unit, window, LDLT engine and stripe saliency.
+PNR_UNITS := amv_watchdog amv_unpack amv_sobel amv_stream_in amv_fp_mul amv_axi_rd_arb amv_line_buffer \
+	amv_scene_cut amv_box_filter amv_panel_out amv_axi_guard amv_axi_wr_arb amv_solver_ly_write \
+	amv_frame_fetch amv_frame_writer amv_fp_recip amv_ldlt_record amv_solver_ly_read amv_frame_sched \
+	amv_solver_warp_write amv_normalize amv_regs amv_scaler amv_grid_sample amv_features amv_binner \
+	amv_asm_core amv_asm_feeder amv_matcher amv_ewa_lattice amv_ewa_mul amv_ewa_lane amv_warp_fetch \
+	amv_warp_axis amv_warp_view amv_map_store amv_window_queue amv_window_sums amv_window_port \
+	amv_window_bank amv_phase_norm amv_sal_mul amv_fft_stage amv_pcs_lane amv_pcs_add amv_fp_pack \
+	amv_fp_to_fixed amv_ldlt_lanes amv_l1_cache
 UNITS ?= $(PNR_UNITS)
-PNR_FILE_LIST ?= rtl/amv_m2m_top.f
+PNR_FILE_LIST ?= rtl/amv_inline_top.f
+# Units whose own reset synchronizer drives the resets of their registers
+PNR_RESET_SYNC_UNITS := amv_axi_guard amv_panel_out
 PNR_EQ_SECONDS ?= 3600
+PNR_CELLS_MAX := 40000
 PNR_BUILD = $(abspath $(BUILD))/pnr
 
 pnr: pnr-tools-check
@@ -141,6 +153,11 @@ pnr: pnr-tools-check
 	  echo "pnr: $$unit synthesis"; \
 	  ( $(call PNR_SYN_RUN,$$unit,$$folder) ) || { tail -n 20 $$folder/syn/synth.log; continue; }; \
 	  echo "synthesis_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
+	  cells=$$(awk '$$1 == "cells" {print $$2}' $$folder/syn/summary.txt); \
+	  if [ "$${cells:-0}" -gt $(PNR_CELLS_MAX) ]; then \
+	    echo "pnr: $$unit has $$cells cells after synthesis, more than $(PNR_CELLS_MAX), so its submodules are laid out instead"; \
+	    continue; \
+	  fi; \
 	  start=$$(date +%s); \
 	  echo "pnr: $$unit layout"; \
 	  ( $(call PNR_LAYOUT_RUN,$$unit,$$folder) ) || { tail -n 20 $$folder/layout.log $$folder/report.log; continue; }; \

@@ -28,7 +28,21 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Repair hold with a margin, because the routed wires differ from the
+# estimate that the repair goes by and the flow repairs no hold after routing
+export HOLD_SLACK_MARGIN = 20
+
+# Stop the detailed router after 20 iterations. Units that route clean do so
+# well within that, and the violations left at the pins of the 128 x 64
+# register files would otherwise keep it going for the default 64.
+export DETAILED_ROUTE_END_ITERATION = 20
+
 export NUM_CORES ?= 2
 
 # Hooks
+export PRE_FLOORPLAN_TCL = $(PNR_DIR)/floorplan_pins.tcl
+
+# The hook after the clock tree sets the minimum port delays from the tree and
+# then repairs timing, so the flow's own repair at that step is skipped.
+export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PNR_DIR)/cts_hold.tcl
