@@ -325,8 +325,10 @@ module tb_axi_wr_arb;
           end
         end
       end
+      // Take data only for an accepted address, as the port guard does. The arbiter may present a
+      // beat while its address still waits for m_awready, which AXI allows.
       m_awready <= ($urandom_range(99) < awready_pct);
-      m_wready  <= ($urandom_range(99) < wready_pct);
+      m_wready  <= ($urandom_range(99) < wready_pct) && slave_aw.size() > 0;
 
       if (m_bvalid && m_bready) begin
         void'(b_pending[m_bid].pop_front());
