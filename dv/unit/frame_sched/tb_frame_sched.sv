@@ -17,7 +17,11 @@ module tb_frame_sched;
   localparam int WORD_OUT_DELAY = 29;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Assert reset by an edge at time 0, so that flops with an asynchronous reset start in reset
+  // when a two-state simulator gives every register a random start value
+  initial rst_n = 1'b0;
 
   // APB
   logic psel = 1'b0;
@@ -408,6 +412,16 @@ module tb_frame_sched;
       end
       check("solve warp slot", solve_warp_slot, free_slot);
       check("solve previous warp valid", solve_prev_valid, newest_valid && warp_fits(newest, frame_s.set));
+
+      // A solve at a new view size right behind a truncated frame
+      if (frame_r.exists && frame_r.truncated &&
+          frame_s.set.words[WORD_IN_SIZE] != frame_r.set.words[WORD_IN_SIZE]) begin
+        resize_solves++;
+        check("newest warp present at the resize", newest_valid, 1);
+        check("old-size warp absent for the resized solve", solve_prev_valid, 0);
+        check("resized frame reuses the truncated frame's bin set", frame_s.bin_set,
+              frame_r.bin_set);
+      end
       if (newest_valid) check("solve previous warp slot", solve_prev_slot, newest);
       writing = free_slot;
       warps[free_slot].grid = frame_s.set.words[WORD_GRID_SIZE];
@@ -479,6 +493,8 @@ module tb_frame_sched;
   int solve_delay_max = 60;
   int render_delay_max = 40;
   int truncate_percent = 10;
+  bit truncate_next = 0;
+  int resize_solves = 0;
   int fail_percent = 10;
 
   initial begin
@@ -489,7 +505,8 @@ module tb_frame_sched;
           begin
             automatic int started = generation;
             automatic int delay = $urandom_range(0, ana_delay_max);
-            automatic bit truncated = ($urandom_range(0, 99) < truncate_percent);
+            automatic bit truncated = ($urandom_range(0, 99) < truncate_percent) || truncate_next;
+            truncate_next = 0;
             repeat (delay) @(posedge clk);
             if (generation == started) begin
               ana_done <= 1'b1;
@@ -657,6 +674,7 @@ module tb_frame_sched;
   set_t set_a;
   set_t set_b;
   set_t set_bad;
+  set_t set_small;
 
   initial begin
     logic [31:0] value;
@@ -724,6 +742,27 @@ module tb_frame_sched;
     check_counters("commit withdrawn");
     check("set after the withdrawn commit", frame_a.set.words[WORD_TAG], set_a.words[WORD_TAG]);
     commit_set(set_a);
+
+    // Truncate one frame and give the next one a new view size. Its solve runs while the truncated
+    // frame renders, and must take the newest warp, which has the old size, as absent.
+    $display("frame_sched: truncated frame followed by a resolution change");
+    set_small = make_set(32'hD, 256, 144, 32, 18, 9, 8'd0);
+    fail_percent = 0;
+    truncate_percent = 0;
+    run_frames(3, 0);
+    truncate_next = 1;
+    push(1'b0);
+    do @(posedge clk); while (!ana_start);
+    @(posedge clk);
+    commit_set(set_small);
+    run_frames(3, 2);
+    check("solves at a new view size behind a truncated frame", resize_solves, 1);
+    check_counters("truncated frame and resolution change");
+    commit_set(set_a);
+    run_frames(3, 2);
+    check_counters("back to the first view size");
+    fail_percent = 10;
+    truncate_percent = 10;
 
     $display("frame_sched: solves aborted at the budget");
     write(AMV_REG_WDOG_BUDGET, 32'd30);

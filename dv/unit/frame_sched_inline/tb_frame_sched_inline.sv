@@ -17,7 +17,11 @@ module tb_frame_sched_inline;
   localparam int WORD_OUT_DELAY = 29;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Assert reset by an edge at time 0, so that flops with an asynchronous reset start in reset
+  // when a two-state simulator gives every register a random start value
+  initial rst_n = 1'b0;
 
   // APB
   logic psel = 1'b0;
