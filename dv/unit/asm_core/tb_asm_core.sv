@@ -7,7 +7,12 @@ module tb_asm_core;
   localparam integer CAP_MAX_CYCLES = 111;
 
   reg          clk;
-  reg          rst_n;
+  reg          rst_n = 1'b1;
+
+  // Assert reset by an edge at time 0, so that flops with an asynchronous reset start in reset
+  // when a two-state simulator gives every register a random start value
+  initial rst_n = 1'b0;
+
   reg          asm_start;
   reg  [  6:0] asm_grid_rows;
   wire         asm_busy;

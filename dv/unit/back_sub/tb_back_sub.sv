@@ -11,7 +11,12 @@ module tb_back_sub;
   localparam int ABORT_CYCLES_LIMIT = 18;
 
   logic                     clk = 1'b0;
-  logic                     rst_n = 1'b0;
+  logic                     rst_n = 1'b1;
+
+  // Assert reset by an edge at time 0, so that flops with an asynchronous reset start in reset
+  // when a two-state simulator gives every register a random start value
+  initial rst_n = 1'b0;
+
   logic                     start = 1'b0;
   logic                     aborting = 1'b0;
   logic  [AMV_VERTEX_W-1:0] cfg_n = '0;

@@ -10,7 +10,12 @@ module tb_warp_interp;
   localparam int OUTSTANDING_MAX = 16;
 
   logic                     clk = 1'b0;
-  logic                     rst_n = 1'b0;
+  logic                     rst_n = 1'b1;
+
+  // Assert reset by an edge at time 0, so that flops with an asynchronous reset start in reset
+  // when a two-state simulator gives every register a random start value
+  initial rst_n = 1'b0;
+
   logic                     start;
   logic [            991:0] set_words;
   logic [              1:0] warp_slot;
