@@ -7,9 +7,11 @@ import fnmatch
 import glob
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -17,15 +19,23 @@ HERE = os.path.join("dv", "coverage")
 TARGET_PERCENT = 90.0
 BRANCH_KINDS = ("if", "else", "case")
 BUILDS = ("amv_m2m_top", "amv_inline_top")
+SHIPPED_RUN = "builds"
+
+# Registers and memories without reset start at random values, drawn again for every seed
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
 ]
+RANDOM_RESET = "+verilator+rand+reset+2"
 
-# Compile the large models without optimization. Verilator inlines every task of a top-level
-# testbench into one coroutine of over 300,000 lines of C++, whose build at the default -Os did
-# not end within an hour, and the top-level runs chosen here are short.
-FAST_COMPILE = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
+# Go on after a failed assertion, so that a run still writes its coverage; any error in the log
+# fails the run
+ERROR_LIMIT = "+verilator+error+limit+100"
+
+# Models whose C++ is large are compiled in parallel; the others as one file, which takes the
+# least processor time
+LARGE_MODEL_MB = 20
 
 
 def log(message):
@@ -44,6 +54,15 @@ def read_list(path):
     return entries
 
 
+def read_table(path):
+    # Lines of a name, then a value or reason
+    table = {}
+    for line in read_list(path):
+        name, _, rest = line.partition(" ")
+        table[name] = rest.strip()
+    return table
+
+
 def expected_file_tests():
     # Tests whose expected files come from the reference model
     sys.path.insert(0, os.path.join(ROOT, "dv", "tb"))
@@ -54,6 +73,20 @@ def expected_file_tests():
 
 def collect_runs(build):
     runs = []
+    options = read_table(os.path.join(ROOT, HERE, "run_options.txt"))
+
+    # Both shipped builds in one model with a short register test of their own
+    runs.append({
+        "name": SHIPPED_RUN,
+        "files": None,
+        "top": "amv_builds",
+        "gen": None,
+        "dir": os.path.join(build, "builds"),
+        "default_dir": None,
+        "plusargs": [],
+        "model": None,
+        "opt": options.get(SHIPPED_RUN, "-O0"),
+    })
 
     # Unit testbenches
     for files in sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*", "files.f"))):
@@ -68,11 +101,13 @@ def collect_runs(build):
             "default_dir": os.path.join("build", "unit", name),
             "plusargs": [],
             "model": None,
+            "opt": options.get("unit-" + name, "-O0"),
         })
 
     # Top-level tests of both builds, each build sharing one model
-    e2e_tests, inline_tests = expected_file_tests()
-    for entry in read_list(os.path.join(ROOT, HERE, "top_tests.txt")):
+    entries = read_list(os.path.join(ROOT, HERE, "top_tests.txt"))
+    e2e_tests, inline_tests = expected_file_tests() if entries else (set(), set())
+    for entry in entries:
         test = entry.split()[0]
         kind, _, name = test.partition("-")
         if kind == "top":
@@ -93,6 +128,7 @@ def collect_runs(build):
             "default_dir": os.path.join("build", kind, name),
             "plusargs": ["+test=" + name],
             "model": os.path.join(build, "models", top),
+            "opt": options.get(top, "-O0"),
         })
     return runs
 
@@ -106,54 +142,153 @@ def rewrite_file_list(source, out_path, default_dir, run_dir):
         handle.write(text)
 
 
+class Slots:
+    """Processor slots shared by every build and run"""
+
+    def __init__(self, count):
+        self.count = count
+        self.free = count
+        self.queue = []
+        self.lock = threading.Condition()
+
+    def take(self, wanted):
+        # First come, first served, so that small jobs do not keep a parallel build waiting
+        wanted = min(wanted, self.count)
+        ticket = object()
+        with self.lock:
+            self.queue.append(ticket)
+            while self.queue[0] is not ticket or self.free < wanted:
+                self.lock.wait()
+            self.queue.pop(0)
+            self.free -= wanted
+            self.lock.notify_all()
+        return wanted
+
+    def give(self, count):
+        with self.lock:
+            self.free += count
+            self.lock.notify_all()
+
+
+SLOTS = Slots(1)
 CPU_SECONDS = {}
+CPU_LOCK = threading.Lock()
 
 
-def shell(command, log_path, timeout):
+def shell(command, log_path, timeout, slots=1):
     # Run in a group of its own so that a limit also stops the compiler that Verilator starts
-    with open(os.path.join(ROOT, log_path), "w") as handle:
-        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        deadline = time.time() + timeout
-        while True:
-            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
-            if pid:
-                break
-            if time.time() > deadline:
-                os.killpg(process.pid, signal.SIGKILL)
-                pid, status, usage = os.wait4(process.pid, 0)
-                handle.write("\nwall-clock limit of %d s reached\n" % timeout)
-                status = None
-                break
-            time.sleep(0.5)
+    taken = SLOTS.take(slots)
+    command = [part.replace("{slots}", str(taken)) for part in command]
+    try:
+        with open(os.path.join(ROOT, log_path), "w") as handle:
+            process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+            deadline = time.time() + timeout
+            while True:
+                pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+                if pid:
+                    break
+                if time.time() > deadline:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    pid, status, usage = os.wait4(process.pid, 0)
+                    handle.write("\nwall-clock limit of %d s reached\n" % timeout)
+                    status = None
+                    break
+                time.sleep(0.2)
+    finally:
+        SLOTS.give(taken)
 
-        # Count the processor time of the command and every process it waited for
-        key = os.path.dirname(log_path)
+    # Count the processor time of the command and every process it waited for
+    key = os.path.dirname(log_path)
+    with CPU_LOCK:
         CPU_SECONDS[key] = CPU_SECONDS.get(key, 0.0) + usage.ru_utime + usage.ru_stime
-        if status is None:
-            return None
-        return os.waitstatus_to_exitcode(status)
+    if status is None:
+        return None
+    return os.waitstatus_to_exitcode(status)
 
 
-def build_model(file_list, top, model_dir, timeout, extra=()):
-    os.makedirs(model_dir, exist_ok=True)
-    command = ["verilator"] + VERILATOR_FLAGS + list(extra) + [
-        "--top-module", top, "-f", file_list, "-Mdir", os.path.join(model_dir, "obj"),
+RUNTIME_LOCK = threading.Lock()
+
+
+def runtime_objects(obj, prefix, runtime_dir, log_dir, timeout):
+    # Compile the Verilator runtime library once and copy it into every model. Every model is
+    # verilated with the same options, so its runtime objects are the same.
+    names = []
+    with open(os.path.join(ROOT, obj, prefix + "_classes.mk")) as handle:
+        section = None
+        for line in handle:
+            if line.startswith("VM_GLOBAL_"):
+                section = True
+            elif not line.startswith(" "):
+                section = None
+            elif section:
+                names.append(line.strip().rstrip("\\").strip())
+    names = [name for name in names if name]
+    with RUNTIME_LOCK:
+        os.makedirs(os.path.join(ROOT, runtime_dir), exist_ok=True)
+        missing = [name for name in names
+                   if not os.path.exists(os.path.join(ROOT, runtime_dir, name + ".o"))]
+        if missing:
+            code = shell(["make", "-C", obj, "-f", prefix + ".mk"] + [m + ".o" for m in missing],
+                         os.path.join(log_dir, "runtime.log"), timeout)
+            if code != 0:
+                return code
+            for name in missing:
+                shutil.copy(os.path.join(ROOT, obj, name + ".o"), os.path.join(ROOT, runtime_dir))
+    for name in names:
+        shutil.copy(os.path.join(ROOT, runtime_dir, name + ".o"), os.path.join(ROOT, obj))
+    return 0
+
+
+def build_model(file_list, top, model_dir, args, opt, log_name="build.log"):
+    os.makedirs(os.path.join(ROOT, model_dir), exist_ok=True)
+    obj = os.path.join(model_dir, "obj")
+    prefix = "V" + top
+    if os.path.exists(os.path.join(ROOT, obj)):
+        shutil.rmtree(os.path.join(ROOT, obj))
+    command = ["verilator"] + VERILATOR_FLAGS + [
+        "--top-module", top, "-f", file_list, "-Mdir", obj,
     ]
-    return shell(command, os.path.join(model_dir, "build.log"), timeout)
+    code = shell(command, os.path.join(model_dir, "verilate.log"), args.build_timeout)
+    if code != 0:
+        return code
+    code = runtime_objects(obj, prefix, os.path.join(args.build, "runtime"), model_dir,
+                           args.build_timeout)
+    if code != 0:
+        return code
+
+    # Split a large model and compile its files in parallel, for the wall clock
+    size = sum(os.path.getsize(path) for path in glob.glob(os.path.join(ROOT, obj, "*.cpp")))
+    jobs = 1
+    parallel = "0"
+    if size > LARGE_MODEL_MB * 1e6:
+        jobs = args.jobs
+        parallel = "1"
+    command = ["make", "-C", obj, "-f", prefix + ".mk", "-j", "{slots}",
+               "VM_PARALLEL_BUILDS=" + parallel, "OPT_FAST=" + opt, "OPT_SLOW=" + opt, prefix]
+    return shell(command, os.path.join(model_dir, log_name), args.build_timeout, slots=jobs)
 
 
 def build_shared(run, args):
     start = time.time()
-    code = build_model(run["files"], run["top"], run["model"], args.build_timeout,
-                       FAST_COMPILE + ["-j", str(args.model_jobs)])
+    code = build_model(run["files"], run["top"], run["model"], args, run["opt"])
     return code, time.time() - start
+
+
+def shipped_file_list(run_dir):
+    # Both shipped builds and the register test that drives them
+    path = os.path.join(run_dir, "files.f")
+    with open(os.path.join(ROOT, path), "w") as handle:
+        handle.write("+incdir+rtl/include\n")
+        handle.write("\n".join(shipped_files()) + "\n")
+        handle.write(os.path.join(HERE, "amv_builds.sv") + "\n")
+    return path
 
 
 def run_one(run, args, shared_ok):
     start = time.time()
     run_dir = run["dir"]
-    os.makedirs(run_dir, exist_ok=True)
+    os.makedirs(os.path.join(ROOT, run_dir), exist_ok=True)
     for old in glob.glob(os.path.join(ROOT, run_dir, "*.dat")):
         os.remove(old)
 
@@ -173,9 +308,12 @@ def run_one(run, args, shared_ok):
         model_dir = run["model"]
     else:
         model_dir = run_dir
-        file_list = os.path.join(run_dir, "files.f")
-        rewrite_file_list(run["files"], file_list, run["default_dir"], run_dir)
-        code = build_model(file_list, run["top"], run_dir, args.build_timeout, ["-j", "1"])
+        if run["files"]:
+            file_list = os.path.join(run_dir, "files.f")
+            rewrite_file_list(run["files"], file_list, run["default_dir"], run_dir)
+        else:
+            file_list = shipped_file_list(run_dir)
+        code = build_model(file_list, run["top"], run_dir, args, run["opt"])
         if code is None:
             return run, "build timed out", time.time() - start
         if code != 0:
@@ -184,15 +322,16 @@ def run_one(run, args, shared_ok):
 
     # Run with the plusargs of its make target
     coverage = os.path.join(run_dir, "coverage.dat")
-    command = [binary, "+build=" + run_dir, "+verilator+seed+%d" % args.seed,
-               "+verilator+coverage+file+" + coverage] + run["plusargs"]
+    command = [binary, "+build=" + run_dir, RANDOM_RESET, "+verilator+seed+%d" % args.seed,
+               ERROR_LIMIT, "+verilator+coverage+file+" + coverage] + run["plusargs"]
     sim_log = os.path.join(run_dir, "sim.log")
     code = shell(command, sim_log, args.timeout)
     with open(os.path.join(ROOT, sim_log), errors="replace") as handle:
         text = handle.read()
     if code is None:
         status = "timed out"
-    elif code != 0 or "TEST PASSED" not in text:
+    elif code != 0 or "TEST PASSED" not in text or re.search(r"^(\[\d+\] )?%(Error|Fatal)", text,
+                                                            re.M):
         status = "failed"
     elif not os.path.exists(os.path.join(ROOT, coverage)):
         status = "no coverage written"
@@ -222,34 +361,12 @@ def shipped_files():
     return names
 
 
-def build_denominator(build, args):
-    # Compile both shipped builds into one model and write its coverage points with zero counts,
-    # so that every line and branch of the shipped RTL counts even where no run reaches it
-    start = time.time()
-    folder = os.path.join(build, "builds")
-    os.makedirs(os.path.join(ROOT, folder), exist_ok=True)
-    file_list = os.path.join(folder, "files.f")
-    with open(os.path.join(ROOT, file_list), "w") as handle:
-        handle.write("+incdir+rtl/include\n")
-        handle.write("\n".join(shipped_files()) + "\n")
-        handle.write(os.path.join(HERE, "amv_builds.sv") + "\n")
-    raw = os.path.join(folder, "points.dat")
-    for old in (raw, os.path.join(folder, "coverage.dat")):
-        if os.path.exists(os.path.join(ROOT, old)):
-            os.remove(os.path.join(ROOT, old))
-    code = build_model(file_list, "amv_builds", folder, args.build_timeout,
-                       FAST_COMPILE + ["-j", str(args.model_jobs)])
-    if code != 0:
-        return "build failed", time.time() - start
-    code = shell([os.path.join(folder, "obj", "Vamv_builds"), "+verilator+coverage+file+" + raw],
-                 os.path.join(folder, "sim.log"), args.timeout)
-    if code != 0 or not os.path.exists(os.path.join(ROOT, raw)):
-        return "no coverage points", time.time() - start
-    with open(os.path.join(ROOT, raw)) as source, \
-            open(os.path.join(ROOT, folder, "coverage.dat"), "w") as target:
-        for line in source:
-            target.write(re.sub(r"' \d+$", "' 0", line))
-    return "passed", time.time() - start
+def zero_counts(source, target):
+    # Every coverage point of the shipped builds with a count of zero, so that every line and
+    # branch of the shipped RTL counts even where no run reaches it
+    with open(source, errors="replace") as handle, open(target, "w") as out:
+        for line in handle:
+            out.write(re.sub(r"' \d+$", "' 0", line))
 
 
 def load_exclusions(path):
@@ -341,21 +458,60 @@ def file_row(name, counts):
         counts[2], counts[3], percent(counts[2], counts[3]))
 
 
+def hit_points(path, rules, shipped):
+    # Lines and branches of the shipped RTL that one run reached
+    info = path[:-len(".dat")] + ".info"
+    subprocess.run(["verilator_coverage", "--write-info", info, path], cwd=ROOT, check=True)
+    files, _ = parse_info(os.path.join(ROOT, info), rules, shipped)
+    points = set()
+    for name, kinds in files.items():
+        points |= {(name, "line", number) for number, count in kinds["lines"].items() if count}
+        points |= {(name, "branch") + key for key, count in kinds["branches"].items() if count}
+    return points
+
+
+def contributions(build, data, rules, shipped):
+    # For each run, the lines and branches that no other run reaches, for choosing the runs
+    hits = {}
+    for path in data:
+        run = os.path.relpath(os.path.dirname(path), build)
+        hits[run] = hit_points(path, rules, shipped)
+    text = ["%-32s %8s %8s %8s" % ("run", "lines", "branches", "own")]
+    for run in sorted(hits):
+        others = set()
+        for other, points in hits.items():
+            if other != run:
+                others |= points
+        own = hits[run] - others
+        text.append("%-32s %8d %8d %8d" % (
+            run, sum(1 for p in hits[run] if p[1] == "line"),
+            sum(1 for p in hits[run] if p[1] == "branch"), len(own)))
+        for point in sorted(own, key=str)[:20]:
+            text.append("    " + " ".join(str(part) for part in point))
+    with open(os.path.join(ROOT, build, "contributions.txt"), "w") as handle:
+        handle.write("\n".join(text) + "\n")
+    log("coverage: own lines and branches of each run in %s" % os.path.join(build,
+                                                                           "contributions.txt"))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join("build", "coverage"))
-    parser.add_argument("--jobs", type=int, default=3, help="builds and runs at a time")
-    parser.add_argument("--model-jobs", type=int, default=1,
-                        help="compile jobs of each top-level model")
+    parser.add_argument("--jobs", type=int, default=4, help="processes at a time")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one run, s")
     parser.add_argument("--build-timeout", type=int, default=1800, help="limit of one build, s")
     parser.add_argument("--report-only", action="store_true", help="merge the coverage already run")
-    parser.add_argument("tests", nargs="*", help="run only these, e.g. unit-l1_cache top-reg_rw")
+    parser.add_argument("--contributions", action="store_true",
+                        help="list the lines and branches that only one run reaches")
+    parser.add_argument("--all", action="store_true", help="also run the tests of skip.txt")
+    parser.add_argument("tests", nargs="*", help="run only these, e.g. unit-l1_cache builds")
     args = parser.parse_args()
 
     started = time.time()
-    build = os.path.relpath(os.path.abspath(args.build), ROOT)
+    SLOTS.__init__(args.jobs)
+    args.build = os.path.relpath(os.path.abspath(args.build), ROOT)
+    build = args.build
     shipped = shipped_files()
     rules, problems = load_exclusions(os.path.join(ROOT, HERE, "exclusions.txt"))
     cover_list = []
@@ -364,25 +520,32 @@ def main():
         module, _, label = target.partition(".")
         cover_list.append((module, label, text.strip()))
     runs = collect_runs(build)
+    skipped = read_table(os.path.join(ROOT, HERE, "skip.txt"))
+    for name, reason in skipped.items():
+        if not reason:
+            problems.append("skipped run without a reason: " + name)
+        if name not in {run["name"] for run in runs}:
+            problems.append("skipped run that does not exist: " + name)
     if args.tests:
         runs = [run for run in runs if run["name"] in args.tests]
+    elif not args.all:
+        runs = [run for run in runs if run["name"] not in skipped]
     results = {}
 
-    # Start the shared models and the coverage points of the shipped builds first, then the unit
-    # runs, and each top-level run once its model is built
+    # Start the shared models first, then every run on its own model, and each run on a shared
+    # model once that is built. The largest builds go first, for the wall clock.
     if not args.report_only:
         shared_ok = {}
         tops = {}
         for run in runs:
             if run["model"]:
                 tops.setdefault(run["top"], run)
-        log("coverage: %d runs, %d shared models and the shipped builds on %d jobs" % (
+        log("coverage: %d runs and %d shared models on %d processes" % (
             len(runs), len(tops), args.jobs))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + len(tops)) as pool:
             pending = {}
             for top, run in tops.items():
                 pending[pool.submit(build_shared, run, args)] = ("model", top)
-            pending[pool.submit(build_denominator, build, args)] = ("points", None)
             for run in runs:
                 if not run["model"]:
                     pending[pool.submit(run_one, run, args, shared_ok)] = ("run", run)
@@ -400,32 +563,34 @@ def main():
                         for run in runs:
                             if run["model"] and run["top"] == item:
                                 pending[pool.submit(run_one, run, args, shared_ok)] = ("run", run)
-                    elif kind == "points":
-                        status, seconds = future.result()
-                        results["shipped builds"] = status
-                        log("coverage: %-28s %-20s %6.0f s, cpu %6.0f s" % (
-                            "shipped builds", status, seconds,
-                            CPU_SECONDS.get(os.path.join(build, "builds"), 0.0)))
                     else:
                         run, status, seconds = future.result()
                         results[run["name"]] = status
                         log("coverage: %-28s %-20s %6.0f s, cpu %6.0f s" % (
                             run["name"], status, seconds, CPU_SECONDS.get(run["dir"], 0.0)))
 
-    # Merge the coverage points of the shipped builds with every run that wrote coverage
-    denominator = os.path.join(build, "builds", "coverage.dat")
-    data = [os.path.join(run["dir"], "coverage.dat") for run in runs]
+    # Merge the zero-count points of the shipped builds with every run that wrote coverage
+    all_runs = collect_runs(build)
+    shipped_dir = [run["dir"] for run in all_runs if run["name"] == SHIPPED_RUN][0]
+    shipped_data = os.path.join(ROOT, shipped_dir, "coverage.dat")
+    denominator = os.path.join(build, "shipped_points.dat")
+    data = [os.path.join(run["dir"], "coverage.dat") for run in all_runs]
     data = [path for path in data if os.path.exists(os.path.join(ROOT, path))]
-    if not os.path.exists(os.path.join(ROOT, denominator)) or not data:
-        log("coverage: no coverage data")
+    if not os.path.exists(shipped_data) or not data:
+        log("coverage: no coverage data%s" % (
+            "" if os.path.exists(shipped_data) else " of the shipped builds"))
         log("COVERAGE FAILED")
         return 1
+    zero_counts(shipped_data, os.path.join(ROOT, denominator))
     merged = os.path.join(build, "merged.dat")
     info = os.path.join(build, "merged.info")
     subprocess.run(["verilator_coverage", "--write", merged, denominator] + data, cwd=ROOT,
                    check=True)
     subprocess.run(["verilator_coverage", "--write-info", info, merged], cwd=ROOT, check=True)
     log("coverage: merged %d runs into %s" % (len(data), merged))
+    if args.contributions:
+        contributions(build, data, load_exclusions(os.path.join(ROOT, HERE, "exclusions.txt"))[0],
+                      set(shipped))
 
     # Lines and branches per shipped file
     files, others = parse_info(os.path.join(ROOT, info), rules, set(shipped))
@@ -479,13 +644,23 @@ def main():
         handle.write("\n".join(text) + "\n")
     log("\n".join(text))
 
-    # Verdict
+    # Verdict; a run listed in the known failures as coverage-<run> is reported and let pass
     ok = True
+    known = read_table(os.path.join(ROOT, "dv", "known_failures.txt"))
     failed = sorted(name for name, status in results.items() if status != "passed")
+    for name in sorted(results):
+        if "coverage-" + name in known:
+            log("coverage: run %s %s, listed as a known failure: %s" % (
+                name, results[name], known["coverage-" + name]))
     for name in failed:
-        log("coverage: run %s %s" % (name, results[name]))
+        if "coverage-" + name not in known:
+            log("coverage: run %s %s" % (name, results[name]))
+    failed = [name for name in failed if "coverage-" + name not in known]
     if failed:
         log("coverage: %d of %d runs did not pass" % (len(failed), len(results)))
+        ok = False
+    if not args.report_only and SHIPPED_RUN not in results:
+        log("coverage: the shipped builds were not run")
         ok = False
     if line_percent < TARGET_PERCENT or branch_percent < TARGET_PERCENT:
         log("coverage: below %.0f%% (lines %.1f%%, branches %.1f%%)" % (
