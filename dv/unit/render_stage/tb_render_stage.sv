@@ -23,7 +23,11 @@ module tb_render_stage #(
   localparam logic [39:0] PROBLEM_BYTES = 40'h1_5000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Assert reset by an edge at time 0, so that flops with an asynchronous reset start in reset
+  // when a two-state simulator gives every register a random start value
+  initial rst_n = 1'b0;
 
   // Stage control
   logic start = 1'b0;
