@@ -594,7 +594,11 @@ module amv_render_stage (
   // Sliding window, throttled by the retire row
   amv_window #(
       .PANEL_W_MAX(PANEL_W_MAX),
-      .ADDR_W     (WINDOW_ADDR_W)
+      .ADDR_W     (WINDOW_ADDR_W),
+      .UNITS      (AMV_RENDER_UNITS),
+      .RECORDS    (AMV_L1_OUT_RECORDS),
+      .BANKS      (AMV_WINDOW_BANKS),
+      .ROWS       (AMV_WINDOW_ROWS)
   ) u_window (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -2,6 +2,10 @@
 module amv_window #(
     parameter integer PANEL_W_MAX = 3840,
     parameter integer ADDR_W = 15,
+    parameter integer UNITS = 4,
+    parameter integer RECORDS = 4,
+    parameter integer BANKS = 32,
+    parameter integer ROWS = 48,
     parameter integer QUEUE_DEPTH = 4,
     parameter integer QUEUE_PTR_W = 2,
     parameter integer RETIRE_DEPTH = 8,
@@ -40,11 +44,7 @@ module amv_window #(
   `include "amv_if.vh"
   `include "amv_render.vh"
 
-  localparam integer UNITS = AMV_RENDER_UNITS;
-  localparam integer RECORDS = AMV_L1_OUT_RECORDS;
-  localparam integer BANKS = AMV_WINDOW_BANKS;
-  localparam integer BANK_W = $clog2(AMV_WINDOW_BANKS);
-  localparam integer ROWS = AMV_WINDOW_ROWS;
+  localparam integer BANK_W = $clog2(BANKS);
   localparam integer COLS_PER_BANK = 3 * PANEL_W_MAX / BANKS;
   localparam integer DEPTH = ROWS * COLS_PER_BANK;
   localparam integer ROW_W = AMV_PANEL_Y_W;
@@ -56,7 +56,8 @@ module amv_window #(
   localparam integer SUB_W = AMV_RSUM_SUB_W;
   localparam integer SUM_W = AMV_SUM_COUNTER_W;
   localparam integer COUNT_W = AMV_DROP_COUNT_W;
-  localparam integer UNIT_W = 2;
+  localparam integer UNIT_W = $clog2(UNITS);
+  localparam integer IN_W = RECORDS * AMV_ACC_REC_W;
 
   // Queue entry: {tag, row, weight, value, bank address}
   localparam integer ENTRY_VALUE_LSB = ADDR_W;
@@ -71,7 +72,8 @@ module amv_window #(
   localparam [RETIRE_PTR_W:0] RETIRE_FULL = RETIRE_DEPTH[RETIRE_PTR_W:0];
   localparam [ADDR_W-1:0] SWEEP_LAST = DEPTH[ADDR_W-1:0] - 1'b1;
   localparam [BANK_W-1:0] BANK_LAST = BANKS[BANK_W-1:0] - 1'b1;
-  localparam [BANK_W-1:0] WRAP_START = BANKS[BANK_W-1:0] - {{(BANK_W - 2) {1'b0}}, 2'd3};
+  localparam integer WRAP_FROM = BANKS - 3;
+  localparam [BANK_W-1:0] WRAP_START = WRAP_FROM[BANK_W-1:0];
   localparam [2:0] DRAIN_LAST = 3'd4;
   localparam integer DONE_DELAY = 8;
 
@@ -96,7 +98,7 @@ module amv_window #(
   input wire [UNITS-1:0] win_in_valid;
   output wire [UNITS-1:0] win_in_ready;
   input wire [UNITS*RECORDS-1:0] win_in_mask;
-  input wire [UNITS*AMV_L1_OUT_W-1:0] win_in_data;
+  input wire [UNITS*IN_W-1:0] win_in_data;
   output reg win_out_valid;
   input wire win_out_ready;
   output reg [AMV_RSUM_W-1:0] win_out_data;
@@ -239,6 +241,7 @@ module amv_window #(
           .ENTRY_W    (ENTRY_W),
           .BANKS      (BANKS),
           .BANK_W     (BANK_W),
+          .ROWS       (ROWS),
           .RECORDS    (RECORDS),
           .RECORD_W   (AMV_ACC_REC_W),
           .ROW_W      (ROW_W)
@@ -250,7 +253,7 @@ module amv_window #(
           .in_valid    (win_in_valid[unit_index]),
           .in_ready    (win_in_ready[unit_index]),
           .in_mask     (win_in_mask[unit_index*RECORDS+:RECORDS]),
-          .in_data     (win_in_data[unit_index*AMV_L1_OUT_W+:AMV_L1_OUT_W]),
+          .in_data     (win_in_data[unit_index*IN_W+:IN_W]),
           .pop         (pop[unit_index*BANKS+:BANKS]),
           .head_valid  (head_valid[unit_index*BANKS+:BANKS]),
           .head_data   (head_data[unit_index*BANKS*ENTRY_W+:BANKS*ENTRY_W]),
@@ -266,14 +269,18 @@ module amv_window #(
     end
   endgenerate
 
-  // Lowest token row over the units
-  wire [ROW_W-1:0] token_low01;
-  wire [ROW_W-1:0] token_low23;
-  assign token_low01 = token_rows[0+:ROW_W] < token_rows[ROW_W+:ROW_W] ? token_rows[0+:ROW_W] :
-      token_rows[ROW_W+:ROW_W];
-  assign token_low23 = token_rows[2*ROW_W+:ROW_W] < token_rows[3*ROW_W+:ROW_W] ?
-      token_rows[2*ROW_W+:ROW_W] : token_rows[3*ROW_W+:ROW_W];
-  assign token_min = token_low01 < token_low23 ? token_low01 : token_low23;
+  // Lowest token row over the units, in a tree of pairs
+  reg [ROW_W-1:0] token_tree[0:2*UNITS-2];
+  always @(*) begin
+    for (offset = 0; offset < UNITS; offset = offset + 1) begin
+      token_tree[UNITS-1+offset] = token_rows[offset*ROW_W+:ROW_W];
+    end
+    for (offset = UNITS - 2; offset >= 0; offset = offset - 1) begin
+      token_tree[offset] = token_tree[2*offset+1] < token_tree[2*offset+2] ? token_tree[2*offset+1] :
+          token_tree[2*offset+2];
+    end
+  end
+  assign token_min = token_tree[0];
 
   // Decide a cycle ahead whether the next row may start, so that the decision does not sit in
   // front of the bank select. Token rows and grants only grow within a frame, so the answer is at

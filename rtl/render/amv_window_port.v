@@ -7,6 +7,7 @@ module amv_window_port #(
     parameter integer ENTRY_W = 70,
     parameter integer BANKS = 32,
     parameter integer BANK_W = 5,
+    parameter integer ROWS = 48,
     parameter integer RECORDS = 4,
     parameter integer RECORD_W = 70,
     parameter integer ROW_W = 12
@@ -42,9 +43,10 @@ module amv_window_port #(
   localparam integer PLACE_W = 2;
   localparam integer LANE_W = 1 + BANK_W + PLACE_W + ENTRY_W;
   localparam integer ENTRY_ROW_LSB = ADDR_W + 42;
+  localparam integer SLOT_MASK = ROWS - 1;
   localparam [ROW_W-1:0] FRAME_END_ROW = AMV_TOKEN_FRAME_END[ROW_W-1:0];
 
-  // Slot of a row, row mod 48
+  // Slot of a row, row mod 48, or the low bits of the row for a smaller power-of-two window
   function automatic [5:0] row_slot;
     input [ROW_W-1:0] row;
     reg [3:0] digit_sum;
@@ -58,7 +60,11 @@ module amv_window_port #(
       high_mod3 = (digit_sum >= 4'd12) ? 2'd0 : (digit_sum >= 4'd9) ? digit_sum[1:0] - 2'd1 :
                   (digit_sum >= 4'd6) ? digit_sum[1:0] - 2'd2 : (digit_sum >= 4'd3) ? digit_sum[1:0] - 2'd3 :
                   digit_sum[1:0];
-      row_slot = {high_mod3, row[3:0]};
+      if (ROWS == 48) begin
+        row_slot = {high_mod3, row[3:0]};
+      end else begin
+        row_slot = row[5:0] & SLOT_MASK[5:0];
+      end
     end
   endfunction
 
