@@ -1,7 +1,8 @@
 // Asynchronous FIFO checker bind
 
 bind amv_async_fifo amv_async_fifo_checker #(
-    .WIDTH(WIDTH)
+    .WIDTH (WIDTH),
+    .ADDR_W(ADDR_W)
 ) u_async_fifo_checker (
     .wr_clk  (wr_clk),
     .wr_rst_n(wr_rst_n),

@@ -13,8 +13,11 @@ module amv_axi_guard_checker #(
     input logic              port_live,
     input logic              idle_now,
     input logic              axi_idle,
+    input logic              core_arvalid,
     input logic              core_arready,
+    input logic              core_awvalid,
     input logic              core_awready,
+    input logic [ LEN_W-1:0] core_awlen,
     input logic              core_wready,
     input logic              core_rvalid,
     input logic              core_rready,
@@ -150,5 +153,80 @@ module amv_axi_guard_checker #(
   assert property (@(posedge clk) disable iff (!por_n)
       idle_now |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rvalid && !m_axi_bvalid)
   else $error("%m: port busy while idle");
+
+  // Bursts open from the core side and from the port side, and write beats owed
+  localparam int STALL_MAX = 2;
+  localparam int BEAT_GAP = 8;
+  logic        ar_core;
+  logic        aw_core;
+  logic        r_last_port;
+  logic        w_port;
+  logic        b_port;
+  int unsigned reads_open;
+  int unsigned writes_open;
+  int unsigned beats_owed;
+  int unsigned port_aw_ahead;
+  assign ar_core = core_arvalid && core_arready;
+  assign aw_core = core_awvalid && core_awready;
+  assign r_last_port = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  assign w_port = m_axi_wvalid && m_axi_wready;
+  assign b_port = m_axi_bvalid && m_axi_bready;
+
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      reads_open <= 0;
+      writes_open <= 0;
+      beats_owed <= 0;
+      port_aw_ahead <= 0;
+    end else begin
+      reads_open <= reads_open + ar_core - r_last_port;
+      writes_open <= writes_open + aw_core - b_port;
+      beats_owed <= beats_owed + (aw_core ? core_awlen + 1 : 0) - w_port;
+      port_aw_ahead <= port_aw_ahead + (m_axi_awvalid && m_axi_awready) - (w_port && m_axi_wlast);
+    end
+  end
+
+  // Write beats only behind their address and only when owed
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!por_n) m_axi_wvalid |-> port_aw_ahead != 0)
+  else $error("%m: write beat ahead of its address");
+
+  a_w_owed :
+  assert property (@(posedge clk) disable iff (!por_n) m_axi_wvalid |-> beats_owed != 0)
+  else $error("%m: write beat that no burst owes");
+
+  // Idle only after a quiet cycle, as the flag is registered
+  a_idle_after_quiet :
+  assert property (@(posedge clk) disable iff (!por_n)
+      axi_idle |-> $past(reads_open == 0 && writes_open == 0 && beats_owed == 0))
+  else $error("%m: idle flag with a burst open in the cycle before");
+
+  // After a core reset, owed beats leave with short gaps. Cycles in which memory holds an
+  // address or a beat longer than the proof allows restart the count, as the bound assumes them.
+  logic drain;
+  int unsigned gap;
+  int unsigned aw_stall;
+  int unsigned w_stall;
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      drain <= 1'b1;
+      gap <= 0;
+      aw_stall <= 0;
+      w_stall <= 0;
+    end else begin
+      drain <= (drain || !rst_n) && !(rst_n && reads_open == 0 && writes_open == 0 && beats_owed == 0);
+      aw_stall <= (m_axi_awvalid && !m_axi_awready) ? aw_stall + 1 : 0;
+      w_stall <= (m_axi_wvalid && !m_axi_wready) ? w_stall + 1 : 0;
+      if ((drain || !rst_n) && beats_owed != 0 && !w_port && aw_stall < STALL_MAX && w_stall < STALL_MAX) begin
+        gap <= gap + 1;
+      end else begin
+        gap <= 0;
+      end
+    end
+  end
+
+  a_fill_progress :
+  assert property (@(posedge clk) disable iff (!por_n) gap < BEAT_GAP)
+  else $error("%m: no owed write beat for %0d cycles after a core reset", gap);
 
 endmodule

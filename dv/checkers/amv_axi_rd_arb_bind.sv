@@ -5,6 +5,7 @@ bind amv_axi_rd_arb amv_axi_rd_arb_checker #(
     .ID_W   (AMV_AXI_ID_W),
     .ADDR_W (AMV_AXI_ADDR_W),
     .LEN_W  (AMV_AXI_LEN_W),
+    .DATA_W (AMV_AXI_DATA_W),
     .CHECK_W(AMV_AXI_CHECK_W),
     .OPEN_W (OPEN_W)
 ) u_rd_arb_checker (
@@ -15,6 +16,7 @@ bind amv_axi_rd_arb amv_axi_rd_arb_checker #(
     .cl_araddr     (cl_araddr),
     .cl_arlen      (cl_arlen),
     .cl_rvalid     (cl_rvalid),
+    .cl_rdata      (cl_rdata),
     .cl_rresp      (cl_rresp),
     .cl_rlast      (cl_rlast),
     .illegal_valid (illegal_valid),
@@ -28,6 +30,8 @@ bind amv_axi_rd_arb amv_axi_rd_arb_checker #(
     .m_rvalid      (m_rvalid),
     .m_rready      (m_rready),
     .m_rid         (m_rid),
+    .m_rdata       (m_rdata),
+    .m_rresp       (m_rresp),
     .m_rlast       (m_rlast),
     .open_q        (open_q)
 );

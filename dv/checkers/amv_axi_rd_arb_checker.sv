@@ -4,6 +4,7 @@ module amv_axi_rd_arb_checker #(
     parameter int ID_W    = 4,
     parameter int ADDR_W  = 40,
     parameter int LEN_W   = 8,
+    parameter int DATA_W  = 256,
     parameter int CHECK_W = 3,
     parameter int OPEN_W  = 7
 ) (
@@ -14,6 +15,7 @@ module amv_axi_rd_arb_checker #(
     input logic [CLIENTS*ADDR_W-1:0] cl_araddr,
     input logic [ CLIENTS*LEN_W-1:0] cl_arlen,
     input logic [       CLIENTS-1:0] cl_rvalid,
+    input logic [        DATA_W-1:0] cl_rdata,
     input logic [               1:0] cl_rresp,
     input logic                      cl_rlast,
     input logic                      illegal_valid,
@@ -27,11 +29,18 @@ module amv_axi_rd_arb_checker #(
     input logic                      m_rvalid,
     input logic                      m_rready,
     input logic [          ID_W-1:0] m_rid,
+    input logic [        DATA_W-1:0] m_rdata,
+    input logic [               1:0] m_rresp,
     input logic                      m_rlast,
     input logic [CLIENTS*OPEN_W-1:0] open_q
 );
 
   localparam logic [1:0] RESP_SLVERR = 2'd2;
+  localparam int STALL_MAX = 2;
+  localparam int GRANT_BOUND = 4;
+  localparam int ANSWER_BOUND = 3;
+  int unsigned stall;
+  logic [CLIENTS-1:0] local_beat;
 
   logic [CLIENTS-1:0] legal;
   logic [CLIENTS*CHECK_W-1:0] checks;
@@ -55,6 +64,8 @@ module amv_axi_rd_arb_checker #(
   logic        [CLIENTS-1:0] front_local_q;
   logic        [CLIENTS-1:0] held;
   logic        [CLIENTS-1:0] beat_error;
+  int unsigned wait_cycles[CLIENTS];
+  int unsigned answer_wait[CLIENTS];
 
   // A held client is free again in the cycle that its last local beat reaches it
   assign held = held_q & ~(cl_rvalid & {CLIENTS{cl_rlast}} & front_local_q);
@@ -70,8 +81,28 @@ module amv_axi_rd_arb_checker #(
       held_q = '0;
       front_local_q = '0;
       beat_error = '0;
+      foreach (wait_cycles[c]) begin
+        wait_cycles[c] = 0;
+        answer_wait[c] = 0;
+      end
     end else begin
       beat_error = '0;
+
+      // Count the waits of the bounds on the state before this edge
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (cl_arvalid[c] && !held[c] && !cl_arready[c] && (cl_arvalid & ~held & ((1 << c) - 1)) == 0 &&
+            stall < STALL_MAX) begin
+          wait_cycles[c]++;
+        end else begin
+          wait_cycles[c] = 0;
+        end
+        if (held_q[c] && open_model[c] == 0 && local_beat == 0 && (held_q & ((1 << c) - 1)) == 0) begin
+          answer_wait[c]++;
+        end else begin
+          answer_wait[c] = 0;
+        end
+      end
+
       for (int c = 0; c < CLIENTS; c++) begin
         if (cl_rvalid[c]) begin
           if (local_burst[c].size() == 0) begin
@@ -191,6 +222,89 @@ module amv_axi_rd_arb_checker #(
         $past(rst_n) && cl_arvalid[c] && !held[c] && (cl_arvalid & ~held & ((1 << c) - 1)) == 0 &&
         (!m_arvalid || m_arready) |-> cl_arready[c])
     else $error("%m: client %0d waits with the output free", c);
+  end
+
+  // Reference of the legal request in the output register
+  logic              ref_valid;
+  logic [  ID_W-1:0] ref_id;
+  logic [ADDR_W-1:0] ref_addr;
+  logic [ LEN_W-1:0] ref_len;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_valid <= 1'b0;
+    end else if ((cl_arvalid & cl_arready & legal) != 0) begin
+      ref_valid <= 1'b1;
+    end else if (m_arvalid && m_arready) begin
+      ref_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (cl_arvalid[c] && cl_arready[c] && legal[c]) begin
+        ref_id <= ID_W'(c);
+        ref_addr <= cl_araddr[c*ADDR_W+:ADDR_W];
+        ref_len <= cl_arlen[c*LEN_W+:LEN_W];
+      end
+    end
+  end
+
+  // The issued read is the last legal request granted
+  a_issue_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) m_arvalid == ref_valid)
+  else $error("%m: issued read valid %0b, expected %0b", m_arvalid, ref_valid);
+
+  a_issue_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_arvalid |-> m_arid == ref_id && m_araddr == ref_addr && m_arlen == ref_len)
+  else $error("%m: issued read fields differ from the granted request");
+
+  // Beats from memory keep their payload, local beats carry zero data
+  logic [CLIENTS-1:0] from_memory;
+  logic               past_beat;
+  logic [  ID_W-1:0] past_rid;
+  logic               past_rready;
+  always_ff @(posedge clk) begin
+    past_beat <= m_rvalid && m_rready;
+    past_rid <= m_rid;
+    past_rready <= m_rready;
+  end
+
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) from_memory[c] = past_beat && past_rid == ID_W'(c);
+    local_beat = cl_rvalid & ~from_memory;
+  end
+
+  a_rdata_route :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      from_memory != 0 |-> cl_rdata == $past(m_rdata) && cl_rresp == $past(m_rresp) &&
+      cl_rlast == $past(m_rlast))
+  else $error("%m: read beat payload changed on its way to the client");
+
+  a_r_local_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) local_beat != 0 |-> cl_rdata == 0)
+  else $error("%m: local read beat with data");
+
+  // Memory beats are refused in exactly the cycles before a local beat
+  a_rready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (local_beat != 0) == !past_rready)
+  else $error("%m: m_rready low without a local beat after it, or the reverse");
+
+  // Bounds, counted only while memory takes an address within STALL_MAX cycles as the proof assumes
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stall <= 0;
+    else stall <= (m_arvalid && !m_arready) ? stall + 1 : 0;
+  end
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_bound
+    a_grant_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_cycles[c] < GRANT_BOUND)
+    else $error("%m: client %0d waited %0d cycles for its grant", c, wait_cycles[c]);
+
+    a_answer_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) answer_wait[c] < ANSWER_BOUND)
+    else $error("%m: answer to client %0d waited %0d cycles", c, answer_wait[c]);
   end
 
 endmodule

@@ -36,5 +36,6 @@ bind amv_axi_wr_arb amv_axi_wr_arb_checker #(
     .m_bvalid      (m_bvalid),
     .m_bready      (m_bready),
     .m_bid         (m_bid),
+    .m_bresp       (m_bresp),
     .open_q        (open_q)
 );

@@ -35,10 +35,43 @@ module amv_axi_wr_arb_checker #(
     input logic                      m_bvalid,
     input logic                      m_bready,
     input logic [          ID_W-1:0] m_bid,
+    input logic [               1:0] m_bresp,
     input logic [CLIENTS*OPEN_W-1:0] open_q
 );
 
   localparam logic [1:0] RESP_SLVERR = 2'd2;
+  localparam int STALL_MAX = 2;
+  localparam int GRANT_BOUND = 64;
+  localparam int ANSWER_BOUND = 4;
+
+  // Responses from memory of the cycle before, and the stalls of the memory side
+  logic [CLIENTS-1:0] from_memory;
+  logic [CLIENTS-1:0] local_b;
+  logic               past_response;
+  logic [  ID_W-1:0] past_bid;
+  logic               past_bready;
+  int unsigned        aw_stall;
+  int unsigned        w_stall;
+  always_ff @(posedge clk) begin
+    past_response <= m_bvalid && m_bready;
+    past_bid <= m_bid;
+    past_bready <= m_bready;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_stall <= 0;
+      w_stall <= 0;
+    end else begin
+      aw_stall <= (m_awvalid && !m_awready) ? aw_stall + 1 : 0;
+      w_stall <= (m_wvalid && !m_wready) ? w_stall + 1 : 0;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) from_memory[c] = past_response && past_bid == ID_W'(c);
+    local_b = cl_bvalid & ~from_memory;
+  end
 
   logic [CLIENTS-1:0] legal;
   logic [CLIENTS*CHECK_W-1:0] checks;
@@ -62,6 +95,10 @@ module amv_axi_wr_arb_checker #(
   logic        [CLIENTS-1:0] front_local_q;
   logic        [CLIENTS-1:0] held;
   logic        [CLIENTS-1:0] response_error;
+  logic        [CLIENTS-1:0] owes;
+  logic        [CLIENTS-1:0] data_in;
+  int unsigned               wait_cycles [CLIENTS];
+  int unsigned               answer_wait [CLIENTS];
 
   // A held client is free again in the cycle that its local response reaches it
   assign held = held_q & ~(cl_bvalid & front_local_q);
@@ -76,8 +113,38 @@ module amv_axi_wr_arb_checker #(
       held_q = '0;
       front_local_q = '0;
       response_error = '0;
+      foreach (wait_cycles[c]) begin
+        wait_cycles[c] = 0;
+        answer_wait[c] = 0;
+      end
     end else begin
       response_error = '0;
+
+      // Count the waits of the bounds on the state before this edge. A grant is counted only while
+      // memory and clients keep the rules the proof assumes: memory takes an address or a beat
+      // within STALL_MAX cycles, and a client owing data presents it.
+      for (int c = 0; c < CLIENTS; c++) begin
+        owes[c] = 1'b0;
+        data_in[c] = 1'b0;
+        for (int n = 0; n < data_left[c].size(); n++) begin
+          if (data_left[c][n] > 0) owes[c] = 1'b1;
+          if (local_burst[c][n] && data_left[c][n] == 0) data_in[c] = 1'b1;
+        end
+      end
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (cl_awvalid[c] && !held[c] && !cl_awready[c] && (cl_awvalid & ~held & ((1 << c) - 1)) == 0 &&
+            (owes & ~cl_wvalid) == 0 && aw_stall < STALL_MAX && w_stall < STALL_MAX) begin
+          wait_cycles[c]++;
+        end else begin
+          wait_cycles[c] = 0;
+        end
+        if (held_q[c] && data_in[c] && open_model[c] == 0 && !local_b[c] && (held_q & ((1 << c) - 1)) == 0) begin
+          answer_wait[c]++;
+        end else begin
+          answer_wait[c] = 0;
+        end
+      end
+
       for (int c = 0; c < CLIENTS; c++) begin
         if (cl_bvalid[c]) begin
           if (local_burst[c].size() == 0) begin
@@ -276,6 +343,56 @@ module amv_axi_wr_arb_checker #(
         $past(rst_n) && cl_awvalid[c] && !held[c] && (cl_awvalid & ~held & ((1 << c) - 1)) == 0 &&
         (!m_awvalid || m_awready) && client_id.size() < 4 |-> cl_awready[c])
     else $error("%m: client %0d waits with the output free", c);
+  end
+
+  // Reference of the legal request in the address register
+  logic              ref_valid;
+  logic [  ID_W-1:0] ref_id;
+  logic [ADDR_W-1:0] ref_addr;
+  logic [ LEN_W-1:0] ref_len;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_valid <= 1'b0;
+    end else if ((cl_awvalid & cl_awready & legal) != 0) begin
+      ref_valid <= 1'b1;
+    end else if (m_awvalid && m_awready) begin
+      ref_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (cl_awvalid[c] && cl_awready[c] && legal[c]) begin
+        ref_id <= ID_W'(c);
+        ref_addr <= cl_awaddr[c*ADDR_W+:ADDR_W];
+        ref_len <= cl_awlen[c*LEN_W+:LEN_W];
+      end
+    end
+  end
+
+  // Addresses leave in the grant order of legal bursts
+  a_aw_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_awvalid == ref_valid && (!m_awvalid || (m_awid == ref_id && m_awaddr == ref_addr && m_awlen == ref_len)))
+  else $error("%m: issued write address differs from the last legal grant");
+
+  // Responses from memory keep their code, and memory is refused exactly before a local answer
+  a_bresp_route :
+  assert property (@(posedge clk) disable iff (!rst_n) from_memory != 0 |-> cl_bresp == $past(m_bresp))
+  else $error("%m: write response code changed on its way to the client");
+
+  a_bready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (local_b != 0) == !past_bready)
+  else $error("%m: m_bready low without a local answer after it, or the reverse");
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_bound
+    a_grant_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_cycles[c] < GRANT_BOUND)
+    else $error("%m: client %0d waited %0d cycles for its grant", c, wait_cycles[c]);
+
+    a_answer_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) answer_wait[c] < ANSWER_BOUND)
+    else $error("%m: answer to client %0d waited %0d cycles", c, answer_wait[c]);
   end
 
 endmodule

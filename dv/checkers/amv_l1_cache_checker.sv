@@ -340,4 +340,118 @@ module amv_l1_cache_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !order_bad)
   else $error("L1 read an entry out of allocation order");
 
+  // Weight and value still owed to each subpixel of each row segment, keyed by segment and
+  // address, and the rows of the tokens inside
+  longint unsigned owed_weight  [longint unsigned];
+  longint unsigned owed_value   [longint unsigned];
+  longint unsigned group_owed_w [longint unsigned];
+  longint unsigned group_owed_v [longint unsigned];
+  longint unsigned segment_keys [$];
+  longint unsigned in_segment;
+  longint unsigned out_segment;
+  logic [11:0]     token_rows   [$];
+  logic            address_error;
+  logic            sums_error;
+  logic            row_error;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_weight.delete();
+      owed_value.delete();
+      segment_keys.delete();
+      token_rows.delete();
+      in_segment = 0;
+      out_segment = 0;
+      address_error = 1'b0;
+      sums_error = 1'b0;
+      row_error = 1'b0;
+    end else begin
+      address_error = 1'b0;
+      sums_error = 1'b0;
+      row_error = 1'b0;
+
+      // Pay the output group against its segment
+      if (l1_out_valid && l1_out_ready) begin
+        logic group_token;
+        group_token = 1'b0;
+        group_owed_w.delete();
+        group_owed_v.delete();
+        for (int index = 0; index < RECORDS; index++) begin
+          if (l1_out_mask[index]) begin
+            logic [REC_W-1:0] record;
+            longint unsigned key;
+            record = l1_out_data[index*REC_W+:REC_W];
+            key = (out_segment << ADDR_W) | record[ADDR_W-1:0];
+            if (record[68]) begin
+              group_token = 1'b1;
+              if (token_rows.size() == 0 || token_rows.pop_front() != record[25:14]) row_error = 1'b1;
+            end else if (!owed_weight.exists(key)) begin
+              address_error = 1'b1;
+            end else begin
+              if (!group_owed_w.exists(key)) begin
+                group_owed_w[key] = 0;
+                group_owed_v[key] = 0;
+              end
+              group_owed_w[key] += record[41:26];
+              group_owed_v[key] += record[67:42];
+            end
+          end
+        end
+        foreach (group_owed_w[key]) begin
+          if (group_owed_w[key] > owed_weight[key]) sums_error = 1'b1;
+          owed_weight[key] -= group_owed_w[key];
+          owed_value[key] -= group_owed_v[key];
+        end
+        if (group_token) begin
+          while (segment_keys.size() != 0 && (segment_keys[0] >> ADDR_W) == out_segment) begin
+            longint unsigned key;
+            key = segment_keys.pop_front();
+            if (owed_weight[key] != 0 || owed_value[key] != 0) sums_error = 1'b1;
+            owed_weight.delete(key);
+            owed_value.delete(key);
+          end
+          out_segment++;
+        end
+      end
+
+      // Owe every contribution taken to its segment, and close the segment at a token
+      if (l1_in_valid && l1_in_ready) begin
+        if (l1_in_data[CONTRIB_W-1]) begin
+          token_rows.push_back(l1_in_data[25:14]);
+          in_segment++;
+        end else begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (l1_in_mask[lane]) begin
+              logic [CONTRIB_W-1:0] contribution;
+              longint unsigned key;
+              contribution = l1_in_data[lane*CONTRIB_W+:CONTRIB_W];
+              key = (in_segment << ADDR_W) | contribution[ADDR_W-1:0];
+              if (!owed_weight.exists(key)) begin
+                owed_weight[key] = 0;
+                owed_value[key] = 0;
+                segment_keys.push_back(key);
+              end
+              owed_weight[key] += contribution[41:26];
+              owed_value[key] += contribution[67:42];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Every record is for a subpixel sent in its segment, no group pays more weight than owed,
+  // and a token leaves only when its segment is paid in full, with the row it came in with
+  a_address_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) !address_error)
+  else $error("L1 sent a record for a subpixel not sent in its row segment");
+
+  a_sums_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) !sums_error)
+  else $error("L1 paid a subpixel more than it was owed, or a token left before its segment was paid");
+
+  a_token_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !row_error)
+  else $error("L1 token left with another row than it came in with");
+
 endmodule

@@ -7,10 +7,12 @@ module amv_window_bank_checker #(
     input logic              rst_n,
     input logic              op_valid,
     input logic              op_clear,
+    input logic              op_sweep,
     input logic [ADDR_W-1:0] op_addr,
     input logic [      15:0] op_weight,
     input logic [      25:0] op_value,
     input logic              old_valid,
+    input logic              old_sweep,
     input logic [      23:0] old_weight,
     input logic [      33:0] old_value
 );
@@ -22,6 +24,7 @@ module amv_window_bank_checker #(
   logic [33:0] expect_value [$];
   logic [LATENCY-1:0] expect_valid;
   logic [LATENCY-1:0] expect_known;
+  logic [LATENCY-1:0] expect_sweep;
   logic [23:0] want_weight;
   logic [33:0] want_value;
   logic        sums_error;
@@ -34,6 +37,7 @@ module amv_window_bank_checker #(
       expect_value.delete();
       expect_valid = '0;
       expect_known = '0;
+      expect_sweep = '0;
       sums_error = 1'b0;
     end else begin
       sums_error = 1'b0;
@@ -43,6 +47,7 @@ module amv_window_bank_checker #(
         sums_error = old_weight != want_weight || old_value != want_value;
       end
       expect_valid = {expect_valid[LATENCY-2:0], op_valid && op_clear};
+      expect_sweep = {expect_sweep[LATENCY-2:0], op_valid && op_clear && op_sweep};
       expect_known = {expect_known[LATENCY-2:0], op_valid && op_clear && ref_weight.exists(op_addr)};
       if (op_valid && op_clear) begin
         if (ref_weight.exists(op_addr)) begin
@@ -66,5 +71,10 @@ module amv_window_bank_checker #(
   a_old_sums :
   assert property (@(posedge clk) disable iff (!rst_n) !sums_error)
   else $error("%m: a clear returned weight sum %0d, expected %0d", $past(old_weight), want_weight);
+
+  // The sweep flag of a clear leaves with its old sums
+  a_sweep_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) old_valid |-> old_sweep == expect_sweep[LATENCY-1])
+  else $error("%m: old sums left with the wrong sweep flag");
 
 endmodule

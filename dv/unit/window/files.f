@@ -11,6 +11,8 @@ rtl/render/amv_window_bank.v
 rtl/render/amv_window.v
 dv/checkers/amv_window_bank_checker.sv
 dv/checkers/amv_window_bank_bind.sv
+dv/checkers/amv_window_queue_checker.sv
+dv/checkers/amv_window_queue_bind.sv
 dv/checkers/amv_window_checker.sv
 dv/checkers/amv_window_bind.sv
 dv/unit/window/tb_window.sv
