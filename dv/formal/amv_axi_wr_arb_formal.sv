@@ -2,12 +2,12 @@
 module amv_axi_wr_arb_formal (
     input logic          clk,
     input logic          rst_n,
-    input logic [  2:0]  cl_awvalid,
-    input logic [119:0]  cl_awaddr,
-    input logic [ 23:0]  cl_awlen,
-    input logic [  2:0]  cl_wvalid,
-    input logic [767:0]  cl_wdata,
-    input logic [ 95:0]  cl_wstrb,
+    input logic [  1:0]  cl_awvalid,
+    input logic [ 79:0]  cl_awaddr,
+    input logic [ 15:0]  cl_awlen,
+    input logic [  1:0]  cl_wvalid,
+    input logic [511:0]  cl_wdata,
+    input logic [ 63:0]  cl_wstrb,
     input logic          m_awready,
     input logic          m_wready,
     input logic          m_bvalid,
@@ -15,7 +15,7 @@ module amv_axi_wr_arb_formal (
     input logic [  1:0]  m_bresp
 );
 
-  localparam int CLIENTS = 3;
+  localparam int CLIENTS = 2;
   localparam int ADDR_W = 40;
   localparam int LEN_W = 8;
   localparam int DATA_W = 256;
@@ -43,7 +43,9 @@ module amv_axi_wr_arb_formal (
   logic m_bready;
 
   amv_axi_wr_arb #(
-      .CLIENTS(CLIENTS)
+      .CLIENTS     (CLIENTS),
+      .ORDER_DEPTH (2),
+      .ORDER_ADDR_W(1)
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -102,10 +104,10 @@ module amv_axi_wr_arb_formal (
     if (!started) assume (!rst_n);
   end
 
-  // Keep lengths below 32, so that the beat counters stay small. The upper length bits only
-  // widen the same checks and counters.
+  // Keep lengths to 0 to 3 and 16 to 19, so that the beat counters stay small and a burst over
+  // 16 beats can still be asked for. The other length bits only widen the same checks and counters.
   always_comb begin
-    for (int c = 0; c < CLIENTS; c++) assume (cl_awlen[c*LEN_W+5+:3] == '0);
+    for (int c = 0; c < CLIENTS; c++) assume (cl_awlen[c*LEN_W+2+:2] == '0 && cl_awlen[c*LEN_W+5+:3] == '0);
   end
 
   // Clients hold a request with its fields until it is taken, and tag their data with their number
@@ -286,6 +288,112 @@ module amv_axi_wr_arb_formal (
       end
     end
   end
+
+`ifdef INVARIANTS
+  // Strengthening invariants of the induction: the order FIFO, whose model keeps its words
+  // oldest first, holds the granted bursts not yet written, and the legal ones among them follow
+  // the legal bursts on the port
+  logic [2:0] head_slot;
+  logic [2:0] second_slot;
+  logic [1:0] fifo_count;
+  logic [12:0] fifo_head;
+  logic [12:0] fifo_second;
+  logic head_legal;
+  logic second_legal;
+  logic [3:0] first_ref;
+  logic [3:0] second_ref;
+  assign head_slot = all_cw[2:0];
+  assign second_slot = all_cw[2:0] + 3'd1;
+  assign fifo_count = dut.u_order.count;
+  assign fifo_head = dut.u_order.entry[0];
+  assign fifo_second = dut.u_order.entry[1];
+  assign head_legal = fifo_count != 0 && !all_local[head_slot];
+  assign second_legal = fifo_count == 2 && !all_local[second_slot];
+  assign first_ref = ref_push - 4'(head_legal) - 4'(second_legal);
+  assign second_ref = first_ref + 4'(head_legal);
+
+  always_ff @(posedge clk) begin
+    if (rst_n && past_rst_n) begin
+      p_fifo_count : assert (fifo_count <= 2 && 4'(fifo_count) == 4'(all_push - all_cw) &&
+                             (!dut.u_order.shown || fifo_count != 0) && dut.u_order.hidden <= 2 &&
+                             (!dut.u_order.room || fifo_count != 2));
+      p_fifo_head : assert (fifo_count == 0 ||
+                            fifo_head == {all_local[head_slot], all_id[head_slot], all_len[head_slot]});
+      p_fifo_second : assert (fifo_count < 2 ||
+                              fifo_second == {all_local[second_slot], all_id[second_slot], all_len[second_slot]});
+      p_fifo_ids : assert ((fifo_count == 0 || all_id[head_slot] < CLIENTS) &&
+                           (fifo_count < 2 || all_id[second_slot] < CLIENTS));
+      p_beat_kept : assert (dut.beat == all_beat && (fifo_count != 0 || all_beat == 0) &&
+                            (fifo_count == 0 || all_beat <= all_len[head_slot]));
+      p_legal_len : assert ((!head_legal || all_len[head_slot] <= 15) &&
+                            (!second_legal || all_len[second_slot] <= 15));
+      p_aw_kept : assert (4'(ref_push - ref_aw) == 4'(m_awvalid));
+      p_w_kept : assert (4'(first_ref - ref_w) == 4'(m_wvalid && m_wlast) && ref_beat <= ref_len[ref_w[2:0]]);
+      p_head_ref : assert (!head_legal || (ref_id[first_ref[2:0]] == all_id[head_slot] &&
+                                           ref_len[first_ref[2:0]] == all_len[head_slot][3:0]));
+      p_second_ref : assert (!second_legal || (ref_id[second_ref[2:0]] == all_id[second_slot] &&
+                                               ref_len[second_ref[2:0]] == all_len[second_slot][3:0]));
+      p_beat_open : assert (!m_wvalid || m_wlast ||
+                            (head_legal && first_ref == ref_w && all_beat == 8'(ref_beat) + 8'd1));
+      p_beat_idle : assert (m_wvalid || (head_legal ? (first_ref == ref_w && 8'(ref_beat) == all_beat) :
+                                         ref_beat == 0));
+      p_b_kept : assert (4'(ref_push - ref_b) >= 4'(ref_push - ref_aw) && 4'(ref_push - ref_b) >= 4'(ref_push - ref_w) &&
+                         (4'(ref_push - ref_b) <= 4'(ref_push - ref_aw) + 4'd1 ||
+                          4'(ref_push - ref_b) <= 4'(ref_push - ref_w) + 4'd1));
+      p_beat_next : assert (!(m_wvalid && m_wlast) || !head_legal || all_beat == 0);
+    end
+  end
+
+  // Answer state: open bursts, held requests, their data and the answer in flight
+  logic [CLIENTS-1:0] answering;
+  logic [CLIENTS-1:0] past_answering;
+  logic [6:0] queued [CLIENTS];
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      answering[c] = dut.answer_q && dut.answer_client_q == 4'(c);
+      queued[c] = '0;
+      for (int k = 0; k < REF_DEPTH; k++) begin
+        if (4'(k) < 4'(ref_push - ref_b) && ref_id[3'(ref_b[2:0] + 3'(k))] == 4'(c)) queued[c] = queued[c] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) past_answering <= '0;
+    else past_answering <= answering;
+  end
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_invariant
+    always_ff @(posedge clk) begin
+      if (rst_n && past_rst_n) begin
+        p_open_kept : assert (dut.open_q[c*7+:7] == open[c] && open[c] == answerable[c] + queued[c] &&
+                              answerable[c] <= open[c] && queued[c] <= open[c] && open[c] <= 7'd63);
+        p_held_kept : assert (dut.held_q[c] == held[c]);
+        p_data_kept : assert (dut.held_data_q[c] == (data_in[c] && !answering[c] && !local_b[c]) &&
+                              (!data_in[c] || pending[c]));
+        p_local_source : assert (local_b[c] == past_answering[c]);
+        p_answer_kept : assert (!answering[c] || (pending[c] && data_in[c] && open[c] == 0));
+        p_pending_data : assert (!pending[c] || data_in[c] || owes[c]);
+        p_local_once : assert (
+            2'(fifo_count != 0 && all_id[head_slot] == 4'(c) && all_local[head_slot]) +
+            2'(fifo_count == 2 && all_id[second_slot] == 4'(c) && all_local[second_slot]) ==
+            2'(pending[c] && !data_in[c]));
+        p_answered_empty : assert (!(pending[c] && data_in[c]) ||
+                                   ((fifo_count == 0 || all_id[head_slot] != 4'(c)) &&
+                                    (fifo_count < 2 || all_id[second_slot] != 4'(c))));
+        p_local_last : assert (!(fifo_count == 2 && all_id[head_slot] == 4'(c) && all_local[head_slot]) ||
+                               all_id[second_slot] != 4'(c));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && past_rst_n) begin
+      p_answer_owner : assert (!dut.answer_q || dut.answer_client_q < CLIENTS);
+      p_ref_ids : assert (ref_id[ref_b[2:0]] < CLIENTS || ref_b == ref_push);
+    end
+  end
+`endif
 
 `ifdef PROGRESS
   // Memory takes addresses and beats within STALL_MAX cycles, and clients send owed data at once

@@ -1,0 +1,19 @@
+[tasks]
+depth2
+depth4
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+depth2: read_slang -I . amv_sync_fifo.v amv_ram_1r1w.v amv_sync_fifo_formal.sv --top amv_sync_fifo_formal
+depth4: read_slang -D DEPTH4 -I . amv_sync_fifo.v amv_ram_1r1w.v amv_sync_fifo_formal.sv --top amv_sync_fifo_formal
+prep -top amv_sync_fifo_formal
+
+[files]
+amv_sync_fifo.v rtl/common/amv_sync_fifo.v
+amv_ram_1r1w.v rtl/common/amv_ram_1r1w.v
+amv_sync_fifo_formal.sv dv/formal/amv_sync_fifo_formal.sv
