@@ -116,7 +116,6 @@ def stop(process):
             os.kill(pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
-    process.wait()
 
 
 def run_one(sby, task, build, limit):
@@ -128,17 +127,32 @@ def run_one(sby, task, build, limit):
     log_path = work + ".log"
     start = time.time()
     timed_out = False
+    returncode = None
+    cpu = 0.0
     with open(log_path, "w") as handle:
         try:
             process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
         except OSError as error:
             handle.write("cannot start sby: %s\n" % error)
-            return label, "ERROR", 0.0, [], log_path
-        try:
-            process.wait(timeout=limit)
-        except subprocess.TimeoutExpired:
-            stop(process)
-            timed_out = True
+            return label, "ERROR", 0.0, 0.0, [], log_path
+
+        # Wait for sby with its resource use, which includes the provers it waited for. The
+        # processor time of a proof stopped at the limit is only what had finished by then.
+        while returncode is None:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid == process.pid:
+                returncode = os.waitstatus_to_exitcode(status)
+                cpu = usage.ru_utime + usage.ru_stime
+                break
+            if time.time() - start > limit:
+                stop(process)
+                timed_out = True
+                pid, status, usage = os.wait4(process.pid, 0)
+                returncode = os.waitstatus_to_exitcode(status)
+                cpu = usage.ru_utime + usage.ru_stime
+                break
+            time.sleep(0.5)
+        process.returncode = returncode
     seconds = time.time() - start
     with open(log_path, errors="replace") as handle:
         text = handle.read()
@@ -148,7 +162,7 @@ def run_one(sby, task, build, limit):
     matches = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
     if matches:
         status = matches[-1][0]
-        if status == "PASS" and (process.returncode != 0 or matches[-1][1] != "0"):
+        if status == "PASS" and (returncode != 0 or matches[-1][1] != "0"):
             status = "ERROR"
     if status == "UNKNOWN":
         status = "UNDECIDED"
@@ -156,7 +170,7 @@ def run_one(sby, task, build, limit):
         status = "TIMEOUT"
     failed = re.findall(r"failed assertion \S+?\.(\S+) at", text)
     failed += re.findall(r"Assert failed in \S+: \S+ \((\S+)\)", text)
-    return label, status, seconds, sorted(set(failed)), log_path
+    return label, status, seconds, cpu, sorted(set(failed)), log_path
 
 
 def main():
@@ -196,16 +210,16 @@ def main():
             return 1
     log("formal: %d proofs on %d jobs, limit %d s each" % (len(jobs), args.jobs, args.timeout))
 
-    # Run the proofs two at a time
+    # Run the proofs, a few at a time
     start = time.time()
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, path, task, build, args.timeout): label
                    for label, path, task, _, _ in jobs}
         for future in concurrent.futures.as_completed(futures):
-            label, status, seconds, failed, log_path = future.result()
-            results[label] = (status, seconds)
-            log("formal: %-34s %-9s %5.0f s" % (label, status, seconds))
+            label, status, seconds, cpu, failed, log_path = future.result()
+            results[label] = (status, seconds, cpu)
+            log("formal: %-34s %-9s %5.0f s, %5.0f s processor" % (label, status, seconds, cpu))
             for prop in failed:
                 log("formal:   failed %s" % prop)
             if status != "PASS":
@@ -213,11 +227,11 @@ def main():
 
     # Summarize every proof, known failures apart
     log("")
-    log("%-34s %-10s %-13s %-10s %6s" % ("proof", "kind", "engine", "result", "time"))
+    log("%-34s %-10s %-13s %-10s %6s %9s" % ("proof", "kind", "engine", "result", "time", "processor"))
     bad = []
     known_failed = []
     for label, _, _, kind, engine in jobs:
-        status, seconds = results[label]
+        status, seconds, cpu = results[label]
         result = status
         if status == "FAIL" and label in known:
             result = "KNOWN FAIL"
@@ -226,12 +240,14 @@ def main():
             bad.append(label)
         elif label in known:
             result = "PASS (listed as a known failure)"
-        log("%-34s %-10s %-13s %-10s %5.0f s" % (label, kind, engine, result, seconds))
+        log("%-34s %-10s %-13s %-10s %5.0f s %7.0f s" % (label, kind, engine, result, seconds, cpu))
     log("")
     for label in known_failed:
         log("formal: known failure %s: %s" % (label, known[label]))
-    log("formal: %d passed, %d known failures, %d failed, undecided or errors, %.0f s in all" %
-        (len(jobs) - len(bad) - len(known_failed), len(known_failed), len(bad), time.time() - start))
+    log("formal: %d passed, %d known failures, %d failed, undecided or errors" %
+        (len(jobs) - len(bad) - len(known_failed), len(known_failed), len(bad)))
+    log("formal: %.0f s wall clock, %.0f s processor time in all" %
+        (time.time() - start, sum(result[2] for result in results.values())))
     if bad:
         log("formal: not passed: " + " ".join(bad))
     log("FORMAL %s" % ("PASSED" if not bad else "FAILED"))
