@@ -1,26 +1,34 @@
 [tasks]
-ownership
+ownership bitlevel
 records
 sums
+order
 
 [options]
 ownership: mode bmc
-ownership: depth 170
-records: mode prove
-records: depth 4
-sums: mode prove
+ownership: depth 40
+~ownership: mode prove
+records: depth 2
+order: depth 4
 sums: depth 12
 
 [engines]
 ownership: abc bmc3
-records: smtbmc yices
-sums: smtbmc yices
+order: smtbmc bitwuzla
+records: smtbmc bitwuzla
+sums: smtbmc bitwuzla
 
 [script]
 ownership: read_slang -D OWNERSHIP -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
-records: read_slang -D RECORDS -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
+records: read_slang -D RECORDS -D QUEUES -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
 sums: read_slang -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
+order: read_slang -D ORDER -D QUEUES -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
 prep -top amv_window_formal
+setundef -undriven -anyseq
+bitlevel: opt -full
+bitlevel: techmap
+bitlevel: opt -fast
+bitlevel: setundef -anyseq
 
 [files]
 amv_sizes.vh rtl/include/amv_sizes.vh
@@ -34,6 +42,7 @@ amv_window_sum.v rtl/render/amv_window_sum.v
 amv_window_sums.v rtl/render/amv_window_sums.v
 amv_window_bank.v rtl/render/amv_window_bank.v
 amv_reg_slice.v rtl/common/amv_reg_slice.v
-amv_sync_fifo.v rtl/common/amv_sync_fifo.v
+amv_sync_fifo.v dv/formal/amv_sync_fifo_model.sv
 amv_ram_1r1w.v dv/formal/amv_ram_1r1w_free.sv
 amv_window_formal.sv dv/formal/amv_window_formal.sv
+

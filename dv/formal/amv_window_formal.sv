@@ -1,38 +1,50 @@
 // Window proof harness
 module amv_window_formal (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [  4:0] panel_w,
-    input logic [  5:0] panel_h,
-    input logic         cfg_m2m,
-    input logic [  5:0] cfg_margin,
-    input logic         win_frame_start,
-    input logic         win_retire_grant,
-    input logic         win_discard,
-    input logic [  3:0] win_in_valid,
-    input logic [ 11:0] in_count,
-    input logic [ 15:0] in_eor,
-    input logic [ 95:0] in_row,
-    input logic [111:0] in_col,
-    input logic [ 31:0] in_weight,
-    input logic         win_out_ready
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 2:0] panel_w,
+    input logic [ 2:0] panel_h,
+    input logic        cfg_m2m,
+    input logic [ 1:0] margin,
+    input logic        win_frame_start,
+    input logic        win_retire_grant,
+    input logic        win_discard,
+    input logic [ 1:0] win_in_valid,
+    input logic [ 3:0] in_count,
+    input logic [ 3:0] in_eor,
+    input logic [11:0] in_row,
+    input logic [15:0] in_col,
+    input logic [ 7:0] in_weight,
+    input logic [ 3:0] in_mark,
+    input logic        watch_unit,
+    input logic [ 1:0] watch_bank,
+    input logic [ 2:0] watch_addr,
+    input logic        win_out_ready
 );
 
-  localparam int PANEL_W_MAX = 32;
-  localparam int ADDR_W = 8;
-  localparam int UNITS = 4;
-  localparam int RECORDS = 4;
+  // Two units of two records on four banks, two rows of three words a bank, two-entry queues
+  localparam int PANEL_W_MAX = 4;
+  localparam int ADDR_W = 3;
+  localparam int UNITS = 2;
+  localparam int RECORDS = 2;
+  localparam int BANKS = 4;
+  localparam int ROWS = 2;
+  localparam int QUEUE_DEPTH = 2;
+  localparam int RETIRE_DEPTH = 2;
   localparam int RECORD_W = 70;
-  localparam int BANKS = 32;
   localparam int ENTRY_W = ADDR_W + 55;
+  localparam int VALUE_LSB = ADDR_W;
   localparam int WEIGHT_LSB = ADDR_W + 26;
+  localparam int ROW_LSB = ADDR_W + 42;
   localparam int SUM_LATENCY = 9;
+  localparam int LANES = UNITS * RECORDS;
 
   logic [11:0] cfg_panel_w;
   logic [11:0] cfg_panel_h;
-  logic [UNITS*RECORDS-1:0] win_in_mask;
-  logic [UNITS*RECORDS*RECORD_W-1:0] win_in_data;
-  logic [3:0] win_in_ready;
+  logic [5:0] cfg_margin;
+  logic [LANES-1:0] win_in_mask;
+  logic [LANES*RECORD_W-1:0] win_in_data;
+  logic [UNITS-1:0] win_in_ready;
   logic win_discard_done;
   logic win_frame_done;
   logic [11:0] win_retire_row;
@@ -46,26 +58,37 @@ module amv_window_formal (
   logic [47:0] win_sum_discard;
   logic [31:0] win_count_late;
   logic [31:0] win_count_early;
+  logic [11:0] lane_row[LANES];
 
-  // Small panels, rows up to 63, columns inside the panel, weights of up to 2 bits, prefix masks
-  assign cfg_panel_w = {7'd0, panel_w};
-  assign cfg_panel_h = {6'd0, panel_h};
+  // Build the records: row 7 stands for the frame-end row, weights of up to 2 bits
+  assign cfg_panel_w = {9'd0, panel_w};
+  assign cfg_panel_h = {9'd0, panel_h};
+  assign cfg_margin = {4'd0, margin};
   always_comb begin
     for (int unit = 0; unit < UNITS; unit++) begin
       for (int record = 0; record < RECORDS; record++) begin
         int lane;
         lane = unit * RECORDS + record;
-        win_in_mask[lane] = record < in_count[unit*3+:3];
-        win_in_data[lane*RECORD_W+:RECORD_W] = {1'b0, in_eor[lane], 24'd0, in_weight[lane*2+:2], 14'd0,
-                                                in_weight[lane*2+:2], 6'd0, in_row[lane*6+:6], 7'd0,
-                                                in_col[lane*7+:7]};
+        lane_row[lane] = in_row[lane*3+:3] == 3'd7 ? 12'd4095 : {9'd0, in_row[lane*3+:3]};
+        win_in_mask[lane] = record < in_count[unit*2+:2];
+        win_in_data[lane*RECORD_W+:RECORD_W] = {1'b0, in_eor[lane], 25'd0, in_mark[lane], 14'd0,
+                                                in_weight[lane*2+:2], lane_row[lane], 10'd0,
+                                                in_col[lane*4+:4]};
       end
     end
   end
 
   amv_window #(
-      .PANEL_W_MAX(PANEL_W_MAX),
-      .ADDR_W     (ADDR_W)
+      .PANEL_W_MAX (PANEL_W_MAX),
+      .ADDR_W      (ADDR_W),
+      .UNITS       (UNITS),
+      .RECORDS     (RECORDS),
+      .BANKS       (BANKS),
+      .ROWS        (ROWS),
+      .QUEUE_DEPTH (QUEUE_DEPTH),
+      .QUEUE_PTR_W (1),
+      .RETIRE_DEPTH(RETIRE_DEPTH),
+      .RETIRE_PTR_W(1)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -105,7 +128,8 @@ module amv_window_formal (
     else assume (rst_n);
   end
 
-  // Frames: a start only between frames, a discard only inside one, and a fixed configuration
+  // Frames: a start only between frames, a discard only inside one, and a fixed configuration.
+  // Units send records inside a frame only, so that every column lies in the frame's panel.
   logic frame_active;
   logic discarding;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -122,30 +146,30 @@ module amv_window_formal (
     end
   end
 
-  logic [18:0] past_config;
-  always_ff @(posedge clk) past_config <= {panel_w, panel_h, cfg_m2m, cfg_margin, frame_active};
+  logic [9:0] past_config;
+  always_ff @(posedge clk) past_config <= {panel_w, panel_h, cfg_m2m, margin, frame_active};
 
   always_comb begin
-    assume (panel_w != '0 && panel_h != '0);
+    assume (panel_w != '0 && panel_w <= PANEL_W_MAX && panel_h != '0);
     if (win_frame_start) assume (!frame_active);
     if (win_discard) assume (frame_active && !discarding);
-    if (started && past_config[0]) assume ({panel_w, panel_h, cfg_m2m, cfg_margin} == past_config[18:1]);
+    if (started && past_config[0]) assume ({panel_w, panel_h, cfg_m2m, margin} == past_config[9:1]);
     for (int unit = 0; unit < UNITS; unit++) begin
-      assume (in_count[unit*3+:3] <= RECORDS);
-      if (win_in_valid[unit]) assume (in_count[unit*3+:3] != 0);
+      assume (in_count[unit*2+:2] <= RECORDS);
+      if (win_in_valid[unit]) assume (in_count[unit*2+:2] != 0 && frame_active);
       for (int record = 0; record < RECORDS; record++) begin
-        assume (in_col[(unit*RECORDS+record)*7+:7] < 3 * panel_w);
-        if (record + 1 < in_count[unit*3+:3]) assume (!in_eor[unit*RECORDS+record]);
+        assume (in_col[(unit*RECORDS+record)*4+:4] < 3 * panel_w);
+        if (record + 1 < in_count[unit*2+:2]) assume (!in_eor[unit*RECORDS+record]);
       end
     end
   end
 
   // Units hold a group until it is taken
-  logic [3:0] past_wait;
-  logic [267:0] past_group;
+  logic [UNITS-1:0] past_wait;
+  logic [47:0] past_group;
   always_ff @(posedge clk) begin
     past_wait <= win_in_valid & ~win_in_ready;
-    past_group <= {in_count, in_eor, in_row, in_col, in_weight};
+    past_group <= {in_count, in_eor, in_row, in_col, in_weight, in_mark};
   end
 
   always_comb begin
@@ -153,28 +177,78 @@ module amv_window_formal (
       for (int unit = 0; unit < UNITS; unit++) begin
         if (past_wait[unit]) begin
           assume (win_in_valid[unit]);
-          assume (in_count[unit*3+:3] == past_group[256+unit*3+:3]);
+          assume (in_count[unit*2+:2] == past_group[44+unit*2+:2]);
           for (int record = 0; record < RECORDS; record++) begin
             int lane;
             lane = unit * RECORDS + record;
-            assume (in_eor[lane] == past_group[240+lane]);
-            assume (in_row[lane*6+:6] == past_group[144+lane*6+:6]);
-            assume (in_col[lane*7+:7] == past_group[32+lane*7+:7]);
-            assume (in_weight[lane*2+:2] == past_group[lane*2+:2]);
+            assume (in_eor[lane] == past_group[40+lane]);
+            assume (in_row[lane*3+:3] == past_group[28+lane*3+:3]);
+            assume (in_col[lane*4+:4] == past_group[12+lane*4+:4]);
+            assume (in_weight[lane*2+:2] == past_group[4+lane*2+:2]);
+            assume (in_mark[lane] == past_group[lane]);
           end
         end
       end
     end
   end
 
-`ifdef OWNERSHIP
-  // Watch one bank address: it must hold the sums of one row between two clears
-  logic [4:0] watch_bank;
-  logic [ADDR_W-1:0] watch_addr;
-  always_ff @(posedge clk) begin
-    watch_bank <= watch_bank;
-    watch_addr <= watch_addr;
+`ifdef QUEUES
+  // Strengthening invariants of the induction: the level, flags and pointers of every bank
+  // queue agree
+  localparam int SLICE_LANE_W = 1 + 2 + 2 + ENTRY_W;
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_queue_unit
+    // A group in the input slice carries the places that the port counted for it
+    logic [RECORDS+RECORDS*SLICE_LANE_W-1:0] slice_words[2];
+    logic slice_valid[2];
+    logic place_bad;
+    assign slice_words[0] = dut.g_port[unit].u_port.u_slice.main_data;
+    assign slice_words[1] = dut.g_port[unit].u_port.u_slice.skid_data;
+    assign slice_valid[0] = dut.g_port[unit].u_port.u_slice.main_valid;
+    assign slice_valid[1] = dut.g_port[unit].u_port.u_slice.skid_valid;
+    always_comb begin
+      place_bad = 1'b0;
+      for (int word = 0; word < 2; word++) begin
+        for (int record = 0; record < RECORDS; record++) begin
+          logic [1:0] place;
+          place = '0;
+          for (int other = 0; other < record; other++) begin
+            if (!slice_words[word][other*SLICE_LANE_W+SLICE_LANE_W-1] &&
+                slice_words[word][other*SLICE_LANE_W+ENTRY_W+2+:2] ==
+                slice_words[word][record*SLICE_LANE_W+ENTRY_W+2+:2]) begin
+              place = place + 1'b1;
+            end
+          end
+          if (slice_valid[word] && slice_words[word][record*SLICE_LANE_W+ENTRY_W+:2] != place) place_bad = 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) p_slice_places : assert (!place_bad);
+    end
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_queue_bank
+      logic [1:0] level;
+      assign level = 2'(dut.g_port[unit].u_port.g_queue[bank].u_queue.count);
+      always_comb begin
+        if (rst_n) begin
+          p_queue_kept : assert (dut.g_port[unit].u_port.g_queue[bank].u_queue.count <= QUEUE_DEPTH &&
+                                 dut.g_port[unit].u_port.g_queue[bank].u_queue.empty == (level == 0) &&
+                                 dut.g_port[unit].u_port.g_queue[bank].u_queue.space == {level == 0, level <= 1} &&
+                                 dut.g_port[unit].u_port.g_queue[bank].u_queue.write_ptr ==
+                                 (dut.g_port[unit].u_port.g_queue[bank].u_queue.read_ptr ^ level[0]));
+        end
+      end
+    end
   end
+`endif
+
+`ifdef OWNERSHIP
+  // Watch one bank address, chosen by the prover and held: it must hold the sums of one row
+  // between two clears
+  logic [4:0] past_watch;
+  always_ff @(posedge clk) past_watch <= {watch_bank, watch_addr};
+  always_comb if (started) assume ({watch_bank, watch_addr} == past_watch);
 
   logic watch_add;
   logic watch_clear;
@@ -183,7 +257,7 @@ module amv_window_formal (
       dut.sel_entry[watch_bank][ADDR_W-1:0] == watch_addr;
   assign watch_clear = dut.route_valid[watch_bank] && dut.sel_clear[watch_bank] &&
       dut.sel_entry[watch_bank][ADDR_W-1:0] == watch_addr;
-  assign watch_row = dut.sel_entry[watch_bank][ADDR_W+42+:12];
+  assign watch_row = dut.sel_entry[watch_bank][ROW_LSB+:12];
 
   logic owner_valid;
   logic [11:0] owner_row;
@@ -205,36 +279,244 @@ module amv_window_formal (
   end
 `elsif RECORDS
   // Count the records taken and applied
-  logic [15:0] taken_count;
-  logic [15:0] popped_count;
-  logic [15:0] queued_count;
+  logic [7:0] taken_count;
+  logic [7:0] popped_count;
 
-  // Sum the levels of the 128 bank queues
-  logic [15:0] level_sum[UNITS*BANKS+1];
+  logic [7:0] level_sum[UNITS*BANKS+1];
   assign level_sum[0] = '0;
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       assign level_sum[unit*BANKS+bank+1] = level_sum[unit*BANKS+bank] +
-          16'(dut.g_port[unit].u_port.g_queue[bank].u_queue.count);
+          8'(dut.g_port[unit].u_port.g_queue[bank].u_queue.count);
+
     end
   end
-  assign queued_count = level_sum[UNITS*BANKS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_count <= '0;
       popped_count <= '0;
     end else begin
-      taken_count <= taken_count + 16'($countones(dut.take_mask));
-      popped_count <= popped_count + 16'($countones(dut.pop));
+      taken_count <= taken_count + 8'($countones(dut.take_mask));
+      popped_count <= popped_count + 8'($countones(dut.pop));
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      p_records_kept : assert (taken_count == popped_count + queued_count);
+      p_records_kept : assert (taken_count == popped_count + level_sum[UNITS*BANKS]);
       p_one_outcome : assert ((dut.route_late & dut.route_early) == '0 &&
                               ((dut.route_late | dut.route_early) & dut.route_valid) == '0);
+    end
+  end
+`elsif ORDER
+  // Watch one unit and one bank, and one marked record among those the unit sends that bank
+  logic [2:0] past_watch;
+  always_ff @(posedge clk) past_watch <= {watch_unit, watch_bank};
+  always_comb if (started) assume ({watch_unit, watch_bank} == past_watch);
+
+  logic [3:0] sent_count;
+  logic [3:0] sent_before;
+  logic [3:0] selected_count;
+  logic [3:0] sent_now;
+  logic mark_sent;
+  logic mark_now;
+  logic [3:0] taken_count[UNITS];
+  logic [3:0] popped_count[UNITS];
+
+  // Number the records of the watched pair as the unit hands them over
+  always_comb begin
+    sent_now = '0;
+    mark_now = 1'b0;
+    sent_before = sent_count;
+    for (int record = 0; record < RECORDS; record++) begin
+      int lane;
+      lane = 32'(watch_unit) * RECORDS + record;
+      if (win_in_valid[watch_unit] && win_in_ready[watch_unit] && win_in_mask[lane] && !in_eor[lane] &&
+          in_col[lane*4+:2] == watch_bank) begin
+        if (in_mark[lane]) begin
+          mark_now = 1'b1;
+          sent_before = sent_count + sent_now;
+        end
+        sent_now = sent_now + 1'b1;
+      end
+    end
+  end
+
+  // Mark at most one record, and only one of the watched pair
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (in_mark[lane]) begin
+        assume (!mark_sent && lane / RECORDS == 32'(watch_unit) && !in_eor[lane] &&
+                in_col[lane*4+:2] == watch_bank);
+        for (int other = 0; other < LANES; other++) begin
+          if (other != lane) assume (!in_mark[other]);
+        end
+      end
+    end
+  end
+
+  logic [3:0] mark_position;
+  logic mark_taken;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_count <= '0;
+      selected_count <= '0;
+      mark_sent <= 1'b0;
+      mark_taken <= 1'b0;
+      mark_position <= '0;
+      for (int unit = 0; unit < UNITS; unit++) begin
+        taken_count[unit] <= '0;
+        popped_count[unit] <= '0;
+      end
+    end else begin
+      sent_count <= sent_count + sent_now;
+      if (mark_now) begin
+        mark_sent <= 1'b1;
+        mark_position <= sent_before;
+      end
+      if (dut.sel_valid[watch_bank] && !dut.sel_clear[watch_bank] && dut.sel_unit[watch_bank] == watch_unit) begin
+        selected_count <= selected_count + 1'b1;
+      end
+      for (int unit = 0; unit < UNITS; unit++) begin
+        taken_count[unit] <= taken_count[unit] + 4'($countones(dut.take_mask[unit*RECORDS+:RECORDS]));
+        popped_count[unit] <= popped_count[unit] + 4'($countones(dut.pop[unit*BANKS+:BANKS]));
+      end
+    end
+  end
+
+  logic mark_selected;
+  logic watch_selected;
+  assign watch_selected = dut.sel_valid[watch_bank] && !dut.sel_clear[watch_bank] &&
+      dut.sel_unit[watch_bank] == watch_unit;
+  assign mark_selected = watch_selected && dut.sel_entry[watch_bank][VALUE_LSB];
+
+  logic mark_left;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mark_left <= 1'b0;
+    else if (mark_selected) mark_left <= 1'b1;
+  end
+
+  // Strengthening invariants of the induction. For every queue: its level, flags and pointers
+  // agree. For the watched pair: the records sent and not yet selected sit in the input slice
+  // (skid word behind main word) and the queue, and the marked one sits at its place among them.
+  localparam int LANE_W = 1 + 2 + 2 + ENTRY_W;
+  logic [2:0] queue_level[UNITS][BANKS];
+  logic [1:0] slice_count[UNITS][2];
+  logic slice_mark[UNITS][2];
+  logic [1:0] slice_before[UNITS][2];
+  logic [1:0] queue_mark_at[UNITS][BANKS];
+  logic queue_mark[UNITS][BANKS];
+  logic [1:0] queue_marks[UNITS][BANKS];
+  logic slice_stray[UNITS];
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_watch_unit
+    logic [RECORDS+RECORDS*LANE_W-1:0] words[2];
+    logic word_valid[2];
+    logic [1:0] count_local[2];
+    logic mark_local[2];
+    logic [1:0] before_local[2];
+    logic stray_local;
+    assign slice_count[unit] = count_local;
+    assign slice_mark[unit] = mark_local;
+    assign slice_before[unit] = before_local;
+    assign slice_stray[unit] = stray_local;
+    assign words[0] = dut.g_port[unit].u_port.u_slice.main_data;
+    assign words[1] = dut.g_port[unit].u_port.u_slice.skid_data;
+    assign word_valid[0] = dut.g_port[unit].u_port.u_slice.main_valid;
+    assign word_valid[1] = dut.g_port[unit].u_port.u_slice.skid_valid;
+    always_comb begin
+      for (int word = 0; word < 2; word++) begin
+        count_local[word] = '0;
+        mark_local[word] = 1'b0;
+        before_local[word] = '0;
+        if (word == 0) stray_local = 1'b0;
+        for (int record = 0; record < RECORDS; record++) begin
+          logic [LANE_W-1:0] lane;
+          lane = words[word][record*LANE_W+:LANE_W];
+          if (word_valid[word] && words[word][RECORDS*LANE_W+record] && lane[VALUE_LSB] &&
+              (unit != 32'(watch_unit) || lane[LANE_W-1] || lane[ENTRY_W+2+:2] != watch_bank)) begin
+            stray_local = 1'b1;
+          end
+          if (word_valid[word] && words[word][RECORDS*LANE_W+record] && !lane[LANE_W-1] &&
+              lane[ENTRY_W+2+:2] == watch_bank) begin
+            if (lane[VALUE_LSB]) begin
+              mark_local[word] = 1'b1;
+              before_local[word] = count_local[word];
+            end
+            count_local[word] = count_local[word] + 1'b1;
+          end
+        end
+      end
+    end
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_watch_bank
+      logic [ENTRY_W-1:0] head_slot;
+      logic [ENTRY_W-1:0] next_slot;
+      logic read_ptr;
+      assign read_ptr = dut.g_port[unit].u_port.g_queue[bank].u_queue.read_ptr;
+      assign head_slot = dut.g_port[unit].u_port.g_queue[bank].u_queue.slot[read_ptr];
+      assign next_slot = dut.g_port[unit].u_port.g_queue[bank].u_queue.slot[!read_ptr];
+      assign queue_level[unit][bank] = dut.g_port[unit].u_port.g_queue[bank].u_queue.count;
+      assign queue_mark[unit][bank] = (queue_level[unit][bank] >= 1 && head_slot[VALUE_LSB]) ||
+          (queue_level[unit][bank] >= 2 && next_slot[VALUE_LSB]);
+      assign queue_mark_at[unit][bank] = (queue_level[unit][bank] >= 1 && head_slot[VALUE_LSB]) ? 2'd0 : 2'd1;
+      assign queue_marks[unit][bank] = 2'(queue_level[unit][bank] >= 1 && head_slot[VALUE_LSB]) +
+          2'(queue_level[unit][bank] >= 2 && next_slot[VALUE_LSB]);
+
+      always_comb begin
+        if (rst_n) begin
+          if (unit != 32'(watch_unit) || bank != 32'(watch_bank)) begin
+            p_mark_elsewhere : assert (!queue_mark[unit][bank]);
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        p_slice_kept : assert (!slice_stray[unit] && (!dut.g_port[unit].u_port.u_slice.skid_valid ||
+                               (dut.g_port[unit].u_port.u_slice.main_valid && !dut.g_port[unit].u_port.u_slice.room)));
+      end
+    end
+  end
+
+  logic [3:0] waiting;
+  logic [1:0] watch_queue_level;
+  logic [3:0] unit_queued[UNITS];
+  assign watch_queue_level = 2'(queue_level[watch_unit][watch_bank]);
+  assign waiting = 4'(slice_count[watch_unit][0]) + 4'(slice_count[watch_unit][1]) + 4'(watch_queue_level) +
+      4'(watch_selected);
+  always_comb begin
+    for (int unit = 0; unit < UNITS; unit++) begin
+      unit_queued[unit] = '0;
+      for (int bank = 0; bank < BANKS; bank++) unit_queued[unit] += 4'(queue_level[unit][bank]);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      p_watch_count : assert (4'(sent_count - selected_count) == waiting);
+      p_mark_once : assert (3'(slice_mark[watch_unit][0]) + 3'(slice_mark[watch_unit][1]) +
+                            3'(queue_marks[watch_unit][watch_bank]) + 3'(mark_selected) ==
+                            3'(mark_sent && !mark_left) && (!mark_left || mark_sent));
+      p_mark_queue : assert (!queue_mark[watch_unit][watch_bank] ||
+                             mark_position == selected_count + 4'(watch_selected) + 4'(queue_mark_at[watch_unit][watch_bank]));
+      p_mark_main : assert (!slice_mark[watch_unit][0] ||
+                            mark_position == selected_count + 4'(watch_selected) + 4'(watch_queue_level) +
+                            4'(slice_before[watch_unit][0]));
+      p_mark_skid : assert (!slice_mark[watch_unit][1] ||
+                            mark_position == selected_count + 4'(watch_selected) + 4'(watch_queue_level) +
+                            4'(slice_count[watch_unit][0]) + 4'(slice_before[watch_unit][1]));
+      p_unit_queued : assert (taken_count[0] - popped_count[0] == unit_queued[0] &&
+                              taken_count[1] - popped_count[1] == unit_queued[1]);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      p_bank_order : assert (!mark_selected || (mark_sent && selected_count == mark_position));
+      p_token_behind : assert ((dut.token_apply & ~{taken_count[1] == popped_count[1],
+                                                    taken_count[0] == popped_count[0]}) == 2'b00);
     end
   end
 `else
@@ -249,7 +531,7 @@ module amv_window_formal (
   always_comb begin
     taken_weight = '0;
     late_weight = '0;
-    for (int lane = 0; lane < UNITS * RECORDS; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       if (dut.take_mask[lane]) taken_weight += dut.take_entry[lane*ENTRY_W+WEIGHT_LSB+:16];
     end
     for (int bank = 0; bank < BANKS; bank++) begin
