@@ -9,6 +9,7 @@ bind amv_sync_fifo amv_fifo_checker #(
     .rst_n    (rst_n),
     .in_valid (in_valid),
     .in_ready (in_ready),
+    .in_data  (in_data),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),
