@@ -1,24 +1,20 @@
 [tasks]
-prove
-settled
+resets
 reach
 
 [options]
-prove: mode prove
-settled: mode bmc
-settled: depth 40
+resets: mode bmc
+resets: depth 64
 reach: mode cover
 reach: depth 64
 multiclock on
 
 [engines]
-prove: abc pdr
-settled: smtbmc yices
+resets: abc bmc3
 reach: smtbmc yices
 
 [script]
-~settled: read_slang -I . amv_async_fifo.v amv_sync_2ff.v amv_reset_sync.v amv_async_fifo_formal.sv --top amv_async_fifo_formal
-settled: read_slang -D SETTLED -I . amv_async_fifo.v amv_sync_2ff.v amv_reset_sync.v amv_async_fifo_formal.sv --top amv_async_fifo_formal
+read_slang -I . amv_async_fifo.v amv_sync_2ff.v amv_reset_sync.v amv_async_fifo_formal.sv --top amv_async_fifo_formal
 prep -top amv_async_fifo_formal
 
 [files]

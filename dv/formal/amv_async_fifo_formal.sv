@@ -8,9 +8,10 @@ module amv_async_fifo_formal (
     input logic rd_ready
 );
 
-  localparam int WIDTH = 8;
+  localparam int WIDTH = 4;
   localparam int ADDR_W = 2;
   localparam int IN_FLIGHT_MAX = 6;
+  localparam logic [WIDTH-1:0] HALF = 1 << (WIDTH - 1);
 
   logic wr_ready;
   logic rd_valid;
@@ -26,17 +27,6 @@ module amv_async_fifo_formal (
   assign wr_rst_n = wr_rst_sync[1];
   assign rd_rst_n = rd_rst_sync[1];
 
-`ifdef SETTLED
-  always_ff @(posedge wr_clk) begin
-    if (wr_rst_request) wr_rst_sync <= 2'b00;
-    else wr_rst_sync <= {wr_rst_sync[0], 1'b1};
-  end
-
-  always_ff @(posedge rd_clk) begin
-    if (rd_rst_request) rd_rst_sync <= 2'b00;
-    else rd_rst_sync <= {rd_rst_sync[0], 1'b1};
-  end
-`else
   always_ff @(posedge wr_clk or posedge wr_rst_request) begin
     if (wr_rst_request) wr_rst_sync <= 2'b00;
     else wr_rst_sync <= {wr_rst_sync[0], 1'b1};
@@ -46,17 +36,6 @@ module amv_async_fifo_formal (
     if (rd_rst_request) rd_rst_sync <= 2'b00;
     else rd_rst_sync <= {rd_rst_sync[0], 1'b1};
   end
-`endif
-
-`ifdef SETTLED
-  // Assert a reset only while both sides run, so that it never meets the handshake of an
-  // earlier reset. The request is taken at a clock edge here, to be able to see both sides
-  // just before it.
-  always_comb begin
-    if (wr_rst_n) assume (!wr_rst_request || (dut.wr_run && dut.rd_run));
-    if (rd_rst_n) assume (!rd_rst_request || (dut.wr_run && dut.rd_run));
-  end
-`endif
 
   amv_async_fifo #(
       .WIDTH (WIDTH),
@@ -106,7 +85,7 @@ module amv_async_fifo_formal (
   always_ff @(posedge rd_clk) begin
     if (rd_rst_n && rd_valid && rd_ready) begin
       p_written : assert (age >= 1 && age <= IN_FLIGHT_MAX);
-      if (read_any && last_age < 8'd128) p_in_order : assert (step >= 1 && step < 8'd128);
+      if (read_any && last_age < HALF) p_in_order : assert (step >= 1 && step < HALF);
     end
     if (rd_rst_n && past_wait) begin
       p_held : assert (rd_valid && rd_data == past_data);

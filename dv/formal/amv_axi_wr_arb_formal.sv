@@ -312,7 +312,7 @@ module amv_axi_wr_arb_formal (
   assign first_ref = ref_push - 4'(head_legal) - 4'(second_legal);
   assign second_ref = first_ref + 4'(head_legal);
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (rst_n && past_rst_n) begin
       p_fifo_count : assert (fifo_count <= 2 && 4'(fifo_count) == 4'(all_push - all_cw) &&
                              (!dut.u_order.shown || fifo_count != 0) && dut.u_order.hidden <= 2 &&
@@ -364,7 +364,7 @@ module amv_axi_wr_arb_formal (
   end
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_invariant
-    always_ff @(posedge clk) begin
+    always_comb begin
       if (rst_n && past_rst_n) begin
         p_open_kept : assert (dut.open_q[c*7+:7] == open[c] && open[c] == answerable[c] + queued[c] &&
                               answerable[c] <= open[c] && queued[c] <= open[c] && open[c] <= 7'd63);
@@ -387,7 +387,7 @@ module amv_axi_wr_arb_formal (
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (rst_n && past_rst_n) begin
       p_answer_owner : assert (!dut.answer_q || dut.answer_client_q < CLIENTS);
       p_ref_ids : assert (ref_id[ref_b[2:0]] < CLIENTS || ref_b == ref_push);

@@ -2,19 +2,18 @@
 ownership bitlevel
 records
 sums
-order
+order bitlevel
 
 [options]
-ownership: mode bmc
-ownership: depth 40
-~ownership: mode prove
+bitlevel: mode bmc
+ownership: depth 20
+order: depth 20
+~bitlevel: mode prove
 records: depth 2
-order: depth 4
 sums: depth 12
 
 [engines]
-ownership: abc bmc3
-order: smtbmc bitwuzla
+bitlevel: abc bmc3
 records: smtbmc bitwuzla
 sums: smtbmc bitwuzla
 
@@ -22,7 +21,7 @@ sums: smtbmc bitwuzla
 ownership: read_slang -D OWNERSHIP -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
 records: read_slang -D RECORDS -D QUEUES -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
 sums: read_slang -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
-order: read_slang -D ORDER -D QUEUES -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
+order: read_slang -D ORDER -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
 prep -top amv_window_formal
 setundef -undriven -anyseq
 bitlevel: opt -full

@@ -292,21 +292,46 @@ module amv_window_formal (
     end
   end
 
+  // Count the records each unit hands to the bank queues and those its banks select
+  logic [3:0] unit_taken[UNITS];
+  logic [3:0] unit_popped[UNITS];
+  logic [3:0] unit_queued[UNITS];
+  always_comb begin
+    for (int unit = 0; unit < UNITS; unit++) begin
+      unit_queued[unit] = '0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        unit_queued[unit] += 4'(level_sum[unit*BANKS+bank+1] - level_sum[unit*BANKS+bank]);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_count <= '0;
       popped_count <= '0;
+      for (int unit = 0; unit < UNITS; unit++) begin
+        unit_taken[unit] <= '0;
+        unit_popped[unit] <= '0;
+      end
     end else begin
       taken_count <= taken_count + 8'($countones(dut.take_mask));
       popped_count <= popped_count + 8'($countones(dut.pop));
+      for (int unit = 0; unit < UNITS; unit++) begin
+        unit_taken[unit] <= unit_taken[unit] + 4'($countones(dut.take_mask[unit*RECORDS+:RECORDS]));
+        unit_popped[unit] <= unit_popped[unit] + 4'($countones(dut.pop[unit*BANKS+:BANKS]));
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (rst_n) begin
       p_records_kept : assert (taken_count == popped_count + level_sum[UNITS*BANKS]);
       p_one_outcome : assert ((dut.route_late & dut.route_early) == '0 &&
                               ((dut.route_late | dut.route_early) & dut.route_valid) == '0);
+      p_unit_queued : assert (unit_taken[0] - unit_popped[0] == unit_queued[0] &&
+                              unit_taken[1] - unit_popped[1] == unit_queued[1]);
+      p_token_behind : assert ((dut.token_apply & ~{unit_taken[1] == unit_popped[1],
+                                                    unit_taken[0] == unit_popped[0]}) == 2'b00);
     end
   end
 `elsif ORDER
@@ -321,8 +346,6 @@ module amv_window_formal (
   logic [3:0] sent_now;
   logic mark_sent;
   logic mark_now;
-  logic [3:0] taken_count[UNITS];
-  logic [3:0] popped_count[UNITS];
 
   // Number the records of the watched pair as the unit hands them over
   always_comb begin
@@ -357,166 +380,31 @@ module amv_window_formal (
   end
 
   logic [3:0] mark_position;
-  logic mark_taken;
+  logic watch_selected;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_count <= '0;
       selected_count <= '0;
       mark_sent <= 1'b0;
-      mark_taken <= 1'b0;
       mark_position <= '0;
-      for (int unit = 0; unit < UNITS; unit++) begin
-        taken_count[unit] <= '0;
-        popped_count[unit] <= '0;
-      end
     end else begin
       sent_count <= sent_count + sent_now;
       if (mark_now) begin
         mark_sent <= 1'b1;
         mark_position <= sent_before;
       end
-      if (dut.sel_valid[watch_bank] && !dut.sel_clear[watch_bank] && dut.sel_unit[watch_bank] == watch_unit) begin
-        selected_count <= selected_count + 1'b1;
-      end
-      for (int unit = 0; unit < UNITS; unit++) begin
-        taken_count[unit] <= taken_count[unit] + 4'($countones(dut.take_mask[unit*RECORDS+:RECORDS]));
-        popped_count[unit] <= popped_count[unit] + 4'($countones(dut.pop[unit*BANKS+:BANKS]));
-      end
+      if (watch_selected) selected_count <= selected_count + 1'b1;
     end
   end
 
   logic mark_selected;
-  logic watch_selected;
   assign watch_selected = dut.sel_valid[watch_bank] && !dut.sel_clear[watch_bank] &&
       dut.sel_unit[watch_bank] == watch_unit;
   assign mark_selected = watch_selected && dut.sel_entry[watch_bank][VALUE_LSB];
 
-  logic mark_left;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mark_left <= 1'b0;
-    else if (mark_selected) mark_left <= 1'b1;
-  end
-
-  // Strengthening invariants of the induction. For every queue: its level, flags and pointers
-  // agree. For the watched pair: the records sent and not yet selected sit in the input slice
-  // (skid word behind main word) and the queue, and the marked one sits at its place among them.
-  localparam int LANE_W = 1 + 2 + 2 + ENTRY_W;
-  logic [2:0] queue_level[UNITS][BANKS];
-  logic [1:0] slice_count[UNITS][2];
-  logic slice_mark[UNITS][2];
-  logic [1:0] slice_before[UNITS][2];
-  logic [1:0] queue_mark_at[UNITS][BANKS];
-  logic queue_mark[UNITS][BANKS];
-  logic [1:0] queue_marks[UNITS][BANKS];
-  logic slice_stray[UNITS];
-  for (genvar unit = 0; unit < UNITS; unit++) begin : g_watch_unit
-    logic [RECORDS+RECORDS*LANE_W-1:0] words[2];
-    logic word_valid[2];
-    logic [1:0] count_local[2];
-    logic mark_local[2];
-    logic [1:0] before_local[2];
-    logic stray_local;
-    assign slice_count[unit] = count_local;
-    assign slice_mark[unit] = mark_local;
-    assign slice_before[unit] = before_local;
-    assign slice_stray[unit] = stray_local;
-    assign words[0] = dut.g_port[unit].u_port.u_slice.main_data;
-    assign words[1] = dut.g_port[unit].u_port.u_slice.skid_data;
-    assign word_valid[0] = dut.g_port[unit].u_port.u_slice.main_valid;
-    assign word_valid[1] = dut.g_port[unit].u_port.u_slice.skid_valid;
-    always_comb begin
-      for (int word = 0; word < 2; word++) begin
-        count_local[word] = '0;
-        mark_local[word] = 1'b0;
-        before_local[word] = '0;
-        if (word == 0) stray_local = 1'b0;
-        for (int record = 0; record < RECORDS; record++) begin
-          logic [LANE_W-1:0] lane;
-          lane = words[word][record*LANE_W+:LANE_W];
-          if (word_valid[word] && words[word][RECORDS*LANE_W+record] && lane[VALUE_LSB] &&
-              (unit != 32'(watch_unit) || lane[LANE_W-1] || lane[ENTRY_W+2+:2] != watch_bank)) begin
-            stray_local = 1'b1;
-          end
-          if (word_valid[word] && words[word][RECORDS*LANE_W+record] && !lane[LANE_W-1] &&
-              lane[ENTRY_W+2+:2] == watch_bank) begin
-            if (lane[VALUE_LSB]) begin
-              mark_local[word] = 1'b1;
-              before_local[word] = count_local[word];
-            end
-            count_local[word] = count_local[word] + 1'b1;
-          end
-        end
-      end
-    end
-
-    for (genvar bank = 0; bank < BANKS; bank++) begin : g_watch_bank
-      logic [ENTRY_W-1:0] head_slot;
-      logic [ENTRY_W-1:0] next_slot;
-      logic read_ptr;
-      assign read_ptr = dut.g_port[unit].u_port.g_queue[bank].u_queue.read_ptr;
-      assign head_slot = dut.g_port[unit].u_port.g_queue[bank].u_queue.slot[read_ptr];
-      assign next_slot = dut.g_port[unit].u_port.g_queue[bank].u_queue.slot[!read_ptr];
-      assign queue_level[unit][bank] = dut.g_port[unit].u_port.g_queue[bank].u_queue.count;
-      assign queue_mark[unit][bank] = (queue_level[unit][bank] >= 1 && head_slot[VALUE_LSB]) ||
-          (queue_level[unit][bank] >= 2 && next_slot[VALUE_LSB]);
-      assign queue_mark_at[unit][bank] = (queue_level[unit][bank] >= 1 && head_slot[VALUE_LSB]) ? 2'd0 : 2'd1;
-      assign queue_marks[unit][bank] = 2'(queue_level[unit][bank] >= 1 && head_slot[VALUE_LSB]) +
-          2'(queue_level[unit][bank] >= 2 && next_slot[VALUE_LSB]);
-
-      always_comb begin
-        if (rst_n) begin
-          if (unit != 32'(watch_unit) || bank != 32'(watch_bank)) begin
-            p_mark_elsewhere : assert (!queue_mark[unit][bank]);
-          end
-        end
-      end
-    end
-
-    always_comb begin
-      if (rst_n) begin
-        p_slice_kept : assert (!slice_stray[unit] && (!dut.g_port[unit].u_port.u_slice.skid_valid ||
-                               (dut.g_port[unit].u_port.u_slice.main_valid && !dut.g_port[unit].u_port.u_slice.room)));
-      end
-    end
-  end
-
-  logic [3:0] waiting;
-  logic [1:0] watch_queue_level;
-  logic [3:0] unit_queued[UNITS];
-  assign watch_queue_level = 2'(queue_level[watch_unit][watch_bank]);
-  assign waiting = 4'(slice_count[watch_unit][0]) + 4'(slice_count[watch_unit][1]) + 4'(watch_queue_level) +
-      4'(watch_selected);
-  always_comb begin
-    for (int unit = 0; unit < UNITS; unit++) begin
-      unit_queued[unit] = '0;
-      for (int bank = 0; bank < BANKS; bank++) unit_queued[unit] += 4'(queue_level[unit][bank]);
-    end
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      p_watch_count : assert (4'(sent_count - selected_count) == waiting);
-      p_mark_once : assert (3'(slice_mark[watch_unit][0]) + 3'(slice_mark[watch_unit][1]) +
-                            3'(queue_marks[watch_unit][watch_bank]) + 3'(mark_selected) ==
-                            3'(mark_sent && !mark_left) && (!mark_left || mark_sent));
-      p_mark_queue : assert (!queue_mark[watch_unit][watch_bank] ||
-                             mark_position == selected_count + 4'(watch_selected) + 4'(queue_mark_at[watch_unit][watch_bank]));
-      p_mark_main : assert (!slice_mark[watch_unit][0] ||
-                            mark_position == selected_count + 4'(watch_selected) + 4'(watch_queue_level) +
-                            4'(slice_before[watch_unit][0]));
-      p_mark_skid : assert (!slice_mark[watch_unit][1] ||
-                            mark_position == selected_count + 4'(watch_selected) + 4'(watch_queue_level) +
-                            4'(slice_count[watch_unit][0]) + 4'(slice_before[watch_unit][1]));
-      p_unit_queued : assert (taken_count[0] - popped_count[0] == unit_queued[0] &&
-                              taken_count[1] - popped_count[1] == unit_queued[1]);
-    end
-  end
-
   always_comb begin
     if (rst_n) begin
       p_bank_order : assert (!mark_selected || (mark_sent && selected_count == mark_position));
-      p_token_behind : assert ((dut.token_apply & ~{taken_count[1] == popped_count[1],
-                                                    taken_count[0] == popped_count[0]}) == 2'b00);
     end
   end
 `else

@@ -33,18 +33,20 @@ def read_list(path):
     return entries
 
 
-def task_applies(prefix, task):
-    # A line prefix names tasks, each possibly negated with ~
+def task_applies(prefix, task, tags):
+    # A line prefix names tasks or task tags, each possibly negated with ~
     names = prefix.replace(",", " ").split()
+    own = {task} | set(tags.get(task, []))
     negated = [name[1:] for name in names if name.startswith("~")]
     plain = [name for name in names if not name.startswith("~")]
     if plain:
-        return task in plain
-    return task not in negated
+        return bool(own & set(plain))
+    return not own & set(negated)
 
 
 def read_config(path):
     tasks = []
+    tags = {}
     sections = {}
     section = None
     with open(path) as handle:
@@ -54,9 +56,12 @@ def read_config(path):
                 section = stripped[1:-1]
                 sections.setdefault(section, [])
             elif section == "tasks" and stripped and not stripped.startswith("#"):
-                tasks.append(stripped.split()[0])
+                words = stripped.split()
+                tasks.append(words[0])
+                tags[words[0]] = words[1:]
             elif section is not None and stripped and not stripped.startswith("#"):
                 sections[section].append(stripped)
+    sections["_tags"] = tags
     return tasks or [None], sections
 
 
@@ -65,7 +70,7 @@ def section_lines(sections, name, task):
     for line in sections.get(name, []):
         match = re.match(r"^([~\w, ]+):\s+(.*)$", line)
         if match and task is not None:
-            if task_applies(match.group(1), task):
+            if task_applies(match.group(1), task, sections["_tags"]):
                 lines.append(match.group(2))
         elif not match:
             lines.append(line)
@@ -176,7 +181,7 @@ def run_one(sby, task, build, limit):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join("build", "formal"))
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--timeout", type=int, default=TIME_LIMIT_S, help="wall-clock limit of one proof, s")
     parser.add_argument("--list", action="store_true", help="list the proofs and stop")
     parser.add_argument("targets", nargs="*", help="property files or tasks to run, e.g. amv_l1_cache or amv_window:ownership")
