@@ -651,8 +651,8 @@ size, constrains its inputs with assumptions and states the properties as
 immediate assertions, because the proof tool takes no sequences. A reference
 model in the harness supplies the expected order and contents wherever the
 property concerns data. The properties are also written as concurrent SVA in
-the bound checkers in ``dv/checkers`` and run in simulation. The ones that
-have no such counterpart yet are listed at the end of this section.
+the bound checkers in ``dv/checkers`` and run in simulation, as listed at the
+end of this section.
 
 Three kinds of proof are used:
 
@@ -664,8 +664,8 @@ Three kinds of proof are used:
   invariants on the unit's own state (open counts, held requests, answer
   counters). These are assertions like the others and are proved with them.
 * A bounded proof (BMC) holds up to the stated number of clock cycles from
-  reset. Its depth is given below, with the reason why it covers the
-  property where that has been worked out.
+  reset. Its depth is given below, with the reason why it reaches the case
+  the property is for, or the statement that this has not been worked out.
 
 Where a property needs the environment to make progress (a memory that takes
 requests, a client that sends its data), it sits in a separate ``progress``
@@ -676,12 +676,16 @@ Running the proofs
 ~~~~~~~~~~~~~~~~~~
 
 ``make formal`` runs ``dv/formal/run.py``, which runs every task of every
-property file, two at a time, in ``build/formal``. Each proof has a wall-clock
-limit of 600 s (``--timeout``), after which the prover and all its processes
-are stopped. The limit is set by the longest proof that passes, the L1
-``unique`` task, which takes about 460 s of processor time. The script prints each result as it arrives and ends with a table
-of every proof with its kind, engine, result and time. It exits with 1 when any
-proof fails, stays undecided, runs into the limit or cannot be built.
+property file, three at a time, in ``build/formal``. Each proof has a
+wall-clock limit of 600 s (``--timeout``), after which the prover and all its
+processes are stopped. The script prints each result as it arrives, with its
+wall-clock and processor time, and ends with a table of every proof with its
+kind, engine, result and times, followed by the wall-clock and processor time
+of the whole run. The processor time of a proof is that of sby and the tools
+it waited for, plus that of the provers still running when it is stopped at
+the limit. The script exits with 1 when any proof fails, stays undecided, runs
+into the limit or cannot be built. ``--jobs`` sets the number of proofs run at
+a time.
 
 A proof that fails on the design as it stands can be listed in
 ``dv/formal/known_failures.txt`` with its reason, as ``dv/known_failures.txt``
@@ -693,6 +697,15 @@ To run a single property file or task, name it, for example
 ``python3 dv/formal/run.py amv_axi_rd_arb`` or
 ``python3 dv/formal/run.py amv_window:sums``. ``--list`` prints the proofs
 with their kind and engine.
+
+Two harness rules keep the proofs sound and short. A value that the prover
+chooses once and then keeps, such as the watched bank address of the window's
+ownership task, is a free input with an assumption that it never changes,
+because a register that only loads itself has no initial value and becomes a
+free value in every cycle. An immediate assertion in a clocked block checks
+the values of the cycle before, so an invariant that a k-induction proof needs
+is best written outside clocked blocks, where the induction assumes it from
+its first cycle.
 
 L1 cache
 ~~~~~~~~
@@ -732,7 +745,8 @@ output buffer), so the ``model`` task at depth 10 sees only a few row segments
 leave. A run of the ``model`` task to depth 12 on the 4-entry harness had not
 finished cycle 10 after 30 minutes. With a planted fault that let the group
 behind a token hit the entries flushed with it, the ``model`` task failed at
-cycle 9.
+cycle 9, so depth 10 reaches that case. Whether 12 cycles reach every way of
+breaking ``p_unique`` and ``p_merge_limit`` has not been worked out.
 
 Window
 ~~~~~~
@@ -740,79 +754,109 @@ Window
 The window is proved in parts. The bank harness runs ``amv_window_bank`` with
 4 addresses against reference sums applied in arrival order. The queue harness
 runs one bank queue of 4 entries against a reference queue, with up to four
-pushes placed as the port places them and a pop in every cycle. The window
-harness runs ``amv_window`` with a 32-pixel panel (3 words a bank and row),
-free RAM contents and free groups of up to four records from every unit, which
-is sound for its properties because none of them depends on stored sums. The
-ownership task watches one bank address chosen by the prover.
+pushes placed as the port places them and a pop in every cycle.
 
-===================  ==========================================================
-Property             Meaning
-===================  ==========================================================
-``p_old_sums``       A clear returns the sums of every operation on that
-                     address before it, in arrival order, including those still
-                     in the read-modify-write pipeline (bank)
-``p_clear_output``   Old sums leave for every clear and only then (bank)
-``p_sweep_flag``     The sweep flag of a clear leaves with its old sums (bank)
-``p_count``          The queue level and empty flag match the reference (queue)
-``p_space``          The space flags give the free entries (queue)
-``p_order``          The head is the oldest record not yet popped (queue)
-``p_live_row_kept``  Between two clears a bank address takes contributions of
-                     one row only, so a live row is never reassigned
-                     (``ownership``)
-``p_records_kept``   Every record taken from a unit is in a bank queue or has
-                     been selected by its bank, once (``records``)
-``p_one_outcome``    A selected record is late, early or accumulated, exactly
-                     one of them (``records``)
-``p_sum_in``         ``win_sum_in`` is the weight of every record taken, nine
-                     cycles later (``sums``)
-``p_sum_late``       ``win_sum_late`` is the weight of every late record, nine
-                     cycles later (``sums``)
-===================  ==========================================================
+The window harness builds ``amv_window`` at the smallest size at which records
+of several units meet on one bank: two units (``UNITS``) of two records a
+group (``RECORDS``), four banks (``BANKS``, of which a pixel's three subpixels
+take three), two rows (``ROWS``) of three words a bank (``PANEL_W_MAX`` 4),
+two-entry bank queues (``QUEUE_DEPTH``) and two-entry retire queues. The
+clearing sweep is then 6 addresses long instead of 2,880 a bank. Panels are 1
+to 4 pixels wide and up to 7 rows high, records carry rows 0 to 6 or the
+frame-end row and weights of up to 2 bits, and a unit sends records only
+inside a frame, whose configuration holds, so every column lies inside the
+frame's panel. The bank RAM returns free data, which is sound for these
+properties because none of them depends on stored sums. The retire queues are
+replaced by the FIFO model of *Synchronous FIFO* below.
+
+=====================  ========================================================
+Property               Meaning
+=====================  ========================================================
+``p_old_sums``         A clear returns the sums of every operation on that
+                       address before it, in arrival order, including those
+                       still in the read-modify-write pipeline (bank)
+``p_clear_output``     Old sums leave for every clear and only then (bank)
+``p_sweep_flag``       The sweep flag of a clear leaves with its old sums
+                       (bank)
+``p_count``            The queue level and empty flag match the reference
+                       (queue)
+``p_space``            The space flags give the free entries (queue)
+``p_order``            The head is the oldest record not yet popped (queue)
+``p_live_row_kept``    Between two clears a bank address takes contributions
+                       of one row only, so a live row is never reassigned
+                       (``ownership``)
+``p_records_kept``     Every record taken from a unit is in a bank queue or has
+                       been selected by its bank, once (``records``)
+``p_one_outcome``      A selected record is late, early or accumulated, exactly
+                       one of them (``records``)
+``p_sum_in``           ``win_sum_in`` is the weight of every record taken, nine
+                       cycles later (``sums``)
+``p_sum_late``         ``win_sum_late`` is the weight of every late record,
+                       nine cycles later (``sums``)
+``p_bank_order``       The records of one unit reach each bank in the order the
+                       unit sent them (``order``)
+``p_token_behind``     A row or frame-end token is applied only when every
+                       earlier record of its unit has been selected by its bank
+                       (``records``)
+=====================  ========================================================
 
 With ``p_old_sums``, every accumulated weight leaves by exactly one retire or
 discard read, which completes in = retired + late + early + discarded.
+
+``p_bank_order`` watches one unit and one bank, both chosen by the prover, and
+one record among those the unit sends that bank, which carries a mark in the
+lowest value bit. The harness numbers the records of that pair as the unit
+hands them over and asserts that the marked one reaches the bank's select
+stage after exactly the records numbered before it. Because the pair and the
+record are free, this covers every record of every unit and bank.
+``p_token_behind`` compares the records each unit has handed to the bank
+queues with those its banks have selected.
+
+The ``records`` task (``p_records_kept``, ``p_one_outcome`` and
+``p_token_behind``) and the ``sums`` task are k-induction proofs. They add
+invariants on the window's own state: every bank queue's level, flags and
+pointers agree (``p_queue_kept``), a group in a unit's input slice carries the
+queue places the port counted for it (``p_slice_places``), and each unit's
+records handed over and not yet selected are those in its queues
+(``p_unit_queued``). Bitwuzla decides the ``records`` task in about a minute,
+where Yices had not finished after five.
+
+The ``ownership`` and ``order`` tasks are bounded at 20 cycles. With the
+early-row check removed from a copy of the window, so that a row two above the
+oldest live row is accumulated, the ``ownership`` task fails at cycle 16. With the queue
+place of each record of a group ignored in a copy of the bank queue, the
+``order`` task fails at cycle 14. The bound therefore reaches the first reuse
+of an address and the first group of two records for one bank. It does not
+reach a discard and the sweep after it, nor a second frame. Full proofs of
+both by PDR ran for several minutes without an answer, and a k-induction proof of
+``order`` with invariants on the input slice and the watched pair's places
+still found an induction counterexample when it was stopped.
 
 The bank harness runs to 16 cycles, which covers an address cleared, added to
 through the three-cycle read-modify-write with forwarding and cleared again
 several times over.
 
-The window takes its first record only after the 144 cycles of the clearing
-sweep after reset, and an ownership fault needs a row retired and a record of
-the row 48 later on the same address, so the ownership task must run to about
-170 cycles. None of the three window tasks is decided. The conversion of the
-32-bank window with its 128 bank queues for the bit-level provers did not
-finish within 10 minutes, so neither the 170-cycle BMC nor PDR gets to start.
-The ``records`` and ``sums`` tasks are k-induction proofs on the word-level
-model instead, whose conversion takes under two minutes. Their properties
-should be inductive over a few cycles, because a queue level and its flags
-agree one cycle after any state and the sums follow the taken and late weights
-through a pipeline of nine cycles. The solver is the limit. The ``records``
-task at depth 4 still had the base case of its third cycle open after
-10 minutes with Yices. With Bitwuzla its base case passed after about
-8 minutes, and its inductive step was still open after 17 minutes. The
-``sums`` task at depth 12 passed its base case after about 9 minutes, and its
-inductive step was still open after 20 minutes. The window properties are checked in simulation by ``amv_window_checker`` and
-``amv_window_bank_checker``, while the bank and its queues are proved on their
-own.
-
 AXI arbiters
 ~~~~~~~~~~~~
 
-Both arbiters run with three clients, and the clients may ask for illegal
-bursts. The harness checks every request itself (aligned to 32 bytes, ``len``
-of at most 15, inside its 4 KB page) and follows each client's open bursts,
-from the grant to the last read beat or to the write response, and its illegal
-request until the answer. Memory returns read beats and write responses only
-for bursts that it has taken, and holds a beat or response while ready is low.
-A client keeps at most 63 bursts open, as the port guard allows. In both
-harnesses ``len`` stays below 32, and in the read harness memory data has 8
-free bits, the other bits being zero, so that the answer counters and the data
-path stay small. The write
-harness keeps a queue of every granted burst for the client data and one of the
-legal bursts for the port, and each client tags its data with its own number.
-At the top level ``illegal_axi`` makes a unit issue illegal requests in each
-build (*Illegal AXI requests* above).
+The read arbiter runs with three clients and the write arbiter with two
+(``CLIENTS``), the smallest number at which requests meet, and the clients may
+ask for illegal bursts. The harness checks every request itself (aligned to
+32 bytes, ``len`` of at most 15, inside its 4 KB page) and follows each
+client's open bursts, from the grant to the last read beat or to the write
+response, and its illegal request until the answer. Memory returns read beats
+and write responses only for bursts that it has taken, and holds a beat or
+response while ready is low. A client keeps at most 63 bursts open, as the
+port guard allows. In the read harness ``len`` stays below 32 and memory data
+has 8 free bits, the other bits being zero, so that the answer counters and
+the data path stay small. In the write harness ``len`` is 0 to 3 or 16 to 19,
+so a burst over 16 beats can still be asked for, and the order queue has two
+entries (``ORDER_DEPTH``). The write arbiter's order queue is replaced by the
+FIFO model of *Synchronous FIFO* below. The write harness keeps a queue of every
+granted burst for the client data and one of the legal bursts for the port,
+and each client tags its data with its own number. At the top level
+``illegal_axi`` makes a unit issue illegal requests in each build (*Illegal
+AXI requests* above).
 
 =======================  ======================================================
 Property                 Meaning
@@ -859,16 +903,35 @@ Property                 Meaning
                          cycles (write)
 =======================  ======================================================
 
-Each arbiter has three tasks. ``safety`` holds the grant, issue, order and
-report properties, ``answer`` the response path, and ``progress`` the two
-bounds. The ``progress`` tasks assume that memory takes an address or a write
-beat after at most two cycles of waiting, and that a client with a granted
-burst presents its data without a pause, as the client rules require. The read
+Each arbiter has three tasks, and the write arbiter a fourth. ``safety`` holds
+the grant, issue and report properties, ``order`` the write arbiter's address
+and data order, ``answer`` the response path, and ``progress`` the two bounds.
+The ``progress`` tasks assume that memory takes an address or a write beat
+after at most two cycles of waiting, and that a client with a granted burst
+presents its data without a pause, as the client rules require. The read
 arbiter's ``answer`` and ``progress`` tasks are k-induction proofs with
 invariants that tie the harness to the arbiter's open counts, held requests
 and answer counter (``p_open_kept``, ``p_issued_kept``, ``p_held_kept``,
 ``p_local_source``, ``p_left_waiting``, ``p_left_answering``, ``p_left_last``
-and ``p_answer_owner``).
+and ``p_answer_owner``). The write arbiter's ``order`` and ``answer`` tasks are
+k-induction proofs too. Their invariants tie the order queue's words to the
+harness's queue of granted bursts (``p_fifo_count``, ``p_fifo_head``,
+``p_fifo_second``, ``p_fifo_ids``, ``p_beat_kept``, ``p_legal_len``), the
+legal ones among them to the bursts on the port (``p_aw_kept``, ``p_w_kept``,
+``p_head_ref``, ``p_second_ref``, ``p_beat_open``, ``p_beat_idle``,
+``p_beat_next``, ``p_b_kept``), and the answer state to the open, held and
+answered requests (``p_open_kept``, ``p_held_kept``, ``p_data_kept``,
+``p_local_source``, ``p_answer_kept``, ``p_pending_data``, ``p_local_once``,
+``p_answered_empty``, ``p_local_last``, ``p_answer_owner``, ``p_ref_ids``).
+
+The write arbiter's ``progress`` task is bounded at 72 cycles. A grant wait of
+64 cycles can only show in a trace longer than 64 cycles, so the bound reaches
+a wait of the full bound only when it begins within the first 8 cycles, after
+at most two bursts were granted ahead of it. Whether a longer set-up makes a
+longer wait has not been worked out. PDR did not decide the task within
+10 minutes, and a k-induction proof of ``p_answer_bound`` with the ``answer``
+invariants still found an induction counterexample, because the wait counter
+is not tied to the answer state.
 
 AXI port guard
 ~~~~~~~~~~~~~~
@@ -901,12 +964,39 @@ finish within 30 minutes. Whether 16 cycles cover the longest sequence that
 ``p_closed`` and ``p_fill_progress`` need, a core reset in mid-burst followed by
 the fill of every owed beat, has not been worked out.
 
+Synchronous FIFO
+~~~~~~~~~~~~~~~~
+
+``amv_sync_fifo`` is proved against a model of its timing,
+``dv/formal/amv_sync_fifo_model.sv``, which the window and write arbiter
+harnesses then use in its place. The model keeps its words oldest first in a
+plain array, takes a word whenever its registered ready is high, shows the
+oldest word when the prover chooses, at the latest after two cycles, keeps it
+until it is taken, and shows free data while no word is shown. The proof runs
+the FIFO with 4-bit words, because it never looks at them, at depths 2 and 4,
+against a reference queue.
+
+===================  ==========================================================
+Property             Meaning
+===================  ==========================================================
+``p_ready``          ``in_ready`` is the model's registered room flag
+``p_level``          ``level`` is the number of words held
+``p_shown``          A shown word is the oldest one held
+``p_kept``           A shown word stays until it is taken
+``p_prompt``         The oldest word is not hidden for more than two cycles
+===================  ==========================================================
+
+Together these say that every behaviour of the FIFO at its ports is one that
+the model allows, so a property proved with the model holds with the FIFO.
+
 Clock-crossing FIFO
 ~~~~~~~~~~~~~~~~~~~
 
-The FIFO runs with 4 words of 8 bits and two free clocks. Each reset input
-asserts at any time and releases two edges of its own clock later, as through
-``amv_reset_sync``. Words carry a sequence number that never resets.
+The FIFO runs with 4 words (``ADDR_W`` 2, the smallest that builds) of 4 bits
+and two free clocks. Each reset input asserts at any time and releases two
+edges of its own clock later, as through ``amv_reset_sync``. Words carry a
+sequence number that never resets and wraps at 16, far beyond the 6 words that
+can be in flight.
 
 ===================  ==========================================================
 Property             Meaning
@@ -918,115 +1008,146 @@ Property             Meaning
 ``p_wr_closed``
 ===================  ==========================================================
 
-The ``prove`` task is a full proof with free resets on both sides. An earlier
-version of the FIFO failed ``p_held`` in 10 s there: a second reset of one
-side before the handshake of the first had finished let the read side take
-the stale acknowledge and present a word that the write side then dropped.
-The FIFO now resets the handshake of both sides from the combined,
-synchronized reset. On this design PDR proves two of the five properties and
-finds no counterexample, but it does not finish within the limit, so the task
-is undecided. The ``settled`` task assumes that a reset starts only while both
-sides run (taking the request at a clock edge) and runs to 40 global steps,
-two to a clock edge. ``reach`` shows that a word is read after both
-sides were reset.
+The ``resets`` task is a bounded proof with free resets on both sides, to 56
+global steps, two to a clock edge. The ``reach`` task covers a second word
+read at step 27 and a word read after both sides were reset at step 51, so the
+bound reaches a reset of each side in mid-traffic followed by a read, with
+5 steps to spare. An earlier version of the FIFO
+failed ``p_held`` in 10 s there: a second reset of one side before the
+handshake of the first had finished let the read side take the stale
+acknowledge and present a word that the write side then dropped. The FIFO now
+resets the handshake of both sides from the combined, synchronized reset. A
+full proof by PDR, with 8-bit and with 4-bit words, proved two of the five
+properties and found no counterexample, but did not finish within the limit
+with 8-bit words, nor within 4 minutes with 4-bit words.
 
 Results
 ~~~~~~~
 
-The table gives the last result of each proof and its wall-clock time on two
-cores of a machine shared with other jobs (a load of about 20 on 8 cores). A
-time-out is the limit of the run that was stopped.
+The table gives the result of each proof in one run of ``make formal`` with
+three proofs at a time, on a machine shared with other jobs (a load of 40 to
+50 on 8 cores), with its wall-clock and processor time as the script printed
+them. At that load a proof gets about a fifth of a core, so the processor time
+is the better guide to an idle machine. The run predates the counting of the
+provers stopped at the limit, so the processor time of a time-out is given as
+not measured.
 
-============================  ===========  =============  ============================
-Proof                         Kind         Engine         Result and time
-============================  ===========  =============  ============================
-``amv_l1_cache:unique``       BMC 12       abc bmc3       pass, 585 s
-``amv_l1_cache:model``        BMC 10       abc bmc3       pass, 326 s
-``amv_window_bank``           BMC 16       abc bmc3       pass, 204 s
-``amv_window_queue``          full         abc pdr        pass, 18 s
-``amv_window:ownership``      BMC 170      abc bmc3       undecided, still converting
-                                                          at 600 s
-``amv_window:records``        k-ind 4      smtbmc yices   undecided, base case of
-                                                          cycle 3 open at 600 s
-``amv_window:sums``           k-ind 12     smtbmc yices   undecided, induction
-                                                          open at 1,200 s
-``amv_axi_rd_arb:safety``     full         abc pdr        pass, 14 s
-``amv_axi_rd_arb:answer``     k-ind 8      smtbmc yices   pass, 8 s
-``amv_axi_rd_arb:progress``   k-ind 8      smtbmc yices   pass, 7 s
-``amv_axi_wr_arb:safety``     full         abc pdr        pass, 9 s
-``amv_axi_wr_arb:order``      full         abc pdr        undecided, 300 s
-``amv_axi_wr_arb:answer``     full         abc pdr        undecided, 300 s
-``amv_axi_wr_arb:progress``   full         abc pdr        undecided, 300 s
-``amv_axi_guard:safety``      BMC 16       abc bmc3       pass, 15 s
-``amv_axi_guard:progress``    BMC 16       abc bmc3       pass, 16 s
-``amv_async_fifo:prove``      full         abc pdr        undecided, 2 of 5 proved
-                                                          at 600 s
-``amv_async_fifo:settled``    BMC 40       smtbmc yices   pass, 86 s
-``amv_async_fifo:reach``      cover 64     smtbmc yices   reached, 4 s
-============================  ===========  =============  ============================
+============================  ==========  ===============  ===========  =======  ============
+Proof                         Kind        Engine           Result       Wall     Processor
+============================  ==========  ===============  ===========  =======  ============
+``amv_async_fifo:resets``     BMC 56      smtbmc yices     time-out     600 s    not measured
+``amv_async_fifo:reach``      cover 64    smtbmc yices     reached      17 s     5 s
+``amv_axi_guard:safety``      BMC 16      abc bmc3         pass         74 s     17 s
+``amv_axi_guard:progress``    BMC 16      abc bmc3         pass         67 s     15 s
+``amv_axi_rd_arb:safety``     full        abc pdr          pass         14 s     3 s
+``amv_axi_rd_arb:answer``     k-ind 8     smtbmc yices     pass         8 s      2 s
+``amv_axi_rd_arb:progress``   k-ind 8     smtbmc yices     pass         9 s      2 s
+``amv_axi_wr_arb:safety``     full        abc pdr          pass         8 s      2 s
+``amv_axi_wr_arb:order``      k-ind 4     smtbmc yices     pass         53 s     13 s
+``amv_axi_wr_arb:answer``     k-ind 4     smtbmc yices     pass         36 s     9 s
+``amv_axi_wr_arb:progress``   BMC 72      smtbmc yices     time-out     600 s    not measured
+``amv_l1_cache:unique``       BMC 12      abc bmc3         time-out     600 s    not measured
+``amv_l1_cache:model``        BMC 10      abc bmc3         pass         454 s    101 s
+``amv_sync_fifo:depth2``      full        abc pdr          pass         6 s      1 s
+``amv_sync_fifo:depth4``      full        abc pdr          pass         9 s      2 s
+``amv_window:ownership``      BMC 20      abc bmc3         pass         245 s    46 s
+``amv_window:records``        k-ind 2     smtbmc bitwuzla  pass         90 s     16 s
+``amv_window:sums``           k-ind 12    smtbmc bitwuzla  pass         194 s    41 s
+``amv_window:order``          BMC 20      abc bmc3         pass         319 s    100 s
+``amv_window_bank:bounded``   BMC 16      abc bmc3         pass         133 s    38 s
+``amv_window_queue:prove``    full        abc pdr          pass         26 s     6 s
+============================  ==========  ===============  ===========  =======  ============
 
-The proofs that pass take 1,292 s together, about 11 minutes on two cores. With
-the seven undecided proofs each running into the limit of 600 s, ``make
-formal`` takes about 46 minutes, against the 10 minutes planned for it in CI.
-The undecided proofs in this table were stopped at 300 s, 600 s or 1,200 s. The
-conversion of the L1 cache for the prover takes 2 to 5 minutes of each L1
-task. A full proof of ``p_unique`` and ``p_merge_limit`` by PDR was tried and
-had reached only its second frame when it was stopped after 400 s, most of
-them spent in that conversion.
+The run took 1,313 s of wall clock and printed 512 s of processor time, of
+which the three time-outs contribute only the 93 s counted before they were
+stopped. It ended with 18 proofs passed and 3 time-outs, so ``make formal``
+failed.
 
-The write arbiter's ``order``, ``answer`` and ``progress`` proofs need the
-prover to relate the harness's queue of granted bursts to the contents of the
-arbiter's order FIFO, its RAM and its two-entry head buffer. PDR does not find
-that relation within the limit, with four FIFO entries as with two. The read
-arbiter has no such queue, and its answer and progress proofs became
-k-induction proofs with the invariants listed above. The same approach for the
-write arbiter needs invariants over the order FIFO's entries.
+Three proofs ran into the limit. The clock-crossing FIFO's ``resets`` task
+had checked 41 of its 56 steps, and the write arbiter's ``progress`` task 15
+of its 72. The L1 ``unique`` task spent 5 minutes converting the cache for the
+prover and had checked 9 of its 12 cycles. In an earlier run on a machine with
+a load of about 20 it passed in 585 s. None of the three found a
+counterexample. The proofs that finished took 418 s of processor time
+together, within the 20 processor-minutes planned for CI, but the run's wall
+clock of 22 minutes is over the 10 minutes planned, and the three time-outs
+alone hold three proofs for 10 minutes each.
 
 When the proofs were first run on the committed harnesses, the L1 cache and
 window bank harnesses did not build. The L1 harness used 4 entries, below the
 3-bit entry index that the ranked miss blocks of the cache now need, and the
 bank harness lacked the include that the bank now reads its port widths from.
-Both run again after those harness changes and pass. The read arbiter's
-progress proof and the write arbiter's safety and progress proofs on their
-legal-only harnesses ran into the 600 s limit of that run.
+Both run again after those harness changes and pass.
 
-Properties without a checker counterpart
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every formal property was compared with the concurrent assertions of the bound
-checkers in ``dv/checkers``. The ones below have no concurrent SVA that states
-the same rule, so they are checked only by their proof and, where noted, by a
-scoreboard in a testbench. The strengthening invariants of the read arbiter
-and ``p_ref_room`` of the write harness concern the harness itself and are not
-listed.
+Checker counterparts
+~~~~~~~~~~~~~~~~~~~~
 
-============================  =================================================
-Property                      What simulation has instead
-============================  =================================================
-``p_address``, ``p_sums``,    The scoreboard of the ``l1_cache`` test
-``p_token_row`` (L1)
-``p_sweep_flag`` (bank)       Nothing
-``p_count``, ``p_space``      Nothing, the queues have no checker of their own
-(queue)
-``p_w_after_aw``,             ``amv_axi_checker`` lets a write beat lead its
-``p_w_owed`` (guard)          address and checks only the beat count
-``p_idle`` (guard)            ``a_idle_quiet`` checks the port quiet while idle,
-                              not idle only after a quiet cycle
-``p_fill_progress``           Nothing
-(guard)
-``p_written`` (FIFO)          ``a_read_written`` checks that a word read was
-                              written and in order, not the bound of 6 writes
-``p_issue_matches``,          ``u_issue`` checks the handshake only
-``p_issue_fields`` (read)
-``p_rdata_route``,            ``a_r_route`` and ``a_b_route`` check the valid, not
-``p_bresp_route``             the payload
-``p_r_local`` zero data       The checker has no ``cl_rdata`` port
-``p_rready``, ``p_bready``    Nothing
-``p_aw_order`` (write)        The checker orders the data, not the address IDs
-``p_grant_bound``             ``a_grant_when_free`` checks the grant when the
-                              output is free, not the bound in cycles
-``p_answer_bound``            Nothing
-============================  =================================================
+Every property above is also a concurrent assertion in a bound checker in
+``dv/checkers``, run by the unit tests in the simulator. The strengthening
+invariants concern the harness and the induction and have no counterpart.
+Where a proof assumes the environment, the checker counts the bound only while
+the environment keeps that rule: the arbiters' and the guard's bounds restart
+when memory holds an address or a beat for more than two cycles or when a
+client owing write data does not present it.
+
+================================  ===============================================
+Property                          Checker assertion
+================================  ===============================================
+``p_unique``, ``p_merge_limit``   ``amv_l1_cache_checker``: ``a_unique_entries``,
+                                  ``a_merge_limit``
+``p_prefix``, ``p_token_last``,   ``a_out_prefix``, ``a_token_last``,
+``p_tag``                         ``a_frame_tag``
+``p_address``, ``p_sums``,        ``a_address_sent``, ``a_sums_owed``,
+``p_token_row``                   ``a_token_row``
+``p_old_sums``,                   ``amv_window_bank_checker``: ``a_old_sums``,
+``p_clear_output``,               ``a_clear_output``, ``a_sweep_flag``
+``p_sweep_flag``
+``p_count``, ``p_space``,         ``amv_window_queue_checker``: ``a_count``,
+``p_order``                       ``a_space``, ``a_head``
+``p_live_row_kept``               ``amv_window_checker``: ``a_live_row_kept``
+``p_records_kept``,               ``a_records_kept``, ``a_one_outcome``
+``p_one_outcome``
+``p_sum_in``, ``p_sum_late``      ``a_sum_in``, ``a_sum_late``
+``p_bank_order``,                 ``a_queue_order``, ``a_token_behind_records``
+``p_token_behind``
+``p_ready``, ``p_level``,         ``amv_fifo_checker``: ``a_ready_room``,
+``p_shown``, ``p_kept``,          ``a_level_step``, ``a_shown_oldest``, the hold
+``p_prompt``                      check of ``u_out``, ``a_prompt``
+``p_one_grant``,                  ``amv_axi_rd_arb_checker`` and
+``p_held_refused``,               ``amv_axi_wr_arb_checker``: ``a_one_grant``,
+``p_report``                      ``a_held_refused``, ``a_report``
+``p_issue_matches``,              ``a_issue_matches``, ``a_issue_fields`` (read),
+``p_issue_fields``,               ``a_aw_order`` (write)
+``p_aw_order``
+``p_issue_legal``,                ``a_issue_legal``
+``p_aw_legal``
+``p_data_owner``, ``p_w_order``,  ``a_w_order`` (write)
+``p_w_granted``, ``p_w_last``
+``p_r_route``, ``p_b_route``      ``a_r_route``, ``a_b_route``
+``p_rdata_route``,                ``a_rdata_route``, ``a_bresp_route``
+``p_bresp_route``
+``p_r_local``, ``p_b_local``      ``a_r_local``, ``a_beat_order``,
+                                  ``a_r_local_zero`` (read), ``a_b_local``,
+                                  ``a_response_order`` (write)
+``p_one_reader``,                 ``a_one_reader``, ``a_one_response``
+``p_one_response``
+``p_rready``, ``p_bready``        ``a_rready``, ``a_bready``
+``p_grant_bound``,                ``a_grant_bound``, ``a_answer_bound``
+``p_answer_bound``
+``p_closed``                      ``amv_axi_guard_checker``:
+                                  ``a_closed_in_reset``, ``a_closed_until_idle``
+``p_ar_held``, ``p_aw_held``,     ``amv_axi_checker`` through ``u_port``
+``p_w_held``, ``p_wlast``
+``p_w_after_aw``, ``p_w_owed``    ``a_w_after_aw``, ``a_w_owed``
+``p_idle``                        ``a_idle_after_quiet``
+``p_fill_progress``               ``a_fill_progress``
+``p_written``, ``p_in_order``     ``amv_async_fifo_checker``:
+                                  ``a_read_written``, ``a_read_recent``
+``p_held``                        ``u_read`` (``amv_valid_ready_checker``)
+``p_rd_closed``, ``p_wr_closed``  ``a_rd_closed_in_reset``,
+                                  ``a_wr_closed_in_reset``
+================================  ===============================================
 
 Coverage
 --------

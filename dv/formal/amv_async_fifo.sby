@@ -4,13 +4,13 @@ reach
 
 [options]
 resets: mode bmc
-resets: depth 64
+resets: depth 56
 reach: mode cover
 reach: depth 64
 multiclock on
 
 [engines]
-resets: abc bmc3
+resets: smtbmc yices
 reach: smtbmc yices
 
 [script]

@@ -13,7 +13,7 @@ progress: depth 72
 
 [engines]
 safety: abc pdr
-progress: abc bmc3
+progress: smtbmc yices
 order: smtbmc yices
 answer: smtbmc yices
 

@@ -114,13 +114,23 @@ def descendants(pid):
 
 
 def stop(process):
-    # Kill sby and every process below it, since it starts the provers in their own process groups
+    # Kill sby and every process below it, since it starts the provers in their own process groups.
+    # Return the processor time of the processes below sby, which no wait collects once killed.
     victims = descendants(process.pid)
+    seconds = 0.0
+    for pid in victims:
+        try:
+            with open("/proc/%d/stat" % pid) as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+            seconds += sum(int(field) for field in fields[11:15]) / os.sysconf("SC_CLK_TCK")
+        except (OSError, ValueError):
+            pass
     for pid in [process.pid] + victims:
         try:
             os.kill(pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
+    return seconds
 
 
 def run_one(sby, task, build, limit):
@@ -141,8 +151,8 @@ def run_one(sby, task, build, limit):
             handle.write("cannot start sby: %s\n" % error)
             return label, "ERROR", 0.0, 0.0, [], log_path
 
-        # Wait for sby with its resource use, which includes the provers it waited for. The
-        # processor time of a proof stopped at the limit is only what had finished by then.
+        # Wait for sby with its resource use, which includes the provers it waited for, and add
+        # that of the provers still running when a proof is stopped at the limit
         while returncode is None:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid == process.pid:
@@ -150,11 +160,11 @@ def run_one(sby, task, build, limit):
                 cpu = usage.ru_utime + usage.ru_stime
                 break
             if time.time() - start > limit:
-                stop(process)
+                cpu = stop(process)
                 timed_out = True
                 pid, status, usage = os.wait4(process.pid, 0)
                 returncode = os.waitstatus_to_exitcode(status)
-                cpu = usage.ru_utime + usage.ru_stime
+                cpu += usage.ru_utime + usage.ru_stime
                 break
             time.sleep(0.5)
         process.returncode = returncode

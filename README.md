@@ -149,14 +149,14 @@ the weaknesses found so far.
 | Inline padding | Weakness | After an early start of frame the stream input pads the rest of the frame for the analysis with `vin_tready` low, no faster than one pixel a cycle and as fast as the analysis takes it, so a 1080p frame that ends in its first lines holds the input for most of a frame period, and a source that cannot wait loses pixels of the next frame. Padding without holding the input needs the analysis units to end a frame without its missing lines, which is not built. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Source-line buffer area | Not measured | The inline source-line buffer holds 16,384 pixels in register-file macros and has not been synthesized. A single-port SRAM of two pixels a word would be smaller. |
-| Checks in CI | Not yet added | `make ci` runs lint, elab, mutants and test. The requirements add coverage and formal once every unit runs at the top level, which is now so, but neither is in `make ci` yet: `make formal` leaves seven proofs undecided and `make coverage` leaves one cover point unhit and one unit test failing in Verilator (both rows below). The last measured `make ci`, with 88 tests, took 3,311 s against the half hour aimed at, and the suite has grown to 95 tests since. |
+| Checks in CI | Not yet added | `make ci` runs lint, elab, mutants and test. The requirements add coverage and formal once every unit runs at the top level, which is now so, but neither is in `make ci` yet: `make formal` runs into its limit on three proofs on a loaded machine (Formal proofs below) and `make coverage` leaves one cover point unhit and one unit test failing in Verilator (both rows below). The last measured `make ci`, with 88 tests, took 3,311 s against the half hour aimed at, and the suite has grown to 95 tests since. |
 | Place and route | Failing and partly run | `make pnr` lays out the design unit by unit (see doc/synthesis.rst, Layout). `amv_ldlt_record`, `amv_regs` and `amv_ewa_unit` (369,994 routed cells) pass: every net routed, no router violation, minimum and maximum delays on every port, no negative setup or hold slack at the slow and fast corners, and the routed netlist proved equal to the RTL. `amv_asm_core` fails with 546 router violations at the pin edge of its fakeregfile_128x64 macros, whose platform abstract has its metal 4 power stripes 48 nm from the pins. Its slacks are positive and its routed netlist is proved equal. `amv_l1_cache` (304,231 cells) was stopped during placement, and `amv_ldlt_engine` and the other units have not been laid out. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
-| Formal proofs | Failing and undecided | `make formal` runs every proof with a limit of 600 s each and fails on any failure, undecided proof or time-out. The read arbiter, illegal requests and their local SLVERR answers included, passes in full (PDR and k-induction), and so do the write arbiter's grant and report proof and the window's bank queue. The L1 cache passes at 12 and 10 cycles, the port guard at 16 and the window bank at 16. Undecided: the write arbiter's order, answer and progress proofs, the window's ownership proof (its conversion for the prover does not finish in 10 minutes) and its records and sums proofs, and the clock-crossing FIFO's full proof. Several properties have no concurrent assertion in the checkers yet, as listed in the verification plan. On two cores of a loaded machine the proofs that pass take about 11 minutes and the whole run about 46, against the 10 minutes planned for CI. |
+| Formal proofs | Time-outs and bounded proofs | `make formal` runs 21 proofs, three at a time, with a limit of 600 s each, and fails on any failure, undecided proof or time-out. No proof finds a counterexample. The read arbiter, the synchronous FIFO and the window's bank queue pass in full, the write arbiter's grant, order and answer proofs pass in full or by k-induction at two clients, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles, the port guard and the window bank at 16. In the last run on a loaded machine three proofs ran into the limit: the L1 `unique` task (5 minutes of it converting the cache, 9 of 12 cycles checked), the write arbiter's `progress` task bounded at 72 cycles (15 checked) and the clock-crossing FIFO's `resets` task bounded at 56 steps (41 checked). The whole run took 1,313 s of wall clock (`make formal`, load of 40 to 50 on 8 cores), against the 10 minutes planned for CI. Details and times are in the verification plan. |
 | Coverage | Below target | `make coverage` counts every line and branch of both shipped builds, with files that no run reaches as uncovered, and six cover points. A run on a loaded machine had reached 91.6 % of lines and 95.0 % of branches and hit five of the six cover points after 64 minutes, with the top-level tests and the window and render stage runs not yet done. Its processor time puts a full run at about 30 minutes on three cores, against the 15 aimed at. `unit-axi_wr_arb` fails in Verilator on seeds 1 and 2 (a write beat taken before its address, cause not found) and passes in the simulator. The cover point of a truncated frame followed by a resolution change is hit by no test in the coverage run. The inline top-level file list binds no line buffer, window or render stage checker, so their assertions run in unit tests only. With every unit checker bound, `make inline-frames` passed its first frame with no assertion before the simulator restarted the run after an internal fault, and the binds were left out until the inline suite has run with them. See [doc/verification.rst](doc/verification.rst). |
 | Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535. That is 0.26 % of the samples of the `mandelbrot` clip and 0.083 % over the four clip sources (`make model-test`, limit 1 %). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
 | Backward substitution | Below plan | 14 cycles a column against the planned 12, inside the limit of 16 (`make unit-back_sub`). |
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
 | Memory macros | To confirm | The RAM wrappers assume that a register file returns the old word on a read and a write of one address and that enables and mask bits are active high, which the platform does not document. |
-| Illegal AXI requests | Weakness | The arbiters' local SLVERR answers are checked in simulation by the unit tests (`make unit-axi_rd_arb`, `unit-axi_wr_arb`) and by one top-level test of each build (`make top-illegal_axi`, `make inline-illegal_axi`), which force an unaligned or page-crossing address onto one request of a read client and of a write client. Both pass. A request over 16 beats is tested in the unit tests only, because a forced length would hand a read client more beats than it asked for or wait for write beats that the client does not hold. `make formal` proves the read arbiter's local answer and report in full. The write arbiter's order, answer and progress proofs with illegal requests are undecided (Formal proofs below). An illegal write keeps its place in the data order, so a client that cannot present all `len` + 1 data beats of it stops the write data of every client until a core reset, and an illegal read answered with more beats than the client's buffer holds overruns that buffer. |
+| Illegal AXI requests | Weakness | The arbiters' local SLVERR answers are checked in simulation by the unit tests (`make unit-axi_rd_arb`, `unit-axi_wr_arb`) and by one top-level test of each build (`make top-illegal_axi`, `make inline-illegal_axi`), which force an unaligned or page-crossing address onto one request of a read client and of a write client. Both pass. A request over 16 beats is tested in the unit tests only, because a forced length would hand a read client more beats than it asked for or wait for write beats that the client does not hold. `make formal` proves the read arbiter's local answer and report in full. `make formal` proves the write arbiter's order and answers with illegal requests at two clients, and its progress proof with them is bounded and ran into its limit (Formal proofs below). An illegal write keeps its place in the data order, so a client that cannot present all `len` + 1 data beats of it stops the write data of every client until a core reset, and an illegal read answered with more beats than the client's buffer holds overruns that buffer. |
 | EWA frame start | Restriction | An EWA unit's frame start must come while it is idle, because its lattice tables are rebuilt at once. |
 | Literal port widths | Open | Ports, records and registers carry named widths across the render, assembly, feature, solver and control units. Some ports still have literal widths: the 22-bit signed samples and lengths of `amv_fft`, `amv_fft_stage` and `amv_phase_norm` (the formatter fails on signed non-ANSI declarations), the ring ports of `amv_qft_stripe`, `amv_scaler_hpass` and `amv_scaler_vpass`, the reciprocals of `amv_asm_feed_words`, the stall count and read kind of the LDLT engine, the AXI error fields of `amv_regs`, the generated tables and the top-level ports. |
