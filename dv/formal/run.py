@@ -33,18 +33,20 @@ def read_list(path):
     return entries
 
 
-def task_applies(prefix, task):
-    # A line prefix names tasks, each possibly negated with ~
+def task_applies(prefix, task, tags):
+    # A line prefix names tasks or task tags, each possibly negated with ~
     names = prefix.replace(",", " ").split()
+    own = {task} | set(tags.get(task, []))
     negated = [name[1:] for name in names if name.startswith("~")]
     plain = [name for name in names if not name.startswith("~")]
     if plain:
-        return task in plain
-    return task not in negated
+        return bool(own & set(plain))
+    return not own & set(negated)
 
 
 def read_config(path):
     tasks = []
+    tags = {}
     sections = {}
     section = None
     with open(path) as handle:
@@ -54,9 +56,12 @@ def read_config(path):
                 section = stripped[1:-1]
                 sections.setdefault(section, [])
             elif section == "tasks" and stripped and not stripped.startswith("#"):
-                tasks.append(stripped.split()[0])
+                words = stripped.split()
+                tasks.append(words[0])
+                tags[words[0]] = words[1:]
             elif section is not None and stripped and not stripped.startswith("#"):
                 sections[section].append(stripped)
+    sections["_tags"] = tags
     return tasks or [None], sections
 
 
@@ -65,7 +70,7 @@ def section_lines(sections, name, task):
     for line in sections.get(name, []):
         match = re.match(r"^([~\w, ]+):\s+(.*)$", line)
         if match and task is not None:
-            if task_applies(match.group(1), task):
+            if task_applies(match.group(1), task, sections["_tags"]):
                 lines.append(match.group(2))
         elif not match:
             lines.append(line)
@@ -109,14 +114,23 @@ def descendants(pid):
 
 
 def stop(process):
-    # Kill sby and every process below it, since it starts the provers in their own process groups
+    # Kill sby and every process below it, since it starts the provers in their own process groups.
+    # Return the processor time of the processes below sby, which no wait collects once killed.
     victims = descendants(process.pid)
+    seconds = 0.0
+    for pid in victims:
+        try:
+            with open("/proc/%d/stat" % pid) as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+            seconds += sum(int(field) for field in fields[11:15]) / os.sysconf("SC_CLK_TCK")
+        except (OSError, ValueError):
+            pass
     for pid in [process.pid] + victims:
         try:
             os.kill(pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
-    process.wait()
+    return seconds
 
 
 def run_one(sby, task, build, limit):
@@ -128,17 +142,32 @@ def run_one(sby, task, build, limit):
     log_path = work + ".log"
     start = time.time()
     timed_out = False
+    returncode = None
+    cpu = 0.0
     with open(log_path, "w") as handle:
         try:
             process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
         except OSError as error:
             handle.write("cannot start sby: %s\n" % error)
-            return label, "ERROR", 0.0, [], log_path
-        try:
-            process.wait(timeout=limit)
-        except subprocess.TimeoutExpired:
-            stop(process)
-            timed_out = True
+            return label, "ERROR", 0.0, 0.0, [], log_path
+
+        # Wait for sby with its resource use, which includes the provers it waited for, and add
+        # that of the provers still running when a proof is stopped at the limit
+        while returncode is None:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid == process.pid:
+                returncode = os.waitstatus_to_exitcode(status)
+                cpu = usage.ru_utime + usage.ru_stime
+                break
+            if time.time() - start > limit:
+                cpu = stop(process)
+                timed_out = True
+                pid, status, usage = os.wait4(process.pid, 0)
+                returncode = os.waitstatus_to_exitcode(status)
+                cpu += usage.ru_utime + usage.ru_stime
+                break
+            time.sleep(0.5)
+        process.returncode = returncode
     seconds = time.time() - start
     with open(log_path, errors="replace") as handle:
         text = handle.read()
@@ -148,7 +177,7 @@ def run_one(sby, task, build, limit):
     matches = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
     if matches:
         status = matches[-1][0]
-        if status == "PASS" and (process.returncode != 0 or matches[-1][1] != "0"):
+        if status == "PASS" and (returncode != 0 or matches[-1][1] != "0"):
             status = "ERROR"
     if status == "UNKNOWN":
         status = "UNDECIDED"
@@ -156,13 +185,13 @@ def run_one(sby, task, build, limit):
         status = "TIMEOUT"
     failed = re.findall(r"failed assertion \S+?\.(\S+) at", text)
     failed += re.findall(r"Assert failed in \S+: \S+ \((\S+)\)", text)
-    return label, status, seconds, sorted(set(failed)), log_path
+    return label, status, seconds, cpu, sorted(set(failed)), log_path
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join("build", "formal"))
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--timeout", type=int, default=TIME_LIMIT_S, help="wall-clock limit of one proof, s")
     parser.add_argument("--list", action="store_true", help="list the proofs and stop")
     parser.add_argument("targets", nargs="*", help="property files or tasks to run, e.g. amv_l1_cache or amv_window:ownership")
@@ -196,16 +225,16 @@ def main():
             return 1
     log("formal: %d proofs on %d jobs, limit %d s each" % (len(jobs), args.jobs, args.timeout))
 
-    # Run the proofs two at a time
+    # Run the proofs, a few at a time
     start = time.time()
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, path, task, build, args.timeout): label
                    for label, path, task, _, _ in jobs}
         for future in concurrent.futures.as_completed(futures):
-            label, status, seconds, failed, log_path = future.result()
-            results[label] = (status, seconds)
-            log("formal: %-34s %-9s %5.0f s" % (label, status, seconds))
+            label, status, seconds, cpu, failed, log_path = future.result()
+            results[label] = (status, seconds, cpu)
+            log("formal: %-34s %-9s %5.0f s, %5.0f s processor" % (label, status, seconds, cpu))
             for prop in failed:
                 log("formal:   failed %s" % prop)
             if status != "PASS":
@@ -213,11 +242,11 @@ def main():
 
     # Summarize every proof, known failures apart
     log("")
-    log("%-34s %-10s %-13s %-10s %6s" % ("proof", "kind", "engine", "result", "time"))
+    log("%-34s %-10s %-13s %-10s %6s %9s" % ("proof", "kind", "engine", "result", "time", "processor"))
     bad = []
     known_failed = []
     for label, _, _, kind, engine in jobs:
-        status, seconds = results[label]
+        status, seconds, cpu = results[label]
         result = status
         if status == "FAIL" and label in known:
             result = "KNOWN FAIL"
@@ -226,12 +255,14 @@ def main():
             bad.append(label)
         elif label in known:
             result = "PASS (listed as a known failure)"
-        log("%-34s %-10s %-13s %-10s %5.0f s" % (label, kind, engine, result, seconds))
+        log("%-34s %-10s %-13s %-10s %5.0f s %7.0f s" % (label, kind, engine, result, seconds, cpu))
     log("")
     for label in known_failed:
         log("formal: known failure %s: %s" % (label, known[label]))
-    log("formal: %d passed, %d known failures, %d failed, undecided or errors, %.0f s in all" %
-        (len(jobs) - len(bad) - len(known_failed), len(known_failed), len(bad), time.time() - start))
+    log("formal: %d passed, %d known failures, %d failed, undecided or errors" %
+        (len(jobs) - len(bad) - len(known_failed), len(known_failed), len(bad)))
+    log("formal: %.0f s wall clock, %.0f s processor time in all" %
+        (time.time() - start, sum(result[2] for result in results.values())))
     if bad:
         log("formal: not passed: " + " ".join(bad))
     log("FORMAL %s" % ("PASSED" if not bad else "FAILED"))
