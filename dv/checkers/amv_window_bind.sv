@@ -7,7 +7,9 @@ bind amv_window amv_window_checker #(
     .BANK_W  (BANK_W),
     .ADDR_W  (ADDR_W),
     .ENTRY_W (ENTRY_W),
-    .RECORD_W(AMV_ACC_REC_W)
+    .RECORD_W(AMV_ACC_REC_W),
+    .ROWS(ROWS),
+    .SLOT_ADDRESSES(COLS_PER_BANK)
 ) u_window_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -41,5 +43,12 @@ bind amv_window amv_window_checker #(
     .win_sum_retired (win_sum_retired),
     .win_sum_late    (win_sum_late),
     .win_sum_early   (win_sum_early),
-    .win_sum_discard (win_sum_discard)
+    .win_sum_discard (win_sum_discard),
+    .op_valid        (op_valid),
+    .op_clear        (op_clear),
+    .op_sweep        (op_sweep),
+    .op_addr         (op_addr),
+    .row_written     (row_written),
+    .sweep_slot      (sweep_slot),
+    .sweep_settle    (sweep_settle)
 );

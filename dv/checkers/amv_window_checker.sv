@@ -6,7 +6,9 @@ module amv_window_checker #(
     parameter int BANK_W = 5,
     parameter int ADDR_W = 15,
     parameter int ENTRY_W = 70,
-    parameter int RECORD_W = 70
+    parameter int RECORD_W = 70,
+    parameter int ROWS = 48,
+    parameter int SLOT_ADDRESSES = 360
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -40,7 +42,14 @@ module amv_window_checker #(
     input logic [                     47:0]   win_sum_retired,
     input logic [                     47:0]   win_sum_late,
     input logic [                     47:0]   win_sum_early,
-    input logic [                     47:0]   win_sum_discard
+    input logic [                     47:0]   win_sum_discard,
+    input logic [                BANKS-1:0]   op_valid,
+    input logic [                BANKS-1:0]   op_clear,
+    input logic [                BANKS-1:0]   op_sweep,
+    input logic [               ADDR_W-1:0]   op_addr    [BANKS],
+    input logic [                 ROWS-1:0]   row_written,
+    input logic [                      5:0]   sweep_slot,
+    input logic [                      2:0]   sweep_settle
 );
 
   localparam int ROW_LSB = ADDR_W + 42;
@@ -256,5 +265,44 @@ module amv_window_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (win_frame_done || win_discard_done) |->
                    win_sum_in == win_sum_retired + win_sum_late + win_sum_early + win_sum_discard)
   else $error("%m: weight in %0d does not balance the retired, late, early and discarded sums", win_sum_in);
+
+  // Addresses that hold a record, counted per row slot from the bank operations alone
+  logic holds[BANKS][int unsigned];
+  int unsigned held[ROWS];
+  logic skip_error;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (holds[bank]) holds[bank].delete();
+      foreach (held[slot]) held[slot] = 0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        int unsigned slot;
+        slot = op_addr[bank] / SLOT_ADDRESSES;
+        if (op_valid[bank] && !op_clear[bank] && !op_sweep[bank]) begin
+          if (!holds[bank].exists(op_addr[bank])) begin
+            holds[bank][op_addr[bank]] = 1'b1;
+            held[slot]++;
+          end
+        end else if (op_valid[bank] && holds[bank].exists(op_addr[bank])) begin
+          holds[bank].delete(op_addr[bank]);
+          held[slot]--;
+        end
+      end
+    end
+  end
+
+  // The sweep passes over a slot only when nothing in it was written
+  assign skip_error = state == STATE_SWEEP && !init_sweep && sweep_settle == 3'd4 &&
+      !row_written[sweep_slot] && held[sweep_slot] != 0;
+
+  a_sweep_skips_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !skip_error)
+  else $error("%m: the sweep skipped row slot %0d, which holds records", sweep_slot);
+
+  // An early end leaves the window empty
+  a_discard_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) win_discard_done |-> held.sum() == 0)
+  else $error("%m: records were left in the window after an early end");
 
 endmodule

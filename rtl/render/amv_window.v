@@ -69,16 +69,34 @@ module amv_window #(
   localparam [SLOT_W-1:0] SLOT_LAST = ROWS[SLOT_W-1:0] - 1'b1;
   localparam [ADDR_W-1:0] COLS_VALUE = COLS_PER_BANK[ADDR_W-1:0];
   localparam [RETIRE_PTR_W:0] RETIRE_FULL = RETIRE_DEPTH[RETIRE_PTR_W:0];
-  localparam [ADDR_W-1:0] SWEEP_LAST = DEPTH[ADDR_W-1:0] - 1'b1;
   localparam [BANK_W-1:0] BANK_LAST = BANKS[BANK_W-1:0] - 1'b1;
   localparam [BANK_W-1:0] WRAP_START = BANKS[BANK_W-1:0] - {{(BANK_W - 2) {1'b0}}, 2'd3};
   localparam [2:0] DRAIN_LAST = 3'd4;
+  localparam [2:0] SETTLE_LAST = 3'd4;
   localparam integer DONE_DELAY = 8;
 
   localparam [1:0] STATE_RUN = 2'd0;
   localparam [1:0] STATE_DRAIN = 2'd1;
   localparam [1:0] STATE_SWEEP = 2'd2;
   localparam [1:0] STATE_HALT = 2'd3;
+
+  // Slot of a row, row mod 48, as the ports place it
+  function automatic [SLOT_W-1:0] row_slot;
+    input [ROW_W-1:0] row;
+    reg [3:0] digit_sum;
+    reg [1:0] high_mod3;
+    integer digit;
+    begin
+      digit_sum = 4'd0;
+      for (digit = 0; digit < 4; digit = digit + 1) begin
+        digit_sum = digit_sum + {2'b00, row[4+2*digit+:2]};
+      end
+      high_mod3 = (digit_sum >= 4'd12) ? 2'd0 : (digit_sum >= 4'd9) ? digit_sum[1:0] - 2'd1 :
+                  (digit_sum >= 4'd6) ? digit_sum[1:0] - 2'd2 : (digit_sum >= 4'd3) ? digit_sum[1:0] - 2'd3 :
+                  digit_sum[1:0];
+      row_slot = {high_mod3, row[3:0]};
+    end
+  endfunction
 
   input wire clk;
   input wire rst_n;
@@ -112,6 +130,11 @@ module amv_window #(
   reg                                 alive;
   reg                                 init_sweep;
   reg     [               ADDR_W-1:0] sweep_addr;
+  reg     [               ADDR_W-1:0] sweep_col;
+  reg     [               SLOT_W-1:0] sweep_slot;
+  reg     [                      2:0] sweep_settle;
+  wire                                sweep_slot_end;
+  wire                                sweep_last_slot;
   reg     [                      2:0] drain_count;
   reg                                 sweep_done;
   reg     [                ROW_W-1:0] granted_rows;
@@ -188,6 +211,14 @@ module amv_window #(
   reg     [             WEIGHT_W-1:0] op_weight          [0:BANKS-1];
   reg     [              VALUE_W-1:0] op_value           [0:BANKS-1];
 
+  // Rows that hold contributions
+  reg     [                 ROWS-1:0] row_written;
+  reg     [                ROW_W-1:0] rows_begun;
+  reg                                 begin_pending;
+  reg     [               SLOT_W-1:0] begin_slot;
+  reg     [                BANKS-1:0] op_mark;
+  reg     [               SLOT_W-1:0] op_slot            [0:BANKS-1];
+
   // Bank outputs and retire queues
   wire    [                BANKS-1:0] old_valid;
   wire    [                BANKS-1:0] old_sweep;
@@ -213,7 +244,11 @@ module amv_window #(
   integer                             offset;
 
   assign contributions_open = alive & (state == STATE_RUN || state == STATE_DRAIN);
-  assign sweeping = state == STATE_SWEEP;
+  // Sweep only the slots that hold contributions, after the last records in flight have landed
+  assign sweeping = (state == STATE_SWEEP) &
+      (init_sweep | ((sweep_settle == SETTLE_LAST) & row_written[sweep_slot]));
+  assign sweep_slot_end = ~sweeping | (sweep_col == COLS_VALUE - 1'b1);
+  assign sweep_last_slot = sweep_slot == SLOT_LAST;
 
   // Register the panel limits, which hold through a frame
   always @(posedge clk or negedge rst_n) begin
@@ -441,9 +476,54 @@ module amv_window #(
     op_clear <= sel_clear;
     op_sweep <= sel_sweep;
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      op_slot[bank]   <= row_slot(route_row[bank]);
       op_addr[bank]   <= sel_entry[bank][ADDR_W-1:0];
       op_weight[bank] <= sel_entry[bank][ENTRY_WEIGHT_LSB+:WEIGHT_W];
       op_value[bank]  <= sel_entry[bank][ENTRY_VALUE_LSB+:VALUE_W];
+    end
+  end
+
+  // Mark a record's row as written unless that row's retire has begun. Such a record reaches its
+  // bank ahead of the bank's clear of the row, and its flag would outlive the row.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_mark <= {BANKS{1'b0}};
+    end else begin
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        op_mark[bank] <= route_valid[bank] & route_record[bank] & (route_row[bank] >= rows_begun);
+      end
+    end
+  end
+
+  // Written flag per row slot: set by an applied record, reset by the row's retire or the sweep.
+  // The retire resets the flag a cycle late, after every record marked before it has landed.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_written <= {ROWS{1'b0}};
+      rows_begun <= {ROW_W{1'b0}};
+      begin_pending <= 1'b0;
+      begin_slot <= {SLOT_W{1'b0}};
+    end else begin
+      begin_pending <= retire_issue & (retire_pixel == {ROW_W{1'b0}});
+      if (retire_issue && retire_pixel == {ROW_W{1'b0}}) begin
+        begin_slot <= retire_slot;
+      end
+      if (win_frame_start) begin
+        rows_begun <= {ROW_W{1'b0}};
+      end else if (retire_issue && retire_pixel == {ROW_W{1'b0}}) begin
+        rows_begun <= retire_row + 1'b1;
+      end
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        if (op_valid[bank] && op_mark[bank]) begin
+          row_written[op_slot[bank]] <= 1'b1;
+        end
+      end
+      if (begin_pending) begin
+        row_written[begin_slot] <= 1'b0;
+      end
+      if (state == STATE_SWEEP && sweep_settle == SETTLE_LAST && sweep_slot_end) begin
+        row_written[sweep_slot] <= 1'b0;
+      end
     end
   end
 
@@ -506,6 +586,9 @@ module amv_window #(
       retire_addr_next <= {{(ADDR_W - 1) {1'b0}}, 1'b1};
       granted_rows <= {ROW_W{1'b0}};
       sweep_addr <= {ADDR_W{1'b0}};
+      sweep_col <= {ADDR_W{1'b0}};
+      sweep_slot <= {SLOT_W{1'b0}};
+      sweep_settle <= SETTLE_LAST;
       drain_count <= 3'd0;
       sweep_done <= 1'b0;
     end else begin
@@ -552,14 +635,27 @@ module amv_window #(
           if (retire_pixel == {ROW_W{1'b0}} && (&frame_ended)) begin
             state <= STATE_SWEEP;
             sweep_addr <= {ADDR_W{1'b0}};
+            sweep_col <= {ADDR_W{1'b0}};
+            sweep_slot <= {SLOT_W{1'b0}};
+            sweep_settle <= 3'd0;
           end
         end
+        // Step through the row slots, one address a cycle in a written slot and one cycle for any other
         STATE_SWEEP: begin
-          if (sweep_addr == SWEEP_LAST) begin
-            state <= STATE_HALT;
-            drain_count <= 3'd0;
+          if (sweep_settle != SETTLE_LAST) begin
+            sweep_settle <= sweep_settle + 1'b1;
+          end else if (sweep_slot_end) begin
+            sweep_col  <= {ADDR_W{1'b0}};
+            sweep_slot <= sweep_slot + 1'b1;
+            sweep_addr <= sweeping ? sweep_addr + 1'b1 : sweep_addr + COLS_VALUE;
+            if (sweep_last_slot) begin
+              state <= STATE_HALT;
+              drain_count <= 3'd0;
+            end
+          end else begin
+            sweep_col  <= sweep_col + 1'b1;
+            sweep_addr <= sweep_addr + 1'b1;
           end
-          sweep_addr <= sweep_addr + 1'b1;
         end
         default: begin
           if (drain_count != 3'd7) begin

@@ -66,6 +66,12 @@ module tb_window;
   int first_pixel;
   int last_pixel;
   int token_time[UNITS][int];
+  int sweep_cycles;
+  int written_rows;
+
+  localparam int SLOT_ADDRESSES = 3 * 640 / BANKS;
+  localparam int SWEEP_SLACK = 8;
+  localparam int STATE_SWEEP = 2;
 
   always #0.833 clk = ~clk;
 
@@ -105,6 +111,8 @@ module tb_window;
   // Watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (discard) sweep_cycles <= 0;
+    else if (dut.state == STATE_SWEEP) sweep_cycles <= sweep_cycles + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d pixels out", pixels);
   end
 
@@ -568,6 +576,18 @@ module tb_window;
       end
       @(posedge discard_done);
       repeat (5) @(posedge clk);
+      written_rows = 0;
+      for (int row = out_row; row < PANEL_H; row++) begin
+        bit any;
+        any = 1'b0;
+        for (int column = 0; column < COLUMNS; column++) any |= expected_weight[row][column] != 0;
+        written_rows += any;
+      end
+      $display("window: early end swept %0d cycles for %0d written rows", sweep_cycles, written_rows);
+      if (sweep_cycles > written_rows * SLOT_ADDRESSES + 48 + SWEEP_SLACK) begin
+        mismatches++;
+        $display("window: the sweep cleared more than the written rows");
+      end
       if (out_pixel != 0) begin
         mismatches++;
         $display("window: early end left row %0d unfinished at pixel %0d", out_row, out_pixel);
@@ -581,6 +601,27 @@ module tb_window;
       if (sum_discard != live || live == 0) begin
         mismatches++;
         $display("window: discarded weight is not what was live");
+      end
+    end
+
+    // A second early end before any record needs no clear
+    begin
+      clear_expected();
+      pulse(0);
+      repeat (10) @(posedge clk);
+      pulse(2);
+      for (int unit = 0; unit < UNITS; unit++) send_token(unit, FRAME_END);
+      @(posedge discard_done);
+      repeat (5) @(posedge clk);
+      $display("window: second early end swept %0d cycles", sweep_cycles);
+      if (sweep_cycles > 48 + SWEEP_SLACK) begin
+        mismatches++;
+        $display("window: a frame without records was cleared");
+      end
+      check_sums("second early end");
+      if (sum_discard != 0) begin
+        mismatches++;
+        $display("window: the second early end discarded weight");
       end
     end
     group_limit = 0;
