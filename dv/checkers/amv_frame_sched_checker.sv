@@ -15,6 +15,9 @@ module amv_frame_sched_checker (
     input logic ana_busy_q,
     input logic solve_busy_q,
     input logic render_busy_q,
+    input logic solve_pending_q,
+    input logic solve_abandon_q,
+    input logic solve_bin_set_q,
     input logic [1:0] bin_set_busy,
     input logic [1:0] solve_warp_slot,
     input logic [1:0] render_warp_slot,
@@ -40,7 +43,17 @@ module amv_frame_sched_checker (
   a_render_pulse :
   assert property (render_start |=> !render_start);
   a_slot_idle :
-  assert property (slot_start |-> !ana_busy_q && !solve_busy_q && !render_busy_q);
+  assert property (slot_start |-> !ana_busy_q && !solve_pending_q && !render_busy_q &&
+                   (!solve_busy_q || solve_abandon_q));
+
+  // A solve starts only after the solve before it has ended or drained, so no write response of
+  // an aborted solve is counted for the next one, and its warp slot is not chosen before
+  a_solve_after_drain :
+  assert property (solve_start |-> $past(!solve_busy_q));
+
+  // The set that a draining solve reads stays busy until the drain ends
+  a_set_busy_while_draining :
+  assert property (solve_busy_q |-> bin_set_busy[solve_bin_set_q]);
 
   // Stages answer only while started
   a_ana_done_busy :
@@ -65,6 +78,9 @@ module amv_frame_sched_checker (
 
   c_abort :
   cover property (solve_aborted);
+
+  c_solve_after_drain :
+  cover property (solve_start && $past(solve_pending_q));
 
   // Solve of a frame at a new view size right behind a truncated frame
   c_trunc_resize :

@@ -171,6 +171,10 @@ module amv_frame_sched (
   reg allow_go_q;
   reg ana_busy_q;
   reg solve_busy_q;
+  reg solve_pending_q;
+  reg solve_abandon_q;
+  reg solve_stale_q;
+  reg solve_bin_set_q;
   reg render_busy_q;
   reg rendered_q;
   reg stop_prev_q;
@@ -197,6 +201,9 @@ module amv_frame_sched (
   wire slot_request;
   wire run_allowed;
   wire stages_idle;
+  wire solve_clear;
+  wire solve_issue;
+  wire solve_wait;
   wire config_ok;
   wire ana_go;
   wire solve_go;
@@ -266,7 +273,13 @@ module amv_frame_sched (
   assign solve_go = s_valid_q & ~s_flush_q & ~s_truncated_q;
   assign a_will_solve = a_valid_q & ~a_flush_q & ~a_truncated_q;
   assign render_go = (INLINE != 0) ? ana_go : (r_valid_q & ~r_flush_q);
-  assign stages_idle = ~ana_busy_q & ~solve_busy_q & ~render_busy_q;
+  assign solve_wait = (state_q == ST_ISSUE) & solve_go & solve_busy_q;
+  assign solve_issue = ((state_q == ST_ISSUE) & solve_go & ~solve_busy_q) |
+      (solve_pending_q & ~solve_busy_q);
+
+  // In the inline build a solve given up at a start of frame drains on its own, so the slot may end
+  assign solve_clear = ~solve_busy_q | ((INLINE != 0) & solve_abandon_q);
+  assign stages_idle = ~ana_busy_q & ~solve_pending_q & solve_clear & ~render_busy_q;
 
   // Warp sizes of the frames that use a warp in this slot
   assign render_set_now = (INLINE != 0) ? frame_set : r_set_q;
@@ -304,9 +317,12 @@ module amv_frame_sched (
                         (newest_view == render_view);
   assign solve_match = newest_valid_q & (newest_grid == solve_grid) & (newest_view == solve_view);
 
-  // Write the lowest slot that is neither the newest complete one nor being rendered
+  // Write the lowest slot that is neither the newest complete one nor being rendered. A solve that
+  // waited for a drain starts after the issue, when the render holds its own slot.
   assign newest_mask = newest_valid_q ? (3'b001 << newest_q) : 3'b000;
-  assign reader_mask = (render_go & render_match) ? (3'b001 << newest_q) : 3'b000;
+  assign reader_mask = (state_q == ST_ISSUE) ?
+      ((render_go & render_match) ? (3'b001 << newest_q) : 3'b000) :
+      ((render_busy_q & render_warp_valid) ? (3'b001 << render_warp_slot) : 3'b000);
   assign free_mask = ~(newest_mask | reader_mask);
   always @(*) begin
     casez (free_mask)
@@ -319,6 +335,25 @@ module amv_frame_sched (
   // Solve end: a normal done, or the watchdog's report of a drained abort
   assign solve_end = solve_busy_q & (solve_done | solve_aborted);
   assign solve_complete = solve_busy_q & solve_done & ~solve_failed;
+
+  // A solve given up at a start of frame, and one whose frame has moved on to the render position
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solve_abandon_q <= 1'b0;
+      solve_stale_q   <= 1'b0;
+    end else begin
+      if (solve_issue || solve_end) begin
+        solve_abandon_q <= 1'b0;
+      end else if (solve_next_ready) begin
+        solve_abandon_q <= 1'b1;
+      end
+      if (solve_issue || solve_end) begin
+        solve_stale_q <= 1'b0;
+      end else if (slot_start && solve_busy_q) begin
+        solve_stale_q <= 1'b1;
+      end
+    end
+  end
 
   // Slot state
   always @(posedge clk or negedge rst_n) begin
@@ -424,9 +459,17 @@ module amv_frame_sched (
         a_scene_cut_q <= ana_scene_cut;
       end
       if (solve_end && solve_aborted) begin
-        s_aborted_q <= 1'b1;
+        if (solve_stale_q) begin
+          r_aborted_q <= 1'b1;
+        end else begin
+          s_aborted_q <= 1'b1;
+        end
       end else if (solve_end && solve_failed) begin
-        s_failed_q <= 1'b1;
+        if (solve_stale_q) begin
+          r_failed_q <= 1'b1;
+        end else begin
+          s_failed_q <= 1'b1;
+        end
       end
     end
   end
@@ -447,6 +490,8 @@ module amv_frame_sched (
       render_start <= 1'b0;
       ana_busy_q <= 1'b0;
       solve_busy_q <= 1'b0;
+      solve_pending_q <= 1'b0;
+      solve_bin_set_q <= 1'b0;
       render_busy_q <= 1'b0;
       solve_warp_slot <= {AMV_WARP_SLOT_W{1'b0}};
       solve_prev_slot <= {AMV_WARP_SLOT_W{1'b0}};
@@ -459,16 +504,9 @@ module amv_frame_sched (
       render_start <= 1'b0;
       if (state_q == ST_ISSUE) begin
         ana_start <= ana_go;
-        solve_start <= solve_go;
         render_start <= render_go;
         ana_busy_q <= ana_go;
-        solve_busy_q <= solve_go;
         render_busy_q <= render_go;
-        if (solve_go) begin
-          solve_warp_slot  <= free_slot;
-          solve_prev_slot  <= newest_q;
-          solve_prev_valid <= solve_match;
-        end
         if (render_go) begin
           render_warp_slot  <= newest_q;
           render_warp_valid <= render_match;
@@ -477,11 +515,26 @@ module amv_frame_sched (
         if (ana_done) begin
           ana_busy_q <= 1'b0;
         end
-        if (solve_end) begin
-          solve_busy_q <= 1'b0;
-        end
         if (render_done) begin
           render_busy_q <= 1'b0;
+        end
+      end
+
+      // Start the solve at the issue, or once the solve it waits for has drained
+      solve_start <= solve_issue;
+      if (solve_issue) begin
+        solve_busy_q <= 1'b1;
+        solve_pending_q <= 1'b0;
+        solve_bin_set_q <= s_bin_set_q;
+        solve_warp_slot <= free_slot;
+        solve_prev_slot <= newest_q;
+        solve_prev_valid <= solve_match;
+      end else begin
+        if (solve_wait) begin
+          solve_pending_q <= 1'b1;
+        end
+        if (solve_end) begin
+          solve_busy_q <= 1'b0;
         end
       end
     end
@@ -499,7 +552,7 @@ module amv_frame_sched (
         warp_view_q[slot] <= {VIEW_SIZE_W{1'b0}};
       end
     end else begin
-      if (state_q == ST_ISSUE && solve_go) begin
+      if (solve_issue) begin
         writing_q <= free_slot;
         warp_grid_q[free_slot] <= solve_grid;
         warp_view_q[free_slot] <= solve_view;
@@ -560,13 +613,14 @@ module amv_frame_sched (
   assign cnt_frames_out_inc = frames_out_q;
 
   // Status
-  assign sched_busy = (state_q != ST_IDLE);
+  assign sched_busy = (state_q != ST_IDLE) | solve_busy_q | solve_pending_q;
   assign sched_idle = ~sched_busy & axi_idle;
   assign warp_valid = newest_valid_q;
 
-  // Bin sets alternate, except that a frame after one that is never solved reuses its set
-  assign bin_set_busy[0] = solve_busy_q & ~s_bin_set_q;
-  assign bin_set_busy[1] = solve_busy_q & s_bin_set_q;
+  // Bin sets alternate, except that a frame after one that is never solved reuses its set. The
+  // set stays busy while an aborted solve drains, also after the slot has moved on.
+  assign bin_set_busy[0] = solve_busy_q & ~solve_bin_set_q;
+  assign bin_set_busy[1] = solve_busy_q & solve_bin_set_q;
   assign bin_start_allowed = ~bin_set_busy[a_bin_set_q];
   assign solve_busy = solve_busy_q;
 

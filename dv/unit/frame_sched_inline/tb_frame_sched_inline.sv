@@ -353,6 +353,15 @@ module tb_frame_sched_inline;
   int sof_wait_cycles = 0;
   int abort_delay_max = 0;
   int abort_wait = -1;
+  int sof_wait_max = 0;
+  bit abort_seen = 1'b0;
+  bit solve_deferred = 1'b0;
+  bit running_bin_set = 1'b0;
+  bit render_running = 1'b0;
+  bit render_holds = 1'b0;
+  int render_slot = 0;
+  int deferred_solves = 0;
+  int drain_max = 30;
 
   function automatic bit warp_fits(int slot, set_t set);
     return warps[slot].grid == set.words[WORD_GRID_SIZE] && warps[slot].view == set.words[WORD_IN_SIZE];
@@ -364,20 +373,34 @@ module tb_frame_sched_inline;
       check("analysis expected", expect_ana, 1);
       check("analysis set tag", ana_set[32*WORD_TAG+:32], frame_a.set.words[WORD_TAG]);
       check("analysis frame number", ana_frame[AMV_FRAME_NUMBER_LSB+:8], 8'(frame_a.number));
-      check("bin start allowed", bin_start_allowed, 1);
+      check("bin start allowed unless an aborted solve still drains the frame's set", bin_start_allowed,
+            !(solve_running && running_bin_set == frame_a.bin_set));
       check("analysis bin set", ana_frame[AMV_FRAME_BIN_SET_BIT], frame_a.bin_set);
       analyses++;
     end
-    if (rst_n && ana_start && expect_solve) begin
+    if (rst_n && ana_start && expect_solve && !solve_deferred) begin
       check("solve starts beside the analysis", solve_start, 1);
       check("solve reads the other bin set", solve_frame[AMV_FRAME_BIN_SET_BIT],
             !ana_frame[AMV_FRAME_BIN_SET_BIT]);
     end
     if (rst_n && solve_start) begin
       check("one solve at a time", solve_running, 0);
+      check("solve reads another bin set than the analysis", solve_frame[AMV_FRAME_BIN_SET_BIT],
+            !frame_a.bin_set);
       solve_running = 1;
+      abort_seen = 0;
+      deferred_solves += solve_deferred;
+      solve_deferred = 0;
+      running_bin_set = solve_frame[AMV_FRAME_BIN_SET_BIT];
     end
+    if (rst_n && solve_running && solve_abort_req) abort_seen = 1;
     if (rst_n && (solve_done || solve_aborted)) solve_running = 0;
+    if (rst_n && render_start) begin
+      render_running = 1;
+      render_holds = render_warp_valid;
+      render_slot = render_warp_slot;
+    end
+    if (rst_n && render_done) render_running = 0;
     if (rst_n && vin_sof) begin
       sofs_taken++;
       drops += !keep_at_take;
@@ -403,7 +426,8 @@ module tb_frame_sched_inline;
       check("solve set tag", solve_set[32*WORD_TAG+:32], frame_s.set.words[WORD_TAG]);
       check("solve frame number", solve_frame[AMV_FRAME_NUMBER_LSB+:8], 8'(frame_s.number));
       for (int slot = 0; slot < 3 && free_slot < 0; slot++) begin
-        if (!(newest_valid && slot == newest)) free_slot = slot;
+        if (!(newest_valid && slot == newest) && !(render_running && render_holds && slot == render_slot))
+          free_slot = slot;
       end
       check("solve warp slot", solve_warp_slot, free_slot);
       check("solve previous warp valid", solve_prev_valid, newest_valid && warp_fits(newest,
@@ -444,7 +468,7 @@ module tb_frame_sched_inline;
     if (rst_n && slot_start) begin
       automatic frame_t incoming = '{default: 0};
       check("slot start only for a waiting start of frame", vin_sof_wait, 1);
-      check("slot start with no solve running", solve_running, 0);
+      check("slot start with no solve running, or one whose abort was requested", !solve_running || abort_seen, 1);
       slot_for_sof = 1;
       incoming.exists = 1;
       incoming.set = committed;
@@ -458,6 +482,7 @@ module tb_frame_sched_inline;
       frame_a = incoming;
       expect_ana = frame_a.started;
       expect_solve = frame_s.exists && frame_s.started && !frame_s.truncated;
+      solve_deferred = expect_solve && solve_running;
       expect_render = frame_a.started;
       render_valid_expected = newest_valid && warp_fits(newest, frame_a.set);
       seen_ana = 0;
@@ -509,7 +534,7 @@ module tb_frame_sched_inline;
           automatic int cycle = 0;
           automatic int acked_at = -1;
           forever begin
-            if (solve_abort_req && acked_at < 0) acked_at = cycle + $urandom_range(1, 30);
+            if (solve_abort_req && acked_at < 0) acked_at = cycle + $urandom_range(1, drain_max);
             if (cycle == delay) begin
               solve_done <= 1'b1;
               newest = writing;
@@ -544,6 +569,7 @@ module tb_frame_sched_inline;
         waited++;
       end while (!vin_frame_allow);
       sof_wait_cycles += waited;
+      if (waited > sof_wait_max) sof_wait_max = waited;
       keep_at_take = vin_frame_keep;
       vin_sof_wait <= 1'b0;
       vin_sof <= 1'b1;
@@ -661,6 +687,25 @@ module tb_frame_sched_inline;
     check_totals("overrun");
     check("deadlines from overruns", expected_deadlines > 0, 1);
     check("slots after overruns", expected_slots - slots, 7);
+
+    // The input does not wait for the drain: the slot starts at once, the next solve after the drain
+    $display("frame_sched_inline: solve overrun with a long drain");
+    slots = expected_slots;
+    sof_wait_max = 0;
+    deferred_solves = 0;
+    drain_max = 300;
+    solve_long = 1'b1;
+    frames(4, 400);
+    solve_long = 1'b0;
+    frames(3, 400);
+    drain_max = 30;
+    repeat (400) @(posedge clk);
+    check_totals("overrun with a long drain");
+    check("slots after overruns with a long drain", expected_slots - slots, 7);
+    check("solves that waited for a drain", deferred_solves > 0, 1);
+    $display("frame_sched_inline: longest wait at a start of frame %0d cycles, %0d solves waited for a drain",
+             sof_wait_max, deferred_solves);
+    check("start of frame let in within 256 cycles", sof_wait_max <= 256, 1);
 
     $display("frame_sched_inline: top/bottom packing and output delay range");
     commit_set(set_tb);
