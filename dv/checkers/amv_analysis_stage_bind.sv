@@ -3,6 +3,11 @@
 bind amv_analysis_stage amv_analysis_stage_checker u_analysis_stage_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .unit_rst_n       (unit_rst_n),
+    .abort_idle       (abort_idle),
+    .bin_start_allowed(bin_start_allowed),
+    .binl_w_valid     (binl_w_valid),
+    .binr_w_valid     (binr_w_valid),
     .ana_start        (ana_start),
     .busy             (busy),
     .ana_done         (ana_done),

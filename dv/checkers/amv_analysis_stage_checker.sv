@@ -2,6 +2,11 @@
 module amv_analysis_stage_checker (
     input logic clk,
     input logic rst_n,
+    input logic unit_rst_n,
+    input logic abort_idle,
+    input logic bin_start_allowed,
+    input logic binl_w_valid,
+    input logic binr_w_valid,
     input logic ana_start,
     input logic busy,
     input logic ana_done,
@@ -54,8 +59,8 @@ module amv_analysis_stage_checker (
   int unsigned feat_count;
   int unsigned sal_count;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       pix_count  <= 0;
       feat_count <= 0;
       sal_count  <= 0;
@@ -68,7 +73,7 @@ module amv_analysis_stage_checker (
 
   // Every pixel reaches each branch exactly once
   a_branch_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!unit_rst_n)
       feat_count == pix_count + pix_feat_taken && sal_count == pix_count + pix_sal_taken)
   else
     $error(
@@ -137,5 +142,35 @@ module amv_analysis_stage_checker (
 
   c_start_while_busy :
   cover property (@(posedge clk) disable iff (!rst_n) ana_start && busy);
+
+// No pixel enters the units while an ended frame is aborted, so none meets old-frame state
+  a_abort_no_pixel :
+  assert property (@(posedge clk) disable iff (!rst_n) fr_valid |-> abort_idle && unit_rst_n)
+  else $error("%m: pixel into the unpacker during a frame abort");
+
+  // The units are reset only with no bin write on the bus
+  a_abort_bins_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !unit_rst_n |-> !binl_aw_valid && !binr_aw_valid && !binl_w_valid && !binr_w_valid)
+  else $error("%m: bin write in flight while the units are held in reset");
+
+  // No write into a bin or map set before the solve that reads it has ended or drained
+  a_bin_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(binl_aw_valid) || $rose(binr_aw_valid) |-> $past(bin_start_allowed))
+  else $error("%m: bin write issued into a set that a solve still reads");
+
+  a_map_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_wr_valid && !$past(map_wr_valid && !map_wr_ready) |-> bin_start_allowed)
+  else $error("%m: map write offered into a set that a solve still reads");
+
+  // The units are reset only with no map write offered
+  a_abort_map_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !unit_rst_n |-> !map_wr_valid)
+  else $error("%m: map write offered while the saliency unit is held in reset");
+
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) !abort_idle ##1 abort_idle);
 
 endmodule

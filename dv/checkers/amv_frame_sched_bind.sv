@@ -19,6 +19,8 @@ bind amv_frame_sched amv_frame_sched_checker u_sched_checker (
     .solve_pending_q  (solve_pending_q),
     .solve_abandon_q  (solve_abandon_q),
     .solve_bin_set_q  (solve_bin_set_q),
+    .render_pending_q (render_pending_q),
+    .render_abandon_q (render_abandon_q),
     .bin_set_busy     (bin_set_busy),
     .solve_warp_slot  (solve_warp_slot),
     .render_warp_slot (render_warp_slot),

@@ -18,6 +18,8 @@ module amv_frame_sched_checker (
     input logic solve_pending_q,
     input logic solve_abandon_q,
     input logic solve_bin_set_q,
+    input logic render_pending_q,
+    input logic render_abandon_q,
     input logic [1:0] bin_set_busy,
     input logic [1:0] solve_warp_slot,
     input logic [1:0] render_warp_slot,
@@ -43,8 +45,12 @@ module amv_frame_sched_checker (
   a_render_pulse :
   assert property (render_start |=> !render_start);
   a_slot_idle :
-  assert property (slot_start |-> !ana_busy_q && !solve_pending_q && !render_busy_q &&
-                   (!solve_busy_q || solve_abandon_q));
+  assert property (slot_start |-> !ana_busy_q && !solve_pending_q && !render_pending_q &&
+                   (!solve_busy_q || solve_abandon_q) && (!render_busy_q || render_abandon_q));
+
+  // A render starts only after the render of an ended frame is done
+  a_render_after_clear :
+  assert property (render_start |-> $past(!render_busy_q));
 
   // A solve starts only after the solve before it has ended or drained, so no write response of
   // an aborted solve is counted for the next one, and its warp slot is not chosen before

@@ -14,5 +14,8 @@ bind amv_line_buffer amv_line_buffer_checker #(
     .lb_out_valid  (lb_out_valid),
     .lb_out_ready  (lb_out_ready),
     .lines_complete(lines_complete),
-    .level         (u_fifo.level)
+    .level         (u_fifo.level),
+    .head_sof      (head_sof),
+    .start_behind  (start_behind),
+    .seeking       (seeking)
 );

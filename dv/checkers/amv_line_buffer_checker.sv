@@ -13,7 +13,10 @@ module amv_line_buffer_checker #(
     input logic          lb_out_valid,
     input logic          lb_out_ready,
     input logic [ADDR_W:0] lines_complete,
-    input logic [ADDR_W:0] level
+    input logic [ADDR_W:0] level,
+    input logic          head_sof,
+    input logic          start_behind,
+    input logic          seeking
 );
 
   logic settled;
@@ -43,5 +46,12 @@ module amv_line_buffer_checker #(
       .ready(lb_out_ready),
       .data (1'b0)
   );
+
+// A frame is passed from its start only when no later start of frame is held, so a frame that
+  // ended early and was never rendered is not handed out as the next one
+  a_start_is_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_out_valid && seeking |-> head_sof && !start_behind)
+  else $error("%m: a start of frame passed with a later one held behind it");
 
 endmodule

@@ -9,6 +9,7 @@ bind amv_scene_cut amv_scene_cut_checker u_scene_cut_checker (
     .thumb_ready  (thumb_ready),
     .thumb_data   (thumb_data),
     .thumb_end    (thumb_end),
+    .cut_abort    (cut_abort),
     .cut_done     (cut_done),
     .cut_flag     (cut_flag)
 );

@@ -8,6 +8,7 @@ module amv_scene_cut_checker (
     input logic        thumb_ready,
     input logic [22:0] thumb_data,
     input logic        thumb_end,
+    input logic        cut_abort,
     input logic        cut_done,
     input logic        cut_flag
 );
@@ -27,6 +28,8 @@ module amv_scene_cut_checker (
     if (!rst_n) begin
       started <= 1'b0;
       last_position <= '0;
+    end else if (cut_abort) begin
+      started <= 1'b0;
     end else if (thumb_valid && thumb_ready) begin
       started <= !thumb_end;
       last_position <= position;
@@ -60,10 +63,16 @@ module amv_scene_cut_checker (
       thumb_valid && thumb_ready && started |-> position > last_position)
   else $error("%m: vertex (%0d, %0d) out of order", column, row);
 
-  // One answer for every end, five cycles later
+  // One answer for every end that no abort meets, five cycles later
   a_done_follows_end :
-  assert property (@(posedge clk) disable iff (!rst_n) thumb_end |-> ##5 cut_done)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      thumb_end && !cut_abort ##1 !cut_abort [* 4] |=> cut_done)
   else $error("%m: no answer to the end of a thumbnail");
+
+  // An aborted frame gets no answer
+  a_abort_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_abort |=> !cut_done)
+  else $error("%m: answer to an aborted frame");
 
   a_done_has_end :
   assert property (@(posedge clk) disable iff (!rst_n) cut_done |-> $past(thumb_end, 5))

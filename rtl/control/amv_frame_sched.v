@@ -10,6 +10,7 @@ module amv_frame_sched (
     desc_pop,
     vin_sof,
     vin_sof_wait,
+    vin_frame_abort,
     vin_frame_allow,
     vin_frame_keep,
     slot_start,
@@ -83,6 +84,7 @@ module amv_frame_sched (
   // Input start of frame of the inline build
   input wire vin_sof;
   input wire vin_sof_wait;
+  input wire vin_frame_abort;
   output wire vin_frame_allow;
   output wire vin_frame_keep;
 
@@ -176,6 +178,10 @@ module amv_frame_sched (
   reg solve_stale_q;
   reg solve_bin_set_q;
   reg render_busy_q;
+  reg render_pending_q;
+  reg render_abandon_q;
+  reg [AMV_SET_W-1:0] render_set_q;
+  reg [AMV_FRAME_W-1:0] render_frame_q;
   reg rendered_q;
   reg stop_prev_q;
   reg enable_prev_q;
@@ -204,12 +210,15 @@ module amv_frame_sched (
   wire solve_clear;
   wire solve_issue;
   wire solve_wait;
+  wire render_clear;
+  wire render_issue;
+  wire render_wait;
+  wire render_cancel;
   wire config_ok;
   wire ana_go;
   wire solve_go;
   wire a_will_solve;
   wire render_go;
-  wire [AMV_SET_W-1:0] render_set_now;
   wire [GRID_DIM_W-1:0] render_grid;
   wire [VIEW_SIZE_W-1:0] render_view;
   wire [GRID_DIM_W-1:0] solve_grid;
@@ -277,19 +286,33 @@ module amv_frame_sched (
   assign solve_issue = ((state_q == ST_ISSUE) & solve_go & ~solve_busy_q) |
       (solve_pending_q & ~solve_busy_q);
 
-  // In the inline build a solve given up at a start of frame drains on its own, so the slot may end
+  // A render that waits for the render of an ended frame starts once that one is done, and not at
+  // all when its own frame ends early before that
+  assign render_wait = (state_q == ST_ISSUE) & render_go & render_busy_q;
+  assign render_cancel = render_pending_q & vin_frame_abort;
+  assign render_issue = ((state_q == ST_ISSUE) & render_go & ~render_busy_q) |
+      (render_pending_q & ~render_busy_q & ~vin_frame_abort);
+
+  // In the inline build a solve given up at a start of frame drains on its own, and the render of a
+  // frame that ended early clears the window on its own, so the slot may end
   assign solve_clear = ~solve_busy_q | ((INLINE != 0) & solve_abandon_q);
-  assign stages_idle = ~ana_busy_q & ~solve_pending_q & solve_clear & ~render_busy_q;
+  assign render_clear = ~render_busy_q | ((INLINE != 0) & render_abandon_q);
+  assign stages_idle = ~ana_busy_q & ~solve_pending_q & solve_clear & ~render_pending_q & render_clear;
 
   // Warp sizes of the frames that use a warp in this slot
-  assign render_set_now = (INLINE != 0) ? frame_set : r_set_q;
-  assign render_grid = {
-    render_set_now[32*AMV_WORD_GRID_SIZE+AMV_GRID_SIZE_ROWS_LSB+:AMV_GRID_SIZE_ROWS_W],
-    render_set_now[32*AMV_WORD_GRID_SIZE+AMV_GRID_SIZE_COLS_LSB+:AMV_GRID_SIZE_COLS_W]
+  assign render_grid = (INLINE != 0) ? {
+    frame_set[32*AMV_WORD_GRID_SIZE+AMV_GRID_SIZE_ROWS_LSB+:AMV_GRID_SIZE_ROWS_W],
+    frame_set[32*AMV_WORD_GRID_SIZE+AMV_GRID_SIZE_COLS_LSB+:AMV_GRID_SIZE_COLS_W]
+  } : {
+    r_set_q[32*AMV_WORD_GRID_SIZE+AMV_GRID_SIZE_ROWS_LSB+:AMV_GRID_SIZE_ROWS_W],
+    r_set_q[32*AMV_WORD_GRID_SIZE+AMV_GRID_SIZE_COLS_LSB+:AMV_GRID_SIZE_COLS_W]
   };
-  assign render_view = {
-    render_set_now[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_H_LSB+:AMV_IN_SIZE_H_W],
-    render_set_now[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_W_LSB+:AMV_IN_SIZE_W_W]
+  assign render_view = (INLINE != 0) ? {
+    frame_set[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_H_LSB+:AMV_IN_SIZE_H_W],
+    frame_set[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_W_LSB+:AMV_IN_SIZE_W_W]
+  } : {
+    r_set_q[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_H_LSB+:AMV_IN_SIZE_H_W],
+    r_set_q[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_W_LSB+:AMV_IN_SIZE_W_W]
   };
   assign solve_grid = {
     s_set_q[32*AMV_WORD_GRID_SIZE+AMV_GRID_SIZE_ROWS_LSB+:AMV_GRID_SIZE_ROWS_W],
@@ -322,7 +345,8 @@ module amv_frame_sched (
   assign newest_mask = newest_valid_q ? (3'b001 << newest_q) : 3'b000;
   assign reader_mask = (state_q == ST_ISSUE) ?
       ((render_go & render_match) ? (3'b001 << newest_q) : 3'b000) :
-      ((render_busy_q & render_warp_valid) ? (3'b001 << render_warp_slot) : 3'b000);
+      (((render_busy_q | render_pending_q) & render_warp_valid) ? (3'b001 << render_warp_slot) :
+      3'b000);
   assign free_mask = ~(newest_mask | reader_mask);
   always @(*) begin
     casez (free_mask)
@@ -336,12 +360,19 @@ module amv_frame_sched (
   assign solve_end = solve_busy_q & (solve_done | solve_aborted);
   assign solve_complete = solve_busy_q & solve_done & ~solve_failed;
 
-  // A solve given up at a start of frame, and one whose frame has moved on to the render position
+  // A solve given up at a start of frame, one whose frame has moved on to the render position, and
+  // a render whose input frame ended early
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       solve_abandon_q <= 1'b0;
-      solve_stale_q   <= 1'b0;
+      solve_stale_q <= 1'b0;
+      render_abandon_q <= 1'b0;
     end else begin
+      if (render_issue || render_done) begin
+        render_abandon_q <= 1'b0;
+      end else if ((INLINE != 0) && vin_frame_abort && render_busy_q) begin
+        render_abandon_q <= 1'b1;
+      end
       if (solve_issue || solve_end) begin
         solve_abandon_q <= 1'b0;
       end else if (solve_next_ready) begin
@@ -385,12 +416,18 @@ module amv_frame_sched (
           state_q <= ST_RUN;
           rendered_q <= render_go;
         end
-        default: begin
+        ST_RUN: begin
+          if (render_cancel) begin
+            rendered_q <= 1'b0;
+          end
           if (stages_idle) begin
             state_q <= ST_IDLE;
             frame_done_q <= 1'b1;
-            frames_out_q <= rendered_q;
+            frames_out_q <= rendered_q & ~render_cancel;
           end
+        end
+        default: begin
+          state_q <= ST_IDLE;
         end
       endcase
     end
@@ -474,11 +511,16 @@ module amv_frame_sched (
     end
   end
 
-  // Register sets of the solve and render positions
+  // Register sets of the solve and render positions. The inline render keeps its own frame's set
+  // and context while the next slot runs.
   always @(posedge clk) begin
     if (slot_start) begin
       s_set_q <= frame_set;
       r_set_q <= s_set_q;
+    end
+    if (render_issue) begin
+      render_set_q   <= frame_set;
+      render_frame_q <= ana_frame;
     end
   end
 
@@ -493,6 +535,7 @@ module amv_frame_sched (
       solve_pending_q <= 1'b0;
       solve_bin_set_q <= 1'b0;
       render_busy_q <= 1'b0;
+      render_pending_q <= 1'b0;
       solve_warp_slot <= {AMV_WARP_SLOT_W{1'b0}};
       solve_prev_slot <= {AMV_WARP_SLOT_W{1'b0}};
       solve_prev_valid <= 1'b0;
@@ -503,17 +546,26 @@ module amv_frame_sched (
       solve_start <= 1'b0;
       render_start <= 1'b0;
       if (state_q == ST_ISSUE) begin
-        ana_start <= ana_go;
-        render_start <= render_go;
+        ana_start  <= ana_go;
         ana_busy_q <= ana_go;
-        render_busy_q <= render_go;
         if (render_go) begin
           render_warp_slot  <= newest_q;
           render_warp_valid <= render_match;
         end
+      end else if (ana_done) begin
+        ana_busy_q <= 1'b0;
+      end
+
+      // Start the render at the issue, or once the render of the ended frame is done
+      render_start <= render_issue;
+      if (render_issue) begin
+        render_busy_q <= 1'b1;
+        render_pending_q <= 1'b0;
       end else begin
-        if (ana_done) begin
-          ana_busy_q <= 1'b0;
+        if (render_wait) begin
+          render_pending_q <= 1'b1;
+        end else if (render_cancel) begin
+          render_pending_q <= 1'b0;
         end
         if (render_done) begin
           render_busy_q <= 1'b0;
@@ -634,8 +686,8 @@ module amv_frame_sched (
   assign solve_frame = {
     s_bin_set_q, s_aborted_q, s_failed_q, s_scene_cut_q, s_truncated_q, s_number_q, s_desc_q
   };
-  assign render_set = render_set_now;
-  assign render_frame = (INLINE != 0) ? ana_frame : {
+  assign render_set = (INLINE != 0) ? render_set_q : r_set_q;
+  assign render_frame = (INLINE != 0) ? render_frame_q : {
     r_bin_set_q, r_aborted_q, r_failed_q, r_scene_cut_q, r_truncated_q, r_number_q, r_desc_q
   };
 

@@ -26,6 +26,7 @@ module amv_analysis_stage (
     vid_eol,
     vid_frame_end,
     vid_truncated,
+    vid_frame_abort,
     binl_aw_valid,
     binl_aw_ready,
     binl_aw_addr,
@@ -81,6 +82,17 @@ module amv_analysis_stage (
   // Units that report the end of a frame: fetch, scaler, scene cut, two binners, saliency
   localparam integer ENDS = 6;
 
+  // Frame abort of the inline build
+  localparam integer ABORT_W = 2;
+  localparam [ABORT_W-1:0] ABORT_IDLE = 2'd0;
+  localparam [ABORT_W-1:0] ABORT_QUIET = 2'd1;
+  localparam [ABORT_W-1:0] ABORT_CLEAR = 2'd2;
+  localparam [ABORT_W-1:0] ABORT_WAIT = 2'd3;
+  localparam integer HOLD_W = 3;
+  localparam [HOLD_W-1:0] CLEAR_LAST = 3'd1;
+  localparam [HOLD_W-1:0] WAIT_LAST = 3'd3;
+  localparam integer OWED_W = 8;
+
   input wire clk;
   input wire rst_n;
 
@@ -120,6 +132,7 @@ module amv_analysis_stage (
   input wire vid_eol;
   input wire vid_frame_end;
   input wire vid_truncated;
+  input wire vid_frame_abort;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Write clients of the two binners
@@ -159,6 +172,19 @@ module amv_analysis_stage (
   reg error_seen;
   reg cut_seen;
   reg [COUNT_W-1:0] match_total;
+
+  // Frame abort
+  wire unit_rst_n;
+  wire abort_idle;
+  wire abort_done;
+  wire bin_allowed;
+  wire cut_abort;
+  wire sal_map_valid;
+  wire sal_map_ready;
+  wire binl_b_pass;
+  wire binr_b_pass;
+  reg map_offer_q;
+  wire map_open;
 
   // Whole register words, of which only the fields are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -260,6 +286,19 @@ module amv_analysis_stage (
   assign in_stride = ana_frame[AMV_FRAME_DESC_LSB+AMV_DESC_IN_STRIDE_LSB+:AMV_DESC_STRIDE_W];
   assign bin_set = ana_frame[AMV_FRAME_BIN_SET_BIT];
 
+  // Offer a new map write only while its set may be written, and hold an offered one until taken.
+  // The memory-to-memory build passes its writes straight to the map store, which holds them off.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_offer_q <= 1'b0;
+    end else begin
+      map_offer_q <= map_wr_valid & ~map_wr_ready;
+    end
+  end
+
+  assign map_wr_valid  = sal_map_valid & (map_open | map_offer_q);
+  assign sal_map_ready = map_wr_ready & (map_open | map_offer_q);
+
   // Start the read a cycle after the stage, so that the units see a settled set
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,19 +336,49 @@ module amv_analysis_stage (
           .ff_out_eol   (fr_eol)
       );
 
-      assign vid_accept = 1'b0;
-      assign gate_open  = 1'b0;
-      assign go_pending = 1'b0;
+      assign vid_accept  = 1'b0;
+      assign gate_open   = 1'b0;
+      assign go_pending  = 1'b0;
+
+      // A frame read to its end has no abort
+      assign unit_rst_n  = rst_n;
+      assign abort_idle  = 1'b1;
+      assign abort_done  = 1'b0;
+      assign bin_allowed = bin_start_allowed;
+      assign map_open    = 1'b1;
+      assign binl_b_pass = binl_b_valid;
+      assign binr_b_pass = binr_b_valid;
+      assign cut_abort   = 1'b0;
+
+      wire unused_abort;
+      assign unused_abort = vid_frame_abort;
     end else begin : g_stream
-      reg  open_q;
-      reg  go_q;
+      reg open_q;
+      reg go_q;
       wire pass;
       wire drop;
 
+      reg [ABORT_W-1:0] abort_state_q;
+      reg [HOLD_W-1:0] abort_count_q;
+      reg unit_clear_q;
+      reg [OWED_W-1:0] binl_b_owed_q;
+      reg [OWED_W-1:0] binr_b_owed_q;
+      reg [OWED_W-1:0] binl_w_owed_q;
+      reg [OWED_W-1:0] binr_w_owed_q;
+      wire binl_aw_take;
+      wire binr_aw_take;
+      wire binl_w_take;
+      wire binr_w_take;
+      wire bins_quiet;
+      reg [OWED_W-1:0] binl_stale_q;
+      reg [OWED_W-1:0] binr_stale_q;
+
       // Pass a frame behind its own start and close at the next start of frame. A start of frame
       // waits at a closed gate until the analysis has started, which can come before or after it.
-      assign pass = vid_valid & ((gate_open & ~vid_sof) | (~gate_open & vid_sof & go_pending));
-      assign drop = vid_valid & ~gate_open & ~vid_sof;
+      // During an abort every pixel left of the ended frame is dropped.
+      assign pass = vid_valid & abort_idle &
+          ((gate_open & ~vid_sof) | (~gate_open & vid_sof & go_pending));
+      assign drop = vid_valid & (~abort_idle | (~gate_open & ~vid_sof));
       assign vid_accept = (pass & fr_ready) | drop;
 
       assign fr_valid = pass & vid_ready;
@@ -324,10 +393,10 @@ module amv_analysis_stage (
         end else begin
           if (start_q) begin
             go_q <= 1'b1;
-          end else if (~gate_open & pass & vid_ready) begin
+          end else if ((~gate_open & pass & vid_ready) | ~abort_idle) begin
             go_q <= 1'b0;
           end
-          if (gate_open & vid_valid & vid_sof) begin
+          if ((gate_open & vid_valid & vid_sof) | ~abort_idle) begin
             open_q <= 1'b0;
           end else if (pass & vid_ready) begin
             open_q <= 1'b1;
@@ -345,12 +414,111 @@ module amv_analysis_stage (
       assign rd_arvalid = 1'b0;
       assign rd_araddr = {AMV_AXI_ADDR_W{1'b0}};
       assign rd_arlen = {AMV_AXI_LEN_W{1'b0}};
+
+      // Count the bin writes whose data or response is still owed
+      assign binl_aw_take = binl_aw_valid & binl_aw_ready;
+      assign binr_aw_take = binr_aw_valid & binr_aw_ready;
+      assign binl_w_take = binl_w_valid & binl_w_ready;
+      assign binr_w_take = binr_w_valid & binr_w_ready;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          binl_b_owed_q <= {OWED_W{1'b0}};
+          binr_b_owed_q <= {OWED_W{1'b0}};
+          binl_w_owed_q <= {OWED_W{1'b0}};
+          binr_w_owed_q <= {OWED_W{1'b0}};
+        end else begin
+          binl_b_owed_q <= binl_b_owed_q + {{(OWED_W - 1) {1'b0}}, binl_aw_take} -
+              {{(OWED_W - 1) {1'b0}}, binl_b_valid};
+          binr_b_owed_q <= binr_b_owed_q + {{(OWED_W - 1) {1'b0}}, binr_aw_take} -
+              {{(OWED_W - 1) {1'b0}}, binr_b_valid};
+          binl_w_owed_q <= binl_w_owed_q + {{(OWED_W - 1) {1'b0}}, binl_aw_take} -
+              {{(OWED_W - 1) {1'b0}}, binl_w_take};
+          binr_w_owed_q <= binr_w_owed_q + {{(OWED_W - 1) {1'b0}}, binr_aw_take} -
+              {{(OWED_W - 1) {1'b0}}, binr_w_take};
+        end
+      end
+
+      // The binners may be reset once every write they issued has sent its data. The responses
+      // still owed then are taken here and not passed on, so that the restarted binners count
+      // only their own. One ID keeps its responses in order, so the first ones are the stale ones.
+      assign bins_quiet = ~binl_aw_valid & ~binr_aw_valid &
+          (binl_w_owed_q == {OWED_W{1'b0}}) & (binr_w_owed_q == {OWED_W{1'b0}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          binl_stale_q <= {OWED_W{1'b0}};
+          binr_stale_q <= {OWED_W{1'b0}};
+        end else if (abort_state_q == ABORT_QUIET && bins_quiet && !map_wr_valid) begin
+          binl_stale_q <= binl_b_owed_q - {{(OWED_W - 1) {1'b0}}, binl_b_valid};
+          binr_stale_q <= binr_b_owed_q - {{(OWED_W - 1) {1'b0}}, binr_b_valid};
+        end else begin
+          binl_stale_q <= binl_stale_q - {{(OWED_W - 1) {1'b0}}, binl_b_valid & ~binl_b_pass};
+          binr_stale_q <= binr_stale_q - {{(OWED_W - 1) {1'b0}}, binr_b_valid & ~binr_b_pass};
+        end
+      end
+
+      assign binl_b_pass = binl_b_valid & (binl_stale_q == {OWED_W{1'b0}});
+      assign binr_b_pass = binr_b_valid & (binr_stale_q == {OWED_W{1'b0}});
+
+      // Abort an ended frame: stop new bin writes, send the data of those issued, then hold the
+      // units in reset and wait, past the release of the reset, for the pixels left of the frame
+      // to be dropped. The scene cut keeps its thumbnail and takes the abort instead.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          abort_state_q <= ABORT_IDLE;
+          abort_count_q <= {HOLD_W{1'b0}};
+          unit_clear_q  <= 1'b0;
+        end else begin
+          case (abort_state_q)
+            ABORT_IDLE: begin
+              if (vid_frame_abort && busy) begin
+                abort_state_q <= ABORT_QUIET;
+              end
+            end
+            ABORT_QUIET: begin
+              if (bins_quiet && !map_wr_valid) begin
+                abort_state_q <= ABORT_CLEAR;
+                abort_count_q <= {HOLD_W{1'b0}};
+                unit_clear_q  <= 1'b1;
+              end
+            end
+            ABORT_CLEAR: begin
+              abort_count_q <= abort_count_q + 1'b1;
+              if (abort_count_q == CLEAR_LAST) begin
+                abort_state_q <= ABORT_WAIT;
+                abort_count_q <= {HOLD_W{1'b0}};
+                unit_clear_q  <= 1'b0;
+              end
+            end
+            default: begin
+              if (abort_count_q != WAIT_LAST) begin
+                abort_count_q <= abort_count_q + 1'b1;
+              end else if (!vid_valid) begin
+                abort_state_q <= ABORT_IDLE;
+              end
+            end
+          endcase
+        end
+      end
+
+      amv_reset_sync u_unit_reset (
+          .clk        (clk),
+          .rst_async_n(rst_n & ~unit_clear_q),
+          .rst_sync_n (unit_rst_n)
+      );
+
+      assign abort_idle = abort_state_q == ABORT_IDLE;
+      assign abort_done = (abort_state_q == ABORT_WAIT) & (abort_count_q == WAIT_LAST) & ~vid_valid;
+      assign bin_allowed = bin_start_allowed & abort_idle;
+      assign map_open = bin_allowed;
+      assign cut_abort = ~abort_idle;
     end
   endgenerate
 
   amv_unpack u_unpack (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n),
       .cfg_view_w  (in_size[AMV_VIEW_X_W-1:0]),
       .up_in_valid (fr_valid),
       .up_in_ready (fr_ready),
@@ -364,7 +532,7 @@ module amv_analysis_stage (
 
   amv_scaler u_scaler (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n),
       .cfg_view_w    (in_size[AMV_VIEW_X_W-1:0]),
       .cfg_view_h    (in_size[16+:AMV_VIEW_Y_W]),
       .cfg_small     (in_format[AMV_FMT_SMALL_ANA_BIT]),
@@ -392,8 +560,8 @@ module amv_analysis_stage (
   assign pix_ready = (pix_feat_in_ready | pix_feat_taken) & (pix_sal_in_ready | pix_sal_taken);
 
   // Remember a branch that took the pixel while the other one stalls
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       pix_feat_taken <= 1'b0;
       pix_sal_taken  <= 1'b0;
     end else begin
@@ -407,7 +575,7 @@ module amv_analysis_stage (
       .WIDTH(AMV_APIX_W)
   ) u_feat_slice (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n),
       .in_valid (pix_feat_in_valid),
       .in_ready (pix_feat_in_ready),
       .in_data  (pix_data),
@@ -420,7 +588,7 @@ module amv_analysis_stage (
       .WIDTH(AMV_APIX_W)
   ) u_sal_slice (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n),
       .in_valid (pix_sal_in_valid),
       .in_ready (pix_sal_in_ready),
       .in_data  (pix_data),
@@ -431,7 +599,7 @@ module amv_analysis_stage (
 
   amv_features u_features (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .cfg_small    (in_format[AMV_FMT_SMALL_ANA_BIT]),
       .cfg_threshold(feat_cfg[15:0]),
       .cfg_cap      (feat_cfg[19:16]),
@@ -445,7 +613,7 @@ module amv_analysis_stage (
 
   amv_matcher u_matcher (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .cfg_threshold  (match_cfg[8:0]),
       .cfg_tolerance  (match_cfg[20:16]),
       .cfg_conf_shift (match_cfg[27:24]),
@@ -469,14 +637,14 @@ module amv_analysis_stage (
       .VIEW(0)
   ) u_binner_left (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n),
       .cfg_scratch      (cfg_scratch),
       .cfg_bin_set      (bin_set),
       .cfg_grid_cols    (grid_size[AMV_GRID_X_W-1:0]),
       .cfg_grid_rows    (grid_size[16+:AMV_GRID_Y_W]),
       .cfg_recip_x      (grid_recip[15:0]),
       .cfg_recip_y      (grid_recip[31:16]),
-      .bin_start_allowed(bin_start_allowed),
+      .bin_start_allowed(bin_allowed),
       .match_valid      (left_valid),
       .match_ready      (left_ready),
       .match_data       (left_data),
@@ -488,7 +656,7 @@ module amv_analysis_stage (
       .w_ready          (binl_w_ready),
       .w_data           (binl_w_data),
       .w_strb           (binl_w_strb),
-      .b_valid          (binl_b_valid),
+      .b_valid          (binl_b_pass),
       .b_resp           (binl_b_resp),
       .bin_done         (binl_done),
       .bin_dropped      (binl_dropped),
@@ -500,14 +668,14 @@ module amv_analysis_stage (
       .VIEW(1)
   ) u_binner_right (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n),
       .cfg_scratch      (cfg_scratch),
       .cfg_bin_set      (bin_set),
       .cfg_grid_cols    (grid_size[AMV_GRID_X_W-1:0]),
       .cfg_grid_rows    (grid_size[16+:AMV_GRID_Y_W]),
       .cfg_recip_x      (grid_recip[15:0]),
       .cfg_recip_y      (grid_recip[31:16]),
-      .bin_start_allowed(bin_start_allowed),
+      .bin_start_allowed(bin_allowed),
       .match_valid      (right_valid),
       .match_ready      (right_ready),
       .match_data       (right_data),
@@ -519,7 +687,7 @@ module amv_analysis_stage (
       .w_ready          (binr_w_ready),
       .w_data           (binr_w_data),
       .w_strb           (binr_w_strb),
-      .b_valid          (binr_b_valid),
+      .b_valid          (binr_b_pass),
       .b_resp           (binr_b_resp),
       .bin_done         (binr_done),
       .bin_dropped      (binr_dropped),
@@ -539,6 +707,7 @@ module amv_analysis_stage (
       .thumb_ready  (thumb_ready),
       .thumb_data   (thumb_data),
       .thumb_end    (scaler_done),
+      .cut_abort    (cut_abort),
       .cut_done     (cut_done),
       .cut_flag     (cut_flag)
   );
@@ -546,7 +715,7 @@ module amv_analysis_stage (
   // Maps follow the bins' set
   amv_saliency u_saliency (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .sal_start      (start_q),
       .sal_small      (in_format[AMV_FMT_SMALL_ANA_BIT]),
       .sal_step_x     (ana_step[15:0]),
@@ -561,8 +730,8 @@ module amv_analysis_stage (
       .apix_valid     (sal_pix_valid),
       .apix_ready     (sal_pix_ready),
       .apix_data      (sal_pix_data),
-      .map_wr_valid   (map_wr_valid),
-      .map_wr_ready   (map_wr_ready),
+      .map_wr_valid   (sal_map_valid),
+      .map_wr_ready   (sal_map_ready),
       .map_wr_set     (map_wr_set),
       .map_wr_view    (map_wr_view),
       .map_wr_vertex  (map_wr_vertex),
@@ -598,7 +767,13 @@ module amv_analysis_stage (
         error_seen <= error_seen | (fetch_done & fetch_error) | binl_error | binr_error;
         cut_seen <= cut_seen | (cut_done & cut_flag);
         match_total <= match_total + {{(COUNT_W - 1) {1'b0}}, match_count_inc};
-        if (&ended_now) begin
+        if (abort_done) begin
+          busy <= 1'b0;
+          ana_done <= 1'b1;
+          ana_truncated <= 1'b1;
+          ana_scene_cut <= 1'b0;
+          ana_matches <= match_total;
+        end else if (&ended_now && abort_idle) begin
           busy <= 1'b0;
           ana_done <= 1'b1;
           ana_truncated <= error_seen | (fetch_done & fetch_error) | binl_error | binr_error;

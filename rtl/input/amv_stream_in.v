@@ -73,7 +73,6 @@ module amv_stream_in (
   reg synced;
   reg late;
   reg truncated;
-  reg pad_frame;
   reg frame_over;
 
   wire in_valid;
@@ -147,7 +146,6 @@ module amv_stream_in (
       synced <= 1'b0;
       late <= 1'b0;
       truncated <= 1'b0;
-      pad_frame <= 1'b0;
       frame_over <= 1'b0;
     end else begin
       case (state)
@@ -159,7 +157,6 @@ module amv_stream_in (
             synced <= 1'b1;
             late <= 1'b0;
             truncated <= late;
-            pad_frame <= 1'b0;
             frame_over <= 1'b0;
             pix_x <= {{(LINE_X_W - 1) {1'b0}}, 1'b1};
             pix_y <= {AMV_VIEW_Y_W{1'b0}};
@@ -174,11 +171,10 @@ module amv_stream_in (
           end
         end
 
+        // An early start of frame ends the frame where it is and waits for its own slot
         ST_LINE: begin
           if (in_valid & in_user) begin
-            state <= ST_PAD;
-            pad_frame <= 1'b1;
-            truncated <= 1'b1;
+            state <= ST_WAIT;
           end else if (take) begin
             pix_x <= line_end ? {LINE_X_W{1'b0}} : pix_x + 1'b1;
             if (line_end) begin
@@ -210,11 +206,7 @@ module amv_stream_in (
             pix_x <= line_end ? {LINE_X_W{1'b0}} : pix_x + 1'b1;
             if (line_end) begin
               pix_y <= pix_y + 1'b1;
-              if (frame_end) begin
-                state <= ST_WAIT;
-              end else if (!pad_frame) begin
-                state <= ST_LINE;
-              end
+              state <= frame_end ? ST_WAIT : ST_LINE;
             end
           end
         end

@@ -57,6 +57,9 @@ module amv_line_buffer #(
   reg  [  ADDR_W:0] lines_complete;
   wire [  ADDR_W:0] lines_complete_next;
   reg               line_held;
+  reg  [  ADDR_W:0] starts_held;
+  wire [  ADDR_W:0] starts_held_next;
+  reg               start_behind;
   wire              line_ready;
 
   // Frame position
@@ -114,9 +117,23 @@ module amv_line_buffer #(
     end
   end
 
+  // Count the starts of frame held. A start with a later one behind it begins a frame that ended
+  // early and is not rendered, and an early end in its first line leaves it without a whole line.
+  assign starts_held_next = starts_held + {{ADDR_W{1'b0}}, push & lb_in_sof} -
+      {{ADDR_W{1'b0}}, pop & head_sof};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starts_held  <= {(ADDR_W + 1) {1'b0}};
+      start_behind <= 1'b0;
+    end else begin
+      starts_held  <= starts_held_next;
+      start_behind <= starts_held_next > {{ADDR_W{1'b0}}, 1'b1};
+    end
+  end
+
   // Drop words up to the start of the rendered frame, then pass that frame and stop at the next start
-  assign drop = line_ready & ~head_sof & (seeking | ~running);
-  assign pass = line_ready & running & (seeking ? head_sof : ~head_sof);
+  assign drop = line_ready & (~head_sof | start_behind) & (seeking | ~running);
+  assign pass = line_ready & running & (seeking ? (head_sof & ~start_behind) : ~head_sof);
   assign pop  = drop | (pass & lb_out_ready);
 
   always @(posedge clk or negedge rst_n) begin

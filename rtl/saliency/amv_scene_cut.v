@@ -11,6 +11,7 @@ module amv_scene_cut (
     thumb_ready,
     thumb_data,
     thumb_end,
+    cut_abort,
     cut_done,
     cut_flag
 );
@@ -45,6 +46,7 @@ module amv_scene_cut (
   output wire thumb_ready;
   input wire [THUMB_W-1:0] thumb_data;
   input wire thumb_end;
+  input wire cut_abort;
   output reg cut_done;
   output reg cut_flag;
 
@@ -137,6 +139,8 @@ module amv_scene_cut (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_delay <= {END_DELAY{1'b0}};
+    end else if (cut_abort) begin
+      end_delay <= {END_DELAY{1'b0}};
     end else begin
       end_delay <= {end_delay[END_DELAY-2:0], thumb_end};
     end
@@ -144,9 +148,14 @@ module amv_scene_cut (
 
   assign end_s4 = end_delay[END_DELAY-1];
 
-  // Sum the frame; a sample of the next frame may arrive with the end
+  // Sum the frame; a sample of the next frame may arrive with the end. An aborted frame's samples
+  // stay in the thumbnail but are not counted, and the stored key and count are kept, so the next
+  // frame is compared over the whole thumbnail.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      excess  <= {SUM_W{1'b0}};
+      samples <= {COUNT_W{1'b0}};
+    end else if (cut_abort) begin
       excess  <= {SUM_W{1'b0}};
       samples <= {COUNT_W{1'b0}};
     end else if (end_s4) begin

@@ -409,6 +409,7 @@ module amv_core (
       .desc_pop(desc_pop),
       .vin_sof(vid_slot_sof),
       .vin_sof_wait(vid_sof_wait),
+      .vin_frame_abort(vid_frame_abort),
       .vin_frame_allow(vid_frame_allow),
       .vin_frame_keep(vid_frame_keep),
       .slot_start(slot_start),
@@ -492,6 +493,7 @@ module amv_core (
       .vid_eol(vid_eol),
       .vid_frame_end(vid_frame_end),
       .vid_truncated(vid_truncated),
+      .vid_frame_abort(vid_frame_abort),
       .binl_aw_valid(wr_awvalid[WR_BINNER_L]),
       .binl_aw_ready(wr_awready[WR_BINNER_L]),
       .binl_aw_addr(wr_awaddr[WR_BINNER_L*AMV_AXI_ADDR_W+:AMV_AXI_ADDR_W]),
@@ -667,10 +669,12 @@ module amv_core (
 
       assign vid_frame_start = vid_valid & vid_ready & vid_sof;
       assign vid_line_end = vid_valid & vid_ready & vid_eol;
-      assign vid_out_delay = render_set[32*AMV_WORD_OUT_DELAY+AMV_OUT_DELAY_LINES_LSB+:AMV_OUT_DELAY_FIELD_W];
-      assign vid_step_y = render_set[32*AMV_WORD_PANEL_STEP+AMV_PANEL_STEP_Y_LSB+:AMV_PANEL_STEP_Y_W];
-      assign vid_panel_h = render_set[32*AMV_WORD_PANEL_SIZE+AMV_PANEL_SIZE_H_LSB+:AMV_PANEL_SIZE_H_W];
-      assign vid_view_h = render_set[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_H_LSB+:AMV_IN_SIZE_H_W];
+      // Pace the output from the set of the frame at the input, which the render of a frame that
+      // ended early may not have taken yet
+      assign vid_out_delay = ana_set[32*AMV_WORD_OUT_DELAY+AMV_OUT_DELAY_LINES_LSB+:AMV_OUT_DELAY_FIELD_W];
+      assign vid_step_y = ana_set[32*AMV_WORD_PANEL_STEP+AMV_PANEL_STEP_Y_LSB+:AMV_PANEL_STEP_Y_W];
+      assign vid_panel_h = ana_set[32*AMV_WORD_PANEL_SIZE+AMV_PANEL_SIZE_H_LSB+:AMV_PANEL_SIZE_H_W];
+      assign vid_view_h = ana_set[32*AMV_WORD_IN_SIZE+AMV_IN_SIZE_H_LSB+:AMV_IN_SIZE_H_W];
     end else begin : g_no_video
       assign vin_tready = 1'b0;
       assign vid_valid = 1'b0;

@@ -3,6 +3,8 @@ rtl/common/amv_ram_1r1w.v
 rtl/common/amv_ram_1rw.v
 rtl/common/amv_sync_fifo.v
 rtl/common/amv_reg_slice.v
+rtl/common/amv_sync_2ff.v
+rtl/common/amv_reset_sync.v
 rtl/input/amv_frame_fetch.v
 rtl/input/amv_unpack.v
 rtl/input/amv_scaler_hpass.v

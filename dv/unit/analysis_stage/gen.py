@@ -34,9 +34,12 @@ SETUPS = {
 
 # Shadow word index of each register the stage reads
 # Inline sequence: source clip frame, pixel of the early start of frame (None for a whole frame),
-# bin set and scene-cut threshold. The cut frame's neighbours compare against its thumbnail.
+# bin set and scene-cut threshold. A frame cut short is aborted and not padded, and the frame
+# after it takes its sets again and compares against the thumbnail rows that arrived.
 NO_CUT = 0xFFFFFFFF
-INLINE_FRAMES = ((0, None, 0, 0x0400), (1, 97 * 2 * 320 + 213, 1, 0), (2, None, 1, 0x0400))
+EITHER = 2
+INLINE_FRAMES = ((0, None, 0, 0x0400), (1, 213, 1, 0), (2, None, 1, 0x0400),
+                 (1, 97 * 2 * 320 + 213, 0, 0), (0, None, 0, 0x0400))
 
 WORDS = {"IN_SIZE": 0, "IN_FORMAT": 1, "ANA_STEP": 2, "GRID_SIZE": 3, "GRID_STEP": 4,
          "GRID_RECIP": 5, "FEAT_CFG": 6, "MATCH_CFG": 7, "MATCH_RANGE": 8, "SCENE_CUT": 14}
@@ -54,6 +57,15 @@ def scene_cut(previous, current, threshold):
         return 0
     total = sum(256 * abs((a & 255) - (b & 255)) for a, b in zip(current, previous))
     return int(total > threshold * len(current))
+
+
+def thumb_row(word):
+    return (word >> 16) & 0x7F
+
+
+def mixed(arrived, stored, rows):
+    """Thumbnail store after an abort: rows below the given count from the ended frame"""
+    return [new if thumb_row(new) < rows else old for new, old in zip(arrived, stored)]
 
 
 def expect_frame(out, prefix, index, words, in_cfg, setup, bin_set, threshold, previous_thumbs):
@@ -150,19 +162,33 @@ def main():
         table += row[:31] + [FRAME_ADDRESS + index * FRAME_SPACING, 8 * width, index % 2] + row[31:]
     write_plain(os.path.join(out, "table.hex"), [frames, SCRATCH, analysis.BIN_BLOCK] + table, 8)
 
-    # Inline build: the same clips through the stream input, the middle one cut short by an
-    # early start of frame and padded with zero pixels, and the frame after it in the same sets
+    # Inline build: the same clips through the stream input, two of them cut short by an early
+    # start of frame. Which thumbnail rows of a frame cut in mid-frame reach the store depends on
+    # the scaler's latency, so the next frame's scene cut is expected only where every count of
+    # rows up to the cut line gives the same answer. A cut in the first line leaves no row.
     if not args.full:
         inline_table = []
-        previous_thumbs = None
+        stores = None
         for index, (source, cut_at, bin_set, threshold) in enumerate(INLINE_FRAMES):
             words = packed[source].ravel().copy()
             if cut_at is not None:
                 words[cut_at:] = 0
             write_plain(os.path.join(out, "inline_frame%d.hex" % index), packed[source].ravel(), 8)
-            row, previous_thumbs = expect_frame(out, "inline_", index,
-                                                words.reshape(packed[source].shape), in_cfg, setup,
-                                                bin_set, threshold, previous_thumbs)
+            row, thumbs = expect_frame(out, "inline_", index, words.reshape(packed[source].shape),
+                                       in_cfg, setup, bin_set, threshold, None)
+            if cut_at is None:
+                answers = {scene_cut(store, thumbs, threshold) for store in (stores or [None])}
+                row[32] = answers.pop() if len(answers) == 1 else EITHER
+                stores = [thumbs]
+            else:
+                cut_line = cut_at // (2 * width)
+                rows = -(-cut_line * setup["grid_rows"] // height)
+                stores = [mixed(thumbs, store, count) for store in stores for count in range(rows + 1)]
+                row[31] = 0
+                row[32] = 0
+            print("inline_frame %d: %s, scene cut %s" % (
+                index, "whole" if cut_at is None else "cut at pixel %d" % cut_at,
+                {0: "no", 1: "yes", EITHER: "either"}[row[32]]), flush=True)
             inline_table += row[:31] + [NO_CUT if cut_at is None else cut_at, 0, bin_set] + row[31:]
         write_plain(os.path.join(out, "inline_table.hex"),
                     [len(INLINE_FRAMES), SCRATCH, analysis.BIN_BLOCK] + inline_table, 8)

@@ -7,6 +7,9 @@ module tb_analysis_stage;
   `include "amv_regs.vh"
 
   localparam int SET_WORDS = 31;
+  localparam int EITHER = 2;
+  // Bin writes in flight drain through the memory model before the units are reset
+  localparam int ABORT_DONE_CYCLES = 2000;
   localparam int ROW_WORDS = SET_WORDS + 6;
   localparam int MAX_VERTICES = 192 * 108;
   localparam int WATCHDOG_CYCLES = 12000000;
@@ -196,6 +199,7 @@ module tb_analysis_stage;
   logic [15:0] inl_map_wr_saliency;
   logic [15:0] inl_map_wr_edge;
   int aborts_seen;
+  int abort_cycle;
   int vid_pixels;
   int inline_dones;
   int stream_held_cycles;
@@ -236,6 +240,7 @@ module tb_analysis_stage;
       .vid_eol          (1'b0),
       .vid_frame_end    (1'b0),
       .vid_truncated    (1'b0),
+      .vid_frame_abort  (1'b0),
       .binl_aw_valid    (binl_aw_valid),
       .binl_aw_ready    (cl_awready[AMV_WID_BINNER_L]),
       .binl_aw_addr     (binl_aw_addr),
@@ -320,6 +325,7 @@ module tb_analysis_stage;
       .vid_eol          (vid_eol),
       .vid_frame_end    (frame_end_pulse),
       .vid_truncated    (frame_truncated),
+      .vid_frame_abort  (frame_abort),
       .binl_aw_valid    (inl_binl_aw_valid),
       .binl_aw_ready    (cl_awready[AMV_WID_BINNER_L]),
       .binl_aw_addr     (inl_binl_aw_addr),
@@ -523,6 +529,7 @@ module tb_analysis_stage;
   always @(posedge clk) begin
     if (rst_n) begin
       aborts_seen += frame_abort;
+      if (frame_abort) abort_cycle = cycle;
       vid_pixels += vid_valid && vid_ready;
       inline_dones += inl_ana_done;
       if (vid_valid && !vid_accept && dut_inline.gate_open) begin
@@ -836,18 +843,34 @@ module tb_analysis_stage;
              frame, cycle - start_cycle, inl_ana_matches, inl_ana_scene_cut, inl_ana_truncated);
     $display("inline_frame %0d: stream held %0d cycles by the analysis", frame,
              stream_held_cycles - held_before);
-    if (inl_ana_matches !== inline_word(frame, SET_WORDS + 3) ||
-        inl_ana_scene_cut !== inline_word(frame, SET_WORDS + 4) ||
-        inl_ana_truncated !== cut_short) begin
-      mismatches++;
-      $error("inline_frame %0d: %0d matches, scene cut %0d, truncated %0d, expected %0d, %0d and %0d",
-             frame, inl_ana_matches, inl_ana_scene_cut, inl_ana_truncated,
-             inline_word(frame, SET_WORDS + 3), inline_word(frame, SET_WORDS + 4), cut_short);
-    end
     if (aborts_seen - aborts_before != int'(cut_short)) begin
       mismatches++;
       $error("inline_frame %0d: %0d abort pulses, expected %0d", frame, aborts_seen - aborts_before,
              cut_short);
+    end
+
+    // A frame cut short is aborted: truncated, no scene cut, and done soon after the abort
+    if (cut_short) begin
+      $display("inline_frame %0d: done %0d cycles after the abort pulse", frame, cycle - abort_cycle);
+      if (inl_ana_truncated !== 1'b1 || inl_ana_scene_cut !== 1'b0 ||
+          cycle - abort_cycle > ABORT_DONE_CYCLES) begin
+        mismatches++;
+        $error("inline_frame %0d: truncated %0d, scene cut %0d, done %0d cycles after the abort",
+               frame, inl_ana_truncated, inl_ana_scene_cut, cycle - abort_cycle);
+      end
+      return;
+    end
+    if (inline_word(frame, SET_WORDS + 4) == EITHER) begin
+      $display("inline_frame %0d: scene cut %0d, either answer possible", frame, inl_ana_scene_cut);
+    end
+    if (inl_ana_matches !== inline_word(frame, SET_WORDS + 3) ||
+        (inline_word(frame, SET_WORDS + 4) != EITHER &&
+         inl_ana_scene_cut !== inline_word(frame, SET_WORDS + 4)) ||
+        inl_ana_truncated !== 1'b0) begin
+      mismatches++;
+      $error("inline_frame %0d: %0d matches, scene cut %0d, truncated %0d, expected %0d, %0d and 0",
+             frame, inl_ana_matches, inl_ana_scene_cut, inl_ana_truncated,
+             inline_word(frame, SET_WORDS + 3), inline_word(frame, SET_WORDS + 4));
     end
     compare_results("inline_", frame, inline_word(frame, SET_WORDS + 2),
                     inline_word(frame, SET_WORDS + 5));

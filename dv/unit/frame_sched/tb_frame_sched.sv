@@ -158,6 +158,7 @@ module tb_frame_sched;
       .desc_pop         (desc_pop),
       .vin_sof          (1'b0),
       .vin_sof_wait     (1'b0),
+      .vin_frame_abort  (1'b0),
       .vin_frame_allow  (),
       .vin_frame_keep   (),
       .slot_start       (slot_start),

@@ -52,6 +52,7 @@ module tb_frame_sched_inline;
   logic axi_idle = 1'b1;
   logic vin_sof = 1'b0;
   logic vin_sof_wait = 1'b0;
+  logic vin_frame_abort = 1'b0;
   logic vin_frame_allow;
   logic vin_frame_keep;
   bit keep_at_take;
@@ -163,6 +164,7 @@ module tb_frame_sched_inline;
       .desc_pop         (desc_pop),
       .vin_sof          (vin_sof),
       .vin_sof_wait     (vin_sof_wait),
+      .vin_frame_abort  (vin_frame_abort),
       .vin_frame_allow  (vin_frame_allow),
       .vin_frame_keep   (vin_frame_keep),
       .slot_start       (slot_start),
@@ -362,6 +364,10 @@ module tb_frame_sched_inline;
   int render_slot = 0;
   int deferred_solves = 0;
   int drain_max = 30;
+  int render_cycles_min = 5;
+  int render_cycles_max = 60;
+  int renders_deferred = 0;
+  int renders_cancelled = 0;
 
   function automatic bit warp_fits(int slot, set_t set);
     return warps[slot].grid == set.words[WORD_GRID_SIZE] && warps[slot].view == set.words[WORD_IN_SIZE];
@@ -396,6 +402,8 @@ module tb_frame_sched_inline;
     if (rst_n && solve_running && solve_abort_req) abort_seen = 1;
     if (rst_n && (solve_done || solve_aborted)) solve_running = 0;
     if (rst_n && render_start) begin
+      check("one render at a time", render_running, 0);
+      renders_deferred += !ana_start;
       render_running = 1;
       render_holds = render_warp_valid;
       render_slot = render_warp_slot;
@@ -448,6 +456,10 @@ module tb_frame_sched_inline;
         check("render warp slot", render_warp_slot, newest);
         if (warps[newest].frame == frame_a.number - 2) renders_two_behind++;
       end
+    end
+    if (rst_n && vin_frame_abort && expect_render && !seen_render) begin
+      expect_render = 0;
+      renders_cancelled++;
     end
     if (rst_n && sched_event[AMV_IRQ_FRAME_DONE_BIT]) begin
       frame_done_events++;
@@ -520,7 +532,7 @@ module tb_frame_sched_inline;
     if (rst_n && render_start) begin
       fork
         begin
-          repeat ($urandom_range(5, 60)) @(posedge clk);
+          repeat ($urandom_range(render_cycles_min, render_cycles_max)) @(posedge clk);
           render_done <= 1'b1;
           @(posedge clk);
           render_done <= 1'b0;
@@ -706,6 +718,41 @@ module tb_frame_sched_inline;
     $display("frame_sched_inline: longest wait at a start of frame %0d cycles, %0d solves waited for a drain",
              sof_wait_max, deferred_solves);
     check("start of frame let in within 256 cycles", sof_wait_max <= 256, 1);
+
+    // An early end: the render clears the window on its own while the next slot starts at once,
+    // and the next render waits for it. A second early end before that render starts cancels it.
+    $display("frame_sched_inline: early ends with a slow render clear");
+    slots = expected_slots;
+    sof_wait_max = 0;
+    render_cycles_max = 60;
+    frames(1, 400);
+    repeat (3) begin
+      render_cycles_min = 600;
+      render_cycles_max = 600;
+      truncate_next = 1'b1;
+      frames(1, 30);
+      wait (render_running);
+      repeat (10) @(posedge clk);
+      vin_frame_abort <= 1'b1;
+      @(posedge clk);
+      vin_frame_abort <= 1'b0;
+      render_cycles_min = 5;
+      render_cycles_max = 60;
+      truncate_next = 1'b1;
+      frames(1, 20);
+      vin_frame_abort <= 1'b1;
+      @(posedge clk);
+      vin_frame_abort <= 1'b0;
+      frames(1, 800);
+    end
+    frames(1, 400);
+    repeat (400) @(posedge clk);
+    check_totals("early ends");
+    $display("frame_sched_inline: longest wait at a start of frame %0d cycles, %0d renders waited, %0d cancelled",
+             sof_wait_max, renders_deferred, renders_cancelled);
+    check("start of frame let in within 256 cycles after an early end", sof_wait_max <= 256, 1);
+    check("renders that waited for a clear", renders_deferred > 0, 1);
+    check("renders cancelled by a second early end", renders_cancelled, 3);
 
     $display("frame_sched_inline: top/bottom packing and output delay range");
     commit_set(set_tb);

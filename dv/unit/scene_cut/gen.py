@@ -16,24 +16,41 @@ END_WITH_LAST = 1
 END_THEN_NEXT = 2
 
 
+MAX_COLS = 192
+RESET = 1
+ABORT = 2
+
+
 class Detector:
-    """Mean absolute difference against the last complete thumbnail."""
+    """Mean absolute difference against the thumbnail store. Each sample replaces the one at its
+    grid position, and a frame is compared only with a complete frame of the same key and size.
+    An aborted frame leaves its samples in the store and the last complete frame's key."""
 
     def __init__(self):
+        self.store = {}
         self.stored = None
 
     def reset(self):
         self.stored = None
 
+    def write(self, thumbnail, count):
+        rows, columns = thumbnail.shape
+        total = 0
+        for index in range(count):
+            row, column = divmod(index, columns)
+            address = row * MAX_COLS + column
+            total += abs(int(thumbnail[row, column]) - self.store.get(address, 0))
+            self.store[address] = int(thumbnail[row, column])
+        return total
+
+    def abort(self, thumbnail, count):
+        self.write(thumbnail, count)
+
     def frame(self, key, thumbnail, threshold):
         samples = thumbnail.size
-        cut = False
-        if self.stored is not None:
-            stored_key, previous = self.stored
-            if stored_key == key and previous.size == samples:
-                total = int(np.abs(thumbnail.astype(np.int64) - previous).sum())
-                cut = 256 * total > threshold * samples
-        self.stored = (key, thumbnail.astype(np.int64))
+        total = self.write(thumbnail, samples)
+        cut = self.stored == (key, samples) and 256 * total > threshold * samples
+        self.stored = (key, samples)
         return cut
 
 
@@ -65,7 +82,16 @@ def frames(rng):
     view = (640, 360)
     yield view, grid, 255 - changed, 0x0100, END_AFTER, False
     yield view, grid, changed, 0xFFFF, END_AFTER, False
-    yield view, grid, image(grid), 0x0100, END_AFTER, True
+    yield view, grid, image(grid), 0x0100, END_AFTER, RESET
+    yield view, grid, 255 - changed, 0x0100, END_AFTER, False
+
+    # An aborted frame at a cut: its rows stay, and the next frame is compared over the whole store
+    yield view, grid, changed, 0x0100, END_AFTER, False
+    yield view, grid, 255 - changed, 0x0100, END_AFTER, ABORT
+    yield view, grid, 255 - changed, 0x0100, END_AFTER, False
+    yield view, grid, 255 - changed, 0x0100, END_AFTER, False
+    yield view, grid, changed, 0x0100, END_AFTER, ABORT
+    yield view, grid, changed, 0x0100, END_AFTER, ABORT
     yield view, grid, 255 - changed, 0x0100, END_AFTER, False
 
     view, grid = (1920, 1080), (192, 108)
@@ -97,8 +123,12 @@ def main():
         for row in range(rows):
             for column in range(columns):
                 samples.append(int(thumbnail[row, column]) | column << 8 | row << 16)
-        if interrupted:
+        if interrupted == RESET:
             detector.reset()
+            detector.write(thumbnail, rows * columns // 2)
+            cut = False
+        elif interrupted == ABORT:
+            detector.abort(thumbnail, rows * columns // 2)
             cut = False
         else:
             cut = detector.frame((view, grid), thumbnail, threshold)

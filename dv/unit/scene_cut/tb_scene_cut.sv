@@ -22,6 +22,7 @@ module tb_scene_cut;
   logic thumb_ready;
   logic [22:0] thumb_data;
   logic thumb_end;
+  logic cut_abort;
   logic cut_done;
   logic cut_flag;
 
@@ -50,6 +51,7 @@ module tb_scene_cut;
       .thumb_ready  (thumb_ready),
       .thumb_data   (thumb_data),
       .thumb_end    (thumb_end),
+      .cut_abort    (cut_abort),
       .cut_done     (cut_done),
       .cut_flag     (cut_flag)
   );
@@ -142,6 +144,7 @@ module tb_scene_cut;
     thumb_valid = 1'b0;
     thumb_data = '0;
     thumb_end = 1'b0;
+    cut_abort = 1'b0;
     load_config(0);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -153,6 +156,17 @@ module tb_scene_cut;
       end_mode = field(frame, 7);
       $display("frame %0d: %0dx%0d view, %0dx%0d grid, %0d samples, threshold %h", frame, view_w, view_h, grid_cols,
                grid_rows, field(frame, 6), threshold);
+
+      // Abort the frame half way: its samples stay in the thumbnail and it gets no answer
+      if (field(frame, 8) == 2) begin
+        send(field(frame, 5), field(frame, 6) / 2, END_AFTER);
+        cut_abort = 1'b1;
+        repeat (5) @(negedge clk);
+        cut_abort = 1'b0;
+        $display("frame %0d: aborted after %0d samples", frame, field(frame, 6) / 2);
+        frame++;
+        continue;
+      end
 
       // Stop the frame half way with a reset, holding the next sample through it
       if (field(frame, 8) != 0) begin

@@ -35,7 +35,7 @@ module tb_stream_in;
   word_t stimulus[$];
   word_t expected[$];
   bit expected_flags[$];
-  bit expected_aborts[$];
+  int expected_aborts[$];
   int aborts_seen;
   bit keep_list[$];
   int keep_percent = 100;
@@ -155,21 +155,22 @@ module tb_stream_in;
       end
       received++;
     end
+    // An early start of frame ends its frame with an abort pulse in place of the frame end
     if (rst_n && frame_abort) begin
       aborts_seen++;
-      aborts_in_frame++;
+      if (expected_aborts.size() == 0 || expected_aborts[0] != frames_ended + aborts_seen - 1) begin
+        mismatches++;
+        $display("abort pulse after %0d frame ends not expected", frames_ended);
+      end else begin
+        void'(expected_aborts.pop_front());
+      end
     end
     if (rst_n && frame_end) begin
-      if (expected_aborts.size() != 0) begin
-        bit want_abort;
-        want_abort = expected_aborts.pop_front();
-        if (aborts_in_frame != int'(want_abort)) begin
-          mismatches++;
-          $display("frame %0d: %0d abort pulses, expected %0d", frames_ended, aborts_in_frame,
-                   want_abort);
-        end
+      if (expected_aborts.size() != 0 && expected_aborts[0] < frames_ended + aborts_seen) begin
+        mismatches++;
+        $display("frame %0d ended without its abort pulse", frames_ended);
+        void'(expected_aborts.pop_front());
       end
-      aborts_in_frame = 0;
       if (expected_flags.size() == 0) begin
         mismatches++;
         $display("unexpected frame end");
@@ -212,6 +213,7 @@ module tb_stream_in;
     int length = 2 * width;
     int i = 0;
     int sof = 0;
+    int frame_events = frames_ended + aborts_seen;
     bit synced = was_synced;
     bit late = 1'b0;
     expected.delete();
@@ -243,20 +245,14 @@ module tb_stream_in;
         int x = 0;
         while (x < length) begin
           word_t p;
-          if (early) begin
-            expected.push_back({x == length - 1, 1'b0, 32'd0});
-            x++;
-            continue;
-          end
           if (i >= stimulus.size()) begin
             complete = 1'b0;
             break;
           end
           p = stimulus[i];
           if (p[32] && !(x == 0 && y == 0)) begin
-            trunc = 1'b1;
             early = 1'b1;
-            continue;
+            break;
           end
           expected.push_back({x == length - 1, x == 0 && y == 0, p[31:0]});
           i++;
@@ -275,11 +271,14 @@ module tb_stream_in;
           end
           x++;
         end
-        if (!complete) break;
+        if (!complete || early) break;
       end
-      if (complete) begin
+      if (early) begin
+        expected_aborts.push_back(frame_events);
+        frame_events++;
+      end else if (complete) begin
         expected_flags.push_back(trunc);
-        expected_aborts.push_back(early);
+        frame_events++;
       end
     end
   endtask
