@@ -37,7 +37,8 @@ view, then line y of the right view, for y = 0 to H - 1. The first pixel of
 each view's line 0 carries start of frame and the last pixel of every line
 carries end of line. The features unit counts x and y itself and relies on
 these flags only to restart its counters, so you must present complete frames
-(the input unit pads or crops lines before this point).
+(the input unit pads or crops lines before this point, and a frame that ends
+early is aborted, see *Frame abort*).
 
 Inline build
 ~~~~~~~~~~~~
@@ -64,6 +65,43 @@ held. The analysis stage test sends 320 x 180 clip frames at one pixel a cycle
 with gaps, about 0.14 M cycles of input, while the 256 x 144 saliency unit
 needs 0.92 M cycles a frame. The analysis then holds the stream for about
 0.60 M cycles of each frame (``make unit-analysis_stage``).
+
+Frame abort
+~~~~~~~~~~~
+
+In the inline build an early start of frame aborts the analysis of the ended
+frame (``vid_frame_abort`` from the stream input), so that the input never
+waits for missing lines. The stage then works through these steps:
+
+1. It closes its gate to the frame stream and drops every pixel that is left
+   of the ended frame. It stops issuing bin writes, and it offers no new map
+   write.
+2. It waits until every bin write that the binners have issued has sent its
+   data, and until an offered map write has been taken. The responses still
+   owed are taken by the stage and not passed to the binners, which after the
+   reset count only their own. Responses of one ID return in order, so the
+   first ones to arrive are those of the ended frame.
+3. It holds the unpacker, scaler, features, matcher, both binners and the
+   saliency unit in reset for two cycles, through a reset synchronizer, which
+   drops their partial state and the rest of the frame at once.
+4. Four cycles later, with no pixel of the ended frame left in the stream, it
+   gives its done pulse with ``ana_truncated`` set and ``ana_scene_cut``
+   clear.
+
+The scene-cut detector is not reset. It drops its partial sums and keeps the
+thumbnail rows that the ended frame wrote, with the key and sample count of
+the last complete frame, so that the next frame is compared over the whole
+thumbnail (see *Scene cut*). An abort takes about ten cycles plus the time
+that the issued bin writes take to send their data, which waits only on the
+write data channel, not on the responses. The ended frame's sets
+are taken again by the next frame, so whatever it wrote is overwritten before
+a solve reads it.
+
+Between the steps the frame scheduler starts the next slot only when the done
+pulse has come, so no pixel of the new frame reaches a unit before the units
+have left reset. The bound checker asserts that no pixel enters the unpacker
+during an abort, that the units are reset with no bin or map write in flight,
+and that no bin or map write is offered into a set that a solve still reads.
 
 Corner score
 ------------
@@ -302,6 +340,16 @@ In every case its samples replace the stored ones, so after a change of view or
 grid size the next frame is compared with the first frame of the new size. A
 core reset empties the store, and the first frame after it gives no cut.
 
+A frame that ends early is aborted with ``cut_abort``, held high for at least
+four cycles after its last sample. The samples that it delivered stay in the
+store, in place of the previous frame's samples at those vertices, but its
+partial sum is dropped, it gets no answer, and the store keeps the size and
+sample count of the last complete frame. The next complete frame is therefore
+compared over the whole store: with the ended frame where its rows arrived and
+with the frame before it elsewhere. A cut at a switch of source, the usual
+cause of an early start of frame, is reported for the first complete frame of
+the new source.
+
 The detector takes one sample per cycle and is always ready, except during a
 reset and in the first cycle after it. Vertex (c, r) is kept at address
 192 r + c. You pulse ``thumb_end`` (the scaler's done pulse) in or after the
@@ -417,6 +465,8 @@ Port                     Dir    Width                 Description
 ``thumb_ready``          out    1                     scaler (``sc_thumb_*``)
 ``thumb_data``           in     23
 ``thumb_end``            in     1                     Thumbnail complete (pulse)
+``cut_abort``            in     1                     Drop the frame's sum, keep
+                                                      its samples (level)
 ``cut_done``             out    1                     Answer for the frame (pulse)
 ``cut_flag``             out    1                     Scene cut, with ``cut_done``
 =======================  =====  ====================  ===========================

@@ -25,7 +25,7 @@ First review
      - The solve of frame n-1 reads single-buffered bins for about 4.6 M cycles while frame n's binners rewrite them from the top.
      - Data corruption every frame
      - Two bin sets per view, chosen per frame in the frame context. A binner starts a set only after the solve reading it has ended or been aborted and drained.
-     - Unit test ``frame_sched`` checks the set chosen per frame and the start rule, and ``frame_sched_inline`` the same in the inline build with the solve beside the next analysis. Top-level tests ``e2e_bins`` and ``e2e_warp`` check the bins of both sets and the warp of every solve against the model, frame after frame. Top-level test ``inline-deadline_sof`` aborts a solve at the next start of frame while its reads are open, and checks that the next slot, whose binner takes the set of the aborted solve, starts only after every solver transaction on the port has closed.
+     - Unit test ``frame_sched`` checks the set chosen per frame and the start rule, and ``frame_sched_inline`` the same in the inline build with the solve beside the next analysis. Top-level tests ``e2e_bins`` and ``e2e_warp`` check the bins of both sets and the warp of every solve against the model, frame after frame. Top-level test ``inline-deadline_sof`` aborts a solve at the next start of frame while its reads are open. The next slot starts at once, and its binner and map sampler, which take the set of the aborted solve, write it only after the drain, which the assertions ``a_set_busy_while_draining`` in ``amv_frame_sched_checker`` and ``a_bin_write_free`` and ``a_map_write_free`` in ``amv_analysis_stage_checker`` check.
    * - R2
      - A prefetch read overtakes the write it depends on across AXI IDs and returns last frame's record.
      - Data corruption, intermittent
@@ -154,3 +154,37 @@ reviewed again in the same way. Five more cases failed, and each was fixed.
      - Budget overstated
      - Budget corrected, and the rate is measured at full-size geometry with every stall included.
      - ``make unit-render_stage-full``, which reports cycles per input line of the three-view unit against 8,889.
+
+Review of the inline input recovery change
+------------------------------------------
+
+The plan was changed so that the inline input never waits on a frame that
+ended early or on an aborted solve: an early start of frame aborts the
+analysis of the ended frame instead of padding it, and only the next solve and
+the first write into the set that an aborted solve read wait for its drain.
+The changed plan was reviewed in the same way, and three more cases failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 30 30
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R16
+     - A solve is aborted at a start of frame with warp writes and L/y prefetch reads in flight, and the next solve starts at once in the same warp slot. The first write responses after its start belong to the aborted writes, so the written-through point runs ahead or the slot completes before its last vertices land.
+     - Data corruption
+     - The next solve starts only when the aborted solve has drained, so its warp slot is chosen only then, and the set that the aborted solve read stays busy until then. The slot itself starts at once.
+     - Unit test ``frame_sched_inline`` (solve overruns with drains of up to 300 cycles: the start of frame is let in within 256 cycles, the next solve waits for the drain, the warp slot and the bin-set rule against its model), with the assertions ``a_solve_after_drain`` and ``a_set_busy_while_draining`` in ``amv_frame_sched_checker`` and ``a_bin_write_free`` and ``a_map_write_free`` in ``amv_analysis_stage_checker``. Top-level tests ``inline-deadline_sof`` and ``inline-recovery_late_solve`` (a solve aborted at a start of frame with slow memory, the next warp against the model and the solver-memory checker on the written-through point).
+   * - R17
+     - Two early starts of frame a few pixels apart queue two full window clears, about four input lines, which overflows a source-line buffer sized for one clear and holds the input for about two lines.
+     - Missed bound after an error
+     - A written flag per window row, set by an applied record and reset by the row's retire or the sweep, so that the sweep clears only rows that hold contributions. A frame that never rendered needs no clear, and a render whose frame ends early before it starts is not started.
+     - Unit test ``window`` (the sweep after an early end takes no more than the written rows, and a second early end before any record takes 52 cycles), with the assertions ``a_sweep_skips_empty`` and ``a_discard_empties`` in ``amv_window_checker``. Unit test ``frame_sched_inline`` (a second early end before the deferred render starts cancels that render). Top-level test ``inline-recovery_double_sof``: two early starts of frame in a row, the longest ``vin_tready`` low against the bound in the interface specification, then a full frame against the model.
+   * - R18
+     - The ended frame was to leave the scene-cut thumbnail unchanged, which needs a second thumbnail store because the detector replaces each sample as it compares it. Marking the store unusable instead loses the scene cut at a source switch, the commonest cause of an early start of frame.
+     - Wrong behaviour at a source switch
+     - The thumbnail keeps the rows of the ended frame that arrived, with the size and sample count of the last complete frame, and the next frame is compared over the whole thumbnail.
+     - Unit test ``scene_cut`` (aborted frames between complete ones, against a model of the store) and unit test ``analysis_stage`` (a frame cut in its first line leaves the thumbnail unchanged, and the next frame's scene cut and results match the model). Top-level test ``inline-recovery_source_cut``: an early start of frame at a cut between two sources, the cut reported for the next complete frame.

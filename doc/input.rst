@@ -124,7 +124,7 @@ frames (after reset, or after the last line of a frame) pixels without
 
 The checks below correct the frame stream and flag the frame as truncated.
 A truncated frame is reported with ``si_truncated`` on its ``si_frame_end``
-pulse.
+pulse, and a frame that ends early with ``si_frame_abort`` in its place.
 
 ==============================  ===============================================
 Case                            Action
@@ -137,20 +137,21 @@ before pixel 2W - 1)            pixels (32'h0) pad the line to 2W, the last
                                 with end of line. ``tready`` is low meanwhile.
 Early start of frame            The pixel with ``tuser`` is not taken, and
 (``tuser`` inside a frame)      ``si_frame_abort`` pulses for one cycle. The
-                                current line is padded to 2W and the remaining
-                                lines up to H are sent as zero pixels, which
-                                ends the frame. The waiting pixel then starts
-                                the next frame.
+                                frame ends where it is, with no padding and
+                                no ``si_frame_end``. The waiting pixel starts
+                                the next frame as soon as
+                                ``si_frame_allow`` lets it in.
 Late start of frame (a pixel    The pixel is dropped, as are all pixels up to
 without ``tuser`` after the     the next ``tuser``, and the next frame is
 last line of a frame)           flagged truncated.
 ==============================  ===============================================
 
 ``si_frame_abort`` comes in the cycle after the early start of frame reaches
-the logic, before any padding pixel, so the render can stop at once. The
-analysis sees the padded frame, which is flagged truncated and never solved.
-Note that ``tready`` stays low while the padding leaves, which takes up to one
-frame's worth of cycles at one pixel a cycle.
+the logic, so that the render and the analysis stop at once. The analysis
+aborts the ended frame, which is flagged truncated and never solved. The
+pixel with ``tuser`` then waits at ``si_sof_wait`` like any start of frame,
+until the scheduler has started the next slot (see *Frame abort* in the
+analysis specification).
 
 Pixels discarded before the first start of frame after a reset flag nothing.
 A line that is both short and ends a frame early is one truncation. A line

@@ -408,14 +408,31 @@ Frame start and early end
 the per-frame sums. When a frame ends early, ``win_discard`` makes the window
 finish the pixel row it is retiring and retire no further row. It keeps
 applying records of the ending frame until the frame-end token of each of the
-four units has been applied. It then reads and clears every address of every
-bank, the banks in parallel (48 x 360 cycles at full size), adds the weight
-read to the discarded-weight sum and pulses ``win_discard_done``. No record is
-taken until the next ``win_frame_start``.
+four units has been applied. After four more cycles, in which the records
+still in the bank pipelines land, it steps through the 48 row slots. It reads
+and clears every address of a slot whose written flag is set, the banks in
+parallel (360 cycles a slot at full size), and passes any other slot in one
+cycle. It adds the weight read to the discarded-weight sum and pulses
+``win_discard_done``. No record is taken until the next ``win_frame_start``.
+
+Each row slot has a written flag. A record applied to a bank sets the flag of
+its row's slot, unless the retire of that row has begun, and the first pixel
+of a row's retire resets it a cycle later, after every record marked before it
+has landed. The sweep resets the flag of each slot that it clears. A record of
+a row whose retire has begun lands ahead of that bank's clear of the row, so
+its flag would outlive the row, and a record of the row 48 below is applied
+only after every clear of the row in its bank. The sweep after an early end
+therefore costs 360 cycles for each row that holds contributions and 48
+cycles for the rest: at most 17.3 k cycles at full size, and 53 cycles for a
+frame that never rendered, so two early ends in a row cost one clear at most.
+The clear after reset still clears every address.
 
 Records carry the frame tag of their unit. The bound checker asserts that every
 record taken carries the tag that its unit is expected to send, and that no
-record of a frame whose clear has begun reaches a bank.
+record of a frame whose clear has begun reaches a bank. It also counts, from
+the bank operations alone, the addresses of each slot that hold a record, and
+asserts that the sweep passes over no slot that holds one and that the window
+is empty after an early end.
 
 Weight sums
 ~~~~~~~~~~~
@@ -581,18 +598,22 @@ input lines), the render lag and the warp band fetch, during which the next
 frame keeps arriving.
 
 The render of a frame starts at ``rs_start``, which the frame scheduler gives
-shortly after the input start of frame, together with the newest complete
-warp slot and its validity. The line buffer drops what is left of an earlier
-frame up to the first start-of-frame pixel, and passes the frame from there.
-It never passes a second start of frame, so the frame after it waits in the
-buffer until the next ``rs_start``. Note that every input frame must get its
-``rs_start``, because a frame that never does stalls the input once the buffer
-is full. In ``amv_core`` this holds by construction: the stream input drops at
-the port every frame that the scheduler does not render (a frame refused for
-its configuration, or one that arrives while the block is stopped), and the
-scheduler issues ``rs_start`` in the cycle in which it lets the start of frame
-in, so the render of a frame has started long before the line buffer hands
-out the frame's first line.
+shortly before the input start of frame is let in, together with the newest
+complete warp slot and its validity. After an early end the scheduler gives it
+only once the render of the ended frame is done, which can be up to the length
+of the clear after the start of frame. The line buffer drops what is left of
+an earlier frame up to the start-of-frame pixel of the rendered frame, and
+passes the frame from there. A start of frame with another one behind it in
+the buffer belongs to a frame that ended early and is not rendered, so it is
+dropped too, even before its first line is complete. The buffer never passes a
+second start of frame, so the frame after it waits in the buffer until the
+next ``rs_start``. Note that every input frame must get its ``rs_start`` or be
+followed by a later start of frame, because a frame that has neither stalls
+the input once the buffer is full. In ``amv_core`` this holds by
+construction: the stream input drops at the port every frame that the
+scheduler does not render (a frame refused for its configuration, or one that
+arrives while the block is stopped), and the scheduler withholds a render
+only from a frame that has itself ended early.
 
 Rows leave at the pace of ``amv_panel_out``. Each ``out_retire_grant`` pulse
 allows one more row, and the window retires that row only when the retire
@@ -600,10 +621,9 @@ rule above also holds. The stage counts the grants from the input start of
 frame and hands them to the window once the window runs that frame, because
 an early end can hold the next render start past the first grants of its
 frame. Grants that come after an early end and before the next input start of
-frame are dropped. The output goes on pacing the ended frame while the stream
-input pads it, and in ``amv_core`` the next render starts a few cycles before
-its start of frame reaches the stage, so a grant kept from the padding would
-let the window retire the first row of the next frame ahead of its delay.
+frame are dropped, because they pace the ended frame, and a grant kept from
+them would let the window retire the first row of the next frame ahead of its
+delay.
 ``out_wait`` is high in each cycle in which a granted row waits for a
 render unit, and it drives ``CNT_OUT_WAIT``. The stage pulses ``rs_done``
 when the warp interpolation and the window have finished and the last row has
@@ -630,10 +650,12 @@ than the cycle in which the next start of frame is taken. In response:
 5. The stage pulses ``rs_done`` with the sums of the truncated frame.
 
 The output frame carries the rows retired before the early end and no
-others, and the next frame renders in full. A pulse while the stage is idle
-only makes the line buffer drop the rest of the input frame. In ``amv_core``
-the pulse always finds the render of its frame running, because the stream
-input raises it only inside a frame that it let in after that render started.
+others, and the next frame renders in full. A pulse while the stage is idle,
+or while it still clears the window after an earlier early end, only makes the
+line buffer drop the rest of the input frame. In ``amv_core`` the input keeps
+flowing into the line buffer during the clear: the next slot starts as soon
+as the analysis has aborted the ended frame, and the next render starts when
+this one is done.
 
 Weight sums and drop counts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

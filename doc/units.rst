@@ -86,7 +86,20 @@ given after the last write response of all four problems.
 A binner or the map sampler may write its set only while the scheduler's
 ``bin_start_allowed`` output is high. ``bin_set_busy`` has one bit per set and is
 high while the solve that reads that set runs, until it ends or its abort has
-drained.
+drained, also after the slot has moved on.
+
+In the inline build two stages may still run at the start of the next slot.
+A solve that runs when the next start of frame waits is aborted by the
+watchdog, and the slot ends without waiting for the drain. The next solve
+starts only once the aborted one has drained, so its warp slot is chosen then
+and the aborted solve's slot is free again, and the aborted solve's bin set
+stays busy until then. A render whose input frame ended early
+(``vin_frame_abort``) clears the window on its own, and the slot ends without
+waiting for it. The next render starts once that render's done pulse has come,
+with the set and record of its own frame, which the scheduler keeps for the
+render until its next start. If the next frame also ends early before its
+render has started, that render is not started at all. The bound checker
+asserts that no solve or render starts while the one before it still runs.
 
 Analysis stage
 ~~~~~~~~~~~~~~
@@ -129,8 +142,13 @@ bin writes are released.
 
 The saliency unit writes the maps of both views into the map set that equals
 the frame's bin set (``AMV_FRAME_BIN_SET_BIT`` of the frame record). The
-stage passes its ``map_wr_*`` port straight out, and the map store holds the
-writes off while a solve reads that set.
+stage offers a new map write only while ``bin_start_allowed`` is high and
+holds an offered write until it is taken, so the map store never holds one
+off, and an abort never finds one waiting.
+
+In the inline build an early start of frame aborts the frame, as described in
+*Frame abort* in the analysis specification. The stage then pulses
+``ana_done`` with ``ana_truncated`` set, without the six events.
 
 ``ana_truncated`` is set when the fetch met an error response, the stream
 input flagged the frame truncated, or a binner got a write response other than
@@ -169,6 +187,7 @@ Port                     Dir    Width                 Description
 ``vid_eol``              in     1                     End of line
 ``vid_frame_end``        in     1                     ``si_frame_end``
 ``vid_truncated``        in     1                     ``si_truncated``
+``vid_frame_abort``      in     1                     ``si_frame_abort``
 ``binl_*``, ``binr_*``   \-     \-                    Write clients
                                                       ``AMV_WID_BINNER_L`` and
                                                       ``AMV_WID_BINNER_R``, as
