@@ -4,6 +4,7 @@ bind amv_analysis_stage amv_analysis_stage_checker u_analysis_stage_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .unit_rst_n       (unit_rst_n),
+    .inline_build     (INLINE != 0),
     .abort_idle       (abort_idle),
     .bin_start_allowed(bin_start_allowed),
     .binl_w_valid     (binl_w_valid),

@@ -3,6 +3,7 @@ module amv_analysis_stage_checker (
     input logic clk,
     input logic rst_n,
     input logic unit_rst_n,
+    input logic inline_build,
     input logic abort_idle,
     input logic bin_start_allowed,
     input logic binl_w_valid,
@@ -160,9 +161,11 @@ module amv_analysis_stage_checker (
       $rose(binl_aw_valid) || $rose(binr_aw_valid) |-> $past(bin_start_allowed))
   else $error("%m: bin write issued into a set that a solve still reads");
 
+  // The inline build offers no map write that the map store would hold off, so an abort never
+  // finds one waiting. The memory-to-memory build leaves the hold to the map store.
   a_map_write_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      map_wr_valid && !$past(map_wr_valid && !map_wr_ready) |-> bin_start_allowed)
+      inline_build && map_wr_valid && !$past(map_wr_valid && !map_wr_ready) |-> bin_start_allowed)
   else $error("%m: map write offered into a set that a solve still reads");
 
   // The units are reset only with no map write offered
