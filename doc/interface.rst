@@ -425,8 +425,9 @@ frame's data meanwhile, so the wait does not reach the input. The aborted
 solve's warp slot is not chosen for a later solve until the drain is over.
 ``vin_tready`` is then held low for at most 256 core cycles at the start of
 frame, as at any start of frame whose previous slot has finished.
-``CNT_SOLVE_CYCLES`` keeps the figure of the last solve that completed, so an
-aborted or failed solve leaves it unchanged.
+``CNT_SOLVE_CYCLES`` is loaded when a solve's last warp write response
+returns, whether the solve failed or not, so an aborted solve leaves it
+unchanged.
 
 A start of frame that arrives while ``CTRL.ENABLE`` is clear or ``CTRL.STOP``
 is set starts no slot. The frame is taken and dropped at the input, so the

@@ -16,5 +16,8 @@ bind amv_line_buffer amv_line_buffer_checker #(
     .push          (push),
     .pop           (pop),
     .lines_complete(lines_complete),
-    .stored        (stored)
+    .stored        (stored),
+    .head_sof      (head_sof),
+    .start_behind  (start_behind),
+    .seeking       (seeking)
 );
