@@ -156,13 +156,17 @@ pnr: pnr-tools-check
 # Inline tests with video, with their expected files from the model; renders are kept between tests
 INLINE_VIDEO_TESTS := frames sink_random delay_min delay_max input_gaps full_rate early_sof \
 	core_reset_video panel_reset_video config_error inline_errors deadline scene_cut shadow trunc_resize por \
-	deadline_sof early_end illegal_axi short_band nomatch baseline2
+	deadline_sof early_end illegal_axi short_band nomatch baseline2 \
+	recovery_midline recovery_midframe recovery_double recovery_cut recovery_late_solve
+
+# File list of an inline test that binds further checkers
+INLINE_FILES_recovery_late_solve := dv/tb/tb_inline_solver_mem.f
 
 $(addprefix inline-,$(INLINE_VIDEO_TESTS)): inline-%: tools-check
 	@rm -rf $(BUILD)/inline/$* && mkdir -p $(BUILD)/inline/$*
 	@$(PYTHON) dv/tb/gen_inline.py $(BUILD)/inline/$* $* --cache $(BUILD)/inline/model_cache \
 	  > $(BUILD)/inline/$*/gen.log 2>&1 || { cat $(BUILD)/inline/$*/gen.log; exit 1; }
-	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/$*,$(SEED),+test=$*) \
+	@$(call SIM_RUN,$(or $(INLINE_FILES_$*),dv/tb/tb_inline.f),tb_inline,$(BUILD)/inline/$*,$(SEED),+test=$*) \
 	  && grep -q "TEST PASSED" $(BUILD)/inline/$*/sim.log \
 	  || { tail -n 40 $(BUILD)/inline/$*/sim.log; exit 1; }
 

@@ -53,7 +53,9 @@ class Case:
     size, and words the register set that a frame takes. writes are register
     accesses at an input line of a frame, as (frame, line, "w" or "r", name,
     value). aborted frames have their solve aborted at its deadline, and the
-    warps of the frames in warps are checked in memory at the end.
+    warps of the frames in warps are checked in memory at the end. cuts
+    gives further early starts of frame as (frame, line, pixel), and
+    scene_cuts the frames that the model must flag as scene cuts.
     registers replaces the register set of every frame, the frames in blank
     are flat grey frames without features, and matches has CNT_MATCHES read
     at the start of every frame after the first.
@@ -74,6 +76,8 @@ class Case:
     registers: dict = None
     blank: tuple = ()
     matches: bool = False
+    cuts: tuple = ()
+    scene_cuts: tuple = None
 
 
 # Second register sets of the shadow and resolution change tests
@@ -137,6 +141,20 @@ TESTS = {
 
 # The testbench fails the solves of frames 1 and 2 with an illegal read and an illegal write
 TESTS["illegal_axi"] = Case(clips=(0, 1, 2, 3, 4), failed=(1, 2), warps=(0, 3))
+
+# Recovery after an early start of frame. Each cut comes after the solve running in its slot has
+# ended. The cut of recovery_cut lies between the thumbnail rows of lines 84 and 96, so that the
+# rows that arrived do not depend on the input's timing.
+TESTS.update({
+    "recovery_midline": Case(clips=(0, 1, 2), delay=DELAY_MIN, cut=(1, 40, 470)),
+    "recovery_midframe": Case(clips=(0, 1, 2, 3), delay=DELAY_MIN, cut=(1, 90, 0), warps=(2,)),
+    "recovery_double": Case(clips=(0, 1, 2, 3), delay=DELAY_MIN, cut=(1, 60, 200),
+                            cuts=((2, 0, 6),)),
+    "recovery_cut": Case(clips=(0, 1, 2), cut=(1, 90, 300),
+                         sources={1: ("mandelbrot", 0), 2: ("mandelbrot", 1)}, scene_cuts=(2,),
+                         writes=((2, 5, "r", "CNT_SCENE_CUT", 0),)),
+    "recovery_late_solve": Case(clips=(0, 1, 2, 3), aborted=(1,), warps=(2,)),
+})
 
 
 def render_words(words):
@@ -286,25 +304,44 @@ class Generator:
     def frame_words(self, case, index):
         return dict(self.words, **case.words.get(index, {}))
 
-    def solves(self, case, frames, plans):
+    @staticmethod
+    def ended_early(scene, frame, words, cut_line):
+        """Keep the thumbnail rows of a frame ended early, which is not compared.
+
+        The next frame is compared with these rows and the stored rows of the
+        frame before for the rest.
+        """
+        cfg = e2e.input_config(words, 0, 0)
+        rows = inline.thumb_rows_arrived(cfg, cut_line)
+        scene.stored = inline.keep_arrived(scene.stored, frame.thumbs, rows, cfg.grid_cols)
+        print(f"gen: input frame {frame.index} ended early in line {cut_line}: thumbnail rows "
+              f"{rows[0] if rows else '-'} to {rows[-1] if rows else '-'} kept", flush=True)
+        return False
+
+    def solves(self, case, frames, plans, cuts=None):
         """Warps of the frames that the plans solve, in slot order, from the model.
 
         The temporal term of a solve pulls toward the newest complete warp, so
         an aborted solve leaves the previous warp in place. A warp of another
-        view size counts as absent.
+        view size counts as absent. A frame ended early in a line of cuts
+        updates only the thumbnail rows that arrived.
         """
+        cuts = cuts or {}
         scene = e2e.SceneCut()
         results = {}
         previous = None
         previous_size = None
         needed = {plan.warp_from for plan in plans if plan.warp_from is not None} | set(case.warps)
-        if not needed:
+        if not needed and not cuts:
             return results
         for plan in plans:
             frame = frames[plan.frame]
             words = self.frame_words(case, plan.frame)
             e2e.analyse(frame, words, plan.frame % 2)
-            frame.cut = scene.check(frame.thumbs, words["SCENE_CUT"])
+            if plan.frame in cuts:
+                frame.cut = self.ended_early(scene, frame, words, cuts[plan.frame][0])
+            else:
+                frame.cut = scene.check(frame.thumbs, words["SCENE_CUT"])
             e2e.log_frame(frame)
         for plan in plans:
             if plan.solves is None or plan.solves > max(needed):
@@ -377,6 +414,8 @@ class Generator:
         cuts = {}
         if case.cut is not None:
             cuts[case.cut[0]] = case.cut[1:]
+        for index, line, pixel in case.cuts:
+            cuts[index] = (line, pixel)
         suffixes = [""] * len(stream)
         inputs = [inline.InputFrame(size=case.sizes.get(index, (VIEW_W, VIEW_H))) for index in range(len(stream))]
         for index, fault in case.faults.items():
@@ -411,13 +450,19 @@ class Generator:
               flush=True)
         if test == "config_error":
             plans = []
-        results = self.solves(case, stream, plans)
+        results = self.solves(case, stream, plans, cuts)
         if case.blank:
             self.check_nomatch(case, stream, results)
+        if case.scene_cuts is not None:
+            flagged = tuple(index for index, frame in enumerate(stream[:len(plans)]) if frame.cut)
+            if flagged != case.scene_cuts:
+                raise SystemExit(f"gen: the model flags scene cuts at {flagged}, expected {case.scene_cuts}")
 
         # Renders, from the cache where they were made before
         names, tasks = [], []
         for plan in plans:
+            if plan.frame in cuts and cuts[plan.frame][0] == 0:
+                continue
             frame = stream[plan.frame]
             words = self.frame_words(case, plan.frame)
             source = None if plan.warp_from is None else plan.warp_from
@@ -451,8 +496,13 @@ class Generator:
                                 np.concatenate([frame.left, frame.right], axis=1).ravel(),
                                 f"input frame {index} (clip frame {frame.index}), "
                                 f"{2 * frame.left.shape[1]}x{frame.left.shape[0]}")
-        lines = ["// input frame, cut line, cut pixel, expected output, most rows, emitted weight"]
-        for plan, name, out in zip(plans, names, outputs):
+        entries = {}
+        for plan in plans:
+            if plan.frame in cuts and cuts[plan.frame][0] == 0:
+                entries[plan.frame] = f"{plan.frame} 0 {cuts[plan.frame][1]} none 0 0"
+                print(f"gen: frame {plan.frame} ends in line 0 and has no output row", flush=True)
+        rendered = [plan for plan in plans if not (plan.frame in cuts and cuts[plan.frame][0] == 0)]
+        for plan, name, out in zip(rendered, names, outputs):
             codes, float_codes, emitted, share, _, passes = out
             hexfile.write_words(self.path(f"out_{name}.hex"), e2e.pixel_words(codes),
                                 "bit-accurate panel frame, row by row")
@@ -465,11 +515,13 @@ class Generator:
                 cut_line, cut_pixel = cuts[plan.frame]
                 height = stream[plan.frame].left.shape[0]
                 rows = inline.truncated_rows(cut_line, case.delay, margin, STEP_Y, height, PANEL_H)
-            lines.append(f"{plan.frame} {cut_line} {cut_pixel} {name} {rows} {emitted}")
+            entries[plan.frame] = f"{plan.frame} {cut_line} {cut_pixel} {name} {rows} {emitted}"
             print(f"gen: frame {plan.frame} renders {name}: emitted weight {emitted}, "
                   f"{rows} rows, model within {e2e.CODE_TOLERANCE} codes of float64 "
                   f"{share * 100:.3f}% ({compare.miss_count} misses), passes per splat of "
                   f"unit 0 in the first rows {passes}", flush=True)
+        lines = ["// input frame, cut line, cut pixel, expected output, most rows, emitted weight"]
+        lines += [entries[frame] for frame in sorted(entries)]
         if test == "config_error":
             lines.append("0 -1 -1 none 0 0")
         with open(self.path("frames.txt"), "w") as handle:

@@ -718,6 +718,99 @@ module tb_inline;
     end
   end
 
+  // vin_tready while a pixel is offered. An account opens in the cycle in which a pixel with
+  // vin_tuser is first offered and closes when its frame has all its lines, at the next start of
+  // frame or at a reset. An early start of frame that follows one with no complete line since is
+  // two in a row and adds to the same account.
+  localparam longint VIN_LOW_EARLY_MAX = 4096;
+  localparam longint VIN_LOW_SOF_MAX = 256;
+
+  int vin_offers = 0;
+  bit vin_user_waiting = 1'b0;
+  bit vin_open = 1'b0;
+  bit vin_early = 1'b0;
+  bit vin_line0_done = 1'b0;
+  int vin_frame = -1;
+  int vin_frame_lines = 0;
+  int vin_frame_height = 0;
+  longint vin_low_total = 0;
+  longint vin_low_run = 0;
+  longint vin_low_longest = 0;
+  longint vin_sof_hold = 0;
+  longint vin_hold[int];
+  longint vin_low[int];
+  longint vin_longest[int];
+  longint vin_early_worst = -1;
+
+  function automatic void vin_close(input string why);
+    vin_hold[vin_frame] = vin_sof_hold;
+    vin_low[vin_frame] = vin_low_total;
+    vin_longest[vin_frame] = vin_low_longest;
+    $display("vin: input frame %0d%s: tready low %0d cycles in all, longest %0d, %0d at its start of frame; %s",
+             vin_frame, vin_early ? " (early start of frame)" : "", vin_low_total, vin_low_longest,
+             vin_sof_hold, why);
+    if (vin_early) begin
+      if (vin_low_total > vin_early_worst) vin_early_worst = vin_low_total;
+      if (vin_low_total > VIN_LOW_EARLY_MAX) begin
+        fail($sformatf("input frame %0d: vin_tready low %0d cycles after an early start of frame, at most %0d",
+                       vin_frame, vin_low_total, VIN_LOW_EARLY_MAX));
+      end
+    end
+    vin_open = 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1 || por_n !== 1'b1) begin
+      if (vin_open) vin_close("reset");
+      vin_user_waiting = 1'b0;
+      vin_frame_lines = 0;
+      vin_frame_height = 0;
+    end else if (vin_tvalid === 1'b1) begin
+      // Open an account at the first offer of a start of frame
+      if (vin_tuser === 1'b1 && !vin_user_waiting) begin
+        bit early = vin_frame_height != 0 && vin_frame_lines < vin_frame_height;
+        bit in_a_row = early && vin_open && vin_early && vin_frame_lines == 0;
+        vin_user_waiting = 1'b1;
+        if (vin_open && !in_a_row) vin_close(early ? "ended early" : "next start of frame");
+        if (!in_a_row) begin
+          vin_early = early;
+          vin_low_total = 0;
+          vin_low_longest = 0;
+          vin_sof_hold = 0;
+        end
+        vin_open = 1'b1;
+        vin_line0_done = 1'b0;
+        vin_low_run = 0;
+        vin_frame = vin_offers;
+        vin_frame_lines = 0;
+        vin_frame_height = meta_values.size() != 0 ? frame_height(vin_offers) : 0;
+        vin_offers++;
+      end
+
+      // Count the cycles with tready low
+      if (vin_open) begin
+        if (vin_tready !== 1'b1) begin
+          vin_low_total++;
+          vin_low_run++;
+          if (vin_low_run > vin_low_longest) vin_low_longest = vin_low_run;
+          if (!vin_line0_done) vin_sof_hold++;
+        end else begin
+          vin_low_run = 0;
+        end
+      end
+
+      // Follow lines and pixels as they are taken
+      if (vin_tready === 1'b1) begin
+        if (vin_tuser === 1'b1) vin_user_waiting = 1'b0;
+        if (vin_tlast === 1'b1 && vin_frame_height != 0) begin
+          vin_frame_lines++;
+          vin_line0_done = 1'b1;
+          if (vin_open && vin_frame_lines == vin_frame_height) vin_close("frame complete");
+        end
+      end
+    end
+  end
+
   // Collect output frames, split at each start of frame, and count their rows
   always @(posedge panel_clk) begin
     if (panel_rst_n !== 1'b1) begin
@@ -1564,8 +1657,8 @@ module tb_inline;
     return int'(desc_status[23:16]);
   endfunction
 
-  // Make the memory busy from the start of frame 2 until frame 3 is let in, and check the hold of
-  // frame 3 at the port
+  // Make the memory busy from the start of frame 2 until frame 3 is taken, and check the abort
+  // that this start of frame makes
   task automatic watch_deadline_sof(input int sof_base, input int slots_base);
     longint limit = 2 * frame_cycles();
     longint start;
@@ -1580,52 +1673,37 @@ module tb_inline;
              SOF_BUSY_FRAME, cycle, SOF_BUSY_LATENCY_MIN, SOF_BUSY_LATENCY_MAX, SOF_BUSY_R_VALID_PERCENT,
              SOF_BUSY_AR_READY_PERCENT);
 
-    // Read the slot count during the next start of frame's hold
+    // Free the memory once the next start of frame is taken
     start = cycle;
     while (hold_sof_cycle < 0 && cycle - start < limit) @(posedge clk);
+    memory_free();
     if (hold_sof_cycle < 0) begin
       fail($sformatf("input frame %0d not taken at the port within %0d cycles", SOF_BUSY_FRAME + 1, limit));
-      memory_free();
       return;
     end
-    $display("deadline_sof: start of frame %0d taken at the port at cycle %0d with %0d solver transactions open",
+    $display("deadline_sof: start of frame %0d taken at the port at cycle %0d with %0d solver transactions open; memory free again",
              SOF_BUSY_FRAME + 1, hold_sof_cycle, hold_open_at_sof);
-    reg_read(AMV_REG_DESC_STATUS, desc_status);
     reg_read(AMV_REG_CNT_SOLVE_CYCLES, solve_cycles);
     $display("deadline_sof: CNT_SOLVE_CYCLES %0d, the last complete solve", solve_cycles);
-    if (hold_release_cycle >= 0) begin
-      fail("the input took the frame again before the slot count could be read");
-    end else if (slots_started(desc_status) != slots_base + SOF_BUSY_FRAME + 1) begin
-      fail($sformatf("%0d slots started while the start of frame is held, expected %0d",
-                     slots_started(desc_status), slots_base + SOF_BUSY_FRAME + 1));
-    end
 
-    // Wait until the input takes pixels again
-    while (hold_release_cycle < 0 && cycle - hold_sof_cycle < limit) @(posedge clk);
-    memory_free();
-    $display("deadline_sof: %0d pixels taken at the port with the start of frame, tready low at cycle %0d, solver drained at cycle %0d, irq rose at cycle %0d, input taken again at cycle %0d after %0d cycles; memory free again",
-             hold_pixels, hold_low_cycle, hold_drained_cycle, irq_rise_cycle, hold_release_cycle,
-             hold_release_cycle - hold_sof_cycle);
-    if (hold_release_cycle < 0) begin
-      fail($sformatf("the input was held for more than %0d cycles", limit));
-      return;
-    end
+    // Wait for the drain of the aborted solve and for its interrupt
+    while ((hold_drained_cycle < 0 || irq_rise_cycle < 0) && cycle - hold_sof_cycle < limit) @(posedge clk);
+    $display("deadline_sof: %0d pixels taken at the port with the start of frame, tready low at cycle %0d, input taken again at cycle %0d, solver drained at cycle %0d, irq rose at cycle %0d",
+             hold_pixels, hold_low_cycle, hold_release_cycle, hold_drained_cycle, irq_rise_cycle);
 
     // Check the abort and the drain
     if (hold_open_at_sof == 0) begin
       fail("no solver transaction open at the start of frame, so the busy memory did not keep the solve running");
     end
-    if (hold_pixels > SOF_PORT_PIXELS) begin
+    if (hold_pixels > SOF_PORT_PIXELS && hold_low_cycle >= 0) begin
       fail($sformatf("%0d pixels taken at the port before tready fell, at most %0d", hold_pixels, SOF_PORT_PIXELS));
     end
     if (irq_rise_cycle >= 0 && irq_rise_cycle <= hold_sof_cycle) begin
       fail($sformatf("DEADLINE raised at cycle %0d, before the start of frame", irq_rise_cycle));
     end
-    if (hold_drained_cycle < 0 || hold_drained_cycle > hold_release_cycle) begin
-      fail("the input took the frame again with solver transactions open");
-    end
+    if (hold_drained_cycle < 0) fail("the aborted solve did not drain");
     if (irq_rise_cycle < 0) begin
-      fail("irq did not rise during the hold");
+      fail("irq did not rise after the start of frame");
     end else if (irq_rise_cycle < hold_drained_cycle) begin
       fail($sformatf("irq rose at cycle %0d, before the solver drained at cycle %0d", irq_rise_cycle,
                      hold_drained_cycle));
@@ -1634,13 +1712,13 @@ module tb_inline;
     // Check the slot start and the report
     reg_read(AMV_REG_DESC_STATUS, desc_status);
     reg_read(AMV_REG_IRQ_STATUS, irq_status);
-    $display("deadline_sof: %0d slots started after the hold, IRQ_STATUS 0x%h, irq %b", slots_started(desc_status),
+    $display("deadline_sof: %0d slots started after the drain, IRQ_STATUS 0x%h, irq %b", slots_started(desc_status),
              irq_status, irq);
     if (slots_started(desc_status) != slots_base + SOF_BUSY_FRAME + 2) begin
-      fail($sformatf("%0d slots started after the hold, expected %0d", slots_started(desc_status),
+      fail($sformatf("%0d slots started after the drain, expected %0d", slots_started(desc_status),
                      slots_base + SOF_BUSY_FRAME + 2));
     end
-    if ((irq_status & DEADLINE_BIT) == 0 || irq !== 1'b1) fail("DEADLINE or irq not set after the hold");
+    if ((irq_status & DEADLINE_BIT) == 0 || irq !== 1'b1) fail("DEADLINE or irq not set after the drain");
   endtask
 
   // The solve of frame 1 meets a busy memory and still runs at the start of frame 3. The budget
@@ -1659,6 +1737,12 @@ module tb_inline;
       watch_deadline_sof(sof_seen, slots_started(desc_status));
     join
     check_warps();
+    if (!vin_hold.exists(SOF_BUSY_FRAME + 1)) begin
+      fail($sformatf("no vin_tready account of input frame %0d", SOF_BUSY_FRAME + 1));
+    end else if (vin_hold[SOF_BUSY_FRAME+1] > VIN_LOW_SOF_MAX) begin
+      fail($sformatf("vin_tready low %0d cycles at the start of frame %0d, at most %0d",
+                     vin_hold[SOF_BUSY_FRAME+1], SOF_BUSY_FRAME + 1, VIN_LOW_SOF_MAX));
+    end
     check_event("deadline_sof", AMV_REG_CNT_DEADLINE, 1, DEADLINE_BIT);
     reg_expect(AMV_REG_CNT_TRUNCATED, 32'h0);
     reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0);
@@ -2247,6 +2331,8 @@ module tb_inline;
     $display("target: core reset at cycle %0d ends frame 3", cycle);
   endtask
 
+  `include "tb_inline_recovery.svh"
+
   //----------------------------------------------------------------------------
   // Run
 
@@ -2312,6 +2398,11 @@ module tb_inline;
       "short_band": test_short_band();
       "nomatch": test_nomatch();
       "baseline2": test_baseline2();
+      "recovery_midline": test_recovery_midline();
+      "recovery_midframe": test_recovery_midframe();
+      "recovery_double": test_recovery_double();
+      "recovery_cut": test_recovery_cut();
+      "recovery_late_solve": test_recovery_late_solve();
       "target": begin
         load_meta();
         test_target();

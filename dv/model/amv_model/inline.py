@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import input as scaler
 from . import render
 
 WARP_SLOTS = 3
@@ -104,6 +105,38 @@ def warp_lag(plans):
     """Frames between each rendered frame and the frame of its warp."""
     return [None if plan.warp_from is None else plan.frame - plan.warp_from
             for plan in plans]
+
+
+# Frame ended early
+
+def thumb_rows_arrived(cfg, cut_line):
+    """Thumbnail vertex rows that a frame ended early in input line cut_line delivers.
+
+    Input lines 0 to cut_line - 1 are complete. An analysis line leaves once
+    view rows j and min(j + 1, H - 1) of both views have arrived, and the
+    thumbnail row that it holds with it, so the rows whose analysis line needs
+    a later input line never reach the detector.
+    """
+    out_h = cfg.size[1]
+    rows_needed = np.minimum((scaler.positions(out_h, cfg.step_y, cfg.view_h) >> 12) + 1,
+                             cfg.view_h - 1)
+    _, ky = scaler.thumb_steps(cfg)
+    lines = scaler.thumb_places(out_h, ky, cfg.grid_rows)
+    return [row for row, line in enumerate(lines) if rows_needed[line] < cut_line]
+
+
+def keep_arrived(stored, thumbs, rows, columns):
+    """Stored thumbnail after a frame ended early: its arrived rows replace the stored ones.
+
+    With no stored thumbnail of the same size there is nothing to keep the
+    other rows from, and None is returned.
+    """
+    if stored is None or len(stored) != len(thumbs):
+        return None
+    kept = list(stored)
+    for row in rows:
+        kept[row * columns:(row + 1) * columns] = thumbs[row * columns:(row + 1) * columns]
+    return kept
 
 
 # Output pacing

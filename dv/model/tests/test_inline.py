@@ -3,6 +3,7 @@
 import numpy as np
 
 from amv_model import inline, render, warp_interp as wi
+from amv_model import input as scaler
 
 SIZE = (320, 180)
 STEP = 0x2000
@@ -178,3 +179,22 @@ def test_row_reach_bounds_every_contribution_of_a_warp():
                 for lane in lanes:
                     if lane is not None:
                         assert nominal - reach.above <= lane.row <= nominal + reach.below
+
+
+def test_thumbnail_rows_of_a_frame_ended_early():
+    cfg = scaler.InputConfig(recip_x=6349, recip_y=6190)
+
+    # Vertex row 8 lies on analysis line 67, made of view rows 83 and 84; row 9 needs row 96
+    assert inline.thumb_rows_arrived(cfg, 90) == list(range(9))
+    assert inline.thumb_rows_arrived(cfg, 85) == list(range(9))
+    assert inline.thumb_rows_arrived(cfg, 84) == list(range(8))
+    assert inline.thumb_rows_arrived(cfg, 0) == []
+    assert inline.thumb_rows_arrived(cfg, 180) == list(range(18))
+
+
+def test_thumbnail_keeps_arrived_rows():
+    stored = [1] * 12
+    thumbs = [2] * 12
+    assert inline.keep_arrived(stored, thumbs, [0, 1], 4) == [2] * 8 + [1] * 4
+    assert inline.keep_arrived(None, thumbs, [0], 4) is None
+    assert inline.keep_arrived([1] * 8, thumbs, [0], 4) is None

@@ -1,0 +1,254 @@
+// Inline recovery tests
+
+  localparam int LATE_SOLVE_FRAME = 2;
+  localparam int LATE_SOLVE_WRITE_LATENCY_MIN = 2000;
+  localparam int LATE_SOLVE_WRITE_LATENCY_MAX = 4000;
+  localparam int SLOT_START_CYCLES = 300;
+
+  // Send every planned frame and check each output frame as it closes. A frame ended in line 0
+  // has no output frame. The output delay is measured on each complete frame after an early end.
+  task automatic recovery_run_frames(input bit expect_no_wait);
+    sums_t previous;
+    sums_t current;
+    bit closed;
+    int output_frame = 0;
+    int errors_before = errors + apb.error_count;
+    set_timeout(cycle + (plans.size() + 1) * 3 * frame_cycles());
+    read_sums(previous);
+    fork
+      begin
+        fork
+          foreach (plans[i]) begin
+            automatic int index = plans[i].input_frame;
+            send_input(index, 0, frame_height(index), plans[i].cut_line, plans[i].cut_pixel);
+            if (plans[i].cut_line < 0) blank_lines(int'(meta("blank_lines")));
+          end
+          run_frame_accesses(vin_sof_cycle.size());
+        join_none
+        foreach (plans[i]) begin
+          if (plans[i].name == "none") continue;
+          wait_output(output_frame, 3 * frame_cycles(), closed);
+          if (!closed) break;
+
+          // A cut frame closes with the next output start of frame, after its discard has ended
+          repeat (200) @(posedge clk);
+          check_frame(output_frame, plans[i], 1'b0);
+          check_sums(output_frame, plans[i], previous, current,
+                     expect_no_wait && plans[i].cut_line < 0);
+          if (plans[i].cut_line >= 0 && current.discarded == 0) begin
+            fail($sformatf("output frame %0d ended early with no weight discarded", output_frame));
+          end
+          if (i > 0 && plans[i-1].cut_line >= 0 && plans[i].cut_line < 0) check_delay(output_frame, i);
+          previous = current;
+          output_frame++;
+        end
+        if (errors + apb.error_count != errors_before) disable fork;
+        else wait fork;
+      end
+    join
+  endtask
+
+  // Every early start of frame must have been seen by the vin_tready monitor
+  task automatic check_early_seen(input string what, input int count);
+    int seen = 0;
+    foreach (plans[i]) seen += plans[i].cut_line >= 0;
+    $display("%s: %0d early starts of frame sent, longest vin_tready low after one %0d cycles in all, at most %0d",
+             what, seen, vin_early_worst, VIN_LOW_EARLY_MAX);
+    if (seen != count) fail($sformatf("%s: %0d early starts of frame planned, %0d expected", what, seen, count));
+    if (vin_early_worst < 0) fail($sformatf("%s: the monitor closed no account of an early start of frame", what));
+  endtask
+
+  task automatic recovery_setup();
+    load_plan();
+    sink.pace_period = int'(meta("panel_period"));
+    sink.pace_pixels = int'(meta("panel_w"));
+    video_configure();
+    check_line_rate = 1'b1;
+  endtask
+
+  task automatic recovery_end(input string what, input int early_starts);
+    poll_status(IDLE, 2 * frame_cycles(), "STATUS.IDLE after the last frame");
+    check_counters(plans.size(), truncated_frames());
+    check_event(what, AMV_REG_CNT_TRUNCATED, truncated_frames(), TRUNCATED_BIT);
+    check_early_seen(what, early_starts);
+  endtask
+
+  // An early start of frame in mid-line, with the solve of the frame before complete
+  task automatic test_recovery_midline();
+    recovery_setup();
+    recovery_run_frames(1'b1);
+    recovery_end("recovery_midline", 1);
+  endtask
+
+  // An early start of frame right after a line end in mid-frame. The frame after it is solved
+  // in the next slot, and its warp must match the model.
+  task automatic test_recovery_midframe();
+    recovery_setup();
+    preload_warp_slots();
+    recovery_run_frames(1'b1);
+    check_warps();
+    recovery_end("recovery_midframe", 1);
+    apb.read_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID, 1'b0);
+  endtask
+
+  // Two early starts of frame six pixels apart, the second ending a frame that never rendered
+  task automatic test_recovery_double();
+    recovery_setup();
+    recovery_run_frames(1'b1);
+    recovery_end("recovery_double", 2);
+  endtask
+
+  // An early start of frame in the first frame of a new source. The ended frame reports no cut,
+  // and the next frame, compared over the whole thumbnail, reports one.
+  task automatic test_recovery_cut();
+    video_setup();
+    check_line_rate = 1'b1;
+    recovery_run_frames(1'b0);
+    recovery_end("recovery_cut", 1);
+    check_event("recovery_cut", AMV_REG_CNT_SCENE_CUT, int'(meta("scene_cuts")), SCENE_CUT_BIT);
+  endtask
+
+  //----------------------------------------------------------------------------
+  // Solve still running at a start of frame behind a busy memory
+
+  longint late_sof_cycle = -1;
+  longint late_drained_cycle = -1;
+  longint late_solve_read_cycle = -1;
+  longint late_set_write_cycle = -1;
+  int late_open_at_sof = 0;
+  int saved_write_latency_min;
+  int saved_write_latency_max;
+
+  function automatic bit in_bin_set(input logic [39:0] address, input int set);
+    logic [39:0] base = 40'(meta("scratch")) + AMV_SCR_BINS + AMV_SCR_BIN_BLOCK * 40'(2 * set);
+    return address >= base && address < base + 2 * AMV_SCR_BIN_BLOCK;
+  endfunction
+
+  // Watch the port after the late start of frame: the drain of the aborted solve, the next
+  // solve's first read of its own bin set, and the first write into the aborted solve's set
+  always @(posedge clk) begin
+    if (late_sof_cycle >= 0 && meta_values.size() != 0) begin
+      if (late_drained_cycle < 0 && solver_open == 0) late_drained_cycle = cycle;
+      if (late_solve_read_cycle < 0 && axi_arvalid === 1'b1 && axi_arready === 1'b1
+          && axi_arid == AMV_RID_FEED_BINS && in_bin_set(axi_araddr, (LATE_SOLVE_FRAME) % 2)) begin
+        late_solve_read_cycle = cycle;
+      end
+      if (late_set_write_cycle < 0 && axi_awvalid === 1'b1 && axi_awready === 1'b1
+          && in_bin_set(axi_awaddr, (LATE_SOLVE_FRAME + 1) % 2)) begin
+        late_set_write_cycle = cycle;
+      end
+    end
+  end
+
+  task automatic memory_busy_writes();
+    saved_write_latency_min = dram.write_latency_min;
+    saved_write_latency_max = dram.write_latency_max;
+    dram.write_latency_min = LATE_SOLVE_WRITE_LATENCY_MIN;
+    dram.write_latency_max = LATE_SOLVE_WRITE_LATENCY_MAX;
+  endtask
+
+  task automatic memory_free_writes();
+    dram.write_latency_min = saved_write_latency_min;
+    dram.write_latency_max = saved_write_latency_max;
+  endtask
+
+  // Make reads and write responses slow from the start of frame 2 to the start of frame 3,
+  // then check the slot start, the drain and the counters around that start of frame
+  task automatic watch_late_solve(input int sof_base, input int slots_base);
+    longint limit = 2 * frame_cycles();
+    longint start;
+    logic [31:0] desc_status;
+    logic [31:0] solve_cycles_before;
+    logic [31:0] solve_cycles_after;
+
+    while (sof_seen <= sof_base + LATE_SOLVE_FRAME) @(posedge clk);
+    memory_busy();
+    memory_busy_writes();
+    $display("recovery_late_solve: input frame %0d started at cycle %0d; reads wait %0d to %0d cycles and write responses %0d to %0d",
+             LATE_SOLVE_FRAME, cycle, SOF_BUSY_LATENCY_MIN, SOF_BUSY_LATENCY_MAX,
+             LATE_SOLVE_WRITE_LATENCY_MIN, LATE_SOLVE_WRITE_LATENCY_MAX);
+    reg_read(AMV_REG_CNT_SOLVE_CYCLES, solve_cycles_before);
+    $display("recovery_late_solve: CNT_SOLVE_CYCLES %0d from the solve of frame 0", solve_cycles_before);
+    if (solve_cycles_before == 0) fail("CNT_SOLVE_CYCLES is zero after the solve of frame 0");
+
+    // Free the memory once the next start of frame is taken
+    start = cycle;
+    while (sof_seen <= sof_base + LATE_SOLVE_FRAME + 1 && cycle - start < limit) @(posedge clk);
+    late_open_at_sof = solver_open;
+    late_sof_cycle = cycle;
+    memory_free();
+    memory_free_writes();
+    if (sof_seen <= sof_base + LATE_SOLVE_FRAME + 1) begin
+      fail($sformatf("input frame %0d not taken within %0d cycles", LATE_SOLVE_FRAME + 1, limit));
+      return;
+    end
+    $display("recovery_late_solve: start of frame %0d taken at cycle %0d with %0d solver transactions open; memory free again",
+             LATE_SOLVE_FRAME + 1, late_sof_cycle, late_open_at_sof);
+    if (late_open_at_sof == 0) begin
+      fail("no solver transaction open at the start of frame, so the busy memory did not keep the solve running");
+    end
+
+    // The slot starts at once
+    repeat (SLOT_START_CYCLES) @(posedge clk);
+    reg_read(AMV_REG_DESC_STATUS, desc_status);
+    $display("recovery_late_solve: %0d slots started %0d cycles after the start of frame", slots_started(desc_status),
+             SLOT_START_CYCLES);
+    if (slots_started(desc_status) != slots_base + LATE_SOLVE_FRAME + 2) begin
+      fail($sformatf("%0d slots started %0d cycles after the start of frame, expected %0d", slots_started(desc_status),
+                     SLOT_START_CYCLES, slots_base + LATE_SOLVE_FRAME + 2));
+    end
+
+    // The aborted solve drains, and only then does the next solve read its bins
+    while (late_drained_cycle < 0 && cycle - late_sof_cycle < limit) @(posedge clk);
+    while (late_solve_read_cycle < 0 && cycle - late_sof_cycle < limit) @(posedge clk);
+    $display("recovery_late_solve: solver drained %0d cycles after the start of frame, next solve's first bin read at %0d, first write into bin set %0d at %0d",
+             late_drained_cycle - late_sof_cycle, late_solve_read_cycle - late_sof_cycle,
+             (LATE_SOLVE_FRAME + 1) % 2, late_set_write_cycle < 0 ? -1 : late_set_write_cycle - late_sof_cycle);
+    if (late_drained_cycle < 0) fail("the aborted solve did not drain");
+    if (late_solve_read_cycle < 0) begin
+      fail("the next solve read no bin");
+    end else if (late_solve_read_cycle <= late_drained_cycle) begin
+      fail("the next solve read its bins before the aborted solve had drained");
+    end
+    reg_read(AMV_REG_CNT_SOLVE_CYCLES, solve_cycles_after);
+    $display("recovery_late_solve: CNT_SOLVE_CYCLES %0d after the abort", solve_cycles_after);
+    if (solve_cycles_after != solve_cycles_before) begin
+      fail($sformatf("CNT_SOLVE_CYCLES changed from %0d to %0d with the aborted solve", solve_cycles_before,
+                     solve_cycles_after));
+    end
+  endtask
+
+  // The solve of frame 1 meets a busy memory and still runs at the start of frame 3, with no
+  // budget, so that start of frame is its deadline
+  task automatic test_recovery_late_solve();
+    logic [31:0] desc_status;
+    int frame_late = LATE_SOLVE_FRAME + 1;
+    video_setup();
+    preload_warp_slots();
+    reg_write(AMV_REG_WDOG_BUDGET, 32'h0);
+    reg_write(AMV_REG_IRQ_ENABLE, DEADLINE_BIT);
+    reg_read(AMV_REG_DESC_STATUS, desc_status);
+    fork
+      run_frames(1'b0, 1'b0);
+      watch_late_solve(sof_seen, slots_started(desc_status));
+    join
+    check_warps();
+    if (late_set_write_cycle >= 0 && late_set_write_cycle <= late_drained_cycle) begin
+      fail("frame 3 wrote the bin set of the aborted solve before it had drained");
+    end
+    if (!vin_hold.exists(frame_late)) begin
+      fail($sformatf("no vin_tready account of input frame %0d", frame_late));
+    end else begin
+      $display("recovery_late_solve: vin_tready low %0d cycles at the start of frame %0d, at most %0d",
+               vin_hold[frame_late], frame_late, VIN_LOW_SOF_MAX);
+      if (vin_hold[frame_late] > VIN_LOW_SOF_MAX) begin
+        fail($sformatf("vin_tready low %0d cycles at the start of frame %0d, at most %0d", vin_hold[frame_late],
+                       frame_late, VIN_LOW_SOF_MAX));
+      end
+    end
+    check_event("recovery_late_solve", AMV_REG_CNT_DEADLINE, 1, DEADLINE_BIT);
+    reg_expect(AMV_REG_CNT_TRUNCATED, 32'h0);
+    reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0);
+    reg_expect(AMV_REG_CNT_FRAMES_IN, 32'(plans.size()));
+    apb.read_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID, 1'b0);
+  endtask
