@@ -181,6 +181,19 @@ inline-target: tools-check
 	  ; grep "target:" $(BUILD)/inline/target/sim.log; grep -q "TEST PASSED" $(BUILD)/inline/target/sim.log \
 	  || { tail -n 40 $(BUILD)/inline/target/sim.log; exit 1; }
 
+# Inline stream at full size and the 1080p60 line timing: two whole half-resolution side-by-side
+# frames and the first lines of two more under a warp that magnifies a band of rows, at the smallest
+# and largest delay, outside the regular suite; reports delay, late, early and output-wait counts
+# and vin_tready low per frame
+inline-stream-full: tools-check
+	@rm -rf $(BUILD)/inline/stream_full && mkdir -p $(BUILD)/inline/stream_full
+	@$(PYTHON) dv/tb/gen_inline.py $(BUILD)/inline/stream_full stream_full > $(BUILD)/inline/stream_full/gen.log 2>&1 \
+	  || { cat $(BUILD)/inline/stream_full/gen.log; exit 1; }
+	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/stream_full,$(SEED),+test=stream_full) \
+	  ; grep -E "^(stream|vin):|video: output frame" $(BUILD)/inline/stream_full/sim.log; \
+	  grep -q "TEST PASSED" $(BUILD)/inline/stream_full/sim.log \
+	  || { tail -n 40 $(BUILD)/inline/stream_full/sim.log; exit 1; }
+
 # One top-level test of the inline build
 inline-%: tools-check
 	@rm -rf $(BUILD)/inline/$* && mkdir -p $(BUILD)/inline/$*

@@ -673,10 +673,130 @@ def generate_target(folder):
     print(f"gen: target files written in {time.time() - start:.1f} s", flush=True)
 
 
+# Stream run at full size and the 1080p60 line timing
+
+STREAM_W = 960
+STREAM_LINES = 64
+STREAM_SLOT = 0
+# Vertex rows over which the band magnifies and then shrinks, and the vertical step per row in view
+# lines, so that the displacement returns to that of the known shift below the band
+STREAM_BAND = (1, 3, 3, 1.5)
+
+
+def stream_words(views):
+    words = target_words(views)
+    cols, rows = TARGET_GRID
+    words.update({
+        "IN_SIZE": STREAM_W | TARGET_H << 16,
+        "IN_FORMAT": 1 << 1,
+        "ANA_STEP": e2e.fixed(STREAM_W / 512, 12) | e2e.fixed(TARGET_H / 288, 12) << 16,
+        "GRID_STEP": e2e.fixed(STREAM_W / (cols - 1), 8) | e2e.fixed(TARGET_H / (rows - 1), 8) << 16,
+        "GRID_RECIP": e2e.fixed((cols - 1) / STREAM_W, 16) | e2e.fixed((rows - 1) / TARGET_H, 16) << 16,
+        "PANEL_STEP": e2e.fixed(TARGET_PANEL_W / STREAM_W, 12) | e2e.fixed(TARGET_PANEL_H / TARGET_H, 12) << 16,
+    })
+    return words
+
+
+def stream_band_warp():
+    """Warp of the known shift with a band of vertex rows stretched and then compressed.
+
+    Each view is taken halfway toward the other, as a solve does, in half-width
+    view pixels. Inside the band the vertical displacement grows by the step
+    per vertex row and then falls back, so source rows there are spread out and
+    their footprints grow.
+    """
+    cols, rows = TARGET_GRID
+    shift = clips.Shift(near=36.0, far=12.0, keystone=TARGET_KEYSTONE)
+    column, row = np.meshgrid(np.arange(cols), np.arange(rows), indexing="ij")
+    x = column * TARGET_W / (cols - 1)
+    y = row * TARGET_H / (rows - 1)
+    disparity, vertical = shift.fields(x, y, TARGET_W, TARGET_H)
+    first, up, down, step = STREAM_BAND
+    ramp = np.zeros(rows)
+    for index in range(rows):
+        if first <= index <= first + up:
+            ramp[index] = step * (index - first)
+        elif first + up < index <= first + up + down:
+            ramp[index] = step * (first + up + down - index) * up / down
+    ramp = ramp[None, :]
+    displacement = np.stack([-disparity / 4, vertical / 2 + ramp, disparity / 4, -vertical / 2 + ramp])
+    return warp_interp.warp_words(displacement)
+
+
+def stream_reach(words, problems):
+    """Reach of the counted lines and the EWA passes of unit 0's splats in each of them."""
+    cfg = warp_interp.WarpConfig.from_registers(dict(words, IN_SIZE=STREAM_W | STREAM_LINES << 16))
+    texture = np.zeros((STREAM_LINES, STREAM_W), dtype=np.int64)
+    jobs = warp_interp.interpolate(cfg, problems, texture, texture)
+    reach = inline.row_reach(jobs, STEP_Y, words["SIGMA2_DISP"], TARGET_PANEL_H)
+    ctx = render.RenderContext(TARGET_PANEL_W, TARGET_PANEL_H,
+                               render.Lattice.from_word(words["LATTICE"]), words["SIGMA2_DISP"])
+    passes = []
+    line, start = 0, 0
+    stream = jobs[0] + [render.SplatJob(eor=True)]
+    for index, job in enumerate(stream):
+        if job.eor:
+            passes.append(np.bincount(inline.splat_passes(stream[start:index], ctx), minlength=3))
+            start = index + 1
+            line += 1
+    return reach, passes
+
+
+def generate_stream_full(folder):
+    start = time.time()
+    lefts = clips.source_frames(e2e.SOURCE, 4, TARGET_W, TARGET_H, "1920x1080")
+    shift = clips.Shift(near=36.0, far=12.0, keystone=TARGET_KEYSTONE)
+    for index, left in enumerate(lefts):
+        packed = clips.pack_frame(left, target_right(left, shift), half=True).astype(np.int64)
+        lines = TARGET_H if index < 2 else STREAM_LINES
+        hexfile.write_words(os.path.join(folder, f"in_{index}.hex"), packed[:lines].ravel(),
+                            f"stream input frame {index}, {2 * STREAM_W}x{lines}")
+        print(f"gen: stream frame {index} written, {lines} lines of {2 * STREAM_W} pixels", flush=True)
+
+    # Warp with the magnifying band, its reach and the wide splats of the counted lines
+    words = stream_words(9)
+    problems = stream_band_warp()
+    reach, passes = stream_reach(words, problems)
+    margin = max(reach.above, reach.below + 1)
+    wide = [line for line, counts in enumerate(passes) if len(counts) > 2 and counts[2:].sum() > 0]
+    print(f"gen: stream rows reached above {reach.above}, below {reach.below}, margin {margin}", flush=True)
+    for line in range(0, STREAM_LINES, 8):
+        print(f"gen: stream line {line}: splats of unit 0 by passes {passes[line].tolist()}", flush=True)
+    print(f"gen: {len(wide)} of the {STREAM_LINES} counted lines have splats of two passes or more "
+          f"(lines {wide[:1]} to {wide[-1:]})", flush=True)
+    if not wide:
+        raise SystemExit("gen: the band makes no wide splat in the counted lines")
+    if margin > inline.MARGIN_MAX:
+        raise SystemExit(f"gen: margin {margin} is above {inline.MARGIN_MAX} rows")
+    values = [int(word) & 0xFFFF_FFFF for problem in problems for word in np.asarray(problem).ravel()]
+    hexfile.write_words(os.path.join(folder, "warp_band.hex"), values,
+                        "band warp: problems 0 to 3, column-major vertices")
+    for delay in (DELAY_MIN, DELAY_MAX):
+        slack = inline.render_slack(delay, margin, STEP_Y, TARGET_H, TARGET_PANEL_H, paced=True)
+        print(f"gen: stream delay {delay}: render slack at the panel rate {slack} lines", flush=True)
+
+    program = microcode.load_program(e2e.PROGRAM)
+    hexfile.write_words(os.path.join(folder, "program.hex"), program, "microcode image", 64)
+    with open(os.path.join(folder, "registers.txt"), "w") as handle:
+        handle.write("// shadow register offset and value\n")
+        for name, value in dict(words, OUT_DELAY=DELAY_MIN | margin << 16).items():
+            handle.write(f"{e2e.register_offset(name):04x} {value:08x}\n")
+    cols, rows = TARGET_GRID
+    meta = dict(view_w=STREAM_W, view_h=TARGET_H, panel_w=TARGET_PANEL_W, panel_h=TARGET_PANEL_H,
+                scratch=e2e.SCRATCH, delay=DELAY_MIN, delay_second=DELAY_MAX, margin=margin,
+                step_y=STEP_Y, line_period=TARGET_LINE_PERIOD, panel_period=TARGET_PANEL_PERIOD,
+                blank_lines=45, stream_lines=STREAM_LINES, warp_slot=STREAM_SLOT, grid_cols=cols,
+                grid_rows=rows, wide_lines=len(wide))
+    with open(os.path.join(folder, "meta.txt"), "w") as handle:
+        for key, value in meta.items():
+            handle.write(f"{key} {int(value)}\n")
+    print(f"gen: stream files written in {time.time() - start:.1f} s", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder")
-    parser.add_argument("test", choices=sorted(TESTS) + ["target"])
+    parser.add_argument("test", choices=sorted(TESTS) + ["target", "stream_full"])
     parser.add_argument("--cache", help="folder that keeps model renders between tests")
     parser.add_argument("--jobs", type=int, default=min(2, os.cpu_count() or 1))
     args = parser.parse_args()
@@ -686,6 +806,9 @@ def main():
     start = time.time()
     if args.test == "target":
         generate_target(args.folder)
+        return
+    if args.test == "stream_full":
+        generate_stream_full(args.folder)
         return
     Generator(args.folder, args.cache, args.jobs).run(args.test)
     print(f"gen: {args.test} written in {time.time() - start:.1f} s", flush=True)

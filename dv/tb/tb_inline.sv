@@ -2403,6 +2403,10 @@ module tb_inline;
       "recovery_double": test_recovery_double();
       "recovery_cut": test_recovery_cut();
       "recovery_late_solve": test_recovery_late_solve();
+      "stream_full": begin
+        load_meta();
+        test_stream_full();
+      end
       "target": begin
         load_meta();
         test_target();

@@ -252,3 +252,97 @@
     reg_expect(AMV_REG_CNT_FRAMES_IN, 32'(plans.size()));
     apb.read_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID, 1'b0);
   endtask
+
+  //----------------------------------------------------------------------------
+  // Full-size stream at the 1080p60 line timing, outside the regular suite
+
+  // Counts, output delay and vin_tready of one output frame over the lines sent
+  task automatic stream_counts(input string what, input int delay, input int output_frame,
+                               input int input_frame, input sums_t previous);
+    sums_t current;
+    read_sums(current);
+    $display("stream: %s at a delay of %0d lines: late %0d, early %0d, CNT_OUT_WAIT %0d", what, delay,
+             current.count_late - previous.count_late, current.count_early - previous.count_early,
+             current.out_wait - previous.out_wait);
+    meta_values["delay"] = delay;
+    check_delay(output_frame, input_frame);
+    if (current.count_late != previous.count_late) fail($sformatf("%s: late splats", what));
+    if (current.count_early != previous.count_early) fail($sformatf("%s: early splats", what));
+    if (current.out_wait != previous.out_wait) fail($sformatf("%s: the output waited on the render", what));
+  endtask
+
+  // Write the band warp of the generator into the warp slot of the first solve
+  task automatic write_band_warp();
+    logic [31:0] words[$];
+    int cols = int'(meta("grid_cols"));
+    int rows = int'(meta("grid_rows"));
+    logic [39:0] scratch = 40'(meta("scratch"));
+    int slot = int'(meta("warp_slot"));
+    read_words("warp_band.hex", words);
+    if (words.size() != 4 * cols * rows) begin
+      fail($sformatf("warp_band.hex holds %0d words", words.size()));
+      return;
+    end
+    for (int problem = 0; problem < AMV_PROBLEMS; problem++) begin
+      for (int column = 0; column < cols; column++) begin
+        for (int row = 0; row < rows; row++) begin
+          dram.write32(scratch + AMV_SCR_WARP + AMV_SCR_WARP_SLOT * 40'(slot) + AMV_SCR_WARP_PROBLEM * 40'(problem)
+                       + 40'(4 * (WARP_ROWS * column + row)), words[(problem*cols+column)*rows+row]);
+        end
+      end
+    end
+    $display("stream: warp slot %0d overwritten with the band warp, %0d lines of it with wide splats", slot,
+             meta("wide_lines"));
+  endtask
+
+  // Frames 0 and 1 whole at delays of 10 and 16 lines with no warp. Once the solve of frame 0 is
+  // complete its slot is overwritten with a warp that magnifies a band of rows, and the first lines
+  // of frames 2 and 3 are measured with it at the same delays. Frame 3's start of frame ends
+  // frame 2 early, and a core reset ends frame 3.
+  task automatic test_stream_full();
+    int height = int'(meta("view_h"));
+    int lines = int'(meta("stream_lines"));
+    int margin = int'(meta("margin"));
+    int delays[2];
+    sums_t previous;
+    delays[0] = int'(meta("delay"));
+    delays[1] = int'(meta("delay_second"));
+    keep_pixels = 1'b0;
+    sink.strict = 1'b0;
+    set_timeout(60_000_000);
+    video_configure();
+    pacing = PACE_LINES;
+    check_line_rate = 1'b1;
+    sink.pace_period = int'(meta("panel_period"));
+    sink.pace_pixels = int'(meta("panel_w"));
+
+    for (int frame = 0; frame < 2; frame++) begin
+      reg_write(AMV_REG_OUT_DELAY, 32'(delays[frame]) | 32'(margin) << 16);
+      reg_write(AMV_REG_COMMIT, PENDING);
+      read_sums(previous);
+      $display("stream: frame %0d, %0d lines at the 1080p60 line timing, no warp", frame, height);
+      send_input(frame, 0, height, -1, -1);
+      blank_lines(int'(meta("blank_lines")));
+      stream_counts($sformatf("frame %0d", frame), delays[frame], frame, frame, previous);
+    end
+    poll_status(WARP_VALID, 20_000_000, "a complete warp of frame 0");
+    $display("stream: warp of frame 0 complete at cycle %0d", cycle);
+    write_band_warp();
+
+    for (int frame = 2; frame < 4; frame++) begin
+      reg_write(AMV_REG_OUT_DELAY, 32'(delays[frame-2]) | 32'(margin) << 16);
+      reg_write(AMV_REG_COMMIT, PENDING);
+      read_sums(previous);
+      $display("stream: frame %0d, first %0d lines with the band warp", frame, lines);
+      send_input(frame, 0, lines, -1, -1);
+      stream_counts($sformatf("frame %0d", frame), delays[frame-2], frame, frame, previous);
+    end
+    target_weights(2);
+    reg_expect(AMV_REG_CNT_DEADLINE, 32'h0);
+    core_reset(12);
+    $display("stream: core reset at cycle %0d ends frame 3", cycle);
+    foreach (vin_low[k]) begin
+      $display("stream: input frame %0d: vin_tready low %0d cycles in all, longest %0d", k, vin_low[k],
+               vin_longest[k]);
+    end
+  endtask
