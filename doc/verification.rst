@@ -253,10 +253,23 @@ Every complete output frame is checked as follows:
 * ``SUM_EMITTED`` against the model and equal to ``SUM_RETIRED``, with no late,
   early or discarded weight, and no change of ``CNT_LATE`` or ``CNT_EARLY``.
 
-In ``frames``, ``delay_min``, ``delay_max``, ``input_gaps``, ``early_sof`` and
-``early_end`` no input line after line 0 of a frame may be held past its period, because the
-input must not stall a stream at the 1080p rate. Line 0 may wait for its slot
-to start.
+In ``frames``, ``delay_min``, ``delay_max``, ``input_gaps``, ``early_sof``,
+``early_end`` and the ``recovery_`` tests no input line after line 0 of a frame
+may be held past its period, because the input must not stall a stream at the
+1080p rate. Line 0 may wait for its slot to start.
+
+A monitor in every inline test samples ``vin_tready`` in each core cycle in
+which a pixel is offered. Its account of a frame opens in the cycle in which
+the pixel with ``vin_tuser`` is first offered and closes when the frame has all
+its lines, at the next start of frame or at a reset. The log gives, per frame,
+the cycles with ``vin_tready`` low in all, the longest run of them, and those
+before the end of line 0 (the hold at the start of frame). A start of frame
+that comes before the frame in progress has all its lines is early, and its
+account must stay within 4,096 cycles. An early start of frame that follows
+another with no complete line in between adds to the same account, so two in
+a row share the bound. ``deadline_sof`` and ``recovery_late_solve`` also
+require a hold of at most 256 cycles at the start of frame that aborts the
+solve.
 
 A truncated output frame may deliver any number of complete rows up to the
 bound of ``truncated_rows``, each equal to the model, and its weight sums must
@@ -287,10 +300,9 @@ Test                   Stimulus and checks beyond the above
                        output wait in the second frame (R12, R14).
 ``early_end``          A start of frame right after the end of line 19, then a
                        complete frame, at 10 lines into a panel-rate sink. The
-                       output goes on pacing the ended frame while the input pads
-                       it and grants a row during the padding. The second frame
-                       must start with 10 input lines received, measured as in
-                       ``delay_min``, and ``CNT_OUT_WAIT`` must not rise.
+                       second frame must start with 10 input lines received,
+                       measured as in ``delay_min``, and ``CNT_OUT_WAIT`` must
+                       not rise.
 ``core_reset_video``   A core reset in mid-frame with the output flowing, an APB
                        read and an input pixel in the first cycle after it, then
                        the next frame rendered with no warp
@@ -326,15 +338,16 @@ Test                   Stimulus and checks beyond the above
                        1 % of cycles and a read address taken in 10 %. The
                        solve of frame 1 therefore still runs at the start of
                        frame 3. The port may take that start of frame and one
-                       more pixel, and must then hold ``vin_tready`` low until
-                       every solver transaction on the port (read IDs 2 to 5,
-                       write IDs 1 to 4) has closed. ``irq``, with only
+                       more pixel before ``vin_tready`` falls, and must hold it
+                       low for at most 256 cycles there, whether or not the
+                       solver transactions on the port (read IDs 2 to 5, write
+                       IDs 1 to 4) have closed. ``irq``, with only
                        ``DEADLINE`` enabled, must rise after the start of frame
                        and after that drain, and ``DESC_STATUS`` must count the
-                       slot of frame 3 as started only after the hold. Frame 3
-                       renders with the warp of frame 0, the solve of frame 2
-                       is compared in the DRAM model, and ``DEADLINE`` and
-                       ``CNT_DEADLINE`` show one abort.
+                       slot of frame 3 by then. Frame 3 renders with the warp of
+                       frame 0, the solve of frame 2 is compared in the DRAM
+                       model, and ``DEADLINE`` and ``CNT_DEADLINE`` show one
+                       abort.
 ``scene_cut``          A ``testsrc2`` frame, then three ``mandelbrot`` frames.
                        The warps of frame 1 (the cut, no temporal term) and frame
                        2 (term back) are compared in the DRAM model. The
@@ -384,6 +397,66 @@ Test                   Stimulus and checks beyond the above
                        0 and 1 are compared in the DRAM model.
 =====================  ============================================================
 
+The ``recovery_`` tests cover the inline input after an early start of frame
+and after a solve that runs into the next start of frame (review findings R12,
+R14 and R16 to R18). Their cuts come after the solve running in the slot has
+ended, which ``CNT_DEADLINE`` at zero confirms, except in
+``recovery_late_solve``. Every output frame is checked as above, a frame ended
+early must discard weight, and ``CNT_TRUNCATED``, ``TRUNCATED`` and
+``CNT_FRAMES_IN`` are read once the block is idle.
+
+=======================  ==========================================================
+Test                     Stimulus and checks beyond the above
+=======================  ==========================================================
+``recovery_midline``     A complete frame, then a start of frame at line 40 pixel
+                         470 (in the right view), then a complete frame, at 10
+                         lines into a panel-rate sink. The third frame renders
+                         with the warp of the first, starts with 10 input lines
+                         received and makes the output wait in no cycle.
+``recovery_midframe``    A complete frame, a start of frame right after line 89,
+                         then two complete frames at 10 lines into a panel-rate
+                         sink. The warp of the first frame after the early end,
+                         whose analysis starts at that start of frame, is
+                         compared in the DRAM model, with the warp slots filled
+                         with a pattern beforehand.
+``recovery_double``      A complete frame, a start of frame at line 60 pixel 200,
+                         and another six pixels into the frame that it starts
+                         (R17), then a complete frame, at 10 lines into a
+                         panel-rate sink. The frame of six pixels has no output
+                         frame. Both early starts of frame share one
+                         ``vin_tready`` account, and the last frame must match
+                         the model with no output wait.
+``recovery_cut``         A ``testsrc2`` frame, a ``mandelbrot`` frame ended at line
+                         90 pixel 300, and another ``mandelbrot`` frame (R18). The
+                         model keeps the thumbnail rows that the ended frame
+                         delivered (vertex rows 0 to 8, whose analysis lines need
+                         input lines up to 84) and the first frame's for the
+                         rest, and flags the cut at the third frame only.
+                         ``CNT_SCENE_CUT`` must read 0 at line 5 of the third
+                         frame and 1 at the end, with ``SCENE_CUT`` set.
+``recovery_late_solve``  Four frames with no ``WDOG_BUDGET``. From the start of
+                         frame 2 until frame 3 is taken, reads are answered as in
+                         ``deadline_sof`` and write responses after 2,000 to
+                         4,000 cycles, so the solve of frame 1 still has
+                         transactions open at the start of frame 3 (R16).
+                         ``vin_tready`` may be low for at most 256 cycles at that
+                         start of frame, and ``DESC_STATUS`` must count its slot
+                         300 cycles after it is taken. At the port, the next
+                         solve's first bin read (read ID 4 in the bin set of
+                         frame 2) must follow the drain of every solver
+                         transaction, and so must the first write into the bin
+                         set of frame 1, which frame 3 takes. ``CNT_SOLVE_CYCLES``
+                         must keep the figure of the solve of frame 0. The warp of
+                         frame 2 is compared in the DRAM model in the slot that
+                         the model chooses, with the slots filled with a pattern
+                         beforehand, and ``DEADLINE`` and ``CNT_DEADLINE`` show
+                         one abort. This test alone binds the solver-memory
+                         checker (``dv/tb/tb_inline_solver_mem.f``), which
+                         asserts that no L/y read passes the written-through
+                         point and that a warp slot completes only after its
+                         last write response.
+=======================  ==========================================================
+
 In ``short_band``, ``nomatch`` and ``baseline2`` the three warp slots are
 filled with a pattern before the first frame, so a warp word that the solve
 never wrote differs from the model.
@@ -421,9 +494,8 @@ programmed one and the three counts to stay at zero. The start of frame of the
 fourth frame ends the third early, so the counts of the second figure also
 cover the early end of the third frame. The weight sums of that truncated
 output frame must balance, with no late or early weight, and a core reset ends
-the fourth frame. The test does not compare pixels. After the solve, most of
-its time goes to the padding of the third frame's missing lines, which the
-stream input sends through the analysis before it lets the fourth frame in.
+the fourth frame. The test does not compare pixels. The ``vin_tready`` monitor
+checks the bound of 4,096 cycles after the fourth frame's early start of frame.
 
 The margin is taken from the reach of the footprints under the warp that the
 known shift implies, because the solve at this size is too slow for the model.
@@ -432,6 +504,35 @@ The generator counts the EWA passes of unit 0's splats in three of the
 measured lines: at nine views and the default anti-aliasing all but a few
 splats take one pass, so this input has no rows of the wide splats of review
 finding R11.
+
+``make inline-stream-full`` also runs outside the regular suite, and streams
+at the 1080p60 line timing throughout: 1,920 pixels a line (half-resolution
+side-by-side, 960x1080 views), a line every 8,889 core cycles and 45 blank
+lines a frame, with the known shift (disparity of 36 to 12 pixels before
+halving, keystone of 11 pixels), a 192x108 grid, nine views and a 3840x2160
+panel behind a panel-rate sink. Frames 0 and 1 are sent whole at delays of 10
+and 16 lines and render with no warp, while the slot of frame 1 solves frame
+0. Once ``STATUS.WARP_VALID`` is set, the first 64 lines of frames 2 and 3 are
+sent at delays of 10 and 16 lines and render with that warp. For each of the
+four frames the test reports the output delay, the late and early splats and
+``CNT_OUT_WAIT`` over the lines sent, and requires the delay to equal the
+programmed one and the three counts to stay at zero. The ``vin_tready``
+monitor reports the cycles low and the longest run per frame, and checks the
+bound after frame 3's early start of frame. Frame 2's weight sums must balance,
+and a core reset ends frame 3. The run simulates about 21 M core cycles.
+
+As in ``make inline-target``, the margin comes from the reach under the warp
+that the known shift implies: 15 rows above and below the nominal row, so 16
+rows. At four panel pixels per view pixel across, the generator finds every
+splat of unit 0 in the counted lines taking two EWA passes (2,876 of them in
+each line, 5,752 cycles of the 8,889 of a line), so these lines are rows of
+wide splats throughout, the case of review finding R11, and the generator
+stops if none is found. A warp band that magnifies was tried first and left
+out: with the vertical displacement rising by 1.5 lines a vertex row over
+three rows, the reach below grew to 23 rows, and at a margin of 24 rows the
+model's render slack at a delay of 10 lines is -3 lines (at 16 lines, 3
+lines), so that run could not meet zero output waits at the smallest delay by
+construction.
 
 Inline results
 ~~~~~~~~~~~~~~

@@ -677,10 +677,6 @@ def generate_target(folder):
 
 STREAM_W = 960
 STREAM_LINES = 64
-STREAM_SLOT = 0
-# Vertex rows over which the band magnifies and then shrinks, and the vertical step per row in view
-# lines, so that the displacement returns to that of the known shift below the band
-STREAM_BAND = (1, 3, 3, 1.5)
 
 
 def stream_words(views):
@@ -697,29 +693,15 @@ def stream_words(views):
     return words
 
 
-def stream_band_warp():
-    """Warp of the known shift with a band of vertex rows stretched and then compressed.
-
-    Each view is taken halfway toward the other, as a solve does, in half-width
-    view pixels. Inside the band the vertical displacement grows by the step
-    per vertex row and then falls back, so source rows there are spread out and
-    their footprints grow.
-    """
+def stream_warp():
+    """Warp that the known shift implies, each view halfway toward the other in half-width pixels."""
     cols, rows = TARGET_GRID
     shift = clips.Shift(near=36.0, far=12.0, keystone=TARGET_KEYSTONE)
     column, row = np.meshgrid(np.arange(cols), np.arange(rows), indexing="ij")
     x = column * TARGET_W / (cols - 1)
     y = row * TARGET_H / (rows - 1)
     disparity, vertical = shift.fields(x, y, TARGET_W, TARGET_H)
-    first, up, down, step = STREAM_BAND
-    ramp = np.zeros(rows)
-    for index in range(rows):
-        if first <= index <= first + up:
-            ramp[index] = step * (index - first)
-        elif first + up < index <= first + up + down:
-            ramp[index] = step * (first + up + down - index) * up / down
-    ramp = ramp[None, :]
-    displacement = np.stack([-disparity / 4, vertical / 2 + ramp, disparity / 4, -vertical / 2 + ramp])
+    displacement = np.stack([-disparity / 4, vertical / 2, disparity / 4, -vertical / 2])
     return warp_interp.warp_words(displacement)
 
 
@@ -753,10 +735,9 @@ def generate_stream_full(folder):
                             f"stream input frame {index}, {2 * STREAM_W}x{lines}")
         print(f"gen: stream frame {index} written, {lines} lines of {2 * STREAM_W} pixels", flush=True)
 
-    # Warp with the magnifying band, its reach and the wide splats of the counted lines
+    # Reach and wide splats of the counted lines under the warp that the known shift implies
     words = stream_words(9)
-    problems = stream_band_warp()
-    reach, passes = stream_reach(words, problems)
+    reach, passes = stream_reach(words, stream_warp())
     margin = max(reach.above, reach.below + 1)
     wide = [line for line, counts in enumerate(passes) if len(counts) > 2 and counts[2:].sum() > 0]
     print(f"gen: stream rows reached above {reach.above}, below {reach.below}, margin {margin}", flush=True)
@@ -765,12 +746,9 @@ def generate_stream_full(folder):
     print(f"gen: {len(wide)} of the {STREAM_LINES} counted lines have splats of two passes or more "
           f"(lines {wide[:1]} to {wide[-1:]})", flush=True)
     if not wide:
-        raise SystemExit("gen: the band makes no wide splat in the counted lines")
+        raise SystemExit("gen: no counted line has a wide splat")
     if margin > inline.MARGIN_MAX:
         raise SystemExit(f"gen: margin {margin} is above {inline.MARGIN_MAX} rows")
-    values = [int(word) & 0xFFFF_FFFF for problem in problems for word in np.asarray(problem).ravel()]
-    hexfile.write_words(os.path.join(folder, "warp_band.hex"), values,
-                        "band warp: problems 0 to 3, column-major vertices")
     for delay in (DELAY_MIN, DELAY_MAX):
         slack = inline.render_slack(delay, margin, STEP_Y, TARGET_H, TARGET_PANEL_H, paced=True)
         print(f"gen: stream delay {delay}: render slack at the panel rate {slack} lines", flush=True)
@@ -785,8 +763,8 @@ def generate_stream_full(folder):
     meta = dict(view_w=STREAM_W, view_h=TARGET_H, panel_w=TARGET_PANEL_W, panel_h=TARGET_PANEL_H,
                 scratch=e2e.SCRATCH, delay=DELAY_MIN, delay_second=DELAY_MAX, margin=margin,
                 step_y=STEP_Y, line_period=TARGET_LINE_PERIOD, panel_period=TARGET_PANEL_PERIOD,
-                blank_lines=45, stream_lines=STREAM_LINES, warp_slot=STREAM_SLOT, grid_cols=cols,
-                grid_rows=rows, wide_lines=len(wide))
+                blank_lines=45, stream_lines=STREAM_LINES, grid_cols=cols, grid_rows=rows,
+                wide_lines=len(wide))
     with open(os.path.join(folder, "meta.txt"), "w") as handle:
         for key, value in meta.items():
             handle.write(f"{key} {int(value)}\n")

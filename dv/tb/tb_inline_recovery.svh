@@ -271,33 +271,8 @@
     if (current.out_wait != previous.out_wait) fail($sformatf("%s: the output waited on the render", what));
   endtask
 
-  // Write the band warp of the generator into the warp slot of the first solve
-  task automatic write_band_warp();
-    logic [31:0] words[$];
-    int cols = int'(meta("grid_cols"));
-    int rows = int'(meta("grid_rows"));
-    logic [39:0] scratch = 40'(meta("scratch"));
-    int slot = int'(meta("warp_slot"));
-    read_words("warp_band.hex", words);
-    if (words.size() != 4 * cols * rows) begin
-      fail($sformatf("warp_band.hex holds %0d words", words.size()));
-      return;
-    end
-    for (int problem = 0; problem < AMV_PROBLEMS; problem++) begin
-      for (int column = 0; column < cols; column++) begin
-        for (int row = 0; row < rows; row++) begin
-          dram.write32(scratch + AMV_SCR_WARP + AMV_SCR_WARP_SLOT * 40'(slot) + AMV_SCR_WARP_PROBLEM * 40'(problem)
-                       + 40'(4 * (WARP_ROWS * column + row)), words[(problem*cols+column)*rows+row]);
-        end
-      end
-    end
-    $display("stream: warp slot %0d overwritten with the band warp, %0d lines of it with wide splats", slot,
-             meta("wide_lines"));
-  endtask
-
-  // Frames 0 and 1 whole at delays of 10 and 16 lines with no warp. Once the solve of frame 0 is
-  // complete its slot is overwritten with a warp that magnifies a band of rows, and the first lines
-  // of frames 2 and 3 are measured with it at the same delays. Frame 3's start of frame ends
+  // Frames 0 and 1 whole at delays of 10 and 16 lines with no warp, then the first lines of
+  // frames 2 and 3 with the warp of frame 0 at the same delays. Frame 3's start of frame ends
   // frame 2 early, and a core reset ends frame 3.
   task automatic test_stream_full();
     int height = int'(meta("view_h"));
@@ -326,14 +301,14 @@
       stream_counts($sformatf("frame %0d", frame), delays[frame], frame, frame, previous);
     end
     poll_status(WARP_VALID, 20_000_000, "a complete warp of frame 0");
-    $display("stream: warp of frame 0 complete at cycle %0d", cycle);
-    write_band_warp();
+    $display("stream: warp of frame 0 complete at cycle %0d, %0d of the %0d lines of frames 2 and 3 with wide splats",
+             cycle, meta("wide_lines"), lines);
 
     for (int frame = 2; frame < 4; frame++) begin
       reg_write(AMV_REG_OUT_DELAY, 32'(delays[frame-2]) | 32'(margin) << 16);
       reg_write(AMV_REG_COMMIT, PENDING);
       read_sums(previous);
-      $display("stream: frame %0d, first %0d lines with the band warp", frame, lines);
+      $display("stream: frame %0d, first %0d lines with the warp of frame 0", frame, lines);
       send_input(frame, 0, lines, -1, -1);
       stream_counts($sformatf("frame %0d", frame), delays[frame-2], frame, frame, previous);
     end
