@@ -749,13 +749,7 @@ module tb_inline;
     $display("vin: input frame %0d%s: tready low %0d cycles in all, longest %0d, %0d at its start of frame; %s",
              vin_frame, vin_early ? " (early start of frame)" : "", vin_low_total, vin_low_longest,
              vin_sof_hold, why);
-    if (vin_early) begin
-      if (vin_low_total > vin_early_worst) vin_early_worst = vin_low_total;
-      if (vin_low_total > VIN_LOW_EARLY_MAX) begin
-        fail($sformatf("input frame %0d: vin_tready low %0d cycles after an early start of frame, at most %0d",
-                       vin_frame, vin_low_total, VIN_LOW_EARLY_MAX));
-      end
-    end
+    if (vin_early && vin_low_total > vin_early_worst) vin_early_worst = vin_low_total;
     vin_open = 1'b0;
   endfunction
 
@@ -794,6 +788,12 @@ module tb_inline;
           vin_low_run++;
           if (vin_low_run > vin_low_longest) vin_low_longest = vin_low_run;
           if (!vin_line0_done) vin_sof_hold++;
+
+          // Fail as soon as the bound is passed, so that a long hold shows before the frame ends
+          if (vin_early && vin_low_total == VIN_LOW_EARLY_MAX + 1) begin
+            fail($sformatf("input frame %0d: vin_tready low more than %0d cycles after an early start of frame",
+                           vin_frame, VIN_LOW_EARLY_MAX));
+          end
         end else begin
           vin_low_run = 0;
         end
@@ -804,6 +804,10 @@ module tb_inline;
         if (vin_tuser === 1'b1) vin_user_waiting = 1'b0;
         if (vin_tlast === 1'b1 && vin_frame_height != 0) begin
           vin_frame_lines++;
+          if (vin_open && !vin_line0_done) begin
+            vin_hold[vin_frame] = vin_sof_hold;
+            $display("vin: input frame %0d: tready low %0d cycles up to the end of line 0", vin_frame, vin_sof_hold);
+          end
           vin_line0_done = 1'b1;
           if (vin_open && vin_frame_lines == vin_frame_height) vin_close("frame complete");
         end

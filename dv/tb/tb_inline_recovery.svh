@@ -152,6 +152,22 @@
     dram.write_latency_max = saved_write_latency_max;
   endtask
 
+  // Hold at a start of frame, once line 0 of that frame has been taken
+  task automatic check_sof_hold(input string what, input int frame);
+    longint start = cycle;
+    while (!vin_hold.exists(frame) && cycle - start < frame_cycles()) @(posedge clk);
+    if (!vin_hold.exists(frame)) begin
+      fail($sformatf("%s: line 0 of input frame %0d not taken within %0d cycles", what, frame, frame_cycles()));
+    end else begin
+      $display("%s: vin_tready low %0d cycles at the start of frame %0d, at most %0d", what, vin_hold[frame], frame,
+               VIN_LOW_SOF_MAX);
+      if (vin_hold[frame] > VIN_LOW_SOF_MAX) begin
+        fail($sformatf("%s: vin_tready low %0d cycles at the start of frame %0d, at most %0d", what, vin_hold[frame],
+                       frame, VIN_LOW_SOF_MAX));
+      end
+    end
+  endtask
+
   // Make reads and write responses slow from the start of frame 2 to the start of frame 3,
   // then check the slot start, the drain and the counters around that start of frame
   task automatic watch_late_solve(input int sof_base, input int slots_base);
@@ -210,6 +226,7 @@
     end else if (late_solve_read_cycle <= late_drained_cycle) begin
       fail("the next solve read its bins before the aborted solve had drained");
     end
+    check_sof_hold("recovery_late_solve", LATE_SOLVE_FRAME + 1);
     reg_read(AMV_REG_CNT_SOLVE_CYCLES, solve_cycles_after);
     $display("recovery_late_solve: CNT_SOLVE_CYCLES %0d after the abort", solve_cycles_after);
     if (solve_cycles_after != solve_cycles_before) begin
@@ -222,7 +239,6 @@
   // budget, so that start of frame is its deadline
   task automatic test_recovery_late_solve();
     logic [31:0] desc_status;
-    int frame_late = LATE_SOLVE_FRAME + 1;
     video_setup();
     preload_warp_slots();
     reg_write(AMV_REG_WDOG_BUDGET, 32'h0);
@@ -235,16 +251,6 @@
     check_warps();
     if (late_set_write_cycle >= 0 && late_set_write_cycle <= late_drained_cycle) begin
       fail("frame 3 wrote the bin set of the aborted solve before it had drained");
-    end
-    if (!vin_hold.exists(frame_late)) begin
-      fail($sformatf("no vin_tready account of input frame %0d", frame_late));
-    end else begin
-      $display("recovery_late_solve: vin_tready low %0d cycles at the start of frame %0d, at most %0d",
-               vin_hold[frame_late], frame_late, VIN_LOW_SOF_MAX);
-      if (vin_hold[frame_late] > VIN_LOW_SOF_MAX) begin
-        fail($sformatf("vin_tready low %0d cycles at the start of frame %0d, at most %0d", vin_hold[frame_late],
-                       frame_late, VIN_LOW_SOF_MAX));
-      end
     end
     check_event("recovery_late_solve", AMV_REG_CNT_DEADLINE, 1, DEADLINE_BIT);
     reg_expect(AMV_REG_CNT_TRUNCATED, 32'h0);
