@@ -762,8 +762,8 @@ module tb_inline;
     end else if (vin_tvalid === 1'b1) begin
       // Open an account at the first offer of a start of frame
       if (vin_tuser === 1'b1 && !vin_user_waiting) begin
-        bit early = vin_frame_height != 0 && vin_frame_lines < vin_frame_height;
-        bit in_a_row = early && vin_open && vin_early && vin_frame_lines == 0;
+        automatic bit early = vin_frame_height != 0 && vin_frame_lines < vin_frame_height;
+        automatic bit in_a_row = early && vin_open && vin_early && vin_frame_lines == 0;
         vin_user_waiting = 1'b1;
         if (vin_open && !in_a_row) vin_close(early ? "ended early" : "next start of frame");
         if (!in_a_row) begin
