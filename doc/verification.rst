@@ -643,6 +643,49 @@ the three tests simulates 3.18 M core cycles.
 
 Each test was run once on seed 1.
 
+Recovery results
+~~~~~~~~~~~~~~~~
+
+The ``recovery_`` tests, the ``vin_tready`` monitor and the changed check of
+``deadline_sof`` were written from the specification while the design still
+padded an ended frame and held the input until an aborted solve had drained,
+so they were expected to fail on that design. The simulator ran at about 250
+core cycles a second in four-state mode on the shared machine, so the runs
+below used its two-state mode for the design with a random start state (seed
+1), at about 560 cycles a second, and were stopped once they had shown the
+outcome of the early start of frame. None of them ran to its end. In
+two-state mode every run also reported ``a_reset_closed`` of the AXI guard
+checker in the first core cycle (a response taken during the power-on reset),
+which comes from the random start state and is left to the runs in four-state
+mode.
+
+======================  ==========================================================
+Run                     Outcome
+======================  ==========================================================
+``early_sof``           Frame 0 ended early at line 90 delivered 162 rows, equal
+                        to the model and the bound of ``truncated_rows``, and
+                        balanced its sums with 213,798,556 of 2,190,644,912
+                        emitted weight discarded. ``vin_tready`` was then low
+                        for 525,731 cycles before line 0 of frame 1 was in,
+                        while the design padded the ended frame, and the
+                        monitor failed the bound of 4,096 cycles.
+``recovery_cut``        Frame 0 matched the model. The start of frame that ended
+                        the ``mandelbrot`` frame at line 90 was held past 4,096
+                        cycles in the same way, and the monitor failed the bound.
+``recovery_double``     Frame 0 matched the model. The start of frame at line 60
+                        of frame 1 was held past 4,096 cycles, and the frame of
+                        six pixels and the start of frame after it followed only
+                        once the padding had ended.
+======================  ==========================================================
+
+``recovery_late_solve`` was started in four-state mode and stopped in frame 0,
+because its start of frame 3 lies 3.2 M cycles in. ``recovery_midline`` and
+``recovery_midframe`` have their expected files written but were not
+simulated, nor was ``deadline_sof`` with its changed check. ``make
+inline-stream-full`` builds and was started. It was stopped after 13 minutes,
+still in the first 45 lines of frame 0, because its 21 M cycles would take
+more than 11 hours at that rate.
+
 Illegal AXI requests
 ~~~~~~~~~~~~~~~~~~~~
 
