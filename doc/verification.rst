@@ -620,7 +620,9 @@ last response of the aborted solve, and the input took pixels again 6 cycles
 later. Frame 3 matches the model of the warp of frame 0, and the warp of frame
 2 matches the model in memory. Frame 2, rendered while the memory was busy,
 made its output wait 50,035 cycles (``CNT_OUT_WAIT``), which this test allows,
-and matches the model in every pixel.
+and matches the model in every pixel. That run checked the hold that the
+specification then required. The test now allows at most 256 cycles at that
+start of frame, which the hold of 45,906 cycles would fail.
 
 ``make inline-reg_reset``, ``inline-core_reset``, ``inline-panel_reset`` and
 ``inline-por`` pass. In ``inline-por`` the reset comes with an AXI write address
