@@ -1601,7 +1601,7 @@ module tb_inline;
   end
 
   // Follow one start of frame through its hold at the port: the pixels taken before tready
-  // falls, the first cycle with no solver transaction open, and the first pixel taken after
+  // falls, the first pixel taken after, and the first cycle with no solver transaction open
   int sof_seen = 0;
   int hold_sof = -1;
   int hold_pixels = 0;
@@ -1627,8 +1627,10 @@ module tb_inline;
       end else if (vin_tready !== 1'b1 && hold_low_cycle < 0) begin
         hold_low_cycle = cycle;
       end
-      if (solver_open == 0 && hold_drained_cycle < 0) hold_drained_cycle = cycle;
     end
+
+    // The drain may end after the input takes pixels again
+    if (hold_sof_cycle >= 0 && solver_open == 0 && hold_drained_cycle < 0) hold_drained_cycle = cycle;
     if (irq === 1'b1 && irq_last !== 1'b1 && irq_rise_cycle < 0) irq_rise_cycle = cycle;
     irq_last = irq;
   end
