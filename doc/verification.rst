@@ -672,8 +672,13 @@ Run                     Outcome
                         while the design padded the ended frame, and the
                         monitor failed the bound of 4,096 cycles.
 ``recovery_cut``        Frame 0 matched the model. The start of frame that ended
-                        the ``mandelbrot`` frame at line 90 was held past 4,096
+                        the ``mandelbrot`` frame at line 90 was held for 525,731
                         cycles in the same way, and the monitor failed the bound.
+                        The ended frame delivered 158 rows, equal to the model,
+                        and balanced its sums with 262,663,984 discarded.
+                        ``CNT_SCENE_CUT`` read 1 at line 5 of frame 2, where the
+                        model has 0: the design compared the padded ended frame
+                        and reported it as a cut.
 ``recovery_double``     Frame 0 matched the model. The start of frame at line 60
                         of frame 1 was held past 4,096 cycles, and the frame of
                         six pixels and the start of frame after it followed only
