@@ -655,7 +655,8 @@ so they were expected to fail on that design. The simulator ran at about 250
 core cycles a second in four-state mode on the shared machine, so the runs
 below used its two-state mode for the design with a random start state (seed
 1), at about 560 cycles a second, and were stopped once they had shown the
-outcome of the early start of frame. None of them ran to its end. In
+outcome of the early start of frame, except ``recovery_cut``, which ran to
+its end in 3,060,904 cycles. In
 two-state mode every run also reported ``a_reset_closed`` of the AXI guard
 checker in the first core cycle (a response taken during the power-on reset),
 which comes from the random start state and is left to the runs in four-state
@@ -677,18 +678,29 @@ Run                     Outcome
                         The ended frame delivered 158 rows, equal to the model,
                         and balanced its sums with 262,663,984 discarded.
                         ``CNT_SCENE_CUT`` read 1 at line 5 of frame 2, where the
-                        model has 0: the design compared the padded ended frame
-                        and reported it as a cut.
+                        model has 0, and 2 at the end, where it has 1: the design
+                        compared the padded ended frame and reported it as a
+                        cut. Frame 2 matched the model in every pixel (99.996 %
+                        of subpixels within 2 codes of float64), balanced its
+                        sums with no output wait, and started with 12 input
+                        lines received.
+``recovery_midline``    Frame 0 matched the model. The start of frame at line 40
+                        pixel 470 of frame 1 was held for 778,921 cycles, and the
+                        monitor failed the bound.
 ``recovery_double``     Frame 0 matched the model. The start of frame at line 60
                         of frame 1 was held past 4,096 cycles, and the frame of
                         six pixels and the start of frame after it followed only
-                        once the padding had ended.
+                        once the padding had ended. Both holds together came to
+                        1,598,098 cycles before line 0 of frame 3 was in, so the
+                        truncated output frame 1, which closes with the output
+                        start of frame 3, did not close within three frame
+                        periods and the test failed there.
 ======================  ==========================================================
 
 ``recovery_late_solve`` was started in four-state mode and stopped in frame 0,
-because its start of frame 3 lies 3.2 M cycles in. ``recovery_midline`` and
-``recovery_midframe`` have their expected files written but were not
-simulated, nor was ``deadline_sof`` with its changed check. ``make
+because its start of frame 3 lies 3.2 M cycles in. ``recovery_midframe`` has
+its expected files written but was not simulated, nor was ``deadline_sof``
+with its changed check. ``make
 inline-stream-full`` builds and was started. It was stopped after 13 minutes,
 still in the first 45 lines of frame 0, because its 21 M cycles would take
 more than 11 hours at that rate.
