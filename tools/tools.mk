@@ -13,9 +13,13 @@ tools-check:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
-# Simulate one testbench: $(1) file list, $(2) top, $(3) build folder, $(4) seed, $(5) plusargs
+# Simulate one testbench: $(1) file list, $(2) top, $(3) build folder, $(4) seed, $(5) plusargs,
+# $(6) design modules. Every register and memory word of the design modules and of everything below
+# them starts from a value drawn from the seed; the testbench keeps the four-state start.
+SIM_RANDOM_START = $(if $(strip $(2)),--two-state=random:$(1) $(foreach module,$(2),--two-state-module $(module)))
+
 define SIM_RUN
-$(SIM_EXE) sim -f $(1) --top $(2) --seed $(4) +build=$(3) $(5) > $(3)/sim.log 2>&1
+$(SIM_EXE) sim -f $(1) --top $(2) --seed $(4) $(call SIM_RANDOM_START,$(4),$(6)) +build=$(3) $(5) > $(3)/sim.log 2>&1
 endef
 
 # Simulation models of the memory macros, read as trusted cells by the elaboration check
