@@ -10,6 +10,20 @@ include tools/tools.mk
 BUILDS := $(basename $(notdir $(wildcard rtl/amv_*_top.f)))
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
+# Design modules of each testbench, which start from a random state drawn from the seed
+M2M_DUT := amv_m2m_top
+INLINE_DUT := amv_inline_top
+UNIT_DUT = $(shell grep -v '^#' dv/unit/$(1)/dut.txt 2>/dev/null)
+
+# Check that a unit test names its design modules and that each is a module of rtl/, because the
+# simulator takes an unknown name without a word and would then start the design from X
+define DUT_CHECK
+test -f dv/unit/$(1)/dut.txt || { echo "unit-$(1): dv/unit/$(1)/dut.txt is missing"; exit 1; }; \
+for module in $(call UNIT_DUT,$(1)); do \
+  grep -rqE "^module $$module\b" rtl || { echo "unit-$(1): $$module is no module of rtl/"; exit 1; }; \
+done
+endef
+
 .PHONY: all ci microcode mutants synth synth-module pnr formal coverage lint lint-verilator lint-slang elab test model-test tools-check list-tests
 
 all: lint elab test
@@ -62,14 +76,15 @@ unit-%: tools-check
 	@rm -rf $(BUILD)/unit/$* && mkdir -p $(BUILD)/unit/$*
 	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py $(BUILD)/unit/$* > $(BUILD)/unit/$*/gen.log 2>&1 \
 	  || { cat $(BUILD)/unit/$*/gen.log; exit 1; }; fi
-	@$(call SIM_RUN,dv/unit/$*/files.f,tb_$*,$(BUILD)/unit/$*,$(SEED),) \
+	@$(call DUT_CHECK,$*)
+	@$(call SIM_RUN,dv/unit/$*/files.f,tb_$*,$(BUILD)/unit/$*,$(SEED),,$(call UNIT_DUT,$*)) \
 	  && grep -q "TEST PASSED" $(BUILD)/unit/$*/sim.log \
 	  || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }
 
 # One top-level test of the memory-to-memory build
 top-%: tools-check
 	@rm -rf $(BUILD)/top/$* && mkdir -p $(BUILD)/top/$*
-	@$(call SIM_RUN,dv/tb/tb_m2m.f,tb_m2m,$(BUILD)/top/$*,$(SEED),+test=$*) \
+	@$(call SIM_RUN,dv/tb/tb_m2m.f,tb_m2m,$(BUILD)/top/$*,$(SEED),+test=$*,$(M2M_DUT)) \
 	  && grep -q "TEST PASSED" $(BUILD)/top/$*/sim.log \
 	  || { tail -n 40 $(BUILD)/top/$*/sim.log; exit 1; }
 
@@ -80,7 +95,7 @@ $(addprefix top-,$(TOP_MODEL_TESTS)): top-%: tools-check
 	@rm -rf $(BUILD)/top/$* && mkdir -p $(BUILD)/top/$*
 	@$(PYTHON) dv/tb/gen_e2e.py $(BUILD)/top/$* $* --cache $(BUILD)/top/model_cache > $(BUILD)/top/$*/gen.log 2>&1 \
 	  || { cat $(BUILD)/top/$*/gen.log; exit 1; }
-	@$(call SIM_RUN,dv/tb/tb_m2m.f,tb_m2m,$(BUILD)/top/$*,$(SEED),+test=$*) \
+	@$(call SIM_RUN,dv/tb/tb_m2m.f,tb_m2m,$(BUILD)/top/$*,$(SEED),+test=$*,$(M2M_DUT)) \
 	  && grep -q "TEST PASSED" $(BUILD)/top/$*/sim.log \
 	  || { tail -n 40 $(BUILD)/top/$*/sim.log; exit 1; }
 
@@ -97,7 +112,7 @@ unit-ldlt_engine-full: tools-check
 	@rm -rf $(BUILD)/unit/ldlt_engine_full && mkdir -p $(BUILD)/unit/ldlt_engine_full
 	@$(PYTHON) dv/unit/ldlt_engine/gen.py $(BUILD)/unit/ldlt_engine_full --full > $(BUILD)/unit/ldlt_engine_full/gen.log 2>&1 \
 	  || { cat $(BUILD)/unit/ldlt_engine_full/gen.log; exit 1; }
-	@$(call SIM_RUN,dv/unit/ldlt_engine/files.f,tb_ldlt_engine,$(BUILD)/unit/ldlt_engine_full,$(SEED),) \
+	@$(call SIM_RUN,dv/unit/ldlt_engine/files.f,tb_ldlt_engine,$(BUILD)/unit/ldlt_engine_full,$(SEED),,$(call UNIT_DUT,ldlt_engine)) \
 	  && grep -q "TEST PASSED" $(BUILD)/unit/ldlt_engine_full/sim.log \
 	  || { tail -n 40 $(BUILD)/unit/ldlt_engine_full/sim.log; exit 1; }
 	@grep -i "cycles" $(BUILD)/unit/ldlt_engine_full/sim.log | tail -n 3
@@ -162,7 +177,7 @@ $(addprefix inline-,$(INLINE_VIDEO_TESTS)): inline-%: tools-check
 	@rm -rf $(BUILD)/inline/$* && mkdir -p $(BUILD)/inline/$*
 	@$(PYTHON) dv/tb/gen_inline.py $(BUILD)/inline/$* $* --cache $(BUILD)/inline/model_cache \
 	  > $(BUILD)/inline/$*/gen.log 2>&1 || { cat $(BUILD)/inline/$*/gen.log; exit 1; }
-	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/$*,$(SEED),+test=$*) \
+	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/$*,$(SEED),+test=$*,$(INLINE_DUT)) \
 	  && grep -q "TEST PASSED" $(BUILD)/inline/$*/sim.log \
 	  || { tail -n 40 $(BUILD)/inline/$*/sim.log; exit 1; }
 
@@ -173,14 +188,14 @@ inline-target: tools-check
 	@rm -rf $(BUILD)/inline/target && mkdir -p $(BUILD)/inline/target
 	@$(PYTHON) dv/tb/gen_inline.py $(BUILD)/inline/target target > $(BUILD)/inline/target/gen.log 2>&1 \
 	  || { cat $(BUILD)/inline/target/gen.log; exit 1; }
-	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/target,$(SEED),+test=target $(TARGET_PLUSARGS)) \
+	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/target,$(SEED),+test=target $(TARGET_PLUSARGS),$(INLINE_DUT)) \
 	  ; grep "target:" $(BUILD)/inline/target/sim.log; grep -q "TEST PASSED" $(BUILD)/inline/target/sim.log \
 	  || { tail -n 40 $(BUILD)/inline/target/sim.log; exit 1; }
 
 # One top-level test of the inline build
 inline-%: tools-check
 	@rm -rf $(BUILD)/inline/$* && mkdir -p $(BUILD)/inline/$*
-	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/$*,$(SEED),+test=$*) \
+	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/$*,$(SEED),+test=$*,$(INLINE_DUT)) \
 	  && grep -q "TEST PASSED" $(BUILD)/inline/$*/sim.log \
 	  || { tail -n 40 $(BUILD)/inline/$*/sim.log; exit 1; }
 
@@ -189,7 +204,7 @@ unit-solve_stage-full: tools-check
 	@rm -rf $(BUILD)/unit/solve_stage_full && mkdir -p $(BUILD)/unit/solve_stage_full
 	@$(PYTHON) dv/unit/solve_stage/gen.py $(BUILD)/unit/solve_stage_full --full > $(BUILD)/unit/solve_stage_full/gen.log 2>&1 \
 	  || { cat $(BUILD)/unit/solve_stage_full/gen.log; exit 1; }
-	@$(call SIM_RUN,dv/unit/solve_stage/files.f,tb_solve_stage,$(BUILD)/unit/solve_stage_full,$(SEED),+full) \
+	@$(call SIM_RUN,dv/unit/solve_stage/files.f,tb_solve_stage,$(BUILD)/unit/solve_stage_full,$(SEED),+full,$(call UNIT_DUT,solve_stage)) \
 	  && grep -q "TEST PASSED" $(BUILD)/unit/solve_stage_full/sim.log \
 	  || { tail -n 40 $(BUILD)/unit/solve_stage_full/sim.log; exit 1; }
 	@grep "full:" $(BUILD)/unit/solve_stage_full/sim.log
@@ -199,7 +214,7 @@ unit-analysis_stage-full: tools-check
 	@rm -rf $(BUILD)/unit/analysis_stage_full && mkdir -p $(BUILD)/unit/analysis_stage_full
 	@$(PYTHON) dv/unit/analysis_stage/gen.py $(BUILD)/unit/analysis_stage_full --full > $(BUILD)/unit/analysis_stage_full/gen.log 2>&1 \
 	  || { cat $(BUILD)/unit/analysis_stage_full/gen.log; exit 1; }
-	@$(call SIM_RUN,dv/unit/analysis_stage/files.f,tb_analysis_stage,$(BUILD)/unit/analysis_stage_full,$(SEED),+full) \
+	@$(call SIM_RUN,dv/unit/analysis_stage/files.f,tb_analysis_stage,$(BUILD)/unit/analysis_stage_full,$(SEED),+full,$(call UNIT_DUT,analysis_stage)) \
 	  && grep -q "TEST PASSED" $(BUILD)/unit/analysis_stage_full/sim.log \
 	  || { tail -n 40 $(BUILD)/unit/analysis_stage_full/sim.log; exit 1; }
 	@grep "full:" $(BUILD)/unit/analysis_stage_full/sim.log
@@ -212,7 +227,7 @@ unit-render_stage-full: tools-check
 	  || { cat $(BUILD)/unit/render_stage_full/gen.log; exit 1; }
 	@{ cat dv/unit/render_stage/files.f; echo dv/unit/render_stage/tb_render_stage_full.sv; } \
 	  > $(BUILD)/unit/render_stage_full/files.f
-	@$(call SIM_RUN,$(BUILD)/unit/render_stage_full/files.f,tb_render_stage_full,$(BUILD)/unit/render_stage_full,$(SEED),+full $(FULL_PLUSARGS)) \
+	@$(call SIM_RUN,$(BUILD)/unit/render_stage_full/files.f,tb_render_stage_full,$(BUILD)/unit/render_stage_full,$(SEED),+full $(FULL_PLUSARGS),$(call UNIT_DUT,render_stage)) \
 	  && grep -q "TEST PASSED" $(BUILD)/unit/render_stage_full/sim.log \
 	  || { tail -n 60 $(BUILD)/unit/render_stage_full/sim.log; exit 1; }
 	@grep "full:" $(BUILD)/unit/render_stage_full/sim.log
