@@ -7,7 +7,7 @@ module tb_asm_core;
   localparam integer CAP_MAX_CYCLES = 111;
 
   reg          clk;
-  reg          rst_n;
+  reg          rst_n = 1'b1;
   reg          asm_start;
   reg  [  6:0] asm_grid_rows;
   wire         asm_busy;
@@ -233,7 +233,9 @@ module tb_asm_core;
     errors = 0;
     received = 0;
     backpressure = 0;
-    rst_n = 1'b0;
+    // Fall behind the design's processes, so that its asynchronous resets act on the random
+    // start state
+    #0 rst_n = 1'b0;
     asm_start = 1'b0;
     asm_grid_rows = 7'd0;
     prog_wr_en = 1'b0;

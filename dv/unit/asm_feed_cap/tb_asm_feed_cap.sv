@@ -15,7 +15,7 @@ module tb_asm_feed_cap;
   localparam int WORD_LAMBDA_T = (AMV_REG_LAMBDA_T - AMV_REG_SHADOW_FIRST) / 4;
 
   logic                           clk;
-  logic                           rst_n;
+  logic                           rst_n = 1'b1;
 
   // Feeder control
   logic                           feed_start;
@@ -496,7 +496,9 @@ module tb_asm_feed_cap;
     rvalid_rate = 90;
     latency_max = 60;
     warp_requests = 0;
-    rst_n = 1'b0;
+    // Fall behind the design's processes, so that its asynchronous resets act on the random
+    // start state
+    #0 rst_n = 1'b0;
     feed_start = 1'b0;
     feed_abort = 1'b0;
     map_set_busy = 2'b00;

@@ -16,7 +16,7 @@ module tb_asm_feeder;
   localparam int WORD_LAMBDA_T = (AMV_REG_LAMBDA_T - AMV_REG_SHADOW_FIRST) / 4;
 
   logic                           clk;
-  logic                           rst_n;
+  logic                           rst_n = 1'b1;
 
   // Feeder control
   logic                           feed_start;
@@ -619,7 +619,9 @@ module tb_asm_feeder;
     rvalid_rate = 80;
     latency_max = 40;
     ready_rate = 100;
-    rst_n = 1'b0;
+    // Fall behind the design's processes, so that its asynchronous resets act on the random
+    // start state
+    #0 rst_n = 1'b0;
     feed_start = 1'b0;
     feed_abort = 1'b0;
     feed_set = '0;

@@ -11,7 +11,12 @@ module tb_back_sub;
   localparam int ABORT_CYCLES_LIMIT = 18;
 
   logic                     clk = 1'b0;
-  logic                     rst_n = 1'b0;
+  logic                     rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
+
   logic                     start = 1'b0;
   logic                     aborting = 1'b0;
   logic  [AMV_VERTEX_W-1:0] cfg_n = '0;

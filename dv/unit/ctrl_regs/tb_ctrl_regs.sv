@@ -10,7 +10,12 @@ module tb_ctrl_regs;
   localparam logic [15:0] SHADOW_BASE = 16'h0100;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
+
   logic psel = 1'b0;
   logic penable = 1'b0;
   logic pwrite = 1'b0;

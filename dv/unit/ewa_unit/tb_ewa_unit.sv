@@ -13,7 +13,12 @@ module tb_ewa_unit;
   localparam int DRAIN_CYCLES = 200;
 
   logic                      clk = 1'b0;
-  logic                      rst_n = 1'b0;
+  logic                      rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
+
   logic                      frame_start;
   logic [              11:0] panel_w;
   logic [              11:0] panel_h;

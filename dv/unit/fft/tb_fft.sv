@@ -10,7 +10,12 @@ module tb_fft;
   localparam int TOL_HALVED = 32;
 
   logic               clk = 1'b0;
-  logic               rst_n = 1'b0;
+  logic               rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
+
   logic               fft_clear;
   logic        [ 1:0] fft_length;
   logic               fft_inverse;

@@ -7,7 +7,12 @@ module tb_fp_fixed;
   localparam int FRAC = 12;
 
   logic        clk = 1'b0;
-  logic        rst_n = 1'b0;
+  logic        rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
+
   logic        from_valid = 1'b0;
   logic [31:0] from_value = '0;
   logic [15:0] from_tag = '0;

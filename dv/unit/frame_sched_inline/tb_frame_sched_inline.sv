@@ -17,7 +17,11 @@ module tb_frame_sched_inline;
   localparam int WORD_OUT_DELAY = 29;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
 
   // APB
   logic psel = 1'b0;

@@ -10,7 +10,12 @@ module tb_grid_sample;
   localparam int WATCHDOG_CYCLES = 2000000;
 
   logic        clk = 1'b0;
-  logic        rst_n = 1'b0;
+  logic        rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
+
   logic        gs_start;
   logic        gs_small;
   logic [15:0] gs_step_x;

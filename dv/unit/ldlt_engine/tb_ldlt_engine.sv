@@ -10,7 +10,12 @@ module tb_ldlt_engine;
   localparam int CYCLES_PER_COLUMN_LIMIT = 400;
 
   logic                       clk = 1'b0;
-  logic                       rst_n = 1'b0;
+  logic                       rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
+
   logic                       start = 1'b0;
   logic [   AMV_VERTEX_W-1:0] cfg_n = '0;
   logic [     AMV_BAND_W-1:0] cfg_p = '0;

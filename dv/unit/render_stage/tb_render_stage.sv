@@ -23,7 +23,11 @@ module tb_render_stage #(
   localparam logic [39:0] PROBLEM_BYTES = 40'h1_5000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
 
   // Stage control
   logic start = 1'b0;

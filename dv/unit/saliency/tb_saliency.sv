@@ -10,7 +10,12 @@ module tb_saliency;
   localparam int FLOAT_PERCENT = 2;
 
   logic        clk = 1'b0;
-  logic        rst_n = 1'b0;
+  logic        rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
+
   logic        sal_start;
   logic        sal_small;
   logic [15:0] sal_step_x;

@@ -7,7 +7,12 @@ module tb_sobel;
   localparam int WATCHDOG_CYCLES = 200000;
 
   logic        clk = 1'b0;
-  logic        rst_n = 1'b0;
+  logic        rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
+
   logic        sobel_clear;
   logic [ 9:0] sobel_width;
   logic        in_valid;

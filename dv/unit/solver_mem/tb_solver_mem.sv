@@ -29,7 +29,11 @@ module tb_solver_mem;
   typedef logic [DATA_W-1:0] beat_t;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
 
   always #0.8335 clk = ~clk;
 

@@ -110,7 +110,12 @@ module tb_sync_fifo;
   localparam int WATCHDOG_CYCLES = 200000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
+
   int   push_pct = 0;
   int   pop_pct = 0;
   int   cycles = 0;

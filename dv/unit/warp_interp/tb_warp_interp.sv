@@ -10,7 +10,12 @@ module tb_warp_interp;
   localparam int OUTSTANDING_MAX = 16;
 
   logic                     clk = 1'b0;
-  logic                     rst_n = 1'b0;
+  logic                     rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
+
   logic                     start;
   logic [            991:0] set_words;
   logic [              1:0] warp_slot;

@@ -6,7 +6,12 @@ module tb_watchdog;
   localparam int NEVER = 1 << 30;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
+
   logic [31:0] wdog_budget = '0;
   logic solve_start = 1'b0;
   logic solve_done = 1'b0;
