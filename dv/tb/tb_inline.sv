@@ -26,6 +26,24 @@ module tb_inline;
   logic por_n = 1'b1;
   logic panel_rst_n = 1'b1;
 
+  // Assert every reset before the first clock edge, and hold the assertions off until the first
+  // edge of both clocks has passed. The design starts from a random state. A reset synchronizer
+  // that starts low gives the flops behind it no falling edge, so they keep their random state up
+  // to the first clock edge, where silicon holds them reset from power-up.
+  initial begin
+    $assertoff;
+    #(EDGE_OFFSET);
+    por_n = 1'b0;
+    rst_n = 1'b0;
+    panel_rst_n = 1'b0;
+    fork
+      @(posedge clk);
+      @(posedge panel_clk);
+    join
+    #(EDGE_OFFSET);
+    $asserton;
+  end
+
   logic apb_psel;
   logic apb_penable;
   logic apb_pwrite;

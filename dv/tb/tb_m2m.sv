@@ -45,8 +45,22 @@ module tb_m2m;
 
   // Clock, resets and DUT ports
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic por_n = 1'b0;
+  logic rst_n = 1'b1;
+  logic por_n = 1'b1;
+
+  // Assert both resets before the first clock edge, and hold the assertions off until that edge
+  // has passed. The design starts from a random state. A reset synchronizer that starts low gives
+  // the flops behind it no falling edge, so they keep their random state up to the first clock
+  // edge, where silicon holds them reset from power-up.
+  initial begin
+    $assertoff;
+    #(EDGE_OFFSET);
+    por_n = 1'b0;
+    rst_n = 1'b0;
+    @(posedge clk);
+    #(EDGE_OFFSET);
+    $asserton;
+  end
 
   logic apb_psel;
   logic apb_penable;
