@@ -19,8 +19,12 @@ BRANCH_KINDS = ("if", "else", "case")
 BUILDS = ("amv_m2m_top", "amv_inline_top")
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
 ]
+
+# Start every variable without an initializer from a random value drawn from the seed
+RANDOM_START = ["+verilator+rand+reset+2"]
 
 # Compile the large models without optimization. Verilator inlines every task of a top-level
 # testbench into one coroutine of over 300,000 lines of C++, whose build at the default -Os did
@@ -184,8 +188,8 @@ def run_one(run, args, shared_ok):
 
     # Run with the plusargs of its make target
     coverage = os.path.join(run_dir, "coverage.dat")
-    command = [binary, "+build=" + run_dir, "+verilator+seed+%d" % args.seed,
-               "+verilator+coverage+file+" + coverage] + run["plusargs"]
+    command = [binary, "+build=" + run_dir, "+verilator+seed+%d" % args.seed] + RANDOM_START + [
+        "+verilator+coverage+file+" + coverage] + run["plusargs"]
     sim_log = os.path.join(run_dir, "sim.log")
     code = shell(command, sim_log, args.timeout)
     with open(os.path.join(ROOT, sim_log), errors="replace") as handle:
