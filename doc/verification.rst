@@ -168,6 +168,10 @@ descriptor queue (``desc_queue``), resets (``core_reset``, ``core_reset_desc``,
 ``e2e_axi_error``, ``e2e_short_band``, ``e2e_deadline``, ``e2e_scene_cut``,
 ``e2e_trunc_resize``, ``e2e_shadow``).
 
+Both top-level file lists, ``dv/tb/tb_m2m.f`` and ``dv/tb/tb_inline.f``, bind
+the checker of every unit that their build instantiates, so every unit
+assertion also runs in the top-level tests.
+
 The end-to-end tests of the corner cases each run the whole block against the
 model:
 
@@ -641,6 +645,110 @@ Views extrapolated to twice the baseline       ``warp_interp``, ``ewa_unit``,
                                                and ``inline-baseline2`` in the inline
                                                build
 =============================================  ==========================================
+
+Random initial state
+--------------------
+
+Every simulation starts the design from a random state drawn from the test's
+seed. In ``make test`` the simulator runs the design modules of each test in
+two states and gives every register and memory word of them, and of every
+instance below them, a random value at time zero. A variable with an
+initializer keeps its value. The testbench, its bus-functional models and its
+expected values keep the four-state start. The design modules are
+``amv_m2m_top`` in ``tb_m2m``, ``amv_inline_top`` in ``tb_inline`` and, in a
+unit test, the modules listed in its ``dut.txt``. Each of those names must be
+a module of ``rtl/``, or the make target stops before the run. The bound
+checkers sit inside the design modules, so they start from a random state too.
+``dv/unit/bfm`` has no design module and keeps the four-state start.
+
+``make coverage`` builds its models with ``--x-assign unique --x-initial
+unique`` and runs them with ``+verilator+rand+reset+2`` and the seed, so
+Verilator gives every variable without an initializer a random value, the
+testbench's included.
+
+An asynchronous reset that is low from time zero has no falling edge, so a
+flop behind it would keep its random value until the first clock edge, where
+silicon holds it in reset from power-up. The testbenches therefore start every
+reset high and pull it low before the first clock edge: the unit testbenches
+at time zero behind the design's processes (``#0``), the top-level testbenches
+0.4 ns after time zero. A reset synchronizer inside the design may itself start
+low, and then gives the flops behind it no falling edge either. The top-level
+testbenches and ``tb_solve_stage`` therefore hold every assertion off
+(``$assertoff``) until the first edge of each clock has passed, and that edge
+resets those flops. The other unit testbenches of units with a reset
+synchronizer inside (``async_fifo``, ``axi_guard``, ``panel_out`` and
+``render_stage_inline``) have no such hold. The first three pass without it on
+seed 1, and another seed may need it.
+
+The random start found faults in the testbenches and none in the RTL:
+
+=============================  ===============================================
+Case                           Fault and fix
+=============================  ===============================================
+``unit-asm_core``,             The testbench declared the reset low, or left it
+``unit-asm_feeder``,           unknown and set it low in the first time step,
+``unit-asm_feed_cap``,         so the design saw no falling edge and ran to the
+``unit-ldlt_engine``,          first clock edge from its random state. The
+``unit-frame_sched``,          checkers reported a transfer offered in reset
+``unit-frame_sched_inline``    there (``a_reset_quiet`` of the assembly core,
+                               feeder and map store, the LDLT engine's
+                               handshake check, ``a_pready_in_reset`` of the
+                               registers). Every unit testbench with such a
+                               reset now starts it high and pulls it low at
+                               ``#0``.
+``inline-reg_reset``,          ``tb_inline`` started with its resets released
+``inline-core_reset``,         and asserted them only after the first clock
+``inline-panel_reset``         edge, so the port guard answered an AXI transfer
+                               from its random state (``a_reset_closed``). The
+                               resets now fall 0.4 ns after time zero.
+``top-reg_reset`` with every   Behind the core reset synchronizer, which may
+unit checker bound,            start low, the solve stage offered transfers at
+``unit-solve_stage``           the first clock edge (back substitution, LDLT
+                               engine, assembly cores). The top-level
+                               testbenches and ``tb_solve_stage`` hold the
+                               assertions off up to that edge.
+=============================  ===============================================
+
+No register was read before its reset and no RAM word read before it was
+written in a way that changed a result: every test run from the random start
+that passed before passes with it in the runs below.
+
+Random start runs
+~~~~~~~~~~~~~~~~~
+
+These runs used seed 1 with every unit checker bound in the top-level file
+lists, on a machine loaded well past its core count.
+
+===================================  ==============================================
+Runs                                 Result
+===================================  ==============================================
+Every unit test of ``dv/unit``       Passed, after the testbench fixes above,
+except the two below                 with the make target of each
+``unit-render_stage``                Not run to its end yet. Its first case ran
+                                     with no error
+``unit-render_stage_inline``         Not run to its end yet. It was stopped in
+                                     its first case after 1,000,000 cycles with
+                                     no error
+``top-reg_reset``, ``top-reg_rw``,   Passed
+``top-core_reset``, ``top-por``,
+``top-por_traffic``
+``inline-reg_reset``,                Passed
+``inline-core_reset``,
+``inline-panel_reset``,
+``inline-por``
+``inline-frames``                    Not run to its end yet. Frame 0 streamed
+                                     to line 135 with no assertion
+``inline-early_sof``,                Not run with every checker bound
+``inline-early_end``,
+``inline-full_rate``,
+``inline-delay_max``
+===================================  ==============================================
+
+The design runs in two states, so an unknown value can no longer reach a
+check. The checks for unknown values in the checkers (``$isunknown`` in the
+valid-ready, binner and EWA unit checkers) and the testbench's comparisons
+with ``!==`` see only zeros and ones, and no test runs the design in four
+states.
 
 Formal proofs
 -------------
