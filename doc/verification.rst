@@ -723,9 +723,7 @@ lists, on a machine loaded well past its core count.
 Runs                                 Result
 ===================================  ==============================================
 Every unit test of ``dv/unit``       Passed, after the testbench fixes above,
-except the two below                 with the make target of each
-``unit-render_stage``                Not run to its end yet. Its first case ran
-                                     with no error
+except the one below                 with the make target of each
 ``unit-render_stage_inline``         Not run to its end yet. It was stopped in
                                      its first case after 1,000,000 cycles with
                                      no error
@@ -736,10 +734,13 @@ except the two below                 with the make target of each
 ``inline-core_reset``,
 ``inline-panel_reset``,
 ``inline-por``
-``inline-frames``                    Not run to its end yet. Frame 0 streamed
-                                     to line 135 with no assertion
-``inline-early_sof``,                Not run with every checker bound
-``inline-early_end``,
+``inline-frames``                    Not run to its end yet. Output frames 0
+                                     and 1 matched the model with balanced
+                                     weight sums and no assertion
+``inline-early_sof``                 Not run to its end yet. The early-ended
+                                     frame 0 balanced its weight sums with no
+                                     assertion
+``inline-early_end``,                Not run with every checker bound
 ``inline-full_rate``,
 ``inline-delay_max``
 ===================================  ==============================================
