@@ -734,12 +734,8 @@ except the one below                 with the make target of each
 ``inline-core_reset``,
 ``inline-panel_reset``,
 ``inline-por``
-``inline-frames``                    Not run to its end yet. Output frames 0
-                                     and 1 matched the model with balanced
-                                     weight sums and no assertion
-``inline-early_sof``                 Not run to its end yet. The early-ended
-                                     frame 0 balanced its weight sums with no
-                                     assertion
+``inline-frames``,                   Passed
+``inline-early_sof``
 ``inline-early_end``,                Not run with every checker bound
 ``inline-full_rate``,
 ``inline-delay_max``

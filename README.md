@@ -153,7 +153,7 @@ the weaknesses found so far.
 | Place and route | Failing and partly run | `make pnr` lays out the design unit by unit (see doc/synthesis.rst, Layout). `amv_ldlt_record`, `amv_regs` and `amv_ewa_unit` (369,994 routed cells) pass: every net routed, no router violation, minimum and maximum delays on every port, no negative setup or hold slack at the slow and fast corners, and the routed netlist proved equal to the RTL. `amv_asm_core` fails with 546 router violations at the pin edge of its fakeregfile_128x64 macros, whose platform abstract has its metal 4 power stripes 48 nm from the pins. Its slacks are positive and its routed netlist is proved equal. `amv_l1_cache` (304,231 cells) was stopped during placement, and `amv_ldlt_engine` and the other units have not been laid out. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal` runs every proof with a limit of 600 s each and fails on any failure, undecided proof or time-out. The read arbiter, illegal requests and their local SLVERR answers included, passes in full (PDR and k-induction), and so do the write arbiter's grant and report proof and the window's bank queue. The L1 cache passes at 12 and 10 cycles, the port guard at 16 and the window bank at 16. Undecided: the write arbiter's order, answer and progress proofs, the window's ownership proof (its conversion for the prover does not finish in 10 minutes) and its records and sums proofs, and the clock-crossing FIFO's full proof. Several properties have no concurrent assertion in the checkers yet, as listed in the verification plan. On two cores of a loaded machine the proofs that pass take about 11 minutes and the whole run about 46, against the 10 minutes planned for CI. |
 | Coverage | Below target | `make coverage` counts every line and branch of both shipped builds, with files that no run reaches as uncovered, and six cover points. A run on a loaded machine had reached 91.6 % of lines and 95.0 % of branches and hit five of the six cover points after 64 minutes, with the top-level tests and the window and render stage runs not yet done. Its processor time puts a full run at about 30 minutes on three cores, against the 15 aimed at. `unit-axi_wr_arb` fails in Verilator on seeds 1 and 2 (a write beat taken before its address, cause not found) and passes in the simulator. The cover point of a truncated frame followed by a resolution change is hit by no test in the coverage run. See [doc/verification.rst](doc/verification.rst). |
-| Unit checkers at the top level | Partly run | Both top-level file lists bind the checker of every unit of their build. With them, and from a random start state, the short register, reset and power-on tests of both builds pass (`make top-reg_reset`, `top-reg_rw`, `top-core_reset`, `top-por`, `top-por_traffic`, `inline-reg_reset`, `inline-core_reset`, `inline-panel_reset`, `inline-por`). The long inline tests have not yet run to their end with the binds. In `make inline-frames` output frames 0 and 1 matched the model with no assertion, and in `make inline-early_sof` the early-ended frame balanced its weight sums with no assertion. `inline-early_end`, `inline-full_rate` and `inline-delay_max` have not been run with the binds. |
+| Unit checkers at the top level | Partly run | Both top-level file lists bind the checker of every unit of their build. With them, and from a random start state, the short register, reset and power-on tests of both builds pass (`make top-reg_reset`, `top-reg_rw`, `top-core_reset`, `top-por`, `top-por_traffic`, `inline-reg_reset`, `inline-core_reset`, `inline-panel_reset`, `inline-por`). `make inline-frames` and `make inline-early_sof` pass with the binds, and so the line buffer, window and render stage assertions have run over video at the top level. `inline-early_end`, `inline-full_rate`, `inline-delay_max` and the other long tests of both builds have not been run with the binds. |
 | Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs it in two states, so an unknown value can no longer reach a check, and no test runs the design in four states. The unit testbenches of `async_fifo`, `axi_guard`, `panel_out` and `render_stage_inline`, whose units hold a reset synchronizer, do not hold the assertions off at the first clock edge as the top-level testbenches do, and may need to on another seed. `unit-render_stage_inline` has not run to its end from a random start. |
 | Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535. That is 0.26 % of the samples of the `mandelbrot` clip and 0.083 % over the four clip sources (`make model-test`, limit 1 %). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
 | Backward substitution | Below plan | 14 cycles a column against the planned 12, inside the limit of 16 (`make unit-back_sub`). |
