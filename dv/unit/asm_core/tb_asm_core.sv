@@ -8,11 +8,6 @@ module tb_asm_core;
 
   reg          clk;
   reg          rst_n = 1'b1;
-
-  // Assert reset by an edge at time 0, so that flops with an asynchronous reset start in reset
-  // when a two-state simulator gives every register a random start value
-  initial rst_n = 1'b0;
-
   reg          asm_start;
   reg  [  6:0] asm_grid_rows;
   wire         asm_busy;
@@ -238,7 +233,9 @@ module tb_asm_core;
     errors = 0;
     received = 0;
     backpressure = 0;
-    rst_n = 1'b0;
+    // Fall behind the design's processes, so that its asynchronous resets act on the random
+    // start state
+    #0 rst_n = 1'b0;
     asm_start = 1'b0;
     asm_grid_rows = 7'd0;
     prog_wr_en = 1'b0;

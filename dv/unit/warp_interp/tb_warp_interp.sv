@@ -12,9 +12,9 @@ module tb_warp_interp;
   logic                     clk = 1'b0;
   logic                     rst_n = 1'b1;
 
-  // Assert reset by an edge at time 0, so that flops with an asynchronous reset start in reset
-  // when a two-state simulator gives every register a random start value
-  initial rst_n = 1'b0;
+  // Fall at time zero, behind the design's processes, so that its asynchronous resets act on
+  // the random start state
+  initial #0 rst_n = 1'b0;
 
   logic                     start;
   logic [            991:0] set_words;
