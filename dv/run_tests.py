@@ -5,8 +5,10 @@ import argparse
 import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
+import tempfile
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -27,7 +29,7 @@ def read_list(path):
     return entries
 
 
-def collect_tests():
+def collect_tests(long_tests):
     # Start the long top-level runs first, so that the short ones fill the gaps
     tests = []
     inline_list = os.path.join(ROOT, "dv", "tb", "tests_inline.txt")
@@ -42,10 +44,11 @@ def collect_tests():
         for name in sorted(os.listdir(unit_root)):
             if os.path.exists(os.path.join(unit_root, name, "files.f")):
                 tests.append("unit-" + name)
-    return tests
+    return [test for test in tests if test not in long_tests]
 
 
 def run_one(test, build):
+    """Run one test; return its result, wall time, processor time of its processes and output."""
     start = time.time()
     if test == "model":
         command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "tests"]
@@ -53,23 +56,38 @@ def run_one(test, build):
     else:
         command = ["make", "-s", "BUILD=" + build, test]
         cwd = ROOT
-    try:
-        result = subprocess.run(command, cwd=cwd, capture_output=True, text=True,
-                                timeout=TIME_LIMIT_S)
-        output = result.stdout + result.stderr
-        passed = result.returncode == 0
-        if test == "model":
-            passed = passed and re.search(r"\b\d+ passed\b", output) is not None
-    except subprocess.TimeoutExpired:
-        output = "wall-clock limit of %d s reached" % TIME_LIMIT_S
-        passed = False
-    return test, passed, time.time() - start, output
+
+    # Wait on the child itself, so that its usage and that of every process below it is known
+    with tempfile.TemporaryFile(mode="w+") as log:
+        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                   text=True, start_new_session=True)
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if not timed_out and time.time() - start > TIME_LIMIT_S:
+                timed_out = True
+                os.killpg(process.pid, signal.SIGKILL)
+            time.sleep(0.5)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        log.seek(0)
+        output = log.read()
+    cpu = usage.ru_utime + usage.ru_stime
+    passed = process.returncode == 0 and not timed_out
+    if timed_out:
+        output += "\nwall-clock limit of %d s reached" % TIME_LIMIT_S
+    if test == "model":
+        passed = passed and re.search(r"\b\d+ passed\b", output) is not None
+    return test, passed, time.time() - start, cpu, output
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--long", action="store_true",
+                        help="run the tests of dv/tests_long.txt instead of the regular suite")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
@@ -77,33 +95,45 @@ def main():
     build = os.path.abspath(args.build)
     # Known failures still run; they are reported but do not fail the run
     known = read_list(os.path.join(ROOT, "dv", "known_failures.txt"))
-    tests = args.tests or collect_tests()
+    long_tests = read_list(os.path.join(ROOT, "dv", "tests_long.txt"))
+    if args.tests:
+        tests = args.tests
+    elif args.long:
+        tests = list(long_tests)
+    else:
+        tests = collect_tests(long_tests)
     if args.list:
         print("\n".join(tests))
         return 0
 
     print("running %d tests on %d jobs" % (len(tests), args.jobs), flush=True)
     passed = failed = known_failed = 0
+    total_cpu = 0.0
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, test, build) for test in tests]
         for future in concurrent.futures.as_completed(futures):
-            test, ok, seconds, output = future.result()
+            test, ok, seconds, cpu, output = future.result()
+            total_cpu += cpu
+            times = "%.0fs wall %.0fs cpu" % (seconds, cpu)
             if ok:
                 passed += 1
                 note = " (listed as a known failure, now passing)" if test in known else ""
-                print("PASS %s %.0fs%s" % (test, seconds, note), flush=True)
+                print("PASS %s %s%s" % (test, times, note), flush=True)
             elif test in known:
                 known_failed += 1
-                print("KNOWN FAIL %s %.0fs: %s" % (test, seconds, known[test]), flush=True)
+                print("KNOWN FAIL %s %s: %s" % (test, times, known[test]), flush=True)
             else:
                 failed += 1
-                print("FAIL %s %.0fs" % (test, seconds), flush=True)
+                print("FAIL %s %s" % (test, times), flush=True)
                 for line in output.strip().splitlines()[-30:]:
                     print("    " + line)
 
     if known_failed:
         print("known failures, listed in the README: %d" % known_failed)
     print("%d passed, %d failed" % (passed, failed))
+    print("total %.0f s wall, %.0f s (%.1f min) processor time" %
+          (time.time() - start, total_cpu, total_cpu / 60), flush=True)
     return 1 if failed else 0
 
 
