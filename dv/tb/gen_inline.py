@@ -4,6 +4,7 @@
 import argparse
 import fcntl
 import hashlib
+import inspect
 import os
 import sys
 import time
@@ -147,18 +148,29 @@ def render_words(words):
 
 
 def model_digest():
-    """Digest of the model sources that a render depends on, so that a changed model renders again."""
+    """Digest of the model code that a render depends on, so that a changed model renders again.
+
+    Only the render models and the two render functions count, so that an edit elsewhere in the
+    generators keeps the renders.
+    """
     digest = hashlib.sha1()
     for path in ("dv/model/amv_model/render.py", "dv/model/amv_model/warp_interp.py",
-                 "dv/model/amv_model/inline.py", "dv/tb/gen_e2e.py", "dv/tb/gen_inline.py"):
+                 "dv/model/amv_model/inline.py"):
         with open(os.path.join(ROOT, path), "rb") as handle:
             digest.update(handle.read())
+    for function in (e2e.render_frame, render_fresh):
+        digest.update(inspect.getsource(function).encode())
+    digest.update(repr((PANEL_W, PANEL_H, STEP_Y, e2e.SCRATCH, e2e.CODE_TOLERANCE)).encode())
     return digest.hexdigest()
 
 
-def cache_path(cache, key):
-    digest = hashlib.sha1(repr((model_digest(), key)).encode()).hexdigest()[:20]
-    return os.path.join(cache, f"render_{digest}.npz")
+def cache_path(cache, key, frame):
+    if not cache:
+        return None
+    digest = hashlib.sha1(repr((model_digest(), key)).encode())
+    digest.update(np.ascontiguousarray(frame.left).tobytes())
+    digest.update(np.ascontiguousarray(frame.right).tobytes())
+    return os.path.join(cache, f"render_{digest.hexdigest()[:20]}.npz")
 
 
 def identity_solve(rows=e2e.GRID_ROWS):
@@ -429,7 +441,7 @@ class Generator:
             key = (label, source, render_words(words),
                    None if source is None else tuple(map(tuple, result.words)))
             names.append(name)
-            tasks.append((frame, words, result, cache_path(self.cache, key)))
+            tasks.append((frame, words, result, cache_path(self.cache, key, frame)))
         with ProcessPoolExecutor(max_workers=self.jobs) as pool:
             outputs = list(pool.map(render_job, *zip(*tasks))) if tasks else []
 
