@@ -10,7 +10,7 @@ include tools/tools.mk
 BUILDS := $(basename $(notdir $(wildcard rtl/amv_*_top.f)))
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
-.PHONY: all ci microcode mutants synth synth-module pnr formal coverage lint lint-verilator lint-slang elab test model-test tools-check list-tests
+.PHONY: all ci microcode mutants synth synth-module pnr formal coverage lint lint-verilator lint-slang elab test test-long model-test tools-check list-tests
 
 all: lint elab test
 
@@ -46,12 +46,20 @@ elab: tools-check
 	  $(call ELAB_RUN,$$top,rtl/$$top.f,$(BUILD)/elab/$$top) || { cat $(BUILD)/elab/$$top/elab.log; exit 1; }; \
 	done
 
-# Run every test; known failures are listed in dv/known_failures.txt
+# Run every test but those of dv/tests_long.txt; known failures are listed in dv/known_failures.txt
+TEST_JOBS ?= $(shell nproc)
+
 test:
-	@$(PYTHON) dv/run_tests.py --build $(BUILD)
+	@$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(TEST_JOBS)
+
+# Run the tests of dv/tests_long.txt, outside CI and before every release
+test-long:
+	@$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(TEST_JOBS) --long
 
 list-tests:
 	@$(PYTHON) dv/run_tests.py --build $(BUILD) --list
+	@echo "test-long:"
+	@$(PYTHON) dv/run_tests.py --build $(BUILD) --list --long
 
 # Reference model tests
 model-test:

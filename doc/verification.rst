@@ -16,6 +16,8 @@ You run the suites from the repository root:
 Command                             Runs
 ==================================  ==============================================
 ``make test``                       Every unit test and every top-level test
+                                    but the long tests
+``make test-long``                  The long tests of ``dv/tests_long.txt``
 ``make model-test``                 The reference model's own tests, output in
                                     ``build/model``
 ``make unit-<test>``                One unit test, output in ``build/unit/<test>``
@@ -552,6 +554,12 @@ the arbiter until the arbiter takes the request, and then releases it. The
 client keeps its own length, so the local answer gives it exactly the beats it
 asked for. A request over 16 beats is therefore left to the unit tests
 ``axi_rd_arb`` and ``axi_wr_arb``.
+
+Both testbenches take the injection from one include,
+``dv/tb/amv_illegal_axi.svh``: the injection record of each direction, the
+address function, the monitor of the client ports and of the AXI port, the
+force blocks, the wait for the local answer and the check of ``ERROR_INFO``.
+Each testbench keeps its own test task, which chooses the clients and requests.
 
 Both tests check the following for every forced request:
 

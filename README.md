@@ -87,8 +87,10 @@ The test command is `make ci`, which CI runs through `.ci/run`:
 | `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `rtl/lint.vlt` and in the source, each with its reason |
 | `make elab` | Synthesis reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
-| `make test` | Reference model tests, unit tests and top-level tests on fixed seeds, with assertions on |
+| `make test` | Reference model tests, unit tests and top-level tests on fixed seeds, with assertions on, except the long tests |
 
+`make test-long` runs the top-level tests that take too long for CI, listed
+in `dv/tests_long.txt`, and must pass before every release.
 `make unit-NAME`, `make top-NAME` and `make inline-NAME` run one test, and
 `make formal` and `make coverage` run the proofs and the coverage measurement
 described in [doc/verification.rst](doc/verification.rst). The
