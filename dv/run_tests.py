@@ -29,21 +29,28 @@ def read_list(path):
     return entries
 
 
+# Unit tests that take minutes, started with the top-level runs
+SLOW_UNITS = ("unit-render_stage_inline", "unit-render_stage", "unit-solve_stage", "unit-analysis_stage")
+
+
 def collect_tests(long_tests):
-    # Start the long top-level runs first, so that the short ones fill the gaps
+    # Start the long top-level and unit runs first, so that the short ones fill the gaps
     tests = []
     inline_list = os.path.join(ROOT, "dv", "tb", "tests_inline.txt")
     for name in read_list(inline_list):
         tests.append("inline-" + name)
-    top_list = os.path.join(ROOT, "dv", "tb", "tests.txt")
-    for name in read_list(top_list):
-        tests.append("top-" + name)
-    tests.append("model")
+    units = []
     unit_root = os.path.join(ROOT, "dv", "unit")
     if os.path.isdir(unit_root):
         for name in sorted(os.listdir(unit_root)):
             if os.path.exists(os.path.join(unit_root, name, "files.f")):
-                tests.append("unit-" + name)
+                units.append("unit-" + name)
+    tests += [test for test in SLOW_UNITS if test in units]
+    top_list = os.path.join(ROOT, "dv", "tb", "tests.txt")
+    for name in read_list(top_list):
+        tests.append("top-" + name)
+    tests.append("model")
+    tests += [test for test in units if test not in SLOW_UNITS]
     return [test for test in tests if test not in long_tests]
 
 
