@@ -612,6 +612,158 @@ write (16 beats at 0x00_414B_8400, taken at 0x00_414B_8E30) was answered with on
 SLVERR response and reported as 0x00B2_0000. Every output frame and both
 checked warps matched the model.
 
+Long tests
+----------
+
+``make test`` runs in CI and must fit its share of the CI time. A top-level
+test that streams clip frames simulates about 1.1 M core cycles a frame,
+because the input is paced at the frame period that the analysis needs, and
+its generator spends about two minutes of processor time in the render model
+for each new clip frame. Such a test takes 7 to 27 minutes of processor time.
+``make test`` keeps these of them:
+
+* ``inline-delay_min`` and ``inline-early_end``, which render output frames of
+  the inline build against the model and measure the output delay at the
+  ports, after a complete frame and after an early end. They share their two
+  model renders.
+* ``top-e2e_frames``, which renders two frames of the memory-to-memory build
+  against the model and float64 EWA, with their bins and warps.
+* ``top-e2e_bins`` and ``top-e2e_nomatch``, which take side-by-side,
+  top/bottom and flat frames through the analysis and solve of the
+  memory-to-memory build.
+* the unit test ``render_stage``.
+
+Every other test that simulates clip frames is listed in ``dv/tests_long.txt``
+with what it checks beyond ``make test``, and runs with ``make test-long``,
+outside CI. The long tests must pass before every release. ``make test-long``
+uses the same runner and list of known failures as ``make test``, and
+``TEST_JOBS`` sets how many tests run at once (the number of cores by
+default). Each long test still runs alone with its own target, for example
+``make inline-frames``.
+
+No test was changed to save time, and no check was taken out. The frame
+counts are the fewest that the checks need (a frame's warp is solved in the
+next frame's slot and rendered two frames later), the line period is set by
+the analysis of a 256x144 image, and the panel size does not set the length of
+a run, because the render is paced by the input lines.
+
+Test times
+~~~~~~~~~~
+
+The runner prints the wall time and the processor time of each test and of the
+whole run. The processor time is the user and system time of every process of
+the test: make, the generator with its render workers, and the simulator. The
+figures below were taken on a shared machine with a load average of 25 to 57
+on 8 cores, so the wall times are longer than on an idle machine, where a
+simulation gets a whole core. ``make test`` was not run as one command with 8
+jobs. Its figures are the sums of its tests, each run by the runner with 1 to
+3 tests at a time, and its wall time on 8 cores is estimated from them.
+
+======================================  ===============  ===============
+Tests                                   Processor time   Wall time
+======================================  ===============  ===============
+``make test`` without the six below     852 s            1,333 s at one
+(58 tests: short top-level tests,                        test at a time
+unit tests and the model tests)
+``inline-delay_min`` and                637 s and 404 s  1,092 s and 500 s
+``inline-early_end``, run together
+``top-e2e_frames``                      630 s            848 s
+``top-e2e_bins``                        539 s            885 s
+``top-e2e_nomatch``                     601 s            1,102 s
+``unit-render_stage``                   673 s            1,241 s
+``make test``, 64 tests                 4,336 s          about 12 minutes
+                                        (72 minutes)     on 8 idle cores,
+                                                         estimated
+======================================  ===============  ===============
+
+The longest test of ``make test`` is ``unit-render_stage`` (673 s, most of
+it in the generator's render model, which runs in one process), so on 8 cores
+the run cannot end before about 11 minutes, and 4,336 s over 8 cores is 9
+minutes. The runner starts the long top-level and unit tests first, so that
+the short ones fill the gaps.
+
+Last run of the long tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the last run of each long test on the current test lists, with
+seed 1. A test marked as not run has not been run since the suite was split,
+and its earlier result is in the sections above.
+
+============================  ==============================================  ======================
+Test                          Checks beyond make test                         Last run
+============================  ==============================================  ======================
+``inline-frames``             Four frames at a delay of 12 lines into an      Not run
+                              always-ready sink, the last two rendered with
+                              the solved warps of the first two
+``inline-sink_random``        A sink with random tready and a panel clock of  Not run
+                              400 MHz
+``inline-delay_max``          The output delay at 16 lines at the ports       Not run
+``inline-input_gaps``         Random gaps in the input stream                 Not run
+``inline-full_rate``          Input at one pixel a cycle with no blanking,    Not run
+                              held by the window throttle without an early
+                              splat
+``inline-early_sof``          An early start of frame in mid-row, its weight  Not run
+                              sums and the next frame without an output wait
+``inline-core_reset_video``   A core reset in mid-frame with video flowing    Not run
+                              and the frame after it
+``inline-panel_reset_video``  A panel reset in mid-frame with video flowing   Not run
+                              and the frame after it
+``inline-config_error``       Frames refused for their delay, margin and      Not run
+                              input format, with no panel output
+``inline-inline_errors``      Long, short and unterminated lines and an       Not run
+                              extra line, each frame against the model of
+                              the stream that the input forms
+``inline-deadline``           A solve aborted by WDOG_BUDGET and the render   Not run
+                              with the last good warp
+``inline-scene_cut``          A scene cut, the warps with and without the     Not run
+                              temporal term in memory
+``inline-shadow``             Shadow writes and commits in mid-frame, each    Not run
+                              frame against the model of its own set
+``inline-trunc_resize``       An early start of frame with a view size        Not run
+                              committed during it, then frames at the new
+                              size
+``inline-por``                A power-on reset in mid-frame with an AXI       Not run
+                              transaction open and an input pixel offered
+``inline-deadline_sof``       A solve still running at the next start of      Not run
+                              frame, the input held until it has drained
+``inline-illegal_axi``        An illegal bin read and record write forced in  Passed in 1,644 s of
+                              the inline build, five frames against the       processor time, 2,933
+                              model                                           s wall
+``inline-short_band``         A 32x4 grid, whose band is shorter than the     Not run
+                              scalar product, in the inline build
+``inline-nomatch``            A frame without correspondences and             Not run
+                              CNT_MATCHES at every start of frame in the
+                              inline build
+``inline-baseline2``          Nine views from -0.5 to 1.5 at twice the        Not run
+                              baseline in the inline build, warps in memory
+                              and a frame rendered with a solved warp
+``top-e2e_warp``              Warp slots of two solves against the model and  Not run
+                              float64
+``top-e2e_axi_error``         Error responses on a feeder read and a frame    Not run
+                              reader read
+``top-e2e_baseline2``         A frame rendered at twice the baseline in the   Not run
+                              memory-to-memory build
+``top-e2e_short_band``        A 32x4 grid, whose band is shorter than the     Not run
+                              scalar product, in the memory-to-memory build
+``top-e2e_deadline``          A solve aborted by WDOG_BUDGET and the frame    Not run
+                              rendered with the last good warp
+``top-e2e_scene_cut``         A scene cut between two sources and no cut      Not run
+                              across a change of view size
+``top-e2e_trunc_resize``      A truncated frame followed by a view size       Not run
+                              change, rendered against the model
+``top-e2e_shadow``            Shadow sets committed during frames, bins and   Not run
+                              warps against the model of the set in use
+``top-por_traffic``           A power-on reset with AXI bursts in flight and  Not run
+                              a slot running
+``top-illegal_axi``           An unaligned frame read and a page-crossing     Passed in 1,177 s of
+                              record write forced in the memory-to-memory     processor time, 1,846
+                              build                                           s wall
+``unit-render_stage_inline``  The inline render stage alone through the       Passed in 1,127 s of
+                              panel output at delays of 10 and 16 lines, an   processor time, 1,779
+                              early end with every L1 holding entries, and a  s wall
+                              reset in mid-frame
+============================  ==============================================  ======================
+
 Cover points
 ------------
 
