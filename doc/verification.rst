@@ -598,14 +598,16 @@ Test                         Stimulus and checks beyond the above
                              frame 3 toward it match the model in memory.
 ===========================  =======================================================
 
-``make top-illegal_axi`` passes on seed 1. The forced read (16 beats at
+``make top-illegal_axi`` passes on seed 1 in 2,882,406 cycles, also with the
+shared include. The forced read (16 beats at
 0x01_0000_4D80, taken at 0x01_0000_4D90) was answered with 16 SLVERR beats and
 reported as 0x0026_0000 in ``ERROR_INFO``, and the forced write (16 beats at
 0x00_4030_0400, taken at 0x00_4030_0E20) with one SLVERR response, reported as
 0x0091_0000. The bins of frames 1 and 2 and every word of the warp of frame 2
 matched the model.
 
-``make inline-illegal_axi`` passes on seed 1 in 5,306,313 cycles. The forced
+``make inline-illegal_axi`` passes on seed 1 in 5,306,313 cycles, also with
+the shared include. The forced
 read (16 beats at 0x00_401E_6000, taken at 0x00_401E_6E20) was answered with 16
 SLVERR beats, one of them with RLAST, and reported as 0x0084_0000. The forced
 write (16 beats at 0x00_414B_8400, taken at 0x00_414B_8E30) was answered with one
