@@ -230,7 +230,10 @@ in ``dv/tb/tests_inline.txt``. You run one with ``make inline-<test>``, which
 first writes the expected files with ``dv/tb/gen_inline.py``. The generator
 keeps its renders in ``build/inline/model_cache``, because one clip frame
 takes about two minutes in the render model on an idle machine, so the first
-test after a change of the model takes longest.
+test after a change of the model takes longest. A render is found again by the
+frame's pixels, the registers that the render reads, its warp and the source
+of the render and warp interpolation models, so an edit elsewhere in the
+generators keeps the renders.
 
 The video tests stream 320x180 side-by-side clip frames of ``testsrc2`` with
 the known disparity and keystone of ``amv_model.clips`` (11 pixels scaled to
