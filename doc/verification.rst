@@ -638,6 +638,9 @@ for each new clip frame. Such a test takes 7 to 27 minutes of processor time.
   memory-to-memory build.
 * the unit test ``render_stage``.
 
+``inline-config_error`` stays in ``make test`` too, because every frame that
+it sends is refused and nothing is rendered, so it takes under two minutes.
+
 Every other test that simulates clip frames is listed in ``dv/tests_long.txt``
 with what it checks beyond ``make test``, and runs with ``make test-long``,
 outside CI. The long tests must pass before every release. ``make test-long``
@@ -667,7 +670,7 @@ jobs. Its figures are the sums of its tests, each run by the runner with 1 to
 ======================================  ===============  ===============
 Tests                                   Processor time   Wall time
 ======================================  ===============  ===============
-``make test`` without the six below     852 s            1,333 s at one
+``make test`` without the seven below   852 s            1,333 s at one
 (58 tests: short top-level tests,                        test at a time
 unit tests and the model tests)
 ``inline-delay_min`` and                637 s and 404 s  1,092 s and 500 s
@@ -676,14 +679,15 @@ unit tests and the model tests)
 ``top-e2e_bins``                        539 s            885 s
 ``top-e2e_nomatch``                     601 s            1,102 s
 ``unit-render_stage``                   673 s            1,241 s
-``make test``, 64 tests                 4,336 s          about 12 minutes
-                                        (72 minutes)     on 8 idle cores,
+``inline-config_error``                 85 s             113 s
+``make test``, 65 tests                 4,421 s          about 12 minutes
+                                        (74 minutes)     on 8 idle cores,
                                                          estimated
 ======================================  ===============  ===============
 
 The longest test of ``make test`` is ``unit-render_stage`` (673 s, most of
 it in the generator's render model, which runs in one process), so on 8 cores
-the run cannot end before about 11 minutes, and 4,336 s over 8 cores is 9
+the run cannot end before about 11 minutes, and 4,421 s over 8 cores is 9
 minutes. The runner starts the long top-level and unit tests first, so that
 the short ones fill the gaps.
 
@@ -713,8 +717,6 @@ Test                          Checks beyond make test                         La
                               and the frame after it
 ``inline-panel_reset_video``  A panel reset in mid-frame with video flowing   Not run
                               and the frame after it
-``inline-config_error``       Frames refused for their delay, margin and      Not run
-                              input format, with no panel output
 ``inline-inline_errors``      Long, short and unterminated lines and an       Not run
                               extra line, each frame against the model of
                               the stream that the input forms
