@@ -701,9 +701,9 @@ and its earlier result is in the sections above.
 ============================  ==============================================  ======================
 Test                          Checks beyond make test                         Last run
 ============================  ==============================================  ======================
-``inline-frames``             Four frames at a delay of 12 lines into an      Not run
-                              always-ready sink, the last two rendered with
-                              the solved warps of the first two
+``inline-frames``             Four frames at a delay of 12 lines into an      Passed in 980 s of
+                              always-ready sink, the last two rendered with   processor time, 1,420
+                              the solved warps of the first two               s wall
 ``inline-sink_random``        A sink with random tready and a panel clock of  Not run
                               400 MHz
 ``inline-delay_max``          The output delay at 16 lines at the ports       Not run
