@@ -638,8 +638,10 @@ for each new clip frame. Such a test takes 7 to 27 minutes of processor time.
   memory-to-memory build.
 * the unit test ``render_stage``.
 
-``inline-config_error`` stays in ``make test`` too, because every frame that
-it sends is refused and nothing is rendered, so it takes under two minutes.
+``inline-config_error`` and ``top-e2e_axi_error`` stay in ``make test`` too,
+because they take under three minutes each. Every frame that the first sends
+is refused and nothing is rendered, and in the second, error responses fail a
+solve and truncate a frame, so nothing is rendered either.
 
 Every other test that simulates clip frames is listed in ``dv/tests_long.txt``
 with what it checks beyond ``make test``, and runs with ``make test-long``,
@@ -670,7 +672,7 @@ jobs. Its figures are the sums of its tests, each run by the runner with 1 to
 ======================================  ===============  ===============
 Tests                                   Processor time   Wall time
 ======================================  ===============  ===============
-``make test`` without the seven below   852 s            1,333 s at one
+``make test`` without the eight below   852 s            1,333 s at one
 (58 tests: short top-level tests,                        test at a time
 unit tests and the model tests)
 ``inline-delay_min`` and                637 s and 404 s  1,092 s and 500 s
@@ -680,14 +682,15 @@ unit tests and the model tests)
 ``top-e2e_nomatch``                     601 s            1,102 s
 ``unit-render_stage``                   673 s            1,241 s
 ``inline-config_error``                 85 s             113 s
-``make test``, 65 tests                 4,421 s          about 12 minutes
-                                        (74 minutes)     on 8 idle cores,
+``top-e2e_axi_error``                   145 s            222 s
+``make test``, 66 tests                 4,566 s          about 12 minutes
+                                        (76 minutes)     on 8 idle cores,
                                                          estimated
 ======================================  ===============  ===============
 
 The longest test of ``make test`` is ``unit-render_stage`` (673 s, most of
 it in the generator's render model, which runs in one process), so on 8 cores
-the run cannot end before about 11 minutes, and 4,421 s over 8 cores is 9
+the run cannot end before about 11 minutes, and 4,566 s over 8 cores is 10
 minutes. The runner starts the long top-level and unit tests first, so that
 the short ones fill the gaps.
 
@@ -706,7 +709,9 @@ Test                          Checks beyond make test                         La
                               the solved warps of the first two               s wall
 ``inline-sink_random``        A sink with random tready and a panel clock of  Not run
                               400 MHz
-``inline-delay_max``          The output delay at 16 lines at the ports       Not run
+``inline-delay_max``          The output delay at 16 lines at the ports       Passed in 538 s of
+                                                                              processor time, 818 s
+                                                                              wall
 ``inline-input_gaps``         Random gaps in the input stream                 Not run
 ``inline-full_rate``          Input at one pixel a cycle with no blanking,    Not run
                               held by the window throttle without an early
@@ -744,14 +749,14 @@ Test                          Checks beyond make test                         La
 ``inline-baseline2``          Nine views from -0.5 to 1.5 at twice the        Not run
                               baseline in the inline build, warps in memory
                               and a frame rendered with a solved warp
-``top-e2e_warp``              Warp slots of two solves against the model and  Not run
-                              float64
-``top-e2e_axi_error``         Error responses on a feeder read and a frame    Not run
-                              reader read
+``top-e2e_warp``              Warp slots of two solves against the model and  Passed in 895 s of
+                              float64                                         processor time, 1,332
+                                                                              s wall
 ``top-e2e_baseline2``         A frame rendered at twice the baseline in the   Not run
                               memory-to-memory build
-``top-e2e_short_band``        A 32x4 grid, whose band is shorter than the     Not run
-                              scalar product, in the memory-to-memory build
+``top-e2e_short_band``        A 32x4 grid, whose band is shorter than the     Passed in 737 s of
+                              scalar product, in the memory-to-memory build   processor time, 1,114
+                                                                              s wall
 ``top-e2e_deadline``          A solve aborted by WDOG_BUDGET and the frame    Not run
                               rendered with the last good warp
 ``top-e2e_scene_cut``         A scene cut between two sources and no cut      Not run
