@@ -701,12 +701,12 @@ The table gives the last run of each long test on the current test lists, with
 seed 1. A test marked as not run has not been run since the suite was split,
 and its earlier result is in the sections above.
 
-============================  ==============================================  ======================
+============================  ==============================================  ========================
 Test                          Checks beyond make test                         Last run
-============================  ==============================================  ======================
+============================  ==============================================  ========================
 ``inline-frames``             Four frames at a delay of 12 lines into an      Passed in 980 s of
-                              always-ready sink, the last two rendered with   processor time, 1,420
-                              the solved warps of the first two               s wall
+                              always-ready sink, the last two rendered with   processor time, 1,420 s
+                              the solved warps of the first two               wall
 ``inline-sink_random``        A sink with random tready and a panel clock of  Not run
                               400 MHz
 ``inline-delay_max``          The output delay at 16 lines at the ports       Passed in 538 s of
@@ -739,8 +739,8 @@ Test                          Checks beyond make test                         La
 ``inline-deadline_sof``       A solve still running at the next start of      Not run
                               frame, the input held until it has drained
 ``inline-illegal_axi``        An illegal bin read and record write forced in  Passed in 1,644 s of
-                              the inline build, five frames against the       processor time, 2,933
-                              model                                           s wall
+                              the inline build, five frames against the       processor time, 2,933 s
+                              model                                           wall
 ``inline-short_band``         A 32x4 grid, whose band is shorter than the     Not run
                               scalar product, in the inline build
 ``inline-nomatch``            A frame without correspondences and             Not run
@@ -750,13 +750,13 @@ Test                          Checks beyond make test                         La
                               baseline in the inline build, warps in memory
                               and a frame rendered with a solved warp
 ``top-e2e_warp``              Warp slots of two solves against the model and  Passed in 895 s of
-                              float64                                         processor time, 1,332
-                                                                              s wall
+                              float64                                         processor time, 1,332 s
+                                                                              wall
 ``top-e2e_baseline2``         A frame rendered at twice the baseline in the   Not run
                               memory-to-memory build
 ``top-e2e_short_band``        A 32x4 grid, whose band is shorter than the     Passed in 737 s of
-                              scalar product, in the memory-to-memory build   processor time, 1,114
-                                                                              s wall
+                              scalar product, in the memory-to-memory build   processor time, 1,114 s
+                                                                              wall
 ``top-e2e_deadline``          A solve aborted by WDOG_BUDGET and the frame    Not run
                               rendered with the last good warp
 ``top-e2e_scene_cut``         A scene cut between two sources and no cut      Not run
@@ -768,13 +768,13 @@ Test                          Checks beyond make test                         La
 ``top-por_traffic``           A power-on reset with AXI bursts in flight and  Not run
                               a slot running
 ``top-illegal_axi``           An unaligned frame read and a page-crossing     Passed in 1,177 s of
-                              record write forced in the memory-to-memory     processor time, 1,846
-                              build                                           s wall
+                              record write forced in the memory-to-memory     processor time, 1,846 s
+                              build                                           wall
 ``unit-render_stage_inline``  The inline render stage alone through the       Passed in 1,127 s of
-                              panel output at delays of 10 and 16 lines, an   processor time, 1,779
-                              early end with every L1 holding entries, and a  s wall
+                              panel output at delays of 10 and 16 lines, an   processor time, 1,779 s
+                              early end with every L1 holding entries, and a  wall
                               reset in mid-frame
-============================  ==============================================  ======================
+============================  ==============================================  ========================
 
 Cover points
 ------------
