@@ -638,10 +638,11 @@ for each new clip frame. Such a test takes 7 to 27 minutes of processor time.
   memory-to-memory build.
 * the unit test ``render_stage``.
 
-``inline-config_error`` and ``top-e2e_axi_error`` stay in ``make test`` too,
-because they take under three minutes each. Every frame that the first sends
-is refused and nothing is rendered, and in the second, error responses fail a
-solve and truncate a frame, so nothing is rendered either.
+``inline-config_error``, ``top-e2e_axi_error`` and ``top-por_traffic`` stay
+in ``make test`` too, because they take five minutes of processor time or
+less and render nothing. Every frame that the first sends is refused, in the
+second, error responses fail a solve and truncate a frame, and the third runs
+the analysis of one frame after a power-on reset.
 
 Every other test that simulates clip frames is listed in ``dv/tests_long.txt``
 with what it checks beyond ``make test``, and runs with ``make test-long``,
@@ -672,7 +673,7 @@ jobs. Its figures are the sums of its tests, each run by the runner with 1 to
 ======================================  ===============  ===============
 Tests                                   Processor time   Wall time
 ======================================  ===============  ===============
-``make test`` without the eight below   852 s            1,333 s at one
+``make test`` without the nine below    852 s            1,333 s at one
 (58 tests: short top-level tests,                        test at a time
 unit tests and the model tests)
 ``inline-delay_min`` and                637 s and 404 s  1,092 s and 500 s
@@ -683,14 +684,15 @@ unit tests and the model tests)
 ``unit-render_stage``                   673 s            1,241 s
 ``inline-config_error``                 85 s             113 s
 ``top-e2e_axi_error``                   145 s            222 s
-``make test``, 66 tests                 4,566 s          about 12 minutes
-                                        (76 minutes)     on 8 idle cores,
+``top-por_traffic``                     291 s            328 s
+``make test``, 67 tests                 4,857 s          about 12 minutes
+                                        (81 minutes)     on 8 idle cores,
                                                          estimated
 ======================================  ===============  ===============
 
 The longest test of ``make test`` is ``unit-render_stage`` (673 s, most of
 it in the generator's render model, which runs in one process), so on 8 cores
-the run cannot end before about 11 minutes, and 4,566 s over 8 cores is 10
+the run cannot end before about 11 minutes, and 4,857 s over 8 cores is 10
 minutes. The runner starts the long top-level and unit tests first, so that
 the short ones fill the gaps.
 
@@ -765,8 +767,6 @@ Test                          Checks beyond make test                         La
                               change, rendered against the model
 ``top-e2e_shadow``            Shadow sets committed during frames, bins and   Not run
                               warps against the model of the set in use
-``top-por_traffic``           A power-on reset with AXI bursts in flight and  Not run
-                              a slot running
 ``top-illegal_axi``           An unaligned frame read and a page-crossing     Passed in 1,177 s of
                               record write forced in the memory-to-memory     processor time, 1,846 s
                               build                                           wall

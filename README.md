@@ -152,7 +152,7 @@ the weaknesses found so far.
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Source-line buffer area | Not measured | The inline source-line buffer holds 16,384 pixels in register-file macros and has not been synthesized. A single-port SRAM of two pixels a word would be smaller. |
 | Checks in CI | Not yet added | `make ci` runs lint, elab, mutants and test. The requirements add coverage and formal once every unit runs at the top level, which is now so, but neither is in `make ci` yet: `make formal` leaves seven proofs undecided and `make coverage` leaves one cover point unhit and one unit test failing in Verilator (both rows below). The last measured `make ci`, with 88 tests, took 3,311 s against the half hour aimed at, and the suite has grown to 95 tests since. |
-| Long tests | Outside CI | The 29 top-level and render-stage tests of `dv/tests_long.txt` run only in `make test-long`, before a release, because each takes 9 to 27 minutes of processor time in the runs so far. `make test` keeps two inline tests and four memory-to-memory tests that run clip frames against the model. Since the split, `inline-frames`, `inline-delay_max`, `inline-illegal_axi`, `top-e2e_warp`, `top-e2e_short_band`, `top-illegal_axi` and `unit-render_stage_inline` have passed and the other 22 have not been run. See doc/verification.rst, Long tests. |
+| Long tests | Outside CI | The 28 top-level and render-stage tests of `dv/tests_long.txt` run only in `make test-long`, before a release, because each takes 9 to 27 minutes of processor time in the runs so far. `make test` keeps two inline tests and four memory-to-memory tests that run clip frames against the model. Since the split, `inline-frames`, `inline-delay_max`, `inline-illegal_axi`, `top-e2e_warp`, `top-e2e_short_band`, `top-illegal_axi` and `unit-render_stage_inline` have passed and the other 21 have not been run. See doc/verification.rst, Long tests. |
 | Place and route | Failing and partly run | `make pnr` lays out the design unit by unit (see doc/synthesis.rst, Layout). `amv_ldlt_record`, `amv_regs` and `amv_ewa_unit` (369,994 routed cells) pass: every net routed, no router violation, minimum and maximum delays on every port, no negative setup or hold slack at the slow and fast corners, and the routed netlist proved equal to the RTL. `amv_asm_core` fails with 546 router violations at the pin edge of its fakeregfile_128x64 macros, whose platform abstract has its metal 4 power stripes 48 nm from the pins. Its slacks are positive and its routed netlist is proved equal. `amv_l1_cache` (304,231 cells) was stopped during placement, and `amv_ldlt_engine` and the other units have not been laid out. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
 | Formal proofs | Failing and undecided | `make formal` runs every proof with a limit of 600 s each and fails on any failure, undecided proof or time-out. The read arbiter, illegal requests and their local SLVERR answers included, passes in full (PDR and k-induction), and so do the write arbiter's grant and report proof and the window's bank queue. The L1 cache passes at 12 and 10 cycles, the port guard at 16 and the window bank at 16. Undecided: the write arbiter's order, answer and progress proofs, the window's ownership proof (its conversion for the prover does not finish in 10 minutes) and its records and sums proofs, and the clock-crossing FIFO's full proof. Several properties have no concurrent assertion in the checkers yet, as listed in the verification plan. On two cores of a loaded machine the proofs that pass take about 11 minutes and the whole run about 46, against the 10 minutes planned for CI. |
 | Coverage | Below target | `make coverage` counts every line and branch of both shipped builds, with files that no run reaches as uncovered, and six cover points. A run on a loaded machine had reached 91.6 % of lines and 95.0 % of branches and hit five of the six cover points after 64 minutes, with the top-level tests and the window and render stage runs not yet done. Its processor time puts a full run at about 30 minutes on three cores, against the 15 aimed at. `unit-axi_wr_arb` fails in Verilator on seeds 1 and 2 (a write beat taken before its address, cause not found) and passes in the simulator. The cover point of a truncated frame followed by a resolution change is hit by no test in the coverage run. The inline top-level file list binds no line buffer, window or render stage checker, so their assertions run in unit tests only. With every unit checker bound, `make inline-frames` passed its first frame with no assertion before the simulator restarted the run after an internal fault, and the binds were left out until the inline suite has run with them. See [doc/verification.rst](doc/verification.rst). |
