@@ -652,9 +652,10 @@ uses the same runner and list of known failures as ``make test``, and
 default). Each long test still runs alone with its own target, for example
 ``make inline-frames``.
 
-No test was changed to save time, and no check was taken out. The frame
-counts are the fewest that the checks need (a frame's warp is solved in the
-next frame's slot and rendered two frames later), the line period is set by
+No test was changed to save time, and no check was taken out. In the tests
+kept in ``make test`` the frame counts are the fewest that their checks need
+(a frame's warp is solved in the next frame's slot and rendered two frames
+later). The line period of the inline tests is set by
 the analysis of a 256x144 image, and the panel size does not set the length of
 a run, because the render is paced by the input lines.
 
