@@ -16,6 +16,8 @@ You run the suites from the repository root:
 Command                             Runs
 ==================================  ==============================================
 ``make test``                       Every unit test and every top-level test
+                                    but the long tests
+``make test-long``                  The long tests of ``dv/tests_long.txt``
 ``make model-test``                 The reference model's own tests, output in
                                     ``build/model``
 ``make unit-<test>``                One unit test, output in ``build/unit/<test>``
@@ -234,7 +236,10 @@ in ``dv/tb/tests_inline.txt``. You run one with ``make inline-<test>``, which
 first writes the expected files with ``dv/tb/gen_inline.py``. The generator
 keeps its renders in ``build/inline/model_cache``, because one clip frame
 takes about two minutes in the render model on an idle machine, so the first
-test after a change of the model takes longest.
+test after a change of the model takes longest. A render is found again by the
+frame's pixels, the registers that the render reads, its warp and the source
+of the render and warp interpolation models, so an edit elsewhere in the
+generators keeps the renders.
 
 The video tests stream 320x180 side-by-side clip frames of ``testsrc2`` with
 the known disparity and keystone of ``amv_model.clips`` (11 pixels scaled to
@@ -721,6 +726,12 @@ client keeps its own length, so the local answer gives it exactly the beats it
 asked for. A request over 16 beats is therefore left to the unit tests
 ``axi_rd_arb`` and ``axi_wr_arb``.
 
+Both testbenches take the injection from one include,
+``dv/tb/amv_illegal_axi.svh``: the injection record of each direction, the
+address function, the monitor of the client ports and of the AXI port, the
+force blocks, the wait for the local answer and the check of ``ERROR_INFO``.
+Each testbench keeps its own test task, which chooses the clients and requests.
+
 Both tests check the following for every forced request:
 
 * the bound checkers and the DRAM model see only legal bursts at the AXI port,
@@ -758,19 +769,181 @@ Test                         Stimulus and checks beyond the above
                              frame 3 toward it match the model in memory.
 ===========================  =======================================================
 
-``make top-illegal_axi`` passes on seed 1. The forced read (16 beats at
+``make top-illegal_axi`` passes on seed 1 in 2,882,406 cycles, also with the
+shared include. The forced read (16 beats at
 0x01_0000_4D80, taken at 0x01_0000_4D90) was answered with 16 SLVERR beats and
 reported as 0x0026_0000 in ``ERROR_INFO``, and the forced write (16 beats at
 0x00_4030_0400, taken at 0x00_4030_0E20) with one SLVERR response, reported as
 0x0091_0000. The bins of frames 1 and 2 and every word of the warp of frame 2
 matched the model.
 
-``make inline-illegal_axi`` passes on seed 1 in 5,306,313 cycles. The forced
+``make inline-illegal_axi`` passes on seed 1 in 5,306,313 cycles, also with
+the shared include. The forced
 read (16 beats at 0x00_401E_6000, taken at 0x00_401E_6E20) was answered with 16
 SLVERR beats, one of them with RLAST, and reported as 0x0084_0000. The forced
 write (16 beats at 0x00_414B_8400, taken at 0x00_414B_8E30) was answered with one
 SLVERR response and reported as 0x00B2_0000. Every output frame and both
 checked warps matched the model.
+
+Long tests
+----------
+
+``make test`` runs in CI and must fit its share of the CI time. A top-level
+test that streams clip frames simulates about 1.1 M core cycles a frame,
+because the input is paced at the frame period that the analysis needs, and
+its generator spends about two minutes of processor time in the render model
+for each new clip frame. Such a test takes 7 to 27 minutes of processor time.
+``make test`` keeps these of them:
+
+* ``inline-delay_min`` and ``inline-early_end``, which render output frames of
+  the inline build against the model and measure the output delay at the
+  ports, after a complete frame and after an early end. They share their two
+  model renders.
+* ``top-e2e_frames``, which renders two frames of the memory-to-memory build
+  against the model and float64 EWA, with their bins and warps.
+* ``top-e2e_bins`` and ``top-e2e_nomatch``, which take side-by-side,
+  top/bottom and flat frames through the analysis and solve of the
+  memory-to-memory build.
+* the unit test ``render_stage``.
+
+``inline-config_error``, ``top-e2e_axi_error`` and ``top-por_traffic`` stay
+in ``make test`` too, because they take five minutes of processor time or
+less and render nothing. Every frame that the first sends is refused, in the
+second, error responses fail a solve and truncate a frame, and the third runs
+the analysis of one frame after a power-on reset.
+
+Every other test that simulates clip frames is listed in ``dv/tests_long.txt``
+with what it checks beyond ``make test``, and runs with ``make test-long``,
+outside CI. The long tests must pass before every release. ``make test-long``
+uses the same runner and list of known failures as ``make test``, and
+``TEST_JOBS`` sets how many tests run at once (the number of cores by
+default). Each long test still runs alone with its own target, for example
+``make inline-frames``.
+
+No test was changed to save time, and no check was taken out. In the tests
+kept in ``make test`` the frame counts are the fewest that their checks need
+(a frame's warp is solved in the next frame's slot and rendered two frames
+later). The line period of the inline tests is set by
+the analysis of a 256x144 image, and the panel size does not set the length of
+a run, because the render is paced by the input lines.
+
+Test times
+~~~~~~~~~~
+
+The runner prints the wall time and the processor time of each test and of the
+whole run. The processor time is the user and system time of every process of
+the test: make, the generator with its render workers, and the simulator. The
+figures below were taken on a shared machine with a load average of 25 to 57
+on 8 cores, so the wall times are longer than on an idle machine, where a
+simulation gets a whole core. ``make test`` was not run as one command with 8
+jobs. Its figures are the sums of its tests, each run by the runner with 1 to
+3 tests at a time, and its wall time on 8 cores is estimated from them.
+
+======================================  ===============  ===============
+Tests                                   Processor time   Wall time
+======================================  ===============  ===============
+``make test`` without the nine below    852 s            1,333 s at one
+(58 tests: short top-level tests,                        test at a time
+unit tests and the model tests)
+``inline-delay_min`` and                637 s and 404 s  1,092 s and 500 s
+``inline-early_end``, run together
+``top-e2e_frames``                      630 s            848 s
+``top-e2e_bins``                        539 s            885 s
+``top-e2e_nomatch``                     601 s            1,102 s
+``unit-render_stage``                   673 s            1,241 s
+``inline-config_error``                 85 s             113 s
+``top-e2e_axi_error``                   145 s            222 s
+``top-por_traffic``                     291 s            328 s
+``make test``, 67 tests                 4,857 s          about 12 minutes
+                                        (81 minutes)     on 8 idle cores,
+                                                         estimated
+======================================  ===============  ===============
+
+The longest test of ``make test`` is ``unit-render_stage`` (673 s, most of
+it in the generator's render model, which runs in one process), so on 8 cores
+the run cannot end before about 11 minutes, and 4,857 s over 8 cores is 10
+minutes. The runner starts the long top-level and unit tests first, so that
+the short ones fill the gaps.
+
+Last run of the long tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the last run of each long test on the current test lists, with
+seed 1. A test marked as not run has not been run since the suite was split,
+and its earlier result is in the sections above.
+
+============================  ==============================================  ========================
+Test                          Checks beyond make test                         Last run
+============================  ==============================================  ========================
+``inline-frames``             Four frames at a delay of 12 lines into an      Passed in 980 s of
+                              always-ready sink, the last two rendered with   processor time, 1,420 s
+                              the solved warps of the first two               wall
+``inline-sink_random``        A sink with random tready and a panel clock of  Not run
+                              400 MHz
+``inline-delay_max``          The output delay at 16 lines at the ports       Passed in 538 s of
+                                                                              processor time, 818 s
+                                                                              wall
+``inline-input_gaps``         Random gaps in the input stream                 Not run
+``inline-full_rate``          Input at one pixel a cycle with no blanking,    Not run
+                              held by the window throttle without an early
+                              splat
+``inline-early_sof``          An early start of frame in mid-row, its weight  Not run
+                              sums and the next frame without an output wait
+``inline-core_reset_video``   A core reset in mid-frame with video flowing    Not run
+                              and the frame after it
+``inline-panel_reset_video``  A panel reset in mid-frame with video flowing   Not run
+                              and the frame after it
+``inline-inline_errors``      Long, short and unterminated lines and an       Not run
+                              extra line, each frame against the model of
+                              the stream that the input forms
+``inline-deadline``           A solve aborted by WDOG_BUDGET and the render   Not run
+                              with the last good warp
+``inline-scene_cut``          A scene cut, the warps with and without the     Not run
+                              temporal term in memory
+``inline-shadow``             Shadow writes and commits in mid-frame, each    Not run
+                              frame against the model of its own set
+``inline-trunc_resize``       An early start of frame with a view size        Not run
+                              committed during it, then frames at the new
+                              size
+``inline-por``                A power-on reset in mid-frame with an AXI       Not run
+                              transaction open and an input pixel offered
+``inline-deadline_sof``       A solve still running at the next start of      Not run
+                              frame, the input held until it has drained
+``inline-illegal_axi``        An illegal bin read and record write forced in  Passed in 1,644 s of
+                              the inline build, five frames against the       processor time, 2,933 s
+                              model                                           wall
+``inline-short_band``         A 32x4 grid, whose band is shorter than the     Not run
+                              scalar product, in the inline build
+``inline-nomatch``            A frame without correspondences and             Not run
+                              CNT_MATCHES at every start of frame in the
+                              inline build
+``inline-baseline2``          Nine views from -0.5 to 1.5 at twice the        Not run
+                              baseline in the inline build, warps in memory
+                              and a frame rendered with a solved warp
+``top-e2e_warp``              Warp slots of two solves against the model and  Passed in 895 s of
+                              float64                                         processor time, 1,332 s
+                                                                              wall
+``top-e2e_baseline2``         A frame rendered at twice the baseline in the   Not run
+                              memory-to-memory build
+``top-e2e_short_band``        A 32x4 grid, whose band is shorter than the     Passed in 737 s of
+                              scalar product, in the memory-to-memory build   processor time, 1,114 s
+                                                                              wall
+``top-e2e_deadline``          A solve aborted by WDOG_BUDGET and the frame    Not run
+                              rendered with the last good warp
+``top-e2e_scene_cut``         A scene cut between two sources and no cut      Not run
+                              across a change of view size
+``top-e2e_trunc_resize``      A truncated frame followed by a view size       Not run
+                              change, rendered against the model
+``top-e2e_shadow``            Shadow sets committed during frames, bins and   Not run
+                              warps against the model of the set in use
+``top-illegal_axi``           An unaligned frame read and a page-crossing     Passed in 1,177 s of
+                              record write forced in the memory-to-memory     processor time, 1,846 s
+                              build                                           wall
+``unit-render_stage_inline``  The inline render stage alone through the       Passed in 1,127 s of
+                              panel output at delays of 10 and 16 lines, an   processor time, 1,779 s
+                              early end with every L1 holding entries, and a  wall
+                              reset in mid-frame
+============================  ==============================================  ========================
 
 Cover points
 ------------

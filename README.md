@@ -87,8 +87,10 @@ The test command is `make ci`, which CI runs through `.ci/run`:
 | `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `rtl/lint.vlt` and in the source, each with its reason |
 | `make elab` | Synthesis reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
-| `make test` | Reference model tests, unit tests and top-level tests on fixed seeds, with assertions on and the design started from a random state drawn from the seed |
+| `make test` | Reference model tests, unit tests and top-level tests on fixed seeds, with assertions on, except the long tests, and the design started from a random state drawn from the seed |
 
+`make test-long` runs the top-level tests that take too long for CI, listed
+in `dv/tests_long.txt`, and must pass before every release.
 `make unit-NAME`, `make top-NAME` and `make inline-NAME` run one test, and
 `make formal` and `make coverage` run the proofs and the coverage measurement
 described in [doc/verification.rst](doc/verification.rst). The
@@ -156,6 +158,7 @@ the weaknesses found so far.
 | Random initial state in coverage | Known failure | In `make coverage`, which starts every register and memory at a random value in Verilator, `unit-panel_out` and `unit-solve_stage` fail one assertion at their first clock edge and then pass. A flop reset through `amv_reset_sync` sees no reset edge when the synchronizer's output or input starts low, so it keeps its random value until its first clock edge, while in hardware the reset level holds it. The FIFO checker then finds a side of the clock-crossing FIFO open in reset, and the assembly cores of the solve stage run one cycle from random values. Both are listed in `dv/known_failures.txt` as coverage runs and do not fail `make coverage`. |
 | Unit checkers at the top level | Partly run | Both top-level file lists bind the checker of every unit of their build. With them, and from a random start state, the short register, reset and power-on tests of both builds pass (`make top-reg_reset`, `top-reg_rw`, `top-core_reset`, `top-por`, `top-por_traffic`, `inline-reg_reset`, `inline-core_reset`, `inline-panel_reset`, `inline-por`). `make inline-frames` and `make inline-early_sof` pass with the binds, and so the line buffer, window and render stage assertions have run over video at the top level. `inline-early_end`, `inline-full_rate`, `inline-delay_max` and the other long tests of both builds have not been run with the binds. |
 | Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs it in two states, so an unknown value can no longer reach a check, and no test runs the design in four states. The unit testbenches of `async_fifo`, `axi_guard`, `panel_out` and `render_stage_inline`, whose units hold a reset synchronizer, do not hold the assertions off at the first clock edge as the top-level testbenches do, and may need to on another seed. `unit-render_stage_inline` has not run to its end from a random start. |
+| Long tests | Outside CI | The 28 top-level and render-stage tests of `dv/tests_long.txt` run only in `make test-long`, before a release, because each takes 9 to 27 minutes of processor time in the runs so far. `make test` keeps two inline tests and four memory-to-memory tests that run clip frames against the model. Since the split, `inline-frames`, `inline-delay_max`, `inline-illegal_axi`, `top-e2e_warp`, `top-e2e_short_band`, `top-illegal_axi` and `unit-render_stage_inline` have passed and the other 21 have not been run. See doc/verification.rst, Long tests. |
 | Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535. That is 0.26 % of the samples of the `mandelbrot` clip and 0.083 % over the four clip sources (`make model-test`, limit 1 %). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
 | Backward substitution | Below plan | 14 cycles a column against the planned 12, inside the limit of 16 (`make unit-back_sub`). |
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
