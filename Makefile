@@ -29,7 +29,7 @@ endef
 all: lint elab test
 
 # Continuous integration: the test command of the README
-ci: lint elab mutants test
+ci: lint elab mutants test coverage
 
 # Lint every shipped build
 lint: lint-verilator lint-slang
