@@ -58,32 +58,32 @@ module amv_ldlt_record #(
   localparam [BEAT_W-1:0] LAST_BEAT = BEATS[BEAT_W-1:0] - 1'b1;
   localparam [FIFO_ADDR_W+1:0] FIFO_ROOM = FIFO_DEPTH[FIFO_ADDR_W+1:0];
   localparam [2:0] SLOT_COUNT = SLOTS[2:0];
+  localparam [RAM_ADDR_W-1:0] LAST_ADDR = RAM_DEPTH[RAM_ADDR_W-1:0] - 1'b1;
 
-  reg  [          2:0] used;
-  reg  [          1:0] alloc_slot;
-  reg  [          1:0] read_slot;
-  reg  [   BEAT_W-1:0] read_beat;
-  reg  [    SLOTS-1:0] ready;
-  reg  [   BAND_W-1:0] fill              [0:SLOTS-1];
-  reg                  read_valid_s1;
-  reg  [   BEAT_W-1:0] read_beat_s1;
-  reg  [   BAND_W-1:0] read_fill_s1;
+  reg  [           2:0] used;
+  reg  [           1:0] alloc_slot;
+  reg  [           1:0] read_slot;
+  reg  [    BEAT_W-1:0] read_beat;
+  reg  [RAM_ADDR_W-1:0] read_addr;
+  reg  [     SLOTS-1:0] ready;
+  reg  [    BAND_W-1:0] fill           [0:SLOTS-1];
+  reg                   read_valid_s1;
+  reg  [    BEAT_W-1:0] read_beat_s1;
+  reg  [    BAND_W-1:0] read_fill_s1;
 
-  wire                 read_issue;
-  wire                 read_done;
+  wire                  read_issue;
+  wire                  read_done;
   wire [RAM_ADDR_W-1:0] wr_addr;
-  wire [RAM_ADDR_W-1:0] rd_addr;
-  wire [        255:0] ram_data;
-  wire [        255:0] beat_data;
-  wire                 fifo_in_ready;
-  wire [FIFO_ADDR_W:0] fifo_level;
-  wire                 fifo_out_valid;
+  wire [         255:0] ram_data;
+  wire [         255:0] beat_data;
+  wire                  fifo_in_ready;
+  wire [ FIFO_ADDR_W:0] fifo_level;
+  wire                  fifo_out_valid;
 
   genvar word;
 
   // Eight word-wide RAMs, word w of a record in RAM w mod 8
   assign wr_addr = {wr_slot, 4'b0000} - {3'b000, wr_slot, 1'b0} + {2'b00, wr_word[BAND_W-1:3]};
-  assign rd_addr = {read_slot, 4'b0000} - {3'b000, read_slot, 1'b0} + {2'b00, read_beat};
 
   generate
     for (word = 0; word < WORDS_PER_BEAT; word = word + 1) begin : g_word
@@ -100,7 +100,7 @@ module amv_ldlt_record #(
           .wr_addr(wr_addr),
           .wr_data(wr_data),
           .rd_en  (read_issue),
-          .rd_addr(rd_addr),
+          .rd_addr(read_addr),
           .rd_data(ram_data[word*32+:32])
       );
 
@@ -124,6 +124,7 @@ module amv_ldlt_record #(
       alloc_slot <= 2'd0;
       read_slot <= 2'd0;
       read_beat <= {BEAT_W{1'b0}};
+      read_addr <= {RAM_ADDR_W{1'b0}};
       ready <= {SLOTS{1'b0}};
       read_valid_s1 <= 1'b0;
     end else if (clear) begin
@@ -131,6 +132,7 @@ module amv_ldlt_record #(
       alloc_slot <= 2'd0;
       read_slot <= 2'd0;
       read_beat <= {BEAT_W{1'b0}};
+      read_addr <= {RAM_ADDR_W{1'b0}};
       ready <= {SLOTS{1'b0}};
       read_valid_s1 <= 1'b0;
     end else begin
@@ -138,8 +140,12 @@ module amv_ldlt_record #(
       if (alloc) begin
         alloc_slot <= alloc_slot + 1'b1;
       end
+      // Slots are read in order and lie one after another in the RAM, so the
+      // address of the next beat is a count that wraps after the last slot.
+      // It is kept in a register to give the RAM a flop at its address.
       if (read_issue) begin
         read_beat <= read_done ? {BEAT_W{1'b0}} : read_beat + 1'b1;
+        read_addr <= (read_addr == LAST_ADDR) ? {RAM_ADDR_W{1'b0}} : read_addr + 1'b1;
       end
       if (read_done) begin
         read_slot <= read_slot + 1'b1;
