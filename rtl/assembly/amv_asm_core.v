@@ -93,103 +93,105 @@ module amv_asm_core (
   localparam [1:0] RUN_FETCH = 2'd1;
   localparam [1:0] RUN_DRAIN = 2'd2;
 
-  reg  [                 1:0] run_state;
-  reg                         redirect;
-  reg  [ AMV_PROG_ADDR_W-1:0] redirect_pc;
-  reg  [ AMV_PROG_ADDR_W-1:0] fetch_pc;
-  reg                         x_valid;
-  reg  [ AMV_PROG_ADDR_W-1:0] rd_addr;
-  wire [     AMV_INSTR_W-1:0] instr;
+  reg     [                1:0] run_state;
+  reg                           fetching;
+  reg     [AMV_PROG_ADDR_W-1:0] read_addr;
+  reg                           x_valid;
+  wire                          take_read;
+  wire    [    AMV_INSTR_W-1:0] instr;
 
-  wire [                 2:0] ctl;
-  wire                        adv;
-  wire [                 2:0] tag_value;
-  wire [ AMV_PROG_ADDR_W-1:0] target;
-  wire [                 1:0] aop;
-  wire                        negate;
-  wire [                 3:0] acc_index;
-  wire [           REG_W-1:0] dst;
-  wire [           REG_W-1:0] reg_a;
-  wire [           REG_W-1:0] reg_b;
-  wire [                 2:0] mop;
-  wire [           REG_W-1:0] mem_reg;
-  wire [                 2:0] offset_select;
-  wire [         FIELD_W-1:0] field;
+  wire    [                2:0] ctl;
+  wire                          adv;
+  wire    [                2:0] tag_value;
+  wire    [AMV_PROG_ADDR_W-1:0] target;
+  wire    [                1:0] aop;
+  wire                          negate;
+  wire    [                3:0] acc_index;
+  wire    [          REG_W-1:0] dst;
+  wire    [          REG_W-1:0] reg_a;
+  wire    [          REG_W-1:0] reg_b;
+  wire    [                2:0] mop;
+  wire    [          REG_W-1:0] mem_reg;
+  wire    [                2:0] offset_select;
+  wire    [        FIELD_W-1:0] field;
 
-  reg  [          AMV_FP_W-1:0] regfile  [0:REGS-1];
-  reg  [              REGS-1:0] pending;
-  wire [          AMV_FP_W-1:0] value_a;
-  wire [          AMV_FP_W-1:0] value_b;
-  wire [          AMV_FP_W-1:0] value_mem;
+  reg     [       AMV_FP_W-1:0] regfile           [        0:REGS-1];
+  reg     [           REGS-1:0] pending;
+  wire    [       AMV_FP_W-1:0] value_a;
+  wire    [       AMV_FP_W-1:0] value_b;
+  wire    [       AMV_FP_W-1:0] value_mem;
 
-  wire                        reads_a;
-  wire                        reads_b;
-  wire                        reads_mem;
-  wire                        writes_dst;
-  wire                        loads_reg;
-  wire                        stall_reg;
-  wire                        stall_fifo;
-  wire                        stall_out;
-  wire                        issue;
-  wire                        branch_taken;
-  wire                        condition;
-  wire                        equal;
-  wire                        less;
-  wire [             TAG_W-1:0] tag_now;
-  reg  [             TAG_W-1:0] tag_last;
+  wire                          reads_a;
+  wire                          reads_b;
+  wire                          reads_mem;
+  wire                          writes_dst;
+  wire                          loads_reg;
+  wire                          stall_reg;
+  wire                          stall_fifo;
+  wire                          stall_out;
+  wire                          issue;
+  wire                          branch_taken;
+  wire                          condition;
+  wire                          equal;
+  wire                          less;
+  wire    [          TAG_W-1:0] tag_now;
+  reg     [          TAG_W-1:0] tag_last;
 
-  reg  [            SLOT_W-1:0] vertex_base;
-  reg  [            SLOT_W-1:0] rows_minus_one;
-  reg  [            SLOT_W-1:0] rows;
-  reg  [            SLOT_W-1:0] rows_plus_one;
-  reg  [            SLOT_W-1:0] slot_offset;
-  wire [            SLOT_W-1:0] slot;
-  wire [        MAT_ADDR_W-1:0] mat_addr;
-  wire [          AMV_FP_W-1:0] mat_rd_data;
+  reg     [         SLOT_W-1:0] vertex_base;
+  reg     [         SLOT_W-1:0] rows_minus_one;
+  reg     [         SLOT_W-1:0] rows;
+  reg     [         SLOT_W-1:0] rows_plus_one;
+  reg     [         SLOT_W-1:0] slot_offset;
+  wire    [         SLOT_W-1:0] slot;
+  wire    [     MAT_ADDR_W-1:0] mat_addr;
+  wire    [       AMV_FP_W-1:0] mat_rd_data;
 
-  reg                         load_valid_s1;
-  reg                         load_from_mat_s1;
-  reg                         load_to_acc_s1;
-  reg  [           REG_W-1:0] load_reg_s1;
-  reg  [          AMV_FP_W-1:0] load_fifo_word_s1;
-  wire [          AMV_FP_W-1:0] load_word_s1;
+  reg                           load_valid_s1;
+  reg                           load_from_mat_s1;
+  reg                           load_to_acc_s1;
+  reg     [          REG_W-1:0] load_reg_s1;
+  reg     [       AMV_FP_W-1:0] load_fifo_word_s1;
+  wire    [       AMV_FP_W-1:0] load_word_s1;
 
-  wire                        mul_wb_valid;
-  wire [           REG_W-1:0] mul_wb_reg;
-  wire [          AMV_FP_W-1:0] mul_wb_data;
-  wire                        pack_wb_valid;
-  wire [           REG_W-1:0] pack_wb_reg;
-  wire [          AMV_FP_W-1:0] pack_wb_data;
-  wire                        mac_busy;
+  wire                          mul_wb_valid;
+  wire    [          REG_W-1:0] mul_wb_reg;
+  wire    [       AMV_FP_W-1:0] mul_wb_data;
+  wire                          pack_wb_valid;
+  wire    [          REG_W-1:0] pack_wb_reg;
+  wire    [       AMV_FP_W-1:0] pack_wb_data;
+  wire                          mac_busy;
 
-  reg  [          AMV_FP_W-1:0] record   [0:RECORD_WORDS-1];
-  wire                        col_push;
-  wire                        col_push_ready;
-  wire [ COL_FIFO_ADDR_W:0]   col_level;
+  reg     [       AMV_FP_W-1:0] record            [0:RECORD_WORDS-1];
+  wire                          col_push;
+  wire                          col_push_ready;
+  wire    [  COL_FIFO_ADDR_W:0] col_level;
 
-  wire                        cfg_out_valid;
-  wire                        cfg_pop;
-  wire [          AMV_FP_W-1:0] cfg_out_data;
-  wire                        data_out_valid;
-  wire                        data_pop;
-  wire [            DATA_W-1:0] data_out_data;
+  wire                          cfg_out_valid;
+  wire                          cfg_pop;
+  wire    [       AMV_FP_W-1:0] cfg_out_data;
+  wire                          data_out_valid;
+  wire                          data_pop;
+  wire    [         DATA_W-1:0] data_out_data;
 
-  wire                        drained;
+  wire                          drained;
 
-  integer index;
+  integer                       index;
 
-  // Program RAM
+  // Program RAM. The macros read read_addr in every cycle, and rd_en only
+  // decides whether the word is taken, because rd_en follows the issue
+  // decision and settles too late for a macro pin.
   amv_ram_1r1w #(
-      .WIDTH (AMV_INSTR_W),
-      .DEPTH (AMV_PROG_DEPTH),
-      .ADDR_W(AMV_PROG_ADDR_W)
+      .WIDTH           (AMV_INSTR_W),
+      .DEPTH           (AMV_PROG_DEPTH),
+      .ADDR_W          (AMV_PROG_ADDR_W),
+      .READ_EVERY_CYCLE(1)
   ) u_program (
       .clk    (clk),
       .wr_en  (prog_wr_en),
       .wr_addr(prog_wr_addr),
       .wr_data(prog_wr_data),
-      .rd_en  (run_state == RUN_FETCH),
-      .rd_addr(rd_addr),
+      .rd_en  (take_read),
+      .rd_addr(read_addr),
       .rd_data(instr)
   );
 
@@ -245,57 +247,54 @@ module amv_asm_core (
                   || ((ctl == CTL_BTAG) && (tag_now == tag_value));
   assign branch_taken = issue && condition;
 
-  // Fetch. A stalled instruction is read again, and a taken branch squashes
-  // the instruction read behind it.
-  always @(*) begin
-    if (redirect) begin
-      rd_addr = redirect_pc;
-    end else if (x_valid && !issue) begin
-      rd_addr = fetch_pc;
-    end else begin
-      rd_addr = fetch_pc + 1'b1;
-    end
-  end
+  // Fetch one instruction ahead of decode. A stalled instruction stays at
+  // the RAM output, which holds its last word while rd_en is low, and a taken
+  // branch squashes the instruction read behind it.
+  assign take_read = fetching && (!x_valid || issue);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_state <= RUN_IDLE;
-      redirect <= 1'b0;
-      redirect_pc <= {AMV_PROG_ADDR_W{1'b0}};
-      fetch_pc <= {AMV_PROG_ADDR_W{1'b0}};
-      x_valid <= 1'b0;
-      asm_busy <= 1'b0;
-      asm_done <= 1'b0;
+      fetching  <= 1'b0;
+      read_addr <= {AMV_PROG_ADDR_W{1'b0}};
+      x_valid   <= 1'b0;
+      asm_busy  <= 1'b0;
+      asm_done  <= 1'b0;
     end else begin
       asm_done <= 1'b0;
       case (run_state)
         RUN_IDLE: begin
           if (asm_start) begin
             run_state <= RUN_FETCH;
-            redirect <= 1'b1;
-            redirect_pc <= {AMV_PROG_ADDR_W{1'b0}};
-            asm_busy <= 1'b1;
+            fetching  <= 1'b1;
+            read_addr <= {AMV_PROG_ADDR_W{1'b0}};
+            asm_busy  <= 1'b1;
           end
         end
         RUN_FETCH: begin
-          fetch_pc <= rd_addr;
-          redirect <= branch_taken;
-          redirect_pc <= target;
           x_valid <= !branch_taken;
+          if (branch_taken) begin
+            read_addr <= target;
+          end else if (take_read) begin
+            read_addr <= read_addr + 1'b1;
+          end
           if (issue && (ctl == CTL_HALT)) begin
             run_state <= RUN_DRAIN;
-            x_valid <= 1'b0;
-            redirect <= 1'b0;
+            fetching  <= 1'b0;
+            x_valid   <= 1'b0;
           end
         end
         RUN_DRAIN: begin
           if (drained) begin
             run_state <= RUN_IDLE;
-            asm_busy <= 1'b0;
-            asm_done <= 1'b1;
+            asm_busy  <= 1'b0;
+            asm_done  <= 1'b1;
           end
         end
-        default: run_state <= RUN_IDLE;
+        default: begin
+          run_state <= RUN_IDLE;
+          fetching  <= 1'b0;
+        end
       endcase
     end
   end
@@ -429,7 +428,7 @@ module amv_asm_core (
   );
 
   // Input FIFOs
-  assign cfg_pop = issue && (mop == MOP_LDCF);
+  assign cfg_pop  = issue && (mop == MOP_LDCF);
   assign data_pop = issue && (mop == MOP_LDIN);
 
   amv_sync_fifo #(

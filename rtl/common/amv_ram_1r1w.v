@@ -1,8 +1,11 @@
 // Two-port RAM, one read and one write
 module amv_ram_1r1w #(
-    parameter integer WIDTH  = 32,
-    parameter integer DEPTH  = 16,
-    parameter integer ADDR_W = 4
+    parameter integer WIDTH = 32,
+    parameter integer DEPTH = 16,
+    parameter integer ADDR_W = 4,
+    // Nonzero: every macro reads rd_addr in every cycle and rd_en only decides
+    // whether the word is taken, so that a late rd_en reaches flops alone
+    parameter integer READ_EVERY_CYCLE = 0
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -143,6 +146,7 @@ module amv_ram_1r1w #(
       wire    [       ROW_W-1:0] wr_row_data;
       wire    [        ROWS-1:0] wr_select;
       wire    [        ROWS-1:0] rd_select;
+      wire    [        ROWS-1:0] rd_enable;
       wire    [  ROWS*ROW_W-1:0] bank_data;
       reg     [       WIDTH-1:0] bank_word;
       reg     [        ROWS-1:0] rd_row_q;
@@ -182,6 +186,7 @@ module amv_ram_1r1w #(
 
         assign wr_select[row] = wr_en & (wr_bank == ROW_BANK);
         assign rd_select[row] = rd_en & (rd_bank == ROW_BANK);
+        assign rd_enable[row] = (READ_EVERY_CYCLE != 0) ? 1'b1 : rd_select[row];
 
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
           localparam integer DATA_LSB = row * ROW_W + column * MACRO_WIDTH;
@@ -189,7 +194,7 @@ module amv_ram_1r1w #(
           if (KIND == 0) begin : g_32x46
             fakeregfile_32x46 u_macro (
                 .rclk     (clk),
-                .ren_in   (rd_select[row]),
+                .ren_in   (rd_enable[row]),
                 .raddr_in (rd_word),
                 .rdata_out(bank_data[DATA_LSB+:MACRO_WIDTH]),
                 .wclk     (clk),
@@ -201,7 +206,7 @@ module amv_ram_1r1w #(
           end else if (KIND == 1) begin : g_64x64
             fakeregfile_64x64 u_macro (
                 .rclk     (clk),
-                .ren_in   (rd_select[row]),
+                .ren_in   (rd_enable[row]),
                 .raddr_in (rd_word),
                 .rdata_out(bank_data[DATA_LSB+:MACRO_WIDTH]),
                 .wclk     (clk),
@@ -213,7 +218,7 @@ module amv_ram_1r1w #(
           end else begin : g_128x64
             fakeregfile_128x64 u_macro (
                 .rclk     (clk),
-                .ren_in   (rd_select[row]),
+                .ren_in   (rd_enable[row]),
                 .raddr_in (rd_word),
                 .rdata_out(bank_data[DATA_LSB+:MACRO_WIDTH]),
                 .wclk     (clk),

@@ -6,7 +6,8 @@ module ram_1r1w_lane #(
     parameter int WIDTH  = 32,
     parameter int DEPTH  = 16,
     parameter int ADDR_W = 4,
-    parameter int SEED   = 1
+    parameter int SEED   = 1,
+    parameter int ALL    = 0
 ) (
     input  logic clk,
     input  logic start,
@@ -28,9 +29,10 @@ module ram_1r1w_lane #(
   int                recent       [8];
 
   amv_ram_1r1w #(
-      .WIDTH (WIDTH),
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
+      .WIDTH           (WIDTH),
+      .DEPTH           (DEPTH),
+      .ADDR_W          (ADDR_W),
+      .READ_EVERY_CYCLE(ALL)
   ) u_dut (
       .clk    (clk),
       .wr_en  (wr_en),
@@ -242,7 +244,7 @@ endmodule
 module tb_ram_tiling;
 
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam int LANES = 15;
+  localparam int LANES = 16;
 
   logic             clk = 1'b0;
   logic             start = 1'b0;
@@ -340,6 +342,22 @@ module tb_ram_tiling;
       .done         (done[5]),
       .errors       (errors[5]),
       .checks       (checks[5])
+  );
+
+  // Macros read in every cycle, as the assembly program RAM
+  ram_1r1w_lane #(
+      .WIDTH (64),
+      .DEPTH (256),
+      .ADDR_W(8),
+      .SEED  (20),
+      .ALL   (1)
+  ) u_read_all (
+      .clk          (clk),
+      .start        (start),
+      .random_cycles(random_cycles),
+      .done         (done[15]),
+      .errors       (errors[15]),
+      .checks       (checks[15])
   );
 
   // Small arrays: a lane bank in one macro, and two that stay in flops
@@ -503,6 +521,8 @@ module tb_ram_tiling;
                 u_small64.u_dut.g_macro.COLUMNS, 1, 1, 1);
     check_shape("1r1w 32x112", u_lane_bank.u_dut.g_macro.KIND, u_lane_bank.u_dut.g_macro.ROWS,
                 u_lane_bank.u_dut.g_macro.COLUMNS, 2, 1, 1);
+    check_shape("1r1w 64x256 every cycle", u_read_all.u_dut.g_macro.KIND,
+                u_read_all.u_dut.g_macro.ROWS, u_read_all.u_dut.g_macro.COLUMNS, 2, 2, 1);
     check_shape("1rw 32x1024", u_stack.u_dut.g_macro.KIND, u_stack.u_dut.g_macro.ROWS,
                 u_stack.u_dut.g_macro.COLUMNS, 2, 4, 1);
     check_shape("1rw 39x3000", u_long.u_dut.g_macro.KIND, u_long.u_dut.g_macro.ROWS,
