@@ -93,6 +93,10 @@ module amv_l1_cache #(
   wire                              next_take;
   reg     [              LANES-1:0] compare_mask;
   reg     [       LANES*ADDR_W-1:0] compare_addr;
+  reg     [              LANES-1:0] compare_mask_next;
+  reg     [       LANES*ADDR_W-1:0] compare_addr_next;
+  reg     [             ADDR_W-1:0] entry_addr_next    [ 0:ENTRIES-1];
+  reg     [            ENTRIES-1:0] address_match      [   0:LANES-1];
   wire    [LANES*AMV_CONTRIB_W-1:0] compare_data;
   reg     [            ENTRIES-1:0] entry_open;
   reg     [            ENTRIES-1:0] entry_closing;
@@ -202,25 +206,56 @@ module amv_l1_cache #(
   // The addresses and mask to compare have their own register, loaded with the waiting group
   // when it goes stale and with the next group otherwise. A select in front of the compare
   // would put the fan-out of group_stale at the head of the longest path.
-  always @(posedge clk) begin
+  always @(*) begin
     if (group_wait) begin
-      compare_mask <= group_mask;
+      compare_mask_next = group_mask;
     end else if (!next_free) begin
-      compare_mask <= next_mask;
+      compare_mask_next = next_mask;
     end else if (skid_valid) begin
-      compare_mask <= skid_mask;
+      compare_mask_next = skid_mask;
     end else begin
-      compare_mask <= l1_in_mask;
+      compare_mask_next = l1_in_mask;
     end
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (group_wait) begin
-        compare_addr[lane*ADDR_W+:ADDR_W] <= group_data[lane*AMV_CONTRIB_W+:ADDR_W];
+        compare_addr_next[lane*ADDR_W+:ADDR_W] = group_data[lane*AMV_CONTRIB_W+:ADDR_W];
       end else if (!next_free) begin
-        compare_addr[lane*ADDR_W+:ADDR_W] <= next_data[lane*AMV_CONTRIB_W+:ADDR_W];
+        compare_addr_next[lane*ADDR_W+:ADDR_W] = next_data[lane*AMV_CONTRIB_W+:ADDR_W];
       end else if (skid_valid) begin
-        compare_addr[lane*ADDR_W+:ADDR_W] <= skid_data[lane*AMV_CONTRIB_W+:ADDR_W];
+        compare_addr_next[lane*ADDR_W+:ADDR_W] = skid_data[lane*AMV_CONTRIB_W+:ADDR_W];
       end else begin
-        compare_addr[lane*ADDR_W+:ADDR_W] <= l1_in_data[lane*AMV_CONTRIB_W+:ADDR_W];
+        compare_addr_next[lane*ADDR_W+:ADDR_W] = l1_in_data[lane*AMV_CONTRIB_W+:ADDR_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    compare_mask <= compare_mask_next;
+    compare_addr <= compare_addr_next;
+  end
+
+  // Set the entry addresses that this cycle's merge fills
+  always @(*) begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      entry_addr_next[entry] = entry_addr[entry];
+    end
+    if (group_merge) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (group_miss[lane]) begin
+          entry_addr_next[group_slot[lane]] = group_data[lane*AMV_CONTRIB_W+:ADDR_W];
+        end
+      end
+    end
+  end
+
+  // Compare addresses one cycle ahead. The registered match of a lane and an entry is that of
+  // compare_addr and entry_addr in the next cycle, because both are loaded from the values
+  // compared here, and a fill in this cycle is seen through entry_addr_next.
+  always @(posedge clk) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        address_match[lane][entry] <= compare_mask_next[lane] &
+            (entry_addr_next[entry] == compare_addr_next[lane*ADDR_W+:ADDR_W]);
       end
     end
   end
@@ -278,10 +313,7 @@ module amv_l1_cache #(
   // Match against the entries
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        entry_match[lane][entry] = compare_mask[lane] &
-            (entry_addr[entry] == compare_addr[lane*ADDR_W+:ADDR_W]);
-      end
+      entry_match[lane] = address_match[lane];
       lane_open[lane] = |(entry_match[lane] & entry_open);
       lane_closing[lane] = |(entry_match[lane] & entry_closing);
     end
@@ -513,7 +545,6 @@ module amv_l1_cache #(
       end
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         if (group_miss[lane]) begin
-          entry_addr[group_slot[lane]] <= group_data[lane*AMV_CONTRIB_W+:ADDR_W];
           entry_weight[group_slot[lane]] <=
               group_data[lane*AMV_CONTRIB_W+AMV_CONTRIB_WEIGHT_LSB+:AMV_WEIGHT_W];
           entry_value_low[group_slot[lane]] <=
@@ -524,6 +555,12 @@ module amv_l1_cache #(
           entry_count[group_slot[lane]] <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      entry_addr[entry] <= entry_addr_next[entry];
     end
   end
 
