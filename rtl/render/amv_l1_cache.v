@@ -96,6 +96,10 @@ module amv_l1_cache #(
   reg     [              LANES-1:0] compare_mask_next;
   reg     [       LANES*ADDR_W-1:0] compare_addr_next;
   reg     [             ADDR_W-1:0] entry_addr_next    [ 0:ENTRIES-1];
+  reg     [            ENTRY_W-1:0] fill_offset        [   0:LANES-1];
+  reg     [            ENTRY_W-1:0] fill_distance;
+  reg     [              LANES-1:0] fill_lane;
+  reg     [             ADDR_W-1:0] fill_addr;
   reg     [            ENTRIES-1:0] address_match      [   0:LANES-1];
   wire    [LANES*AMV_CONTRIB_W-1:0] compare_data;
   reg     [            ENTRIES-1:0] entry_open;
@@ -234,17 +238,24 @@ module amv_l1_cache #(
     compare_addr <= compare_addr_next;
   end
 
-  // Set the entry addresses that this cycle's merge fills
+  // Set the entry addresses that this cycle's merge fills. A lane fills the entry whose distance
+  // from tail equals the lane's offset, the same slot as group_slot, but the offset and the
+  // distance are found side by side instead of one behind the other. The slots of the missing
+  // lanes differ, so their addresses are merged by an OR.
   always @(*) begin
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      entry_addr_next[entry] = entry_addr[entry];
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      fill_offset[lane] = group_base[lane/BLOCK_LANES][ENTRY_W-1:0] +
+          {{(ENTRY_W - 3) {1'b0}}, group_below[lane]};
     end
-    if (group_merge) begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      fill_distance = entry[ENTRY_W-1:0] - tail;
+      fill_addr = {ADDR_W{1'b0}};
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (group_miss[lane]) begin
-          entry_addr_next[group_slot[lane]] = group_data[lane*AMV_CONTRIB_W+:ADDR_W];
-        end
+        fill_lane[lane] = group_merge & group_miss[lane] & (fill_offset[lane] == fill_distance);
+        fill_addr = fill_addr |
+            ({ADDR_W{fill_lane[lane]}} & group_data[lane*AMV_CONTRIB_W+:ADDR_W]);
       end
+      entry_addr_next[entry] = (fill_lane != {LANES{1'b0}}) ? fill_addr : entry_addr[entry];
     end
   end
 
