@@ -102,6 +102,13 @@ write on a single-port macro. The read data reach ``rd_data`` between about 300 
 and 710 ps after the clock, more for more rows, so you must leave that much of
 the period unused behind a read of a large wrapper.
 
+A wrapper built with ``READ_EVERY_CYCLE`` set enables every macro read in every
+cycle and uses ``rd_en`` only for the row select and hold registers. Its
+``rd_data`` is the same as without the parameter, but a late ``rd_en`` then
+reaches flops alone and never a macro pin. The assembly core's program RAM is
+built this way, with its read address in a register (see *Open paths*). It
+reads two macros in every cycle, also while the core is idle.
+
 The stripe saliency unit registers the words of its stripe RAMs, its row ring
 and its channel 0 buffer before the pixel arithmetic and the squarers. Behind
 the other wrappers of the saliency, features, assembly and solver units, the
@@ -132,6 +139,7 @@ Wrapper and shape  Macros                     Tiling
 1r1w 100 x 64      fakeregfile_64x64          1 x 2
 1r1w 64 x 64       fakeregfile_64x64          1 x 1
 1r1w 32 x 112      fakeregfile_128x64         1 x 1
+1r1w 64 x 256      fakeregfile_128x64         2 x 1, read in every cycle
 1r1w 256 x 8       flops
 1r1w 36 x 12       flops
 1rw 32 x 1024      fakeram7_256x32            4 x 1
@@ -195,6 +203,17 @@ The L1 cache path is the one that missed by 111 ps (memory-to-memory build)
 and 79 ps (inline build) before the cache compared from its own registers. The
 two builds hold the same cache, so the difference between -23 ps and +0.4 ps is
 the spread of synthesis on unchanged logic (see *Module runs*).
+
+Each of these three paths now starts at a register (see *Registers at the
+macro pins*). Neither build has been synthesized in full since that change,
+so the figures above are the last full-build figures, and the ten latest
+endpoints of each build after the change are not known yet. A run of the
+memory-to-memory build was stopped after 60 minutes, at about a third of its
+usual processor time, on a machine loaded far past its core count, and a run
+of the inline build was stopped after 24 minutes at 12.1 GB of memory, where
+earlier runs of that build took 4.2 GB. The cause of the larger memory has not
+been found. The L1 cache, a third of the build's gates, took less memory alone
+after the change than before it (see *Registers at the macro pins*).
 
 Area and registers by unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -482,6 +501,75 @@ and the FFT twiddle multipliers of ``amv_qft_stripe`` had more than +28 ps in
 one run after the change and -25 ps in the next, so a module figure within
 that spread says little. The binner's figure comes from its configuration
 ports, which are static registers inside the build.
+
+Registers at the macro pins
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three latest paths of the last full runs before this change ended at a
+macro pin or behind a late compare, and each now starts at a register:
+
+* The assembly core reads its program RAM at ``read_addr``, a register that
+  holds the address after the instruction in decode. The branch target or the
+  next address is loaded into it in the cycle of the issue decision, so the
+  decision no longer reaches the RAM address. A stalled instruction stays at
+  the RAM output because ``rd_en`` is then low and the wrapper holds its last
+  word. The program RAM is built with ``READ_EVERY_CYCLE`` (see *Memories*),
+  so ``rd_en`` reaches only the wrapper's row select and hold registers.
+  A taken branch still costs one cycle and ``make unit-asm_feed_cap`` still
+  gives 96 cycles per vertex.
+* The LDLT record buffer reads its RAM at ``read_addr``, a register that
+  counts through the 56 words of the four slots in order and wraps, in place
+  of the slot times 14 plus the beat.
+* The L1 cache compares the addresses of the next group one cycle ahead and
+  registers the result in ``address_match``, one flag for each lane and entry.
+  The compare takes the entry addresses as they will be after that cycle's
+  fills (``entry_addr_next``, which also loads ``entry_addr``), so the flags
+  equal the compare of ``compare_addr`` and ``entry_addr`` in the next cycle
+  exactly and the cache keeps its cycle behaviour. The hit flags and the miss
+  count then start from these flags. The fill of each entry is found from the
+  lane's offset and the entry's distance from ``tail`` side by side, instead
+  of the slot sum followed by its decode.
+
+Each change was run with ``make synth-module`` at the slow corner on two
+threads. The table gives the layout estimate of the module and the latest
+path over the module and its RAM wrappers, taken from ``estimate.txt``.
+
+====================  ===============  ===============  ==========================================
+Module                Before           After            Latest path after the change
+====================  ===============  ===============  ==========================================
+``amv_asm_core``      +26 ps, wrapper  +27 ps, wrapper  ``rd_en`` of the program RAM to its row
+                      -30.0 ps         -13.9 ps         select register
+``amv_ldlt_record``   +37 ps, wrapper  +66 ps, wrapper  Write address port of the record RAM,
+                      +5.2 ps          +5.2 ps          which comes from the engine's ports
+``amv_l1_cache``      +16 ps           +46 ps           ``compare_addr`` through the compare with
+                                                        the merging group's misses to the merged
+                                                        entry values
+====================  ===============  ===============  ==========================================
+
+With the fill slot summed and then decoded in front of the match flags, the
+L1 cache gave +11 ps, on that path, before the offset and the distance were
+found side by side. The L1 cache module took 1.08 GB and 305,986 cells after
+the change, against 1.21 GB and 304,231 cells before it.
+
+No read pin of the program RAM or the record RAM is among the latest paths
+after the change. The issue decision of the assembly core still arrives late,
+and the wrappers that it reaches are now the latest in the module:
+
+=====================================================  ==========
+Path in ``amv_asm_core`` after the change              Slack
+=====================================================  ==========
+Program RAM ``rd_en`` to its row select register       -13.9 ps
+Data queue RAM ``rd_en`` to the macro read enable      -9.5 ps
+Configuration queue RAM ``wr_en`` to its flop words    -8.9 ps
+Data queue RAM ``wr_en`` to the macro write enable     -6.4 ps
+=====================================================  ==========
+
+The data and configuration queues are ``amv_sync_fifo`` instances, whose RAM
+read and write enables depend on the pop, which follows the issue decision.
+The same estimate gave -9.5 ps and -6.4 ps on the data queue before the
+change. Taking these paths off the issue decision needs the FIFO's RAM enables
+to be formed without the pop of the same cycle, which changes the FIFO used
+across the design, and is not done.
 
 Multiplier stages
 ~~~~~~~~~~~~~~~~~

@@ -124,9 +124,9 @@ Layout), and the full-size measurements below have targets of their own.
 | The frame after an early start of frame at a line end, 320x180, delay of 10 lines: output delay, then late, early and output-wait counts | 10 lines, 0 | 10 lines received, 0, 0 and 0 (3 lines received before the row grants after an early end were dropped) | `make inline-early_end` |
 | Weight sums of the early-ended 1080p frame | balanced | 9,308,402,158 emitted = 8,073,217,793 retired + 1,235,184,365 discarded | `make inline-target` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
-| Core clock worst slack at the slow corner, memory-to-memory build (4.66 M cells, 734,723 registers, 2.52 M um2) | 0 ps | -30 ps | `make synth` |
-| Core clock worst slack at the slow corner, inline build (4.65 M cells, 730,639 registers, 2.55 M um2) | 0 ps | -30 ps | `make synth` |
-| Panel clock worst slack at the slow corner, inline build | 0 ps | +536 ps or more, before repair | `make synth` |
+| Core clock worst slack at the slow corner, memory-to-memory build (4.66 M cells, 734,723 registers, 2.52 M um2) | 0 ps | -30 ps, before the registered program RAM address, record RAM address and L1 match flags, and not measured since | `make synth` |
+| Core clock worst slack at the slow corner, inline build (4.65 M cells, 730,639 registers, 2.55 M um2) | 0 ps | -30 ps, before the same changes, and not measured since | `make synth` |
+| Panel clock worst slack at the slow corner, inline build | 0 ps | +536 ps or more, before repair and before the same changes | `make synth` |
 | Router violations after layout, `amv_ldlt_record`, `amv_regs`, `amv_asm_core`, `amv_ewa_unit` | 0 | 0, 0, 546, 0 | `make pnr` |
 | Worst setup and hold slack of the same routed units, slow and fast corners | 0 ps or more | setup +2.6 ps (`amv_regs`, slow), hold +0.1 ps (`amv_ewa_unit`, fast) | `make pnr` |
 
@@ -140,8 +140,8 @@ the weaknesses found so far.
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
 | Inline target after an early end | Partly rerun | The frame after an early end used to start its output after 9 input lines at delays of 16 and 10, with `CNT_OUT_WAIT` rising by 76,789 and 122,165 in `make inline-target`. The cause was a row grant that the panel output gave while the stream input padded the ended frame. The render stage passed it to the next frame's window, which runs a few cycles before that frame's start of frame reaches the stage, so row 0 left as soon as the render had passed it with the margin, and every later row was granted one row ahead of the pacing. The stage now drops the grants from an early end up to the next input start of frame. `make inline-early_end` reproduces the case at 320x180 and passes (3 input lines received at a delay of 10 before the change). `make inline-target` passes again in its default order, with the frame after the early end at a delay of 16 (16 lines received, zero late, early and wait counts). The other order (`TARGET_PLUSARGS=+target_largest_first`, delay 10 after the early end) has not been rerun since the change. The input has no rows of wide splats (all but a few splats of the counted lines take one EWA pass), so the run does not exercise review finding R11. |
-| Core clock, memory-to-memory build | Missed timing | `make synth` gives -30 ps by the layout estimate, best figure after two attempts since the full-rate render (-111 ps, then -30 ps). The latest path enters the assembly cores' program RAM, where the read address bit that chooses one of two macro rows drives the read enable, timed against an estimated share of the period at the wrapper border. Inside the flat logic the L1 cache compare (group hit flags and miss count) and the LDLT record FIFO read address are at -23 ps. See doc/synthesis.rst, Results. |
-| Core clock, inline build | Missed timing | `make synth` gives -30 ps by the layout estimate, best figure after two attempts since the inline build was integrated (-79 ps, then -30 ps), on the same program RAM path as the memory-to-memory build. The L1 cache compare path has +0.4 ps in this build. |
+| Core clock, memory-to-memory build | Missed timing | `make synth` gave -30 ps by the layout estimate, best figure after two attempts since the full-rate render (-111 ps, then -30 ps), on the assembly cores' program RAM, with the L1 cache compare and the LDLT record RAM read address at -23 ps. These three paths now start at registers (doc/synthesis.rst, Registers at the macro pins), and the build has not been synthesized in full since. In `make synth-module TOP=amv_asm_core` the program RAM border went from -30.0 ps to -13.9 ps, and the RAM enables of the core's data and configuration queues, which follow the issue decision, stay at -9.5 ps to -6.4 ps. |
+| Core clock, inline build | Missed timing | `make synth` gave -30 ps, on the same program RAM path, before the same changes. A run after them was stopped at 12.1 GB of memory, where earlier runs took 4.2 GB, so the build has not been synthesized in full since. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints, which only the lead of the project may change. |
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
 | Inline frame without render | Restriction | The render stage's line buffer keeps every frame it is given until a render reads it, and ignores an early end while no render runs. The core never gives it such a frame or early end: the stream input drops at the port every frame that starts no render (for example one refused for its configuration), and the scheduler starts the render in the cycle in which it lets the start of frame in. `make inline-target` renders a 1080p frame at the programmed delay right after a frame dropped for its configuration. A render stage used outside the core must keep to the same order. |
