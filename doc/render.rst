@@ -217,6 +217,14 @@ one more contribution, and the misses take new entries at the tail in lane
 order, lowest lane first. A group that does not fit waits and is compared
 again in the next cycle, because entries that it hit may have left.
 
+The subpixel compare against the ring is made one cycle ahead, in the cycle
+in which the group's addresses are loaded into the compare stage. It takes
+the entry addresses as they will be after that cycle's fills and registers
+one match flag for each lane and entry, so that the compare stage starts from
+these flags and its timing is that of the counts and the merge selection.
+The flags equal a compare in the compare stage itself, so the rules above
+are unchanged.
+
 Eviction
 ~~~~~~~~
 

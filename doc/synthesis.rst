@@ -547,9 +547,9 @@ Module                Before           After            Latest path after the ch
 ====================  ===============  ===============  ==========================================
 
 With the fill slot summed and then decoded in front of the match flags, the
-L1 cache gave +11 ps, on that path, before the offset and the distance were
-found side by side. The L1 cache module took 1.08 GB and 305,986 cells after
-the change, against 1.21 GB and 304,231 cells before it.
+L1 cache gave +11 ps, from ``tail`` to the match flags, before the offset and
+the distance were found side by side. The L1 cache module took 1.08 GB and
+305,986 cells after the change, against 1.21 GB and 304,231 cells before it.
 
 No read pin of the program RAM or the record RAM is among the latest paths
 after the change. The issue decision of the assembly core still arrives late,
