@@ -551,6 +551,11 @@ L1 cache gave +11 ps, from ``tail`` to the match flags, before the offset and
 the distance were found side by side. The L1 cache module took 1.08 GB and
 305,986 cells after the change, against 1.21 GB and 304,231 cells before it.
 
+``make synth-module TOP=amv_ldlt_engine``, which holds the record buffer with
+its real write side, gave +1 ps for the engine. The record RAM's latest border
+path there is its write address at +5.2 ps, and the engine's lane bank write
+enable is at -6.3 ps by the same border estimate.
+
 No read pin of the program RAM or the record RAM is among the latest paths
 after the change. The issue decision of the assembly core still arrives late,
 and the wrappers that it reaches are now the latest in the module:
