@@ -110,6 +110,13 @@ write on a single-port macro. The read data reach ``rd_data`` between about 300 
 and 710 ps after the clock, more for more rows, so you must leave that much of
 the period unused behind a read of a large wrapper.
 
+A wrapper built with ``READ_EVERY_CYCLE`` set enables every macro read in every
+cycle and uses ``rd_en`` only for the row select and hold registers. Its
+``rd_data`` is the same as without the parameter, but a late ``rd_en`` then
+reaches flops alone and never a macro pin. The assembly core's program RAM is
+built this way, with its read address in a register (see *Open paths*). It
+reads two macros in every cycle, also while the core is idle.
+
 The stripe saliency unit registers the words of its stripe RAMs, its row ring
 and its channel 0 buffer before the pixel arithmetic and the squarers. Behind
 the other wrappers of the saliency, features, assembly and solver units, the
@@ -140,6 +147,7 @@ Wrapper and shape  Macros                     Tiling
 1r1w 100 x 64      fakeregfile_64x64          1 x 2
 1r1w 64 x 64       fakeregfile_64x64          1 x 1
 1r1w 32 x 112      fakeregfile_128x64         1 x 1
+1r1w 64 x 256      fakeregfile_128x64         2 x 1, read in every cycle
 1r1w 256 x 8       flops
 1r1w 36 x 12       flops
 1rw 32 x 1024      fakeram7_256x32            4 x 1
@@ -203,6 +211,17 @@ The L1 cache path is the one that missed by 111 ps (memory-to-memory build)
 and 79 ps (inline build) before the cache compared from its own registers. The
 two builds hold the same cache, so the difference between -23 ps and +0.4 ps is
 the spread of synthesis on unchanged logic (see *Module runs*).
+
+Each of these three paths now starts at a register (see *Registers at the
+macro pins*). Neither build has been synthesized in full since that change,
+so the figures above are the last full-build figures, and the ten latest
+endpoints of each build after the change are not known yet. A run of the
+memory-to-memory build was stopped after 60 minutes, at about a third of its
+usual processor time, on a machine loaded far past its core count, and a run
+of the inline build was stopped after 24 minutes at 12.1 GB of memory, where
+earlier runs of that build took 4.2 GB. The cause of the larger memory has not
+been found. The L1 cache, a third of the build's gates, took less memory alone
+after the change than before it (see *Registers at the macro pins*).
 
 Area and registers by unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -511,3 +530,390 @@ and 18,800 with the budgets from the ideal edge and no margin.
 stands in this tree. ``amv_asm_core`` fails on 503 router
 violations, all at the pins of its fakeregfile_128x64 macros. Its slacks are
 positive and its routed netlist is proved equal to the RTL.
+
+Open paths
+----------
+
+The first run of the memory-to-memory build missed the core clock by 1,481 ps in
+the sliding window (``amv_window``), whose discarded-weight sum added the old
+weights of all 16 banks and accumulated them in one cycle. The window's sums
+are now pipelined over two stages. The second full run gave the paths below,
+and each now has a fix in the RTL:
+
+=====================================  =======================  ==========  ==========================================
+Path                                   Module                   Slack (ps)  Fix
+=====================================  =======================  ==========  ==========================================
+Stripe RAM read data into the          ``amv_qft_stripe``       -226        Read data registered before the
+squarer (memory-to-memory build)                                            arithmetic and the squarers
+``e0_valid`` to the read enable of     ``amv_ldlt_engine``,     -29         Banks in macros, and one read enable and
+the 112 lane banks                     ``amv_ldlt_lanes``                   read row register for every 16 banks
+``vin_tuser`` to ``vin_tready``        ``amv_stream_in``        -16         Not fixed here
+Adder tree, level 2 to level 4 sums    ``amv_pcs_dot``          -7          Segments of 8 bits instead of 12
+=====================================  =======================  ==========  ==========================================
+
+The stripe unit now registers the words read from its stripe, ring and row
+RAMs, and clears zeroed points as it registers them. Two paths behind them
+missed once the RAM path was gone, and each now has register copies. The phase
+normalization gives each of its four scaling multipliers its own copy of the
+reciprocal, and every FFT stage has its own copy of the halving mode. The
+stripe pipeline and the phase normalization are one cycle longer each, and the
+saliency output is unchanged (``make unit-saliency``).
+
+The stream input refuses an early start of frame by dropping ``vin_tready`` in
+the same cycle, so ``vin_tready`` depends on ``vin_tuser`` through logic. With
+40% of the period taken outside the block on each side, 333 ps remain for that
+path. A register slice at the input, or a smaller port budget for this path,
+is needed, and either is a change at the port that the interface specification
+must state.
+
+Module runs
+~~~~~~~~~~~
+
+Each fix was checked with ``make synth-module`` at the slow corner on two
+threads, before and after the change. The table gives the layout estimate of
+the module's worst slack and the latest path that ``estimate.txt`` lists.
+``amv_pcs_dot`` holds no RAM wrapper, and the script then stopped when it found
+none to keep, so it was run with that one line removed from a copy of the
+script. The script now names the wrapper by a pattern, so a module without one
+runs with the script unchanged.
+``amv_back_sub`` holds the same scalar product with the script unchanged.
+
+====================  ==========  ==========  ====================================================
+Module                Before      After       Latest path after the change
+====================  ==========  ==========  ====================================================
+``amv_qft_stripe``    -115 ps     0 ps        FFT twiddle multiply, second stage (was the input
+                                              port ``ring_rd_data`` to the quaternion channels)
+``amv_saliency``      +22 ps      -1 ps       Grid sampler multiply, second stage
+``amv_ldlt_engine``   +17 ps      +8 ps       Lane multiplier, first stage
+``amv_pcs_dot``       -2 ps       -33 ps      Lane multiplier, first stage
+``amv_back_sub``      +22 ps      -15 ps      Lane multiplier, first stage
+``amv_ldlt_record``   +60 ps      +37 ps      ``out_ready`` to the output FIFO
+``amv_asm_core``      +37 ps      +3 ps       Multiplier of the MAC lane, first stage
+``amv_asm_feeder``    +19 ps      +5 ps       Word unit multiplier, first stage
+``amv_binner``        -159 ps     -159 ps     Input port ``cfg_recip_x`` to its multiplier
+====================  ==========  ==========  ====================================================
+
+Each fixed path has left the list of latest paths:
+
+* In ``amv_ldlt_engine`` the path from ``e0_valid`` to a lane bank read enable
+  was the module's latest at -21 ps. After the change no read enable or read
+  row path is among the latest. The latest path at the border of a lane bank
+  is now its write enable, at -6 ps against the wrapper's estimated share.
+* In ``amv_pcs_dot`` the latest register path ran from the level 2 to the
+  level 4 sums at +6 ps. After the change the four latest register paths are
+  all in the lane multipliers, at +6 ps to +10 ps, so every adder tree path
+  has more than 10 ps.
+* In ``amv_qft_stripe`` the input port ``ring_rd_data`` stood for the late ring
+  RAM in front of the channel arithmetic. The port now goes straight into a
+  register.
+
+The remaining misses are on paths that these changes did not touch. The
+timing of unchanged logic moves by 35 ps or more when other parts of the module
+change. The multipliers of
+``amv_asm_core`` went from +37 ps to +3 ps when only its data queue changed,
+and the FFT twiddle multipliers of ``amv_qft_stripe`` had more than +28 ps in
+one run after the change and -25 ps in the next, so a module figure within
+that spread says little. The binner's figure comes from its configuration
+ports, which are static registers inside the build.
+
+Registers at the macro pins
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three latest paths of the last full runs before this change ended at a
+macro pin or behind a late compare, and each now starts at a register:
+
+* The assembly core reads its program RAM at ``read_addr``, a register that
+  holds the address after the instruction in decode. The branch target or the
+  next address is loaded into it in the cycle of the issue decision, so the
+  decision no longer reaches the RAM address. A stalled instruction stays at
+  the RAM output because ``rd_en`` is then low and the wrapper holds its last
+  word. The program RAM is built with ``READ_EVERY_CYCLE`` (see *Memories*),
+  so ``rd_en`` reaches only the wrapper's row select and hold registers.
+  A taken branch still costs one cycle and ``make unit-asm_feed_cap`` still
+  gives 96 cycles per vertex.
+* The LDLT record buffer reads its RAM at ``read_addr``, a register that
+  counts through the 56 words of the four slots in order and wraps, in place
+  of the slot times 14 plus the beat.
+* The L1 cache compares the addresses of the next group one cycle ahead and
+  registers the result in ``address_match``, one flag for each lane and entry.
+  The compare takes the entry addresses as they will be after that cycle's
+  fills (``entry_addr_next``, which also loads ``entry_addr``), so the flags
+  equal the compare of ``compare_addr`` and ``entry_addr`` in the next cycle
+  exactly and the cache keeps its cycle behaviour. The hit flags and the miss
+  count then start from these flags. The fill of each entry is found from the
+  lane's offset and the entry's distance from ``tail`` side by side, instead
+  of the slot sum followed by its decode.
+
+Each change was run with ``make synth-module`` at the slow corner on two
+threads. The table gives the layout estimate of the module and the latest
+path over the module and its RAM wrappers, taken from ``estimate.txt``.
+
+====================  ===============  ===============  ==========================================
+Module                Before           After            Latest path after the change
+====================  ===============  ===============  ==========================================
+``amv_asm_core``      +26 ps, wrapper  +27 ps, wrapper  ``rd_en`` of the program RAM to its row
+                      -30.0 ps         -13.9 ps         select register
+``amv_ldlt_record``   +37 ps, wrapper  +66 ps, wrapper  Write address port of the record RAM,
+                      +5.2 ps          +5.2 ps          which comes from the engine's ports
+``amv_l1_cache``      +16 ps           +46 ps           ``compare_addr`` through the compare with
+                                                        the merging group's misses to the merged
+                                                        entry values
+====================  ===============  ===============  ==========================================
+
+With the fill slot summed and then decoded in front of the match flags, the
+L1 cache gave +11 ps, from ``tail`` to the match flags, before the offset and
+the distance were found side by side. The L1 cache module took 1.08 GB and
+305,986 cells after the change, against 1.21 GB and 304,231 cells before it.
+
+``make synth-module TOP=amv_ldlt_engine``, which holds the record buffer with
+its real write side, gave +1 ps for the engine. The record RAM's latest border
+path there is its write address at +5.2 ps, and the engine's lane bank write
+enable is at -6.3 ps by the same border estimate.
+
+No read pin of the program RAM or the record RAM is among the latest paths
+after the change. The issue decision of the assembly core still arrives late,
+and the wrappers that it reaches are now the latest in the module:
+
+=====================================================  ==========
+Path in ``amv_asm_core`` after the change              Slack
+=====================================================  ==========
+Program RAM ``rd_en`` to its row select register       -13.9 ps
+Data queue RAM ``rd_en`` to the macro read enable      -9.5 ps
+Configuration queue RAM ``wr_en`` to its flop words    -8.9 ps
+Data queue RAM ``wr_en`` to the macro write enable     -6.4 ps
+=====================================================  ==========
+
+The data and configuration queues are ``amv_sync_fifo`` instances, whose RAM
+read and write enables depend on the pop, which follows the issue decision.
+The same estimate gave -9.5 ps and -6.4 ps on the data queue before the
+change. Taking these paths off the issue decision needs the FIFO's RAM enables
+to be formed without the pop of the same cycle, which changes the FIFO used
+across the design, and is not done.
+
+Multiplier stages
+~~~~~~~~~~~~~~~~~
+
+After these fixes the latest paths of five modules lay in two multipliers:
+
+* In the lane multiplier (``amv_mul_24x24``, first stage) each operand
+  register bit drove the recoding of two 12x12 products, and its fan-out took
+  about 340 ps of the stage.
+* In ``amv_sal_mul`` and ``amv_fft_mul`` the second stage added the shifted
+  upper product with one carry across the product width, which synthesis built
+  as a chain of about 26 full adders.
+
+Both were restructured, with the same latency and bit-exact results:
+
+* The scalar-product lane passes its significands straight to
+  ``amv_mul_24x24`` with ``COPY_INPUTS`` set. The multiplier registers a
+  separate copy of the operand halves for each of its four products, in the
+  cycle in which the lane registers the exponents and signs.
+* ``amv_sal_mul`` and ``amv_fft_mul`` add the middle segment of the upper half,
+  form the top segment for a carry in of 0 and of 1, and let the middle carry
+  choose.
+
+The runs were made as above, at the slow corner on two threads, with
+``amv_pcs_dot`` again run from a copy of the script without the RAM wrapper
+step. The figures before the change are those of the previous table.
+
+====================  ==========  ==========  ==============================================
+Module                Before      After       Latest path after the change
+====================  ==========  ==========  ==============================================
+``amv_ldlt_engine``   +8 ps       +2 ps       Lane multiplier, first stage, from a copy
+``amv_pcs_dot``       -33 ps      +15 ps      Lane multiplier, first stage, from a copy
+``amv_back_sub``      -15 ps      -107 ps     Input port ``aborting`` to ``columns_left``
+                                              (lane multiplier +3 ps)
+``amv_saliency``      -1 ps       +22 ps      Phase normalization scaling multiplier, first
+                                              stage
+``amv_qft_stripe``    0 ps        -12 ps      FFT twiddle multiply, first stage
+====================  ==========  ==========  ==============================================
+
+None of the modules reaches +50 ps. Synthesis keeps no margin of its own. It
+builds each path only as fast as the period requires and spends the time left
+on area, so a module's worst slack tends to stay within a few tens of
+picoseconds of zero even where the RTL shortens its latest path. In a trial
+with nine 8x8 products, described below, the lane alone (``amv_pcs_lane``) met
+the clock with 232 ps to spare, but the same logic ended at +12 ps inside
+``amv_pcs_dot``.
+
+To see what each form allows, the modules were also synthesized from a copy of
+the constraints with the clock uncertainty raised from 60 ps to 110 ps, which
+asks for 50 ps more on every path. The table gives the worst slack of these
+runs against the real constraints, that is their own figure plus 50 ps.
+
+====================  ==========  ==========  ==============================================
+Module                Before      After       Latest path after the change
+====================  ==========  ==========  ==============================================
+``amv_ldlt_engine``   +4 ps       +49 ps      Lane multiplier, first stage, from a copy
+``amv_pcs_dot``       +57 ps      +51 ps      Lane multiplier, first stage, from a copy
+``amv_back_sub``      -70 ps      +14 ps      Input port ``aborting`` to ``columns_left``
+                                              (lane multiplier +50 ps)
+``amv_saliency``      +34 ps      +56 ps      FFT twiddle multiply, first stage
+``amv_qft_stripe``    +5 ps       +19 ps      Squarer multiply, first stage
+====================  ==========  ==========  ==============================================
+
+Before the change, the lane multiplier was the latest path of all three solver
+modules in these runs, and in ``amv_back_sub`` it still missed the real clock
+by 70 ps. After the change the multiplier reaches about +50 ps in each of
+them when the constraints ask for it. The margin can therefore be
+had, but only by asking synthesis for it, for example with 50 ps more clock
+uncertainty or a path margin on the multiplier stages in
+``syn/constraints.sdc``. That is a change of the constraints for every module
+and was not made here.
+
+Two kinds of path stay short of +50 ps in those runs. The input ``aborting``
+of ``amv_back_sub`` reaches a 15-bit decrement of ``columns_left`` behind the
+667 ps port budget, so its figure depends on how late that signal is inside the
+build, which a module run does not show. The decrement no longer waits on
+``aborting`` (see *Back substitution abort*). In the
+stripe unit the first stages of the FFT twiddle multiply and of the squarers
+are the latest. A register copy of the twiddle for each multiplier was tried
+and was not kept, because the first stage of the twiddle multiply stayed the
+latest path, at -12 ps in the normal run and +9 ps when 50 ps more were asked
+for. That stage forms a 22 x 10 product in one cycle. A third stage in the
+twiddle multiply, which makes every FFT stage one cycle longer, is the next
+step there.
+
+The copies cost registers. ``amv_pcs_dot`` grew from 45,767 um2 and 51,391
+registers to 47,712 um2 and 56,613 registers, and ``amv_ldlt_engine`` from
+91,134 um2 to 93,633 um2. A form with nine 8x8 products and a copy for each
+reached +12 ps in ``amv_pcs_dot`` and +91 ps in ``amv_ldlt_engine``, but for
+53,432 um2 and 99,539 um2, and it was dropped. Asked for 50 ps more, that form
+reached +54 ps in ``amv_ldlt_engine`` and +100 ps in ``amv_back_sub``, so it is
+the one to take if the lane multiplier must keep more margin than the copies
+give.
+
+L1 cache compare
+~~~~~~~~~~~~~~~~
+
+A later full ``make synth`` of the memory-to-memory build missed the core clock
+by 111 ps, and its latest path lay in ``amv_l1_cache``. It ran from
+``group_stale`` through the select between the waiting group and the next
+group, whose select line fanned out to every lane (about 450 ps of buffer
+tree), then through the 24 x 64 address compare and the miss ranking into
+``group_miss_count``. The cache was changed as follows, with the same cycle
+behaviour:
+
+* The lane addresses and mask to compare are held in registers of their own
+  (``compare_addr``, ``compare_mask``). They are loaded with the waiting group
+  when it goes stale and with the next group otherwise, so no select sits in
+  front of the compare. The input skid buffer is written out in the cache for
+  this, because these registers are loaded from its skid word and input.
+* The misses are found and ranked both for a merge in the current cycle and for
+  none. The merge flag, which arrives late behind the fit test, only selects
+  between the two results.
+* The rank of a lane within its block of six and the base of each block are
+  registered apart, and the merge stage adds them when it forms the slots.
+* The match against the entries that the merge stage allocates reads its own
+  copy of that stage's addresses (``group_addr``).
+
+Measured by ``make synth-module TOP=amv_l1_cache``:
+
+====================================  ================  ================
+Figure                                Before            After
+====================================  ================  ================
+Worst slack, layout estimate          +10 ps            +16 ps
+Spare time of a build for speed       None reported     About 467 ps
+Worst slack before repair             -175 ps           -326 ps
+Registers                             13,228            14,463
+Area (um2)                            34,346            39,344
+====================================  ================  ================
+
+The estimate stays near zero in both runs because synthesis spends spare time
+on area. Before the change the run needed all its speed to meet the clock.
+After it, the run reports that a build for speed would have about 467 ps to
+spare, by a rough guess that leaves out loads. The latest path of the estimate
+now runs from an entry address through the compare and the ranking into
+``group_miss_count``. The slack before repair got worse. Its latest path
+starts with the unbuffered fan-out of an entry address to the 24 lane
+compares, about 540 ps, which repair buffers.
+The full build has not been synthesized again.
+
+``make unit-l1_cache`` gives the same counts as before the change (13,384
+cycles, 14,006 groups compared again, 4.62 records a splat and 0.861 groups a
+cycle). The cache checker now asserts that the compare registers hold the
+group that the stage compares, and that the input buffer holds a group until
+it is taken. Both formal proofs of the cache pass on the changed design
+(``make formal``, BMC at 12 and 10 cycles).
+
+Back substitution abort
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In the module run of ``amv_back_sub`` the input ``aborting`` reached the
+register ``columns_left`` through the carry chain of its 15-bit decrement,
+because the abort cleared the count and synthesis merged that into the
+decrement. The record and column counters now ignore the abort. They were
+cleared only to stop the problem, and ``issue`` and ``in_ready`` already wait
+on ``stopping``, while a start reloads both counters. The abort reaches only
+``busy``, ``stopping``, ``done``, the beat count and the record flag, and the
+unit reacts in the same cycle as before.
+
+Measured by ``make synth-module TOP=amv_back_sub``:
+
+====================================  ================  ================
+Figure                                Before            After
+====================================  ================  ================
+Worst slack, layout estimate          -107 ps           -1 ps
+Latest path                           ``aborting`` to   Lane multiplier,
+                                      ``columns_left``  first stage
+Worst slack before repair             -232 ps           -166 ps
+Registers                             59,922            59,922
+Area (um2)                            49,498            49,531
+====================================  ================  ================
+
+No path from ``aborting`` is among the latest paths of the run after the
+change. ``make unit-back_sub`` and ``make unit-solve_stage`` pass.
+
+Area
+----
+
+The 224 lane banks of the two LDLT engines (112 x 32 bits each) are now each
+one fakeregfile_128x64 behind the wrapper, with the wrapper's hold register
+and row select. Measured by ``make synth-module TOP=amv_ldlt_engine``:
+
+==============================  ================  ================
+Figure                          Flops             Macro
+==============================  ================  ================
+Lane bank                       1,912 um2         294 um2
+224 lane banks                  428,286 um2       65,783 um2
+One engine                      278,850 um2       91,134 um2
+Registers of one engine         490,628           75,633
+Macros of one engine            0                 128
+==============================  ================  ================
+
+These figures were taken before the operand copies of the lane multipliers,
+which add 2,499 um2 to one engine (see *Multiplier stages*). The lane banks
+alone shrink by about 362,000 um2, which is about 41% of the
+inline build's last full-run area. The engine's record RAMs went from 963 um2
+to 186 um2 each, and ``amv_asm_feeder`` from 12,303 um2 to 8,049 um2.
+
+Reads past the end
+------------------
+
+The elaboration check (``make elab``) warns where an index can reach past the
+end of a vector or array, because simulation then reads x there and a netlist
+any value. In the render unit each such read now goes through a copy of the
+table padded with zeros to every value of its index, as the binner does with
+its held-bin row, so that simulation and the netlist agree. The padding is
+constant and costs no logic.
+
+===================  ==============================  ==================  ===========
+Module               Table                           Index               Padded to
+===================  ==============================  ==================  ===========
+``amv_ewa_lane``     Row steps (15)                  Box row, 4 bits     16 entries
+``amv_ewa_lane``     First-candidate offsets (9)     View gap, 4 bits    16 entries
+``amv_ewa_setup``    Candidates per row (24)         Box radius, 5 bits  32 entries
+``amv_ewa_setup``    First-candidate offsets (9)     View gap, 4 bits    16 entries
+``amv_warp_interp``  Phase slots of a source (3)     Phase, 2 bits       4 slots
+``amv_warp_interp``  View factors (9)                View, 4 bits        16 entries
+===================  ==============================  ==================  ===========
+
+The padded entries are never read in operation. The box radius is at most 23,
+the phase stays below the phase count of at most 3, and a slot holds only
+views below the view count. A view gap of 9 or more gave an offset of zero
+before, and the padding gives the same.
+
+The shadow set of ``amv_regs`` is read only among the words that exist, and
+the warp-slot size tables of ``amv_frame_sched`` only at slots that exist.
+After these changes the elaboration logs of both builds (``make elab``) list no
+read past the end.
