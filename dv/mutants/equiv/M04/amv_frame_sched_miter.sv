@@ -9,6 +9,7 @@ module amv_frame_sched_miter (
     desc_data,
     vin_sof,
     vin_sof_wait,
+    vin_frame_abort,
     frame_set,
     ana_done,
     ana_truncated,
@@ -31,6 +32,7 @@ module amv_frame_sched_miter (
   input wire [AMV_DESC_REC_W-1:0] desc_data;
   input wire vin_sof;
   input wire vin_sof_wait;
+  input wire vin_frame_abort;
   input wire [AMV_SET_W-1:0] frame_set;
   input wire ana_done;
   input wire ana_truncated;
