@@ -330,6 +330,7 @@ module tb_frame_sched_inline;
   frame_t frame_s;
   warp_t warps[3];
   int newest;
+  int render_slot_expected;
   bit newest_valid;
   int writing;
   bit expect_ana;
@@ -413,6 +414,8 @@ module tb_frame_sched_inline;
       render_slot = render_warp_slot;
     end
     if (rst_n && render_done) render_running = 0;
+    // A render ended early only clears the window, so its warp slot is free again
+    if (rst_n && vin_frame_abort && render_running) render_holds = 0;
     if (rst_n && vin_sof) begin
       sofs_taken++;
       drops += !keep_at_take;
@@ -438,7 +441,8 @@ module tb_frame_sched_inline;
       check("solve set tag", solve_set[32*WORD_TAG+:32], frame_s.set.words[WORD_TAG]);
       check("solve frame number", solve_frame[AMV_FRAME_NUMBER_LSB+:8], 8'(frame_s.number));
       for (int slot = 0; slot < 3 && free_slot < 0; slot++) begin
-        if (!(newest_valid && slot == newest) && !(render_running && render_holds && slot == render_slot))
+        if (!(newest_valid && slot == newest) && !(render_running && render_holds && slot == render_slot) &&
+            !(expect_render && !seen_render && render_valid_expected && slot == render_slot_expected))
           free_slot = slot;
       end
       check("solve warp slot", solve_warp_slot, free_slot);
@@ -457,8 +461,8 @@ module tb_frame_sched_inline;
       check("render warp valid", render_warp_valid, render_valid_expected);
       if (!render_valid_expected) identity_renders++;
       if (render_valid_expected) begin
-        check("render warp slot", render_warp_slot, newest);
-        if (warps[newest].frame == frame_a.number - 2) renders_two_behind++;
+        check("render warp slot", render_warp_slot, render_slot_expected);
+        if (warps[render_slot_expected].frame == frame_a.number - 2) renders_two_behind++;
       end
     end
     if (rst_n && vin_frame_abort && expect_render && !seen_render) begin
@@ -500,7 +504,10 @@ module tb_frame_sched_inline;
       expect_solve = frame_s.exists && frame_s.started && !frame_s.truncated;
       solve_deferred = expect_solve && solve_running;
       expect_render = frame_a.started;
+      // The render takes the newest warp at its frame's start, and holds that slot from then on,
+      // also while it waits behind the clear of an ended frame
       render_valid_expected = newest_valid && warp_fits(newest, frame_a.set);
+      render_slot_expected = newest;
       seen_ana = 0;
       seen_solve = 0;
       seen_render = 0;
