@@ -660,60 +660,53 @@ Recovery results
 
 The ``recovery_`` tests, the ``vin_tready`` monitor and the changed check of
 ``deadline_sof`` were written from the specification while the design still
-padded an ended frame and held the input until an aborted solve had drained,
-so they were expected to fail on that design. The simulator ran at about 250
-core cycles a second in four-state mode on the shared machine, so the runs
-below used its two-state mode for the design with a random start state (seed
-1), at about 560 cycles a second, and were stopped once they had shown the
-outcome of the early start of frame, except ``recovery_cut``, which ran to
-its end in 3,060,904 cycles. In
-two-state mode every run also reported ``a_reset_closed`` of the AXI guard
-checker in the first core cycle (a response taken during the power-on reset),
-which comes from the random start state and is left to the runs in four-state
-mode.
+padded an ended frame and held the input until an aborted solve had drained.
+Against that design the monitor failed the bound in ``early_sof``,
+``recovery_midline``, ``recovery_cut`` and ``recovery_double``, with holds of
+525,731 to 1,598,098 cycles, and ``recovery_cut`` counted the padded ended
+frame as a scene cut.
 
-======================  ==========================================================
-Run                     Outcome
-======================  ==========================================================
-``early_sof``           Frame 0 ended early at line 90 delivered 162 rows, equal
-                        to the model and the bound of ``truncated_rows``, and
-                        balanced its sums with 213,798,556 of 2,190,644,912
-                        emitted weight discarded. ``vin_tready`` was then low
-                        for 525,731 cycles before line 0 of frame 1 was in,
-                        while the design padded the ended frame, and the
-                        monitor failed the bound of 4,096 cycles.
-``recovery_cut``        Frame 0 matched the model. The start of frame that ended
-                        the ``mandelbrot`` frame at line 90 was held for 525,731
-                        cycles in the same way, and the monitor failed the bound.
-                        The ended frame delivered 158 rows, equal to the model,
-                        and balanced its sums with 262,663,984 discarded.
-                        ``CNT_SCENE_CUT`` read 1 at line 5 of frame 2, where the
-                        model has 0, and 2 at the end, where it has 1: the design
-                        compared the padded ended frame and reported it as a
-                        cut. Frame 2 matched the model in every pixel (99.996 %
-                        of subpixels within 2 codes of float64), balanced its
-                        sums with no output wait, and started with 12 input
-                        lines received.
-``recovery_midline``    Frame 0 matched the model. The start of frame at line 40
-                        pixel 470 of frame 1 was held for 778,921 cycles, and the
-                        monitor failed the bound.
-``recovery_double``     Frame 0 matched the model. The start of frame at line 60
-                        of frame 1 was held past 4,096 cycles, and the frame of
-                        six pixels and the start of frame after it followed only
-                        once the padding had ended. Both holds together came to
-                        1,598,098 cycles before line 0 of frame 3 was in, so the
-                        truncated output frame 1, which closes with the output
-                        start of frame 3, did not close within three frame
-                        periods and the test failed there.
-======================  ==========================================================
+With the frame abort, the written flag per window row and the slot start
+beside a draining solve, the tests gave the results below, each on seed 1 with
+the design started from a random state.
 
-``recovery_late_solve`` was started in four-state mode and stopped in frame 0,
-because its start of frame 3 lies 3.2 M cycles in. ``recovery_midframe`` has
-its expected files written but was not simulated, nor was ``deadline_sof``
-with its changed check. ``make
-inline-stream-full`` builds and was started. It was stopped after 13 minutes,
-still in the first 45 lines of frame 0, because its 21 M cycles would take
-more than 11 hours at that rate.
+=========================  ============================================  =========
+Test                       Result                                        Outcome
+=========================  ============================================  =========
+``recovery_midline``       ``vin_tready`` low 17 cycles in all after     Passed
+                           the early start of frame (bound 4,096), the
+                           next output frame started with 10 lines
+                           received at a delay of 10, every frame
+                           against the model
+``recovery_midframe``      17 cycles after the early start of frame,     Passed
+                           every frame against the model, weight sums
+                           balanced, 3,652,718 cycles
+``recovery_cut``           17 cycles after the early start of frame,     Passed
+                           ``CNT_SCENE_CUT`` as the model gives it, the
+                           next output frame started with 12 lines
+                           received at a delay of 12, 2,592,218 cycles
+``recovery_late_solve``    ``vin_tready`` low 9 cycles at the start of   Passed
+                           frame behind the late solve (bound 256), the
+                           next solve's warp equal to the model in all
+                           2,304 words, 4,245,521 cycles
+``recovery_double``        32 cycles in all over the two early starts    Passed
+                           of frame, the truncated frame of 102 rows
+                           against the model with its sums balanced,
+                           2,436,131 cycles
+=========================  ============================================  =========
+
+``recovery_late_solve`` and ``recovery_double`` were run on the design
+before the registered program RAM address, record RAM address and L1 match
+flags were merged, which do not touch the inline input path. The others ran on
+the design as it stands. ``early_sof`` and ``unit-frame_sched_inline`` (seeds 1
+to 8) pass as well. ``deadline_sof``, ``inline_errors`` and ``trunc_resize``,
+whose frames also end early or meet a late solve, are long tests and were not
+run after the change.
+
+``make inline-stream-full`` builds and was started before the change. It was
+stopped after 13 minutes, still in the first 45 lines of frame 0, because its
+21 M cycles would take more than 11 hours at that rate on the loaded machine.
+It has given no figures.
 
 Illegal AXI requests
 ~~~~~~~~~~~~~~~~~~~~
@@ -865,85 +858,115 @@ the run cannot end before about 11 minutes, and 4,857 s over 8 cores is 10
 minutes. The runner starts the long top-level and unit tests first, so that
 the short ones fill the gaps.
 
+A clean run of ``.ci/run`` on the tree that holds these tests, with ``make
+ci`` running lint, elab, mutants, test and coverage, took 31 minutes 44 s on 8
+cores and 108 processor-minutes, while three other simulations ran on the
+machine for part of it:
+
+======================================  ===============  ===============
+Target                                  Processor time   Wall time
+======================================  ===============  ===============
+``make lint``, ``elab`` and             about 8 minutes  about 5 minutes
+``mutants``
+``make test``, 68 tests on 8 jobs       4,367 s          871 s
+``make coverage``, 4 jobs               1,590 s          742 s
+``.ci/run`` in all                      6,458 s          1,904 s
+======================================  ===============  ===============
+
+The lint, elab and mutant figures are the remainder of the whole run, which
+``time`` measured, after the two targets that print their own times.
+
 Last run of the long tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The table gives the last run of each long test on the current test lists, with
 seed 1. A test marked as not run has not been run since the suite was split,
-and its earlier result is in the sections above.
+and its earlier result is in the sections above. The passing runs of the
+tests before the ``recovery_`` rows were made before the random start state,
+the checker binds of every unit, the inline input recovery and the registered
+program RAM address, record RAM address and L1 match flags were added, and
+have not been repeated since.
 
-============================  ==============================================  ========================
-Test                          Checks beyond make test                         Last run
-============================  ==============================================  ========================
-``inline-frames``             Four frames at a delay of 12 lines into an      Passed in 980 s of
-                              always-ready sink, the last two rendered with   processor time, 1,420 s
-                              the solved warps of the first two               wall
-``inline-sink_random``        A sink with random tready and a panel clock of  Not run
-                              400 MHz
-``inline-delay_max``          The output delay at 16 lines at the ports       Passed in 538 s of
-                                                                              processor time, 818 s
-                                                                              wall
-``inline-input_gaps``         Random gaps in the input stream                 Not run
-``inline-full_rate``          Input at one pixel a cycle with no blanking,    Not run
-                              held by the window throttle without an early
-                              splat
-``inline-early_sof``          An early start of frame in mid-row, its weight  Not run
-                              sums and the next frame without an output wait
-``inline-core_reset_video``   A core reset in mid-frame with video flowing    Not run
-                              and the frame after it
-``inline-panel_reset_video``  A panel reset in mid-frame with video flowing   Not run
-                              and the frame after it
-``inline-inline_errors``      Long, short and unterminated lines and an       Not run
-                              extra line, each frame against the model of
-                              the stream that the input forms
-``inline-deadline``           A solve aborted by WDOG_BUDGET and the render   Not run
-                              with the last good warp
-``inline-scene_cut``          A scene cut, the warps with and without the     Not run
-                              temporal term in memory
-``inline-shadow``             Shadow writes and commits in mid-frame, each    Not run
-                              frame against the model of its own set
-``inline-trunc_resize``       An early start of frame with a view size        Not run
-                              committed during it, then frames at the new
-                              size
-``inline-por``                A power-on reset in mid-frame with an AXI       Not run
-                              transaction open and an input pixel offered
-``inline-deadline_sof``       A solve still running at the next start of      Not run
-                              frame, the input held until it has drained
-``inline-illegal_axi``        An illegal bin read and record write forced in  Passed in 1,644 s of
-                              the inline build, five frames against the       processor time, 2,933 s
-                              model                                           wall
-``inline-short_band``         A 32x4 grid, whose band is shorter than the     Not run
-                              scalar product, in the inline build
-``inline-nomatch``            A frame without correspondences and             Not run
-                              CNT_MATCHES at every start of frame in the
-                              inline build
-``inline-baseline2``          Nine views from -0.5 to 1.5 at twice the        Not run
-                              baseline in the inline build, warps in memory
-                              and a frame rendered with a solved warp
-``top-e2e_warp``              Warp slots of two solves against the model and  Passed in 895 s of
-                              float64                                         processor time, 1,332 s
-                                                                              wall
-``top-e2e_baseline2``         A frame rendered at twice the baseline in the   Not run
-                              memory-to-memory build
-``top-e2e_short_band``        A 32x4 grid, whose band is shorter than the     Passed in 737 s of
-                              scalar product, in the memory-to-memory build   processor time, 1,114 s
-                                                                              wall
-``top-e2e_deadline``          A solve aborted by WDOG_BUDGET and the frame    Not run
-                              rendered with the last good warp
-``top-e2e_scene_cut``         A scene cut between two sources and no cut      Not run
-                              across a change of view size
-``top-e2e_trunc_resize``      A truncated frame followed by a view size       Not run
-                              change, rendered against the model
-``top-e2e_shadow``            Shadow sets committed during frames, bins and   Not run
-                              warps against the model of the set in use
-``top-illegal_axi``           An unaligned frame read and a page-crossing     Passed in 1,177 s of
-                              record write forced in the memory-to-memory     processor time, 1,846 s
-                              build                                           wall
-``unit-render_stage_inline``  The inline render stage alone through the       Passed in 1,127 s of
-                              panel output at delays of 10 and 16 lines, an   processor time, 1,779 s
-                              early end with every L1 holding entries, and a  wall
-                              reset in mid-frame
-============================  ==============================================  ========================
+==============================  ==============================================  ========================
+Test                            Checks beyond make test                         Last run
+==============================  ==============================================  ========================
+``inline-frames``               Four frames at a delay of 12 lines into an      Passed in 980 s of
+                                always-ready sink, the last two rendered with   processor time, 1,420 s
+                                the solved warps of the first two               wall
+``inline-sink_random``          A sink with random tready and a panel clock of  Not run
+                                400 MHz
+``inline-delay_max``            The output delay at 16 lines at the ports       Passed in 538 s of
+                                                                                processor time, 818 s
+                                                                                wall
+``inline-input_gaps``           Random gaps in the input stream                 Not run
+``inline-full_rate``            Input at one pixel a cycle with no blanking,    Not run
+                                held by the window throttle without an early
+                                splat
+``inline-early_sof``            An early start of frame in mid-row, its weight  Not run
+                                sums and the next frame without an output wait
+``inline-core_reset_video``     A core reset in mid-frame with video flowing    Not run
+                                and the frame after it
+``inline-panel_reset_video``    A panel reset in mid-frame with video flowing   Not run
+                                and the frame after it
+``inline-inline_errors``        Long, short and unterminated lines and an       Not run
+                                extra line, each frame against the model of
+                                the stream that the input forms
+``inline-deadline``             A solve aborted by WDOG_BUDGET and the render   Not run
+                                with the last good warp
+``inline-scene_cut``            A scene cut, the warps with and without the     Not run
+                                temporal term in memory
+``inline-shadow``               Shadow writes and commits in mid-frame, each    Not run
+                                frame against the model of its own set
+``inline-trunc_resize``         An early start of frame with a view size        Not run
+                                committed during it, then frames at the new
+                                size
+``inline-por``                  A power-on reset in mid-frame with an AXI       Not run
+                                transaction open and an input pixel offered
+``inline-deadline_sof``         A solve still running at the next start of      Not run
+                                frame, the input held until it has drained
+``inline-illegal_axi``          An illegal bin read and record write forced in  Passed in 1,644 s of
+                                the inline build, five frames against the       processor time, 2,933 s
+                                model                                           wall
+``inline-short_band``           A 32x4 grid, whose band is shorter than the     Not run
+                                scalar product, in the inline build
+``inline-nomatch``              A frame without correspondences and             Not run
+                                CNT_MATCHES at every start of frame in the
+                                inline build
+``inline-baseline2``            Nine views from -0.5 to 1.5 at twice the        Not run
+                                baseline in the inline build, warps in memory
+                                and a frame rendered with a solved warp
+``top-e2e_warp``                Warp slots of two solves against the model and  Passed in 895 s of
+                                float64                                         processor time, 1,332 s
+                                                                                wall
+``top-e2e_baseline2``           A frame rendered at twice the baseline in the   Not run
+                                memory-to-memory build
+``top-e2e_short_band``          A 32x4 grid, whose band is shorter than the     Passed in 737 s of
+                                scalar product, in the memory-to-memory build   processor time, 1,114 s
+                                                                                wall
+``top-e2e_deadline``            A solve aborted by WDOG_BUDGET and the frame    Not run
+                                rendered with the last good warp
+``top-e2e_scene_cut``           A scene cut between two sources and no cut      Not run
+                                across a change of view size
+``top-e2e_trunc_resize``        A truncated frame followed by a view size       Not run
+                                change, rendered against the model
+``top-e2e_shadow``              Shadow sets committed during frames, bins and   Not run
+                                warps against the model of the set in use
+``top-illegal_axi``             An unaligned frame read and a page-crossing     Passed in 1,177 s of
+                                record write forced in the memory-to-memory     processor time, 1,846 s
+                                build                                           wall
+``unit-render_stage_inline``    The inline render stage alone through the       Passed in 1,127 s of
+                                panel output at delays of 10 and 16 lines, an   processor time, 1,779 s
+                                early end with every L1 holding entries, and a  wall
+                                reset in mid-frame
+``inline-recovery_midframe``    An early start of frame in mid-frame            Passed (Recovery
+                                                                                results)
+``inline-recovery_double``      Two early starts of frame a few pixels apart    Passed (Recovery
+                                                                                results)
+``inline-recovery_cut``         An early start of frame at a cut between two    Passed (Recovery
+                                sources                                         results)
+``inline-recovery_late_solve``  A solve still running at a start of frame,      Passed (Recovery
+                                the 256-cycle bound                             results)
+==============================  ==============================================  ========================
 
 Cover points
 ------------

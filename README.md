@@ -63,6 +63,10 @@ What works today, each covered by the tests named in `doc/verification.rst`:
   window clear behind every unit's frame-end token, and the panel-clock output
   path with its reset rules. A frame without a render is dropped at the
   stream input, so it never reaches the source-line buffer.
+- Inline input recovery: an early start of frame is taken at once, with the
+  ended frame's analysis aborted instead of padded and the window clearing
+  only the rows that hold contributions, and a solve still running at a start
+  of frame drains inside the solver while the input flows on.
 
 ## Repository
 
@@ -124,6 +128,9 @@ Layout), and the full-size measurements below have targets of their own.
 | The frame after an early-ended 1080p frame, delay of 16 lines | 16 lines, 0 | 16 lines received, 0, 0 and 0 | `make inline-target` |
 | The same at a delay of 10 lines | 10 lines, 0 | 9 lines received, late and early 0, output waits 122,165, measured before the row grants after an early end were dropped and not rerun since (see Known issues) | `make inline-target TARGET_PLUSARGS=+target_largest_first` |
 | The frame after an early start of frame at a line end, 320x180, delay of 10 lines: output delay, then late, early and output-wait counts | 10 lines, 0 | 10 lines received, 0, 0 and 0 (3 lines received before the row grants after an early end were dropped) | `make inline-early_end` |
+| Longest `vin_tready` low after an early start of frame in mid-line, 320x180 | 4,096 cycles | 17 cycles | `make inline-recovery_midline` |
+| The same over two early starts of frame a few pixels apart | 4,096 cycles | 32 cycles | `make inline-recovery_double` |
+| `vin_tready` low at a start of frame with a solve still running, 320x180 | 256 cycles | 9 cycles | `make inline-recovery_late_solve` |
 | Weight sums of the early-ended 1080p frame | balanced | 9,308,402,158 emitted = 8,073,217,793 retired + 1,235,184,365 discarded | `make inline-target` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
 | Core clock worst slack at the slow corner, memory-to-memory build (4.66 M cells, 734,723 registers, 2.52 M um2) | 0 ps | -30 ps, before the registered program RAM address, record RAM address and L1 match flags, and not measured since | `make synth` |
@@ -149,13 +156,13 @@ the weaknesses found so far.
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
 | Inline frame without render | Restriction | The render stage's line buffer keeps every frame it is given until a render reads it or a later start of frame arrives behind it, and ignores an early end while no render runs. The core never gives it a frame that has neither: the stream input drops at the port every frame that starts no render (for example one refused for its configuration), and the scheduler withholds a render only from a frame that ended early before its render started. `make inline-target` renders a 1080p frame at the programmed delay right after a frame dropped for its configuration. A render stage used outside the core must keep to the same order. |
 | Inline start of frame after a late solve | Partly run | A solve still running at an input start of frame is aborted and the slot starts at once, while the next solve and the first write into the aborted solve's set wait for its drain. `make unit-frame_sched_inline` lets every start of frame in within 8 cycles with drains of up to 300 cycles. `make inline-recovery_late_solve` passes: `vin_tready` is low 9 cycles at that start of frame (specification bound 256), the next solve's warp matches the model and the solver-memory checker is bound. `make inline-deadline_sof`, whose checks now follow the same bound, is among the long tests and has not been run since. |
-| Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles. `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame, with two early starts of frame in a row and at a cut between two sources are among the long tests (see the verification plan for their last runs). The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
+| Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles. `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) pass and are among the long tests. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
-| Checks in CI | Not yet added | `make ci` runs lint, elab, mutants and test. The requirements add coverage and formal once every unit runs at the top level, which is now so, but neither is in `make ci` yet: `make formal` leaves seven proofs undecided (row below), and `make coverage` is not yet in the target. The last measured `make ci`, with 88 tests, took 3,311 s against the half hour aimed at, and the suite has grown to 95 tests since. |
+| Checks in CI | Formal not yet added | `make ci` runs lint, elab, mutants, test and coverage. A clean run of `.ci/run` on this tree took 31 min 44 s on 8 cores and 108 processor-minutes (test 871 s and 72.8 processor-minutes, coverage 742 s and 26.5, lint, elab and mutants about 5 minutes), with three other simulations on the machine for part of it. `make formal` is not in `make ci`, because three of its 21 proofs ran into their 600 s limit in the last run (row below) and an undecided proof fails the run. |
 | Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, and the larger ones as their submodules, which doc/synthesis.rst (Layout) lists. 31 of its 49 units pass every check. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, and a routing blockage at the pin edge gave more violations, not fewer. `amv_features`, `amv_binner`, `amv_scene_cut`, `amv_box_filter` and `amv_map_store` (72 to 648 such macros each) were stopped before the end of routing, and `amv_ldlt_lanes` (224) and `amv_window_bank` (270) were not run. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. `amv_matcher` (40,402 cells) and `amv_window_port` (49,126) are above the limit with no submodule of their size, and `amv_l1_cache` (304,231 cells in an earlier run) needs a layout at reduced size, which `make pnr` does not set up. `amv_asm_core` and `amv_ldlt_record` were laid out from their RTL as it stands in this tree. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
 | Formal proofs | Time-outs and bounded proofs | `make formal` runs 21 proofs, three at a time, with a limit of 600 s each, and fails on any failure, undecided proof or time-out. No proof finds a counterexample. The read arbiter, the synchronous FIFO and the window's bank queue pass in full, the write arbiter's grant, order and answer proofs pass in full or by k-induction at two clients, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles, the port guard and the window bank at 16. In the last run on a loaded machine three proofs ran into the limit: the L1 `unique` task (5 minutes of it converting the cache, 9 of 12 cycles checked), the write arbiter's `progress` task bounded at 72 cycles (15 checked) and the clock-crossing FIFO's `resets` task bounded at 56 steps (41 checked). The whole run took 1,313 s of wall clock (`make formal`, load of 40 to 50 on 8 cores), against the 10 minutes planned for CI. Details and times are in the verification plan. |
-| Coverage | Partly met | `make coverage` reached 96.7 % of lines and 97.2 % of branches of both shipped builds and hit all six cover points, over 31 runs with 2,214 s of processor time, against the 40 minutes aimed at, on a heavily loaded machine with the run limit raised (`COVERAGE_FLAGS="--timeout 1500"`). The complete run also ran `unit-window`, which was stopped unfinished after 820 s and is now skipped, and those figures come from the report of the other runs. It runs the unit tests and a register test of both shipped builds from random initial state, and leaves out the analysis stage and both render stage unit runs, whose stimulus or simulation costs minutes each, and the top-level tests, whose models take about ten minutes each to compile (listed with reasons in `dv/coverage/skip.txt` and `top_tests.txt`). The inline top-level file list binds no line buffer, window or render stage checker, so their assertions run in unit tests only. With every unit checker bound, `make inline-frames` passed its first frame with no assertion before the simulator restarted the run after an internal fault, and the binds were left out until the inline suite has run with them. See [doc/verification.rst](doc/verification.rst). |
-| Random initial state in coverage | Known failure | In `make coverage`, which starts every register and memory at a random value in Verilator, `unit-panel_out` and `unit-solve_stage` fail one assertion at their first clock edge and then pass. A flop reset through `amv_reset_sync` sees no reset edge when the synchronizer's output or input starts low, so it keeps its random value until its first clock edge, while in hardware the reset level holds it. The FIFO checker then finds a side of the clock-crossing FIFO open in reset, and the assembly cores of the solve stage run one cycle from random values. Both are listed in `dv/known_failures.txt` as coverage runs and do not fail `make coverage`. |
+| Coverage | Partly met | `make coverage` runs in `make ci`. On this tree it reached 96.2 % of lines and 96.8 % of branches of both shipped builds and hit all six cover points, in 1,163 s of wall clock and 1,672 s of processor time with four jobs beside a full `make ci` on 8 cores. It runs the unit tests and a register test of both shipped builds from random initial state, and leaves out the analysis stage, the window and both render stage unit runs, whose stimulus or simulation costs minutes each, and the top-level tests, whose models take about ten minutes each to compile (listed with reasons in `dv/coverage/skip.txt` and `top_tests.txt`), so the window files are reached only by the register test, with no traffic. See [doc/verification.rst](doc/verification.rst). |
+| Random initial state in coverage | Known failure | In `make coverage`, which starts every register and memory at a random value in Verilator, `unit-panel_out` fails one assertion at its first clock edge and then passes. A flop reset through `amv_reset_sync` sees no reset edge when the synchronizer's output or input starts low, so it keeps its random value until its first clock edge, while in hardware the reset level holds it. The FIFO checker then finds a side of the clock-crossing FIFO open in reset. The run is listed in `dv/known_failures.txt` and does not fail `make coverage`. `unit-solve_stage` failed in the same way until its testbench held the assertions off up to the first clock edge, as the top-level testbenches do. |
 | Unit checkers at the top level | Partly run | Both top-level file lists bind the checker of every unit of their build. With them, and from a random start state, the short register, reset and power-on tests of both builds pass (`make top-reg_reset`, `top-reg_rw`, `top-core_reset`, `top-por`, `top-por_traffic`, `inline-reg_reset`, `inline-core_reset`, `inline-panel_reset`, `inline-por`). `make inline-frames` and `make inline-early_sof` pass with the binds, and so the line buffer, window and render stage assertions have run over video at the top level. `inline-early_end`, `inline-full_rate`, `inline-delay_max` and the other long tests of both builds have not been run with the binds. |
 | Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs it in two states, so an unknown value can no longer reach a check, and no test runs the design in four states. The unit testbenches of `async_fifo`, `axi_guard`, `panel_out` and `render_stage_inline`, whose units hold a reset synchronizer, do not hold the assertions off at the first clock edge as the top-level testbenches do, and may need to on another seed. `unit-render_stage_inline` has not run to its end from a random start. |
 | Long tests | Outside CI | The 28 top-level and render-stage tests of `dv/tests_long.txt` run only in `make test-long`, before a release, because each takes 9 to 27 minutes of processor time in the runs so far. `make test` keeps two inline tests and four memory-to-memory tests that run clip frames against the model. Since the split, `inline-frames`, `inline-delay_max`, `inline-illegal_axi`, `top-e2e_warp`, `top-e2e_short_band`, `top-illegal_axi` and `unit-render_stage_inline` have passed and the other 21 have not been run. See doc/verification.rst, Long tests. |
