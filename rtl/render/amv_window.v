@@ -82,7 +82,8 @@ module amv_window #(
   localparam [1:0] STATE_SWEEP = 2'd2;
   localparam [1:0] STATE_HALT = 2'd3;
 
-  // Slot of a row, row mod 48, as the ports place it
+  // Slot of a row as the ports place it, row mod 48, or the low bits of the row for a smaller
+  // power-of-two window
   function automatic [SLOT_W-1:0] row_slot;
     input [ROW_W-1:0] row;
     reg [3:0] digit_sum;
@@ -96,7 +97,11 @@ module amv_window #(
       high_mod3 = (digit_sum >= 4'd12) ? 2'd0 : (digit_sum >= 4'd9) ? digit_sum[1:0] - 2'd1 :
                   (digit_sum >= 4'd6) ? digit_sum[1:0] - 2'd2 : (digit_sum >= 4'd3) ? digit_sum[1:0] - 2'd3 :
                   digit_sum[1:0];
-      row_slot = {high_mod3, row[3:0]};
+      if (ROWS == 48) begin
+        row_slot = {high_mod3, row[3:0]};
+      end else begin
+        row_slot = row[SLOT_W-1:0] & SLOT_LAST;
+      end
     end
   endfunction
 
