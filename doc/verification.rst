@@ -859,18 +859,17 @@ minutes. The runner starts the long top-level and unit tests first, so that
 the short ones fill the gaps.
 
 A clean run of ``.ci/run`` on the tree that holds these tests, with ``make
-ci`` running lint, elab, mutants, test and coverage, took 31 minutes 44 s on 8
-cores and 108 processor-minutes, while three other simulations ran on the
-machine for part of it:
+ci`` running lint, elab, mutants, test and coverage, took 27 minutes 30 s on 8
+idle cores and 103 processor-minutes:
 
 ======================================  ===============  ===============
 Target                                  Processor time   Wall time
 ======================================  ===============  ===============
-``make lint``, ``elab`` and             about 8 minutes  about 5 minutes
+``make lint``, ``elab`` and             about 7 minutes  about 4 minutes
 ``mutants``
-``make test``, 68 tests on 8 jobs       4,367 s          871 s
-``make coverage``, 4 jobs               1,590 s          742 s
-``.ci/run`` in all                      6,458 s          1,904 s
+``make test``, 68 tests on 8 jobs       4,149 s          654 s
+``make coverage``, 4 jobs               1,632 s          771 s
+``.ci/run`` in all                      6,203 s          1,650 s
 ======================================  ===============  ===============
 
 The lint, elab and mutant figures are the remainder of the whole run, which
