@@ -2,6 +2,38 @@
 
 `timescale 1ns / 1ps
 
+package amv_dram_pkg;
+
+  // Content hooks of the DRAM model. A testbench whose data, strobes or responses follow from the
+  // address extends this class and hands an object to the model's content handle.
+  class amv_dram_content;
+
+    // Data of a beat never written, by default the model's fill word
+    virtual function logic [255:0] fill(input longint unsigned byte_addr,
+                                        input logic [255:0] fill_word);
+      return fill_word;
+    endfunction
+
+    // Response of one read beat where no error rule applies
+    virtual function logic [1:0] read_response(input longint unsigned byte_addr);
+      return 2'b00;
+    endfunction
+
+    // Response of a write burst where no error rule applies
+    virtual function logic [1:0] write_response(input longint unsigned byte_addr, input int len,
+                                                input int id);
+      return 2'b00;
+    endfunction
+
+    // Each write beat once it is matched to its address, in the order of the data channel
+    virtual function void write_beat(input longint unsigned byte_addr, input logic [255:0] data,
+                                     input logic [31:0] strb, input int id);
+    endfunction
+
+  endclass
+
+endpackage
+
 module amv_axi_dram #(
     parameter int ADDR_W = 40,
     parameter int DATA_W = 256,
@@ -100,10 +132,14 @@ module amv_axi_dram #(
   int read_latency_max = 40;
   int write_latency_min = 2;
   int write_latency_max = 40;
+  int b_valid_percent = 100;
   bit read_interleave = 1'b1;
   bit check_attributes = 1'b1;
   bit check_w_after_aw = 1'b0;
+  bit w_ready_needs_address = 1'b0;
+  bit unwritten_fails = 1'b0;
   data_t fill_word = '0;
+  amv_dram_pkg::amv_dram_content content = null;
   bit verbose = 1'b0;
 
   // Results
@@ -161,10 +197,16 @@ module amv_axi_dram #(
     return $urandom_range(99, 0) < percent;
   endfunction
 
+  // Data of one word, from the fill where it was never written
+  function automatic data_t word_data(input addr_t word);
+    if (mem.exists(word)) return mem[word];
+    if (content != null) return content.fill(longint'(word) << BEAT_SHIFT, fill_word);
+    return fill_word;
+  endfunction
+
   // Memory access for the testbench
   function automatic data_t read_word(input addr_t byte_addr);
-    addr_t word = byte_addr >> BEAT_SHIFT;
-    return mem.exists(word) ? mem[word] : fill_word;
+    return word_data(byte_addr >> BEAT_SHIFT);
   endfunction
 
   function automatic void write_word(input addr_t byte_addr, input data_t data);
@@ -220,6 +262,25 @@ module amv_axi_dram #(
     end
     while ($fscanf(fd, "%h", value) == 1) begin
       write_word(byte_addr + BEAT_BYTES * count, value);
+      count++;
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  // Load lines of a byte address and a beat-sized word, both in hex; returns the line count
+  function automatic int load_file_pairs(input string path);
+    int fd;
+    int count = 0;
+    addr_t byte_addr;
+    data_t value;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return 0;
+    end
+    while ($fscanf(fd, "%h %h", byte_addr, value) == 2) begin
+      write_word(byte_addr, value);
       count++;
     end
     $fclose(fd);
@@ -319,6 +380,8 @@ module amv_axi_dram #(
         return resp;
       end
     end
+    if (content != null && is_write) return content.write_response(longint'(burst.addr),
+                                                                  int'(burst.len), int'(burst.id));
     return RESP_OKAY;
   endfunction
 
@@ -397,7 +460,7 @@ module amv_axi_dram #(
     for (int i = staged.size() - 1; i >= 0; i--) begin
       if (staged[i].serial == burst.serial) begin
         if (burst.resp == RESP_OKAY) begin
-          data_t word = mem.exists(staged[i].word) ? mem[staged[i].word] : fill_word;
+          data_t word = word_data(staged[i].word);
           for (int b = 0; b < STRB_W; b++) begin
             if (staged[i].strb[b]) word[8*b+:8] = staged[i].data[8*b+:8];
           end
@@ -426,6 +489,10 @@ module amv_axi_dram #(
       end
       beat.serial = w_current.serial;
       beat.word = (w_current.addr >> BEAT_SHIFT) + w_current_beat;
+      if (content != null) begin
+        content.write_beat(longint'(beat.word) << BEAT_SHIFT, beat.data, beat.strb,
+                           int'(w_current.id));
+      end
       staged.push_back(beat);
       w_current_beat++;
       if (last_expected) begin
@@ -526,7 +593,7 @@ module amv_axi_dram #(
       end
       if (!bvalid || bready === 1'b1) begin
         eligible(b_queue, picks);
-        if (picks.size() > 0) begin
+        if (picks.size() > 0 && (b_valid_percent >= 100 || chance(b_valid_percent))) begin
           automatic int index = picks[$urandom_range(picks.size() - 1, 0)];
           automatic burst_t response = b_queue[index];
           b_queue.delete(index);
@@ -582,12 +649,19 @@ module amv_axi_dram #(
         if (index >= 0 && chance(r_valid_percent)) begin
           automatic burst_t burst = r_queue[index];
           automatic addr_t word = (burst.addr >> BEAT_SHIFT) + burst.beat;
+          automatic logic [1:0] resp = burst.resp;
           r_serial = burst.serial;
-          if (!mem.exists(word)) unwritten_reads++;
+          if (!mem.exists(word)) begin
+            unwritten_reads++;
+            if (unwritten_fails) fail($sformatf("read of unwritten address 0x%h", word << BEAT_SHIFT));
+          end
+          if (resp == RESP_OKAY && content != null) begin
+            resp = content.read_response(longint'(word) << BEAT_SHIFT);
+          end
           rvalid <= 1'b1;
           rid <= burst.id;
-          rdata <= mem.exists(word) ? mem[word] : fill_word;
-          rresp <= burst.resp;
+          rdata <= word_data(word);
+          rresp <= resp;
           rlast <= (burst.beat == burst.len);
         end else begin
           rvalid <= 1'b0;
@@ -597,7 +671,8 @@ module amv_axi_dram #(
 
       // Randomize ready for the next cycle
       awready <= chance(aw_ready_percent);
-      wready <= chance(w_ready_percent);
+      wready <= chance(w_ready_percent) && (!w_ready_needs_address || w_current_active ||
+                                            aw_queue.size() > 0);
       arready <= chance(ar_ready_percent);
     end
   end

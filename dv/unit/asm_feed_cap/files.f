@@ -9,6 +9,7 @@ rtl/solver/amv_pcs_add.v
 rtl/solver/amv_fp_pack.v
 rtl/solver/amv_fp_from_fixed.v
 rtl/axi/amv_axi_rd_arb.v
+rtl/axi/amv_axi_wr_arb.v
 rtl/assembly/amv_asm_compare.v
 rtl/assembly/amv_asm_mac.v
 rtl/assembly/amv_asm_core.v
@@ -26,4 +27,6 @@ dv/checkers/amv_asm_feeder_checker.sv
 dv/checkers/amv_asm_feeder_bind.sv
 dv/checkers/amv_map_store_checker.sv
 dv/checkers/amv_map_store_bind.sv
+dv/bfm/amv_axi_dram.sv
+dv/bfm/amv_unit_memory.sv
 dv/unit/asm_feed_cap/tb_asm_feed_cap.sv

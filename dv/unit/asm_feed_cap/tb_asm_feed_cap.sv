@@ -52,19 +52,6 @@ module tb_asm_feed_cap;
   logic [                   39:0] warp_araddr;
   logic [                    7:0] warp_arlen;
 
-  // Memory side
-  logic                           m_arvalid;
-  logic                           m_arready;
-  logic [                    3:0] m_arid;
-  logic [                   39:0] m_araddr;
-  logic [                    7:0] m_arlen;
-  logic                           m_rvalid;
-  logic                           m_rready;
-  logic [                    3:0] m_rid;
-  logic [                  255:0] m_rdata;
-  logic [                    1:0] m_rresp;
-  logic                           m_rlast;
-
   // Map store
   logic [                    1:0] map_set_busy;
   logic                           map_wr_valid;
@@ -161,31 +148,33 @@ module tb_asm_feed_cap;
     cl_arlen[AMV_RID_FEED_WARP*8+:8] = warp_arlen;
   end
 
-  amv_axi_rd_arb u_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cl_arvalid(cl_arvalid),
-      .cl_arready(cl_arready),
-      .cl_araddr (cl_araddr),
-      .cl_arlen  (cl_arlen),
-      .cl_rvalid (cl_rvalid),
-      .cl_rdata  (cl_rdata),
-      .cl_rresp  (cl_rresp),
-      .cl_rlast  (cl_rlast),
-      .illegal_valid (cl_illegal),
-      .illegal_client(),
-      .illegal_check (),
-      .m_arvalid (m_arvalid),
-      .m_arready (m_arready),
-      .m_arid    (m_arid),
-      .m_araddr  (m_araddr),
-      .m_arlen   (m_arlen),
-      .m_rvalid  (m_rvalid),
-      .m_rready  (m_rready),
-      .m_rid     (m_rid),
-      .m_rdata   (m_rdata),
-      .m_rresp   (m_rresp),
-      .m_rlast   (m_rlast)
+  amv_unit_memory memory (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cl_arvalid       (cl_arvalid),
+      .cl_arready       (cl_arready),
+      .cl_araddr        (cl_araddr),
+      .cl_arlen         (cl_arlen),
+      .cl_rvalid        (cl_rvalid),
+      .cl_rdata         (cl_rdata),
+      .cl_rresp         (cl_rresp),
+      .cl_rlast         (cl_rlast),
+      .rd_illegal_valid (cl_illegal),
+      .rd_illegal_client(),
+      .rd_illegal_check (),
+      .cl_awvalid       ('0),
+      .cl_awready       (),
+      .cl_awaddr        ('0),
+      .cl_awlen         ('0),
+      .cl_wvalid        ('0),
+      .cl_wready        (),
+      .cl_wdata         ('0),
+      .cl_wstrb         ('0),
+      .cl_bvalid        (),
+      .cl_bresp         (),
+      .wr_illegal_valid (),
+      .wr_illegal_client(),
+      .wr_illegal_check ()
   );
 
   // Program load and records
@@ -228,9 +217,6 @@ module tb_asm_feed_cap;
   int cycle;
   int errors;
   int case_start;
-  int arready_rate;
-  int rvalid_rate;
-  int latency_max;
   int grid_cols;
   int grid_rows;
   int prev_present;
@@ -239,7 +225,6 @@ module tb_asm_feed_cap;
   int exp_data_count[2];
   logic [31:0] exp_cfg[2][$];
   logic [34:0] exp_data[2][$];
-  logic [255:0] dram[longint];
   int warp_requests;
   logic [191:0] exp_records_0[0:MAX_RECORDS-1];
   logic [191:0] exp_records_1[0:MAX_RECORDS-1];
@@ -260,68 +245,10 @@ module tb_asm_feed_cap;
     if (cycle > RUN_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", RUN_CYCLES);
   end
 
-  // AXI read slave with random latency, ready and interleaving
-  typedef struct {
-    int  id;
-    longint addr;
-    int  beats;
-    int  beat;
-    int  due;
-  } burst_t;
-  burst_t bursts[$];
-  int outstanding;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_arready <= 1'b0;
-      m_rvalid <= 1'b0;
-      bursts.delete();
-      outstanding = 0;
-    end else begin
-      m_arready <= ($urandom_range(0, 99) < arready_rate);
-      if (m_arvalid && m_arready) begin
-        burst_t burst;
-        burst.id = m_arid;
-        burst.addr = longint'(m_araddr);
-        burst.beats = int'(m_arlen) + 1;
-        burst.beat = 0;
-        burst.due = cycle + $urandom_range(2, latency_max);
-        bursts.push_back(burst);
-        outstanding++;
-        if (m_arid == AMV_RID_FEED_WARP) warp_requests++;
-      end
-      m_rvalid <= 1'b0;
-      if ($urandom_range(0, 99) < rvalid_rate) begin
-        int pick;
-        int seen_ids;
-        pick = -1;
-        seen_ids = 0;
-        // Oldest ready burst of a randomly chosen ID; one ID keeps its order
-        foreach (bursts[index]) begin
-          if (!seen_ids[bursts[index].id] && bursts[index].due <= cycle) begin
-            if (pick < 0 || $urandom_range(0, 1) == 0) pick = index;
-          end
-          seen_ids[bursts[index].id] = 1;
-        end
-        if (pick >= 0) begin
-          longint address;
-          address = bursts[pick].addr + 32 * bursts[pick].beat;
-          if (!dram.exists(address)) begin
-            $error("read of unloaded address %h", address);
-            errors++;
-          end
-          m_rvalid <= 1'b1;
-          m_rid <= bursts[pick].id[3:0];
-          m_rdata <= dram.exists(address) ? dram[address] : {8{32'hDEAD_BEEF}};
-          m_rresp <= AMV_AXI_RESP_OKAY;
-          m_rlast <= (bursts[pick].beat == bursts[pick].beats - 1);
-          bursts[pick].beat++;
-          if (bursts[pick].beat == bursts[pick].beats) begin
-            bursts.delete(pick);
-            outstanding--;
-          end
-        end
-      end
+  // Count warp reads at the memory port
+  always @(posedge clk) begin
+    if (rst_n && memory.m_arvalid && memory.m_arready && memory.m_arid == AMV_RID_FEED_WARP) begin
+      warp_requests++;
     end
   end
 
@@ -389,8 +316,6 @@ module tb_asm_feed_cap;
   // Load a case and build its register set and frame record
   task automatic load_case(input string name);
     int file;
-    longint address;
-    logic [255:0] beat;
     int recip, scene_cut, prev_slot;
     longint scratch;
     logic [31:0] lambdas[5];
@@ -406,13 +331,11 @@ module tb_asm_feed_cap;
                   exp_cfg_count[1], exp_data_count[1]));
     $fclose(file);
 
-    dram.delete();
-    file = $fopen({prefix, ".dram"}, "r");
-    for (int line = 0; line < dram_lines; line++) begin
-      void'($fscanf(file, "%h %h", address, beat));
-      dram[address] = beat;
+    memory.dram.clear_memory();
+    if (memory.dram.load_file_pairs({prefix, ".dram"}) != dram_lines) begin
+      $error("%s.dram does not hold %0d beats", name, dram_lines);
+      errors++;
     end
-    $fclose(file);
     for (int core = 0; core < 2; core++) begin
       read_hex32({prefix, ".cfg", core == 0 ? "0" : "1"}, exp_cfg_count[core], exp_cfg[core]);
       read_hex35({prefix, ".data", core == 0 ? "0" : "1"}, exp_data_count[core], exp_data[core]);
@@ -492,9 +415,14 @@ module tb_asm_feed_cap;
     if (!$value$plusargs("build=%s", build_dir)) $fatal(1, "no +build=DIR");
     errors = 0;
     case_start = 0;
-    arready_rate = 90;
-    rvalid_rate = 90;
-    latency_max = 60;
+
+    // Fail every read of an address the case did not load
+    memory.dram.unwritten_fails = 1'b1;
+    memory.dram.fill_word = {8{32'hDEAD_BEEF}};
+    memory.dram.read_latency_min = 2;
+    memory.dram.ar_ready_percent = 90;
+    memory.dram.r_valid_percent = 90;
+    memory.dram.read_latency_max = 60;
     warp_requests = 0;
     // Fall behind the design's processes, so that its asynchronous resets act on the random
     // start state
@@ -562,6 +490,8 @@ module tb_asm_feed_cap;
       errors++;
     end
 
+    memory.dram.report();
+    errors += memory.dram.error_count;
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

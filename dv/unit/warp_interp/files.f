@@ -12,4 +12,5 @@ dv/checkers/amv_warp_fetch_checker.sv
 dv/checkers/amv_warp_fetch_bind.sv
 dv/checkers/amv_warp_interp_checker.sv
 dv/checkers/amv_warp_interp_bind.sv
+dv/bfm/amv_axi_dram.sv
 dv/unit/warp_interp/tb_warp_interp.sv

@@ -37,23 +37,19 @@ module tb_warp_interp;
   logic [            255:0] rdata;
   logic [              1:0] rresp;
   logic                     rlast;
+  logic                     awready;
+  logic                     wready;
+  logic                     bvalid;
+  logic [              3:0] bid;
+  logic [              1:0] bresp;
+  logic [              3:0] rid;
 
   // Case data
-  logic [             31:0] dram         [longint];
-  bit                       error_beat   [longint];
   logic [             31:0] texture      [    $];
   logic [      SPLAT_W-1:0] expected     [UNITS]   [$];
   int                       reset_after;
   int                       margin;
 
-  // Read responder
-  typedef struct {
-    logic [255:0] data;
-    logic [1:0]   resp;
-    int           due;
-  } beat_t;
-  beat_t beats[$];
-  int outstanding;
   longint slot_low;
   longint slot_high;
 
@@ -113,53 +109,89 @@ module tb_warp_interp;
     end
   end
 
+  // Words never loaded read as a pattern of their address
+  class address_fill extends amv_dram_pkg::amv_dram_content;
+    virtual function logic [255:0] fill(input longint unsigned byte_addr,
+                                        input logic [255:0] fill_word);
+      logic [255:0] data;
+      for (int word = 0; word < 8; word++) begin
+        data[32*word+:32] = 32'h7FF0_0001 ^ 32'(byte_addr + 4 * word);
+      end
+      return data;
+    endfunction
+  endclass
+
   // Answer reads in order after a random latency
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beats.delete();
-      outstanding <= 0;
-      arready <= 1'b0;
-      rvalid <= 1'b0;
-    end else begin
-      arready <= ($urandom_range(99) < 70);
-      rvalid  <= 1'b0;
-      if (arvalid && arready) begin
-        beat_t  beat;
-        longint base;
-        if ((araddr[4:0] != 5'd0) || (arlen != 8'd0) || (araddr < slot_low) || (araddr >= slot_high)) begin
-          $error("illegal read %010h len %0d", araddr, arlen);
-          mismatches++;
-        end
-        if (!warp_valid) begin
-          $error("read %010h without a valid warp", araddr);
-          mismatches++;
-        end
-        base = longint'(araddr);
-        for (int word = 0; word < 8; word++) begin
-          longint address;
-          address = base + 4 * word;
-          beat.data[32*word+:32] = dram.exists(address) ? dram[address] :
-              32'h7FF0_0001 ^ address[31:0];
-        end
-        beat.resp = error_beat.exists(base) ? 2'b10 : 2'b00;
-        beat.due  = cycle + $urandom_range(30, 3);
-        beats.push_back(beat);
+  amv_axi_dram #(
+      .NAME("dram")
+  ) dram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (4'd0),
+      .awaddr (40'd0),
+      .awlen  (8'd0),
+      .awsize (3'd5),
+      .awburst(2'd1),
+      .awcache(4'b0011),
+      .awprot (3'd0),
+      .awvalid(1'b0),
+      .awready(awready),
+      .wdata  (256'd0),
+      .wstrb  (32'd0),
+      .wlast  (1'b0),
+      .wvalid (1'b0),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (1'b1),
+      .arid   (4'd0),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (3'd5),
+      .arburst(2'd1),
+      .arcache(4'b0011),
+      .arprot (3'd0),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast),
+      .rvalid (rvalid),
+      .rready (1'b1)
+  );
+
+  initial begin
+    address_fill content;
+    content = new();
+    dram.content = content;
+    dram.ar_ready_percent = 70;
+    dram.r_valid_percent = 100;
+    dram.read_latency_min = 3;
+    dram.read_latency_max = 30;
+  end
+
+  // Check every read request and the open read count
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready) begin
+      if ((araddr[4:0] != 5'd0) || (arlen != 8'd0) || (araddr < slot_low) || (araddr >= slot_high)) begin
+        $error("illegal read %010h len %0d", araddr, arlen);
+        mismatches++;
       end
-      if ((beats.size() != 0) && (beats[0].due <= cycle)) begin
-        rvalid <= 1'b1;
-        rdata  <= beats[0].data;
-        rresp  <= beats[0].resp;
-        beats.pop_front();
-      end
-      outstanding <= outstanding + ((arvalid && arready) ? 1 : 0) - (rvalid ? 1 : 0);
-      if (outstanding > OUTSTANDING_MAX) begin
-        $error("%0d reads outstanding", outstanding);
+      if (!warp_valid) begin
+        $error("read %010h without a valid warp", araddr);
         mismatches++;
       end
     end
   end
 
-  assign rlast = 1'b1;
+  always @(negedge clk) begin
+    if (rst_n && dram.outstanding_reads() > OUTSTANDING_MAX) begin
+      $error("%0d reads outstanding", dram.outstanding_reads());
+      mismatches++;
+    end
+  end
 
   // Texture source with gaps; data holds until taken
   always @(posedge clk or negedge rst_n) begin
@@ -259,17 +291,17 @@ module tb_warp_interp;
     scratch = value[27:0];
     void'($fscanf(fd, "%h", value));
     reset_after = value;
-    error_beat.delete();
+    dram.clear_errors();
     void'($fscanf(fd, "%h", count));
     for (int beat = 0; beat < count; beat++) begin
       void'($fscanf(fd, "%h", address));
-      error_beat[address] = 1'b1;
+      dram.arm_error_range(address, address + 32, 2'b10, 1'b1, 1'b0, 0);
     end
-    dram.delete();
+    dram.clear_memory();
     void'($fscanf(fd, "%h", count));
     for (int word = 0; word < count; word++) begin
       void'($fscanf(fd, "%h %h", address, value));
-      dram[address] = value;
+      dram.write32(address, value);
     end
     $fclose(fd);
     margin = set_words[32*29+16+:6];
@@ -381,6 +413,8 @@ module tb_warp_interp;
       run_frame(index);
     end
 
+    dram.report();
+    mismatches += dram.error_count;
     if (mismatches != 0) $fatal(1, "%0d mismatches", mismatches);
     $display("TEST PASSED");
     $finish;
