@@ -27,7 +27,7 @@ package amv_dram_pkg;
 
     // Each write beat once it is matched to its address, in the order of the data channel
     virtual function void write_beat(input longint unsigned byte_addr, input logic [255:0] data,
-                                     input logic [31:0] strb, input int id);
+                                     input logic [31:0] strb, input int id, input int beat);
     endfunction
 
   endclass
@@ -491,7 +491,7 @@ module amv_axi_dram #(
       beat.word = (w_current.addr >> BEAT_SHIFT) + w_current_beat;
       if (content != null) begin
         content.write_beat(longint'(beat.word) << BEAT_SHIFT, beat.data, beat.strb,
-                           int'(w_current.id));
+                           int'(w_current.id), w_current_beat);
       end
       staged.push_back(beat);
       w_current_beat++;

@@ -83,8 +83,6 @@ module tb_axi_guard;
   int                  write_pct = 0;
   int                  rready_pct = 100;
   int                  bready_pct = 100;
-  int                  port_ready_pct = 100;
-  int                  latency_max = 30;
   logic   [       7:0] epoch = 8'd1;
   int                  cycle = 0;
   int                  errors = 0;
@@ -101,13 +99,6 @@ module tb_axi_guard;
   burst_t              core_wqueue          [  $];
   int                  core_wbeat;
 
-  burst_t              mem_reads            [IDS] [$];
-  int                  mem_read_id;
-  int                  mem_read_beat;
-  bit                  mem_read_active;
-  burst_t              mem_waddr            [  $];
-  int                  mem_wbeat;
-  burst_t              mem_writes           [IDS] [$];
 
   always #0.8335 clk = ~clk;
 
@@ -300,123 +291,99 @@ module tb_axi_guard;
     end
   end
 
-  // Memory: random latency and backpressure, out of order across IDs
-  always @(posedge clk or negedge por_n) begin
-    int     candidates[$];
-    int     pick;
-    burst_t burst;
-    if (!por_n) begin
-      m_axi_arready <= 1'b0;
-      m_axi_awready <= 1'b0;
-      m_axi_wready <= 1'b0;
-      m_axi_rvalid <= 1'b0;
-      m_axi_bvalid <= 1'b0;
-      m_axi_rid <= '0;
-      m_axi_rdata <= '0;
-      m_axi_rresp <= '0;
-      m_axi_rlast <= 1'b0;
-      m_axi_bid <= '0;
-      m_axi_bresp <= '0;
-      mem_waddr.delete();
-      mem_wbeat = 0;
-      mem_read_active = 0;
-      for (int id = 0; id < IDS; id++) begin
-        mem_reads[id].delete();
-        mem_writes[id].delete();
-      end
+  // Check one data beat at the DRAM: its data and its strobes from its place in the burst
+  function automatic void check_beat(logic [ADDR_W-1:0] addr, logic [DATA_W-1:0] data,
+                                     logic [STRB_W-1:0] strb, int beat);
+    if (strb == '0) begin
+      filler_beats++;
     end else begin
-      if (m_axi_arvalid && m_axi_arready) begin
-        burst = '{
-            addr: m_axi_araddr,
-            len: m_axi_arlen,
-            id: m_axi_arid,
-            due: cycle + $urandom_range(latency_max)
-        };
-        mem_reads[m_axi_arid].push_back(burst);
-      end
-      if (m_axi_awvalid && m_axi_awready) begin
-        mem_waddr.push_back('{addr: m_axi_awaddr, len: m_axi_awlen, id: m_axi_awid, due: 0});
-      end
-      if (m_axi_wvalid && m_axi_wready) begin
-        if (mem_waddr.size() == 0) begin
-          errors++;
-          $display("memory: write data before its address");
-        end else begin
-          if (m_axi_wstrb == '0) begin
-            filler_beats++;
-          end else begin
-            data_beats++;
-            if (m_axi_wdata !== beat_data(
-                    mem_waddr[0].addr + ADDR_W'(mem_wbeat * 32)
-                ) || m_axi_wstrb !== ~STRB_W'(mem_wbeat)) begin
-              errors++;
-              $display("memory: write beat %0d of %h wrong", mem_wbeat, mem_waddr[0].addr);
-            end
-          end
-          if (m_axi_wlast) begin
-            burst = mem_waddr.pop_front();
-            burst.due = cycle + $urandom_range(latency_max);
-            mem_writes[burst.id].push_back(burst);
-            mem_wbeat = 0;
-          end else begin
-            mem_wbeat++;
-          end
-        end
-      end
-      m_axi_arready <= ($urandom_range(99) < port_ready_pct);
-      m_axi_awready <= ($urandom_range(99) < port_ready_pct);
-      m_axi_wready  <= ($urandom_range(99) < port_ready_pct);
-
-      // Read data, one burst at a time
-      if (m_axi_rvalid && m_axi_rready) begin
-        if (m_axi_rlast) begin
-          void'(mem_reads[mem_read_id].pop_front());
-          mem_read_active = 0;
-        end else begin
-          mem_read_beat++;
-        end
-      end
-      if (!mem_read_active) begin
-        candidates.delete();
-        for (int id = 0; id < IDS; id++) begin
-          if (mem_reads[id].size() > 0 && mem_reads[id][0].due <= cycle) candidates.push_back(id);
-        end
-        if (candidates.size() > 0) begin
-          mem_read_id = candidates[$urandom_range(candidates.size()-1)];
-          mem_read_beat = 0;
-          mem_read_active = 1;
-        end
-      end
-      if (!m_axi_rvalid || m_axi_rready) begin
-        if (mem_read_active && $urandom_range(99) < 80) begin
-          m_axi_rvalid <= 1'b1;
-          m_axi_rid <= ID_W'(mem_read_id);
-          m_axi_rdata <= beat_data(mem_reads[mem_read_id][0].addr + ADDR_W'(mem_read_beat * 32));
-          m_axi_rresp <= 2'd0;
-          m_axi_rlast <= (mem_read_beat == int'(mem_reads[mem_read_id][0].len));
-        end else begin
-          m_axi_rvalid <= 1'b0;
-        end
-      end
-
-      // Write responses
-      if (m_axi_bvalid && m_axi_bready) void'(mem_writes[m_axi_bid].pop_front());
-      if (!m_axi_bvalid || m_axi_bready) begin
-        candidates.delete();
-        for (int id = 0; id < IDS; id++) begin
-          if (mem_writes[id].size() > 0 && mem_writes[id][0].due <= cycle) candidates.push_back(id);
-        end
-        if (candidates.size() > 0 && $urandom_range(99) < 80) begin
-          pick = candidates[$urandom_range(candidates.size()-1)];
-          m_axi_bvalid <= 1'b1;
-          m_axi_bid <= ID_W'(pick);
-          m_axi_bresp <= 2'd0;
-        end else begin
-          m_axi_bvalid <= 1'b0;
-        end
+      data_beats++;
+      if (data !== beat_data(addr) || strb !== ~STRB_W'(beat)) begin
+        errors++;
+        $display("memory: write beat %0d at %h wrong", beat, addr);
       end
     end
+  endfunction
+
+  // Read data of the DRAM follows from the address, and every write beat is checked
+  class address_content extends amv_dram_pkg::amv_dram_content;
+    virtual function logic [255:0] fill(input longint unsigned byte_addr,
+                                        input logic [255:0] fill_word);
+      return beat_data(ADDR_W'(byte_addr));
+    endfunction
+
+    virtual function void write_beat(input longint unsigned byte_addr, input logic [255:0] data,
+                                     input logic [31:0] strb, input int id, input int beat);
+      check_beat(ADDR_W'(byte_addr), data, strb, beat);
+    endfunction
+  endclass
+
+  // DRAM with random latency and backpressure, out of order across IDs, one read burst at a
+  // time. Only the power-on reset clears it.
+  amv_axi_dram #(
+      .NAME("dram")
+  ) dram (
+      .clk    (clk),
+      .rst_n  (por_n),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awcache(4'b0011),
+      .awprot (3'd0),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arcache(4'b0011),
+      .arprot (3'd0),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
+  initial begin
+    address_content content;
+    content = new();
+    dram.content = content;
+    dram.read_interleave = 1'b0;
+    dram.check_w_after_aw = 1'b1;
+    dram.r_valid_percent = 80;
+    dram.b_valid_percent = 80;
+    dram.read_latency_min = 0;
+    dram.write_latency_min = 0;
+    port_ready(100);
+    memory_latency(30);
   end
+
+  task automatic port_ready(int percent);
+    dram.ar_ready_percent = percent;
+    dram.aw_ready_percent = percent;
+    dram.w_ready_percent = percent;
+  endtask
+
+  task automatic memory_latency(int cycles);
+    dram.read_latency_max = cycles;
+    dram.write_latency_max = cycles;
+  endtask
 
   task automatic traffic(int cycles);
     read_pct  = 60;
@@ -491,7 +458,7 @@ module tb_axi_guard;
     traffic(3000);
     rready_pct = 60;
     bready_pct = 60;
-    port_ready_pct = 50;
+    port_ready(50);
     traffic(3000);
     settle();
 
@@ -499,8 +466,8 @@ module tb_axi_guard;
     for (int n = 0; n < 60; n++) begin
       rready_pct = $urandom_range(50, 100);
       bready_pct = $urandom_range(50, 100);
-      port_ready_pct = $urandom_range(30, 100);
-      latency_max = $urandom_range(1, 60);
+      port_ready($urandom_range(30, 100));
+      memory_latency($urandom_range(1, 60));
       traffic($urandom_range(5, 300));
       core_reset($urandom_range(1, 8));
     end
@@ -519,6 +486,9 @@ module tb_axi_guard;
 
     $display("reads done %0d, writes done %0d, dropped at resets %0d reads and %0d writes",
              reads_done, writes_done, dropped_reads, dropped_writes);
+    dram.check_idle();
+    dram.report();
+    errors += dram.error_count;
     $display("data beats %0d, strobe-free filler beats %0d, mismatches %0d", data_beats,
              filler_beats, errors);
     if (filler_beats == 0 || dropped_reads == 0 || dropped_writes == 0) begin

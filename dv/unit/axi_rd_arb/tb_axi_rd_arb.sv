@@ -25,12 +25,6 @@ module tb_axi_rd_arb;
     logic [CHECK_W-1:0] check;
   } report_t;
 
-  typedef struct {
-    logic [ADDR_W-1:0] addr;
-    logic [LEN_W-1:0]  len;
-    int                due;
-  } slave_burst_t;
-
   logic                              clk = 1'b0;
   logic                              rst_n = 1'b1;
   logic         [       CLIENTS-1:0] cl_arvalid;
@@ -57,8 +51,6 @@ module tb_axi_rd_arb;
   logic                              m_rlast;
 
   int                                request_pct = 0;
-  int                                arready_pct = 100;
-  int                                rvalid_pct = 100;
   int                                latency_max = 20;
   int                                len_max = 15;
   int                                illegal_pct = 0;
@@ -74,7 +66,6 @@ module tb_axi_rd_arb;
   burst_t                            expected          [   CLIENTS] [$];
   int                                beat_index        [   CLIENTS];
   int                                beats_open        [   CLIENTS];
-  slave_burst_t                      pending           [   CLIENTS] [$];
 
   always #0.8335 clk = ~clk;
 
@@ -274,70 +265,79 @@ module tb_axi_rd_arb;
     end
   end
 
-  // Slave: random latency and address backpressure, bursts of different IDs out of order
-  int          active_id;
-  int          active_beat;
-  bit          active;
-  logic [39:0] active_addr;
+  // Data and beat responses of the DRAM follow from the address
+  class address_content extends amv_dram_pkg::amv_dram_content;
+    virtual function logic [255:0] fill(input longint unsigned byte_addr,
+                                        input logic [255:0] fill_word);
+      return beat_data(ADDR_W'(byte_addr));
+    endfunction
 
-  always @(posedge clk or negedge rst_n) begin
-    int candidates[$];
-    if (!rst_n) begin
-      m_arready <= 1'b0;
-      m_rvalid <= 1'b0;
-      m_rid <= '0;
-      m_rdata <= '0;
-      m_rresp <= '0;
-      m_rlast <= 1'b0;
-      for (int c = 0; c < CLIENTS; c++) pending[c].delete();
-      active = 0;
-    end else begin
-      if (m_arvalid && m_arready) begin
-        if (!amv_axi_rules::burst_legal(64'(m_araddr), m_arlen)) begin
-          errors++;
-          $display("illegal read %h len %0d reached memory", m_araddr, m_arlen);
-        end
-        if (m_arid >= CLIENTS) begin
-          errors++;
-          $display("read with ID %0d issued", m_arid);
-        end else begin
-          pending[m_arid].push_back('{addr: m_araddr, len: m_arlen,
-                                    due: cycle + $urandom_range(latency_max)});
-        end
-      end
-      m_arready <= ($urandom_range(99) < arready_pct);
+    virtual function logic [1:0] read_response(input longint unsigned byte_addr);
+      return beat_resp(ADDR_W'(byte_addr));
+    endfunction
+  endclass
 
-      if (m_rvalid && m_rready) begin
-        if (m_rlast) begin
-          void'(pending[active_id].pop_front());
-          active = 0;
-        end else begin
-          active_beat++;
-        end
-      end
-      if (!active) begin
-        candidates.delete();
-        for (int c = 0; c < CLIENTS; c++) begin
-          if (pending[c].size() > 0 && pending[c][0].due <= cycle) candidates.push_back(c);
-        end
-        if (candidates.size() > 0) begin
-          active_id = candidates[$urandom_range(candidates.size()-1)];
-          active_beat = 0;
-          active = 1;
-        end
-      end
-      if (!m_rvalid || m_rready) begin
-        if (active && $urandom_range(99) < rvalid_pct) begin
-          active_addr = pending[active_id][0].addr + 40'(active_beat * 32);
-          m_rvalid <= 1'b1;
-          m_rid <= ID_W'(active_id);
-          m_rdata <= beat_data(active_addr);
-          m_rresp <= beat_resp(active_addr);
-          m_rlast <= (active_beat == int'(pending[active_id][0].len));
-        end else begin
-          m_rvalid <= 1'b0;
-        end
-      end
+  // DRAM with random latency and address backpressure, bursts of different IDs out of order
+  logic awready, wready, bvalid;
+  logic [ID_W-1:0] bid;
+  logic [1:0] bresp;
+
+  amv_axi_dram #(
+      .NAME("dram")
+  ) dram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (4'd0),
+      .awaddr (40'd0),
+      .awlen  (8'd0),
+      .awsize (3'd5),
+      .awburst(2'd1),
+      .awcache(4'b0011),
+      .awprot (3'd0),
+      .awvalid(1'b0),
+      .awready(awready),
+      .wdata  (256'd0),
+      .wstrb  (32'd0),
+      .wlast  (1'b0),
+      .wvalid (1'b0),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (1'b1),
+      .arid   (m_arid),
+      .araddr (m_araddr),
+      .arlen  (m_arlen),
+      .arsize (3'd5),
+      .arburst(2'd1),
+      .arcache(4'b0011),
+      .arprot (3'd0),
+      .arvalid(m_arvalid),
+      .arready(m_arready),
+      .rid    (m_rid),
+      .rdata  (m_rdata),
+      .rresp  (m_rresp),
+      .rlast  (m_rlast),
+      .rvalid (m_rvalid),
+      .rready (m_rready)
+  );
+
+  initial begin
+    address_content content;
+    content = new();
+    dram.content = content;
+    dram.read_interleave = 1'b0;
+    dram.ar_ready_percent = 100;
+    dram.r_valid_percent = 100;
+    dram.read_latency_min = 0;
+    dram.read_latency_max = latency_max;
+  end
+
+  // The arbiter issues only the IDs of its clients
+  always @(posedge clk) begin
+    if (rst_n && m_arvalid && m_arready && m_arid >= CLIENTS) begin
+      errors++;
+      $display("read with ID %0d issued", m_arid);
     end
   end
 
@@ -345,18 +345,18 @@ module tb_axi_rd_arb;
     $display("phase %s: requests %0d%%, arready %0d%%, rvalid %0d%%", name, request, arready,
              rvalid);
     request_pct = request;
-    arready_pct = arready;
-    rvalid_pct  = rvalid;
+    dram.ar_ready_percent = arready;
+    dram.r_valid_percent = rvalid;
     repeat (cycles) @(posedge clk);
   endtask
 
   task automatic settle();
     request_pct = 0;
-    arready_pct = 100;
-    rvalid_pct  = 100;
+    dram.ar_ready_percent = 100;
+    dram.r_valid_percent = 100;
     for (int wait_cycles = 0; wait_cycles < 4000; wait_cycles++) begin
       @(posedge clk);
-      if (cl_arvalid == 0 && m_arvalid == 0 && !m_rvalid && !active) break;
+      if (cl_arvalid == 0 && m_arvalid == 0 && !m_rvalid && dram.outstanding_reads() == 0) break;
     end
     repeat (latency_max + 10) @(posedge clk);
     for (int c = 0; c < CLIENTS; c++) begin
@@ -395,7 +395,7 @@ module tb_axi_rd_arb;
     // Every cycle one burst while all clients request and the port takes all
     $display("phase back-to-back issue");
     request_pct = 100;
-    arready_pct = 100;
+    dram.ar_ready_percent = 100;
     len_max = 0;
     repeat (20) @(posedge clk);
     issued_before = issued;
@@ -439,6 +439,9 @@ module tb_axi_rd_arb;
     settle();
 
     for (int c = 0; c < CLIENTS; c++) $display("client %0d: %0d bursts granted", c, grants[c]);
+    dram.check_idle();
+    dram.report();
+    errors += dram.error_count;
     $display("reads issued %0d, beats checked %0d, mismatches %0d", issued, beats_checked, errors);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");

@@ -8,4 +8,5 @@ dv/checkers/amv_fifo_checker.sv
 dv/checkers/amv_sync_fifo_bind.sv
 dv/checkers/amv_axi_wr_arb_checker.sv
 dv/checkers/amv_axi_wr_arb_bind.sv
+dv/bfm/amv_axi_dram.sv
 dv/unit/axi_wr_arb/tb_axi_wr_arb.sv

@@ -57,10 +57,7 @@ module tb_axi_wr_arb;
   logic    [               1:0] m_bresp;
 
   int                           request_pct = 0;
-  int                           awready_pct = 100;
-  int                           wready_pct = 100;
   int                           wstall_pct = 0;
-  int                           bvalid_pct = 100;
   int                           len_max = 15;
   int                           illegal_pct = 0;
   int                           illegal_owner = 3;
@@ -76,10 +73,6 @@ module tb_axi_wr_arb;
   burst_t                       to_send             [   CLIENTS] [$];
   int                           send_beat           [   CLIENTS];
   burst_t                       to_answer           [   CLIENTS] [$];
-  burst_t                       slave_aw            [         $];
-  int                           slave_beat = 0;
-  int                           b_due               [   CLIENTS] [$];
-  burst_t                       b_pending           [   CLIENTS] [$];
 
   always #0.8335 clk = ~clk;
 
@@ -274,82 +267,93 @@ module tb_axi_wr_arb;
     end
   end
 
-  // Slave: checks each data beat against the oldest address, answers per ID in order
-  always @(posedge clk or negedge rst_n) begin
-    logic [ADDR_W-1:0] addr;
-    int                candidates[$];
-    int                pick;
-    if (!rst_n) begin
-      m_awready <= 1'b0;
-      m_wready <= 1'b0;
-      m_bvalid <= 1'b0;
-      m_bid <= '0;
-      m_bresp <= '0;
-      slave_aw.delete();
-      slave_beat = 0;
-      for (int c = 0; c < CLIENTS; c++) begin
-        b_due[c].delete();
-        b_pending[c].delete();
-      end
-    end else begin
-      if (m_awvalid && m_awready) begin
-        if (!amv_axi_rules::burst_legal(64'(m_awaddr), m_awlen)) begin
-          errors++;
-          $display("illegal write %h len %0d reached memory", m_awaddr, m_awlen);
-        end
-        slave_aw.push_back('{addr: m_awaddr, len: m_awlen, id: m_awid, local_answer: 0});
-      end
-      if (m_wvalid && m_wready) begin
-        beats_written++;
-        if (slave_aw.size() == 0) begin
-          errors++;
-          $display("write data ahead of its address");
-        end else begin
-          addr = slave_aw[0].addr + ADDR_W'(slave_beat * 32);
-          if (m_wdata !== beat_data(
-                  addr
-              ) || m_wstrb !== beat_strb(
-                  addr
-              ) || m_wlast !== (slave_beat == int'(slave_aw[0].len))) begin
-            errors++;
-            $display("beat %0d of burst %h from client %0d wrong", slave_beat, slave_aw[0].addr,
-                     slave_aw[0].id);
-          end
-          if (slave_beat == int'(slave_aw[0].len)) begin
-            b_pending[slave_aw[0].id].push_back(slave_aw[0]);
-            b_due[slave_aw[0].id].push_back(cycle + $urandom_range(12));
-            void'(slave_aw.pop_front());
-            slave_beat = 0;
-          end else begin
-            slave_beat++;
-          end
-        end
-      end
-      // Take data only for an accepted address, as the port guard does. The arbiter may present a
-      // beat while its address still waits for m_awready, which AXI allows.
-      m_awready <= ($urandom_range(99) < awready_pct);
-      m_wready  <= ($urandom_range(99) < wready_pct) && slave_aw.size() > 0;
-
-      if (m_bvalid && m_bready) begin
-        void'(b_pending[m_bid].pop_front());
-        void'(b_due[m_bid].pop_front());
-        responses++;
-      end
-      if (!m_bvalid || m_bready) begin
-        candidates.delete();
-        for (int c = 0; c < CLIENTS; c++) begin
-          if (b_due[c].size() > 0 && b_due[c][0] <= cycle) candidates.push_back(c);
-        end
-        if (candidates.size() > 0 && $urandom_range(99) < bvalid_pct) begin
-          pick = candidates[$urandom_range(candidates.size()-1)];
-          m_bvalid <= 1'b1;
-          m_bid <= ID_W'(pick);
-          m_bresp <= burst_resp(b_pending[pick][0].addr);
-        end else begin
-          m_bvalid <= 1'b0;
-        end
-      end
+  // Check one data beat at the DRAM against its address
+  function automatic void check_beat(logic [ADDR_W-1:0] addr, logic [DATA_W-1:0] data,
+                                     logic [STRB_W-1:0] strb, int id);
+    if (data !== beat_data(addr) || strb !== beat_strb(addr)) begin
+      errors++;
+      $display("write beat at %h from client %0d wrong", addr, id);
     end
+  endfunction
+
+  // Write responses of the DRAM follow from the address, and every beat is checked
+  class address_content extends amv_dram_pkg::amv_dram_content;
+    virtual function logic [1:0] write_response(input longint unsigned byte_addr, input int len,
+                                                input int id);
+      return burst_resp(ADDR_W'(byte_addr));
+    endfunction
+
+    virtual function void write_beat(input longint unsigned byte_addr, input logic [255:0] data,
+                                     input logic [31:0] strb, input int id, input int beat);
+      check_beat(ADDR_W'(byte_addr), data, strb, id);
+    endfunction
+  endclass
+
+  // DRAM that takes data only for an accepted address, as the port guard does, and answers
+  // per ID in order. The arbiter may present a beat while its address still waits for
+  // m_awready, which AXI allows.
+  logic arready, rvalid, rlast;
+  logic [ID_W-1:0] rid;
+  logic [DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+
+  amv_axi_dram #(
+      .NAME("dram")
+  ) dram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_awid),
+      .awaddr (m_awaddr),
+      .awlen  (m_awlen),
+      .awsize (3'd5),
+      .awburst(2'd1),
+      .awcache(4'b0011),
+      .awprot (3'd0),
+      .awvalid(m_awvalid),
+      .awready(m_awready),
+      .wdata  (m_wdata),
+      .wstrb  (m_wstrb),
+      .wlast  (m_wlast),
+      .wvalid (m_wvalid),
+      .wready (m_wready),
+      .bid    (m_bid),
+      .bresp  (m_bresp),
+      .bvalid (m_bvalid),
+      .bready (m_bready),
+      .arid   (4'd0),
+      .araddr (40'd0),
+      .arlen  (8'd0),
+      .arsize (3'd5),
+      .arburst(2'd1),
+      .arcache(4'b0011),
+      .arprot (3'd0),
+      .arvalid(1'b0),
+      .arready(arready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast),
+      .rvalid (rvalid),
+      .rready (1'b1)
+  );
+
+  initial begin
+    address_content content;
+    content = new();
+    dram.content = content;
+    dram.w_ready_needs_address = 1'b1;
+    dram.check_w_after_aw = 1'b1;
+    dram.aw_ready_percent = 100;
+    dram.w_ready_percent = 100;
+    dram.b_valid_percent = 100;
+    dram.write_latency_min = 0;
+    dram.write_latency_max = 12;
+  end
+
+  // Count data beats and responses at the port
+  always @(posedge clk) begin
+    if (rst_n && m_wvalid && m_wready) beats_written++;
+    if (rst_n && m_bvalid && m_bready) responses++;
   end
 
   // Each illegal request is reported once, in grant order, with its client and failed checks
@@ -375,19 +379,19 @@ module tb_axi_wr_arb;
     $display("phase %s: requests %0d%%, awready %0d%%, wready %0d%%", name, request, awready,
              wready);
     request_pct = request;
-    awready_pct = awready;
-    wready_pct  = wready;
+    dram.aw_ready_percent = awready;
+    dram.w_ready_percent = wready;
     repeat (cycles) @(posedge clk);
   endtask
 
   task automatic settle();
     request_pct = 0;
-    awready_pct = 100;
-    wready_pct  = 100;
-    bvalid_pct  = 100;
+    dram.aw_ready_percent = 100;
+    dram.w_ready_percent = 100;
+    dram.b_valid_percent = 100;
     for (int wait_cycles = 0; wait_cycles < 6000; wait_cycles++) begin
       @(posedge clk);
-      if (cl_awvalid == 0 && !m_awvalid && !m_wvalid && slave_aw.size() == 0) break;
+      if (cl_awvalid == 0 && !m_awvalid && !m_wvalid && dram.outstanding_writes() == 0) break;
     end
     repeat (40) @(posedge clk);
     for (int c = 0; c < CLIENTS; c++) begin
@@ -472,6 +476,9 @@ module tb_axi_wr_arb;
     settle();
 
     for (int c = 0; c < CLIENTS; c++) $display("client %0d: %0d bursts granted", c, grants[c]);
+    dram.check_idle();
+    dram.report();
+    errors += dram.error_count;
     $display("beats %0d, responses %0d, mismatches %0d", beats_written, responses, errors);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
