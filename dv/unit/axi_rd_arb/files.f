@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/bfm
 rtl/axi/amv_axi_rd_arb.v
 dv/checkers/amv_axi_rules.sv
 dv/checkers/amv_valid_ready_checker.sv

@@ -14,17 +14,6 @@ module tb_axi_rd_arb;
   localparam int CHECK_W = 3;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
 
-  typedef struct {
-    logic [ADDR_W-1:0] addr;
-    logic [LEN_W-1:0]  len;
-    bit                local_answer;
-  } burst_t;
-
-  typedef struct {
-    int                 client;
-    logic [CHECK_W-1:0] check;
-  } report_t;
-
   logic                              clk = 1'b0;
   logic                              rst_n = 1'b1;
   logic         [       CLIENTS-1:0] cl_arvalid;
@@ -57,15 +46,17 @@ module tb_axi_rd_arb;
   int                                illegal_owner = 3;
   int                                illegal_taken     [1<<CHECK_W] [2];
   int                                local_beats = 0;
-  report_t                           reports           [         $];
   int                                cycle = 0;
   int                                errors = 0;
   int                                issued = 0;
   int                                grants            [   CLIENTS];
   int                                beats_checked = 0;
-  burst_t                            expected          [   CLIENTS] [$];
   int                                beat_index        [   CLIENTS];
   int                                beats_open        [   CLIENTS];
+
+  `include "amv_arb_requests.svh"
+
+  burst_t expected[CLIENTS][$];
 
   always #0.8335 clk = ~clk;
 
@@ -107,35 +98,6 @@ module tb_axi_rd_arb;
 
   function automatic logic [1:0] beat_resp(logic [ADDR_W-1:0] addr);
     return (addr[12] && addr[9:5] == 5'd3) ? 2'd2 : 2'd0;
-  endfunction
-
-  // Legal burst inside one 4 KB page
-  function automatic burst_t random_burst(int client);
-    burst_t burst;
-    int     len;
-    int     first_beat;
-    len = $urandom_range(len_max);
-    first_beat = $urandom_range(127 - len);
-    burst.len = LEN_W'(len);
-    burst.addr = {8'(client), 20'($urandom), 7'(first_beat), 5'd0};
-    burst.local_answer = 0;
-    return burst;
-  endfunction
-
-  // Illegal burst that fails exactly the checks in the mask: bit 0 alignment, bit 1 length, bit 2 page
-  function automatic burst_t illegal_burst(int client, logic [CHECK_W-1:0] check);
-    burst_t burst;
-    int     len;
-    int     first_beat;
-    len = check[1] ?
-        16 + $urandom_range(24) : (check[2] ? 1 + $urandom_range(14) : $urandom_range(15));
-    first_beat = check[2] ? 128 - len + $urandom_range(len - 1) : $urandom_range(127 - len);
-    burst.len = LEN_W'(len);
-    burst.addr = {
-      8'(client), 20'($urandom), 7'(first_beat), 5'(check[0] ? $urandom_range(1, 31) : 0)
-    };
-    burst.local_answer = 1;
-    return burst;
   endfunction
 
   always @(posedge clk) cycle++;
@@ -217,6 +179,7 @@ module tb_axi_rd_arb;
           beats_open[c] += int'(cl_arlen[c*LEN_W+:LEN_W]) + 1;
           expected[c].push_back('{addr: cl_araddr[c*ADDR_W+:ADDR_W],
                                 len: cl_arlen[c*LEN_W+:LEN_W],
+                                id: ID_W'(c),
                                 local_answer:
                                 !
                                 amv_axi_rules::burst_legal
@@ -234,33 +197,6 @@ module tb_axi_rd_arb;
           end
           grants[c]++;
         end
-      end
-    end
-  end
-
-  // Failed checks of a request, from the burst rules: alignment, length, page
-  function automatic logic [CHECK_W-1:0] expected_checks(logic [ADDR_W-1:0] addr,
-                                                         logic [LEN_W-1:0] len);
-    int first_beat;
-    first_beat = int'(addr[11:5]);
-    return {first_beat + int'(len) > 127, len > 15, addr[4:0] != 0};
-  endfunction
-
-  // Each illegal request is reported once, in grant order, with its client and failed checks
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reports.delete();
-    end else if (illegal_valid) begin
-      if (reports.size() == 0) begin
-        errors++;
-        $display("illegal request reported with none taken");
-      end else begin
-        if (int'(illegal_client) != reports[0].client || illegal_check !== reports[0].check) begin
-          errors++;
-          $display("report client %0d checks %b, expected client %0d checks %b", illegal_client,
-                   illegal_check, reports[0].client, reports[0].check);
-        end
-        void'(reports.pop_front());
       end
     end
   end

@@ -14,18 +14,6 @@ module tb_axi_wr_arb;
   localparam int CHECK_W = 3;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
 
-  typedef struct {
-    logic [ADDR_W-1:0] addr;
-    logic [LEN_W-1:0]  len;
-    logic [ID_W-1:0]   id;
-    bit                local_answer;
-  } burst_t;
-
-  typedef struct {
-    int                 client;
-    logic [CHECK_W-1:0] check;
-  } report_t;
-
   logic                         clk = 1'b0;
   logic                         rst_n = 1'b1;
   logic    [       CLIENTS-1:0] cl_awvalid;
@@ -64,15 +52,17 @@ module tb_axi_wr_arb;
   int                           illegal_taken       [1<<CHECK_W] [2];
   int                           local_responses = 0;
   int                           local_beats = 0;
-  report_t                      reports             [         $];
   int                           cycle = 0;
   int                           errors = 0;
   int                           grants              [   CLIENTS];
   int                           beats_written = 0;
   int                           responses = 0;
-  burst_t                       to_send             [   CLIENTS] [$];
   int                           send_beat           [   CLIENTS];
-  burst_t                       to_answer           [   CLIENTS] [$];
+
+  `include "amv_arb_requests.svh"
+
+  burst_t to_send[CLIENTS][$];
+  burst_t to_answer[CLIENTS][$];
 
   always #0.8335 clk = ~clk;
 
@@ -123,42 +113,6 @@ module tb_axi_wr_arb;
 
   function automatic logic [1:0] burst_resp(logic [ADDR_W-1:0] addr);
     return addr[12] && addr[7:5] == 3'd5 ? 2'd2 : 2'd0;
-  endfunction
-
-  function automatic burst_t random_burst(int client);
-    burst_t burst;
-    int     len;
-    len = $urandom_range(len_max);
-    burst.len = LEN_W'(len);
-    burst.addr = {8'(client), 20'($urandom), 7'($urandom_range(127 - len)), 5'd0};
-    burst.id = ID_W'(client);
-    burst.local_answer = 0;
-    return burst;
-  endfunction
-
-  // Illegal burst that fails exactly the checks in the mask: bit 0 alignment, bit 1 length, bit 2 page
-  function automatic burst_t illegal_burst(int client, logic [CHECK_W-1:0] check);
-    burst_t burst;
-    int     len;
-    int     first_beat;
-    len = check[1] ?
-        16 + $urandom_range(24) : (check[2] ? 1 + $urandom_range(14) : $urandom_range(15));
-    first_beat = check[2] ? 128 - len + $urandom_range(len - 1) : $urandom_range(127 - len);
-    burst.len = LEN_W'(len);
-    burst.addr = {
-      8'(client), 20'($urandom), 7'(first_beat), 5'(check[0] ? $urandom_range(1, 31) : 0)
-    };
-    burst.id = ID_W'(client);
-    burst.local_answer = 1;
-    return burst;
-  endfunction
-
-  // Failed checks of a request, from the burst rules: alignment, length, page
-  function automatic logic [CHECK_W-1:0] expected_checks(logic [ADDR_W-1:0] addr,
-                                                         logic [LEN_W-1:0] len);
-    int first_beat;
-    first_beat = int'(addr[11:5]);
-    return {first_beat + int'(len) > 127, len > 15, addr[4:0] != 0};
   endfunction
 
   always @(posedge clk) begin
@@ -354,25 +308,6 @@ module tb_axi_wr_arb;
   always @(posedge clk) begin
     if (rst_n && m_wvalid && m_wready) beats_written++;
     if (rst_n && m_bvalid && m_bready) responses++;
-  end
-
-  // Each illegal request is reported once, in grant order, with its client and failed checks
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reports.delete();
-    end else if (illegal_valid) begin
-      if (reports.size() == 0) begin
-        errors++;
-        $display("illegal request reported with none taken");
-      end else begin
-        if (int'(illegal_client) != reports[0].client || illegal_check !== reports[0].check) begin
-          errors++;
-          $display("report client %0d checks %b, expected client %0d checks %b", illegal_client,
-                   illegal_check, reports[0].client, reports[0].check);
-        end
-        void'(reports.pop_front());
-      end
-    end
   end
 
   task automatic phase(string name, int request, int awready, int wready, int cycles);
