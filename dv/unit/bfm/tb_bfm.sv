@@ -113,6 +113,49 @@ module tb_bfm;
       .rready(rready)
   );
 
+  // Content hooks: a fill from the address, errors by slot and by ID, and a log of write beats
+  localparam int FILL_SLOT = 50;
+  localparam int ERROR_SLOT = 51;
+  localparam int REFUSED_SLOT = 52;
+  localparam int LOGGED_SLOT = 53;
+  localparam logic [3:0] REFUSED_ID = 4'd2;
+
+  typedef struct {
+    longint unsigned addr;
+    logic [255:0] data;
+    int beat;
+  } logged_beat_t;
+
+  function automatic logic [255:0] address_pattern(input longint unsigned byte_addr);
+    logic [255:0] word;
+    for (int i = 0; i < 8; i++) word[32*i+:32] = 32'(byte_addr) ^ (32'h5A00_0000 + i);
+    return word;
+  endfunction
+
+  class test_content extends amv_dram_pkg::amv_dram_content;
+    logged_beat_t logged[$];
+
+    virtual function logic [255:0] fill(input longint unsigned byte_addr,
+                                        input logic [255:0] fill_word);
+      return address_pattern(byte_addr);
+    endfunction
+
+    virtual function logic [1:0] read_response(input longint unsigned byte_addr);
+      return byte_addr >= slot_addr(ERROR_SLOT) && byte_addr < slot_addr(ERROR_SLOT + 1) ?
+          2'd2 : 2'd0;
+    endfunction
+
+    virtual function logic [1:0] write_response(input longint unsigned byte_addr, input int len,
+                                                input int id);
+      return id == REFUSED_ID ? 2'd2 : 2'd0;
+    endfunction
+
+    virtual function void write_beat(input longint unsigned byte_addr, input logic [255:0] data,
+                                     input logic [31:0] strb, input int id, input int beat);
+      logged.push_back('{byte_addr, data, beat});
+    endfunction
+  endclass
+
   // Expected memory, one word per beat of each slot
   logic [255:0] expected[int][int];
   read_t reads_open[$];
@@ -432,6 +475,99 @@ module tb_bfm;
     if (protocol_errors != 4) fail($sformatf("%0d protocol checks fired, expected 4", protocol_errors));
     dram.error_count = 0;
     dram.report_errors = 1'b1;
+    dram.check_idle();
+
+    $display("tb_bfm: content hooks");
+    begin
+      test_content content;
+      content = new();
+      dram.content = content;
+      check_reads = 1'b1;
+
+      // Read unwritten words as the fill
+      for (int beat = 0; beat < 4; beat++) begin
+        expected[FILL_SLOT][beat] = address_pattern(slot_addr(FILL_SLOT) + 32 * beat);
+        expected[ERROR_SLOT][beat] = address_pattern(slot_addr(ERROR_SLOT) + 32 * beat);
+      end
+      read_slot(4'd1, FILL_SLOT, 4);
+      wait_responses(2000);
+
+      // Answer every beat of one slot with SLVERR
+      expected_rresp = 2'd2;
+      read_slot(4'd1, ERROR_SLOT, 4);
+      wait_responses(2000);
+      expected_rresp = 2'd0;
+
+      // Refuse the writes of one ID, so that memory keeps the fill
+      write_slot(REFUSED_ID, REFUSED_SLOT, 2, 1'b0);
+      wait_responses(2000);
+      if (last_bresp !== 2'd2) fail($sformatf("bresp %0d for the refused ID, expected SLVERR", last_bresp));
+      for (int beat = 0; beat < 2; beat++) begin
+        if (dram.read_word(slot_addr(REFUSED_SLOT) + 40'(32 * beat)) !==
+            address_pattern(slot_addr(REFUSED_SLOT) + 32 * beat)) begin
+          fail($sformatf("refused write changed beat %0d", beat));
+        end
+      end
+
+      // Hand every write beat to the hook with its address and place in the burst
+      content.logged.delete();
+      write_slot(4'd1, LOGGED_SLOT, 3, 1'b1);
+      wait_responses(2000);
+      if (content.logged.size() != 3) fail($sformatf("%0d write beats logged, expected 3", content.logged.size()));
+      foreach (content.logged[i]) begin
+        if (content.logged[i].addr != slot_addr(LOGGED_SLOT) + 32 * i ||
+            content.logged[i].beat != i || content.logged[i].data !== expected[LOGGED_SLOT][i]) begin
+          fail($sformatf("logged write beat %0d differs", i));
+        end
+      end
+      dram.content = null;
+    end
+
+    $display("tb_bfm: unwritten reads fail when asked to");
+    dram.report_errors = 1'b0;
+    dram.unwritten_fails = 1'b1;
+    protocol_errors = dram.error_count;
+    for (int beat = 0; beat < 2; beat++) expected[FILL_SLOT + 4][beat] = '0;
+    read_slot(4'd0, FILL_SLOT + 4, 2);
+    wait_responses(2000);
+    protocol_errors = dram.error_count - protocol_errors;
+    if (protocol_errors != 2) fail($sformatf("%0d unwritten reads reported, expected 2", protocol_errors));
+    dram.unwritten_fails = 1'b0;
+    dram.error_count = 0;
+    dram.report_errors = 1'b1;
+
+    $display("tb_bfm: write ready waits for an address");
+    dram.w_ready_needs_address = 1'b1;
+    dram.w_ready_percent = 100;
+
+    // Skip the ready drawn before the setting took effect
+    repeat (2) @(posedge clk);
+    repeat (20) begin
+      @(posedge clk);
+      if (wready) fail("wready raised with no write address open");
+    end
+    dram.b_valid_percent = 30;
+    write_slot(4'd2, 20, 4, 1'b1);
+    write_slot(4'd3, 21, 4, 1'b1);
+    wait_responses(2000);
+    read_slot(4'd0, 20, 4);
+    read_slot(4'd1, 21, 4);
+    wait_responses(2000);
+    dram.w_ready_needs_address = 1'b0;
+    dram.b_valid_percent = 100;
+    dram.w_ready_percent = 70;
+
+    $display("tb_bfm: address and word pairs from a file");
+    fd = $fopen({build_dir, "/pairs.hex"}, "w");
+    if (fd == 0) $fatal(1, "tb_bfm: cannot write %s/pairs.hex", build_dir);
+    $fdisplay(fd, "%010h %064h", slot_addr(30), {8{32'h1357_9BDF}});
+    $fdisplay(fd, "%010h %064h", slot_addr(30) + 40'd32, {8{32'h2468_ACE0}});
+    $fclose(fd);
+    if (dram.load_file_pairs({build_dir, "/pairs.hex"}) != 2) fail("pairs file not loaded whole");
+    if (dram.read_word(slot_addr(30)) !== {8{32'h1357_9BDF}} ||
+        dram.read_word(slot_addr(30) + 40'd32) !== {8{32'h2468_ACE0}}) begin
+      fail("pairs file loaded wrong words");
+    end
     dram.check_idle();
 
     $display("tb_bfm: stream frames with gaps and backpressure");
