@@ -2,6 +2,7 @@
 rtl/common/amv_ram_1r1w.v
 rtl/common/amv_sync_fifo.v
 rtl/axi/amv_axi_rd_arb.v
+rtl/axi/amv_axi_wr_arb.v
 rtl/input/amv_frame_fetch.v
 rtl/input/amv_frame_reader.v
 dv/checkers/amv_axi_rules.sv
@@ -13,4 +14,5 @@ dv/checkers/amv_axi_rd_arb_bind.sv
 dv/checkers/amv_frame_fetch_checker.sv
 dv/checkers/amv_frame_fetch_bind.sv
 dv/bfm/amv_axi_dram.sv
+dv/bfm/amv_unit_memory.sv
 dv/unit/frame_reader/tb_frame_reader.sv

@@ -55,24 +55,6 @@ module tb_frame_reader;
   logic ana_arvalid;
   logic tex_arvalid;
 
-  // Memory side
-  logic m_arvalid;
-  logic m_arready;
-  logic [3:0] m_arid;
-  logic [39:0] m_araddr;
-  logic [7:0] m_arlen;
-  logic m_rvalid;
-  logic m_rready;
-  logic [3:0] m_rid;
-  logic [255:0] m_rdata;
-  logic [1:0] m_rresp;
-  logic m_rlast;
-  logic bvalid;
-  logic awready;
-  logic wready;
-  logic [3:0] bid;
-  logic [1:0] bresp;
-
   int cycle;
   int mismatches;
   int ready_percent[ENGINES];
@@ -139,70 +121,33 @@ module tb_frame_reader;
     cl_arlen[AMV_RID_TEXTURE*8+:8] = tex_arlen;
   end
 
-  amv_axi_rd_arb u_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cl_arvalid(cl_arvalid),
-      .cl_arready(cl_arready),
-      .cl_araddr (cl_araddr),
-      .cl_arlen  (cl_arlen),
-      .cl_rvalid (cl_rvalid),
-      .cl_rdata  (cl_rdata),
-      .cl_rresp  (cl_rresp),
-      .cl_rlast  (cl_rlast),
-      .illegal_valid(illegal_valid),
-      .m_arvalid (m_arvalid),
-      .m_arready (m_arready),
-      .m_arid    (m_arid),
-      .m_araddr  (m_araddr),
-      .m_arlen   (m_arlen),
-      .m_rvalid  (m_rvalid),
-      .m_rready  (m_rready),
-      .m_rid     (m_rid),
-      .m_rdata   (m_rdata),
-      .m_rresp   (m_rresp),
-      .m_rlast   (m_rlast)
-  );
-
-  // The DRAM shares the core reset and so stands in for the port guard
-  amv_axi_dram #(
-      .NAME("dram")
-  ) dram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awid   (4'd0),
-      .awaddr (40'd0),
-      .awlen  (8'd0),
-      .awsize (3'd5),
-      .awburst(2'd1),
-      .awcache(4'b0011),
-      .awprot (3'd0),
-      .awvalid(1'b0),
-      .awready(awready),
-      .wdata  (256'd0),
-      .wstrb  (32'd0),
-      .wlast  (1'b0),
-      .wvalid (1'b0),
-      .wready (wready),
-      .bid    (bid),
-      .bresp  (bresp),
-      .bvalid (bvalid),
-      .bready (1'b1),
-      .arid   (m_arid),
-      .araddr (m_araddr),
-      .arlen  (m_arlen),
-      .arsize (3'd5),
-      .arburst(2'd1),
-      .arcache(4'b0011),
-      .arprot (3'd0),
-      .arvalid(m_arvalid),
-      .arready(m_arready),
-      .rid    (m_rid),
-      .rdata  (m_rdata),
-      .rresp  (m_rresp),
-      .rlast  (m_rlast),
-      .rvalid (m_rvalid),
-      .rready (m_rready)
+  amv_unit_memory memory (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cl_arvalid        (cl_arvalid),
+      .cl_arready        (cl_arready),
+      .cl_araddr         (cl_araddr),
+      .cl_arlen          (cl_arlen),
+      .cl_rvalid         (cl_rvalid),
+      .cl_rdata          (cl_rdata),
+      .cl_rresp          (cl_rresp),
+      .cl_rlast          (cl_rlast),
+      .rd_illegal_valid  (illegal_valid),
+      .rd_illegal_client (),
+      .rd_illegal_check  (),
+      .cl_awvalid        ('0),
+      .cl_awready        (),
+      .cl_awaddr         ('0),
+      .cl_awlen          ('0),
+      .cl_wvalid         ('0),
+      .cl_wready         (),
+      .cl_wdata          ('0),
+      .cl_wstrb          ('0),
+      .cl_bvalid         (),
+      .cl_bresp          (),
+      .wr_illegal_valid  (),
+      .wr_illegal_client (),
+      .wr_illegal_check  ()
   );
 
   // Watchdog
@@ -260,12 +205,12 @@ module tb_frame_reader;
   task automatic load_frame(input int e, input frame_t f);
     for (int y = 0; y < f.height; y++) begin
       for (int p = 0; p < 2 * f.width; p++) begin
-        dram.write32(pixel_addr(f, y, p), $urandom());
+        memory.dram.write32(pixel_addr(f, y, p), $urandom());
       end
       for (int p = 0; p < 2 * f.width; p++) begin
         logic sof = (y == 0) && (p == 0);
         logic eol = (p == 2 * f.width - 1);
-        expected[e].push_back({sof, eol, dram.read32(pixel_addr(f, y, p))});
+        expected[e].push_back({sof, eol, memory.dram.read32(pixel_addr(f, y, p))});
       end
     end
   endtask
@@ -376,8 +321,8 @@ module tb_frame_reader;
     // Error responses on one burst of each engine
     allow_zero_run = 1'b1;
     zero_pixels = 0;
-    dram.arm_error_id(AMV_RID_ANALYSIS, AMV_AXI_RESP_SLVERR, 1'b1, 1'b0, 1);
-    dram.arm_error_id(AMV_RID_TEXTURE, AMV_AXI_RESP_DECERR, 1'b1, 1'b0, 1);
+    memory.dram.arm_error_id(AMV_RID_ANALYSIS, AMV_AXI_RESP_SLVERR, 1'b1, 1'b0, 1);
+    memory.dram.arm_error_id(AMV_RID_TEXTURE, AMV_AXI_RESP_DECERR, 1'b1, 1'b0, 1);
     fa = make(40'h05_0000_0000, 1024, 100, 12, 1'b0);
     ft = make(40'h06_0000_0000, 512, 100, 12, 1'b1);
     load_frame(ANA, fa);
@@ -398,7 +343,7 @@ module tb_frame_reader;
     end
     $display("error responses: %0d pixels delivered as zero", zero_pixels);
     allow_zero_run = 1'b0;
-    dram.clear_errors();
+    memory.dram.clear_errors();
 
     // A later frame is clean again
     run_pair("after error", make(40'h07_0000_0000, 640, 80, 6, 1'b0),
@@ -449,9 +394,9 @@ module tb_frame_reader;
       mismatches++;
       $display("the arbiter reported an illegal burst");
     end
-    dram.check_idle();
-    dram.report();
-    mismatches += dram.error_count;
+    memory.dram.check_idle();
+    memory.dram.report();
+    mismatches += memory.dram.error_count;
     $display("frame_reader: %0d analysis and %0d texture pixels, %0d mismatches", received[ANA],
              received[TEX], mismatches);
     if (mismatches != 0) begin

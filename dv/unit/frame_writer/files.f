@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/amv_ram_1r1w.v
 rtl/common/amv_sync_fifo.v
+rtl/axi/amv_axi_rd_arb.v
 rtl/axi/amv_axi_wr_arb.v
 rtl/render/amv_frame_writer.v
 dv/checkers/amv_axi_rules.sv
@@ -12,4 +13,5 @@ dv/checkers/amv_axi_wr_arb_bind.sv
 dv/checkers/amv_frame_writer_checker.sv
 dv/checkers/amv_frame_writer_bind.sv
 dv/bfm/amv_axi_dram.sv
+dv/bfm/amv_unit_memory.sv
 dv/unit/frame_writer/tb_frame_writer.sv

@@ -44,27 +44,6 @@ module tb_frame_writer;
   logic illegal_valid;
   logic illegal_seen = 1'b0;
 
-  logic m_awvalid;
-  logic m_awready;
-  logic [3:0] m_awid;
-  logic [39:0] m_awaddr;
-  logic [7:0] m_awlen;
-  logic m_wvalid;
-  logic m_wready;
-  logic [255:0] m_wdata;
-  logic [31:0] m_wstrb;
-  logic m_wlast;
-  logic m_bvalid;
-  logic m_bready;
-  logic [3:0] m_bid;
-  logic [1:0] m_bresp;
-  logic arready;
-  logic [3:0] rid;
-  logic [255:0] rdata;
-  logic [1:0] rresp;
-  logic rlast;
-  logic rvalid;
-
   int cycle;
   int mismatches;
   int done_count;
@@ -103,75 +82,33 @@ module tb_frame_writer;
       .fw_error   (error)
   );
 
-  amv_axi_wr_arb u_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cl_awvalid({{(AMV_WR_CLIENTS - 1) {1'b0}}, aw_valid}),
-      .cl_awready(cl_awready),
-      .cl_awaddr ({{(AMV_WR_CLIENTS - 1) {40'd0}}, aw_addr}),
-      .cl_awlen  ({{(AMV_WR_CLIENTS - 1) {8'd0}}, aw_len}),
-      .cl_wvalid ({{(AMV_WR_CLIENTS - 1) {1'b0}}, w_valid}),
-      .cl_wready (cl_wready),
-      .cl_wdata  ({{(AMV_WR_CLIENTS - 1) {256'd0}}, w_data}),
-      .cl_wstrb  ({{(AMV_WR_CLIENTS - 1) {32'd0}}, w_strb}),
-      .cl_bvalid (cl_bvalid),
-      .cl_bresp  (cl_bresp),
-      .illegal_valid(illegal_valid),
-      .m_awvalid (m_awvalid),
-      .m_awready (m_awready),
-      .m_awid    (m_awid),
-      .m_awaddr  (m_awaddr),
-      .m_awlen   (m_awlen),
-      .m_wvalid  (m_wvalid),
-      .m_wready  (m_wready),
-      .m_wdata   (m_wdata),
-      .m_wstrb   (m_wstrb),
-      .m_wlast   (m_wlast),
-      .m_bvalid  (m_bvalid),
-      .m_bready  (m_bready),
-      .m_bid     (m_bid),
-      .m_bresp   (m_bresp)
-  );
-
-  // The DRAM shares the core reset and so stands in for the port guard
-  amv_axi_dram #(
-      .NAME("dram")
-  ) dram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awid   (m_awid),
-      .awaddr (m_awaddr),
-      .awlen  (m_awlen),
-      .awsize (3'd5),
-      .awburst(2'd1),
-      .awcache(4'b0011),
-      .awprot (3'd0),
-      .awvalid(m_awvalid),
-      .awready(m_awready),
-      .wdata  (m_wdata),
-      .wstrb  (m_wstrb),
-      .wlast  (m_wlast),
-      .wvalid (m_wvalid),
-      .wready (m_wready),
-      .bid    (m_bid),
-      .bresp  (m_bresp),
-      .bvalid (m_bvalid),
-      .bready (m_bready),
-      .arid   (4'd0),
-      .araddr (40'd0),
-      .arlen  (8'd0),
-      .arsize (3'd5),
-      .arburst(2'd1),
-      .arcache(4'b0011),
-      .arprot (3'd0),
-      .arvalid(1'b0),
-      .arready(arready),
-      .rid    (rid),
-      .rdata  (rdata),
-      .rresp  (rresp),
-      .rlast  (rlast),
-      .rvalid (rvalid),
-      .rready (1'b1)
+  amv_unit_memory memory (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cl_arvalid        ('0),
+      .cl_arready        (),
+      .cl_araddr         ('0),
+      .cl_arlen          ('0),
+      .cl_rvalid         (),
+      .cl_rdata          (),
+      .cl_rresp          (),
+      .cl_rlast          (),
+      .rd_illegal_valid  (),
+      .rd_illegal_client (),
+      .rd_illegal_check  (),
+      .cl_awvalid        ({{(AMV_WR_CLIENTS - 1) {1'b0}}, aw_valid}),
+      .cl_awready        (cl_awready),
+      .cl_awaddr         ({{(AMV_WR_CLIENTS - 1) {40'd0}}, aw_addr}),
+      .cl_awlen          ({{(AMV_WR_CLIENTS - 1) {8'd0}}, aw_len}),
+      .cl_wvalid         ({{(AMV_WR_CLIENTS - 1) {1'b0}}, w_valid}),
+      .cl_wready         (cl_wready),
+      .cl_wdata          ({{(AMV_WR_CLIENTS - 1) {256'd0}}, w_data}),
+      .cl_wstrb          ({{(AMV_WR_CLIENTS - 1) {32'd0}}, w_strb}),
+      .cl_bvalid         (cl_bvalid),
+      .cl_bresp          (cl_bresp),
+      .wr_illegal_valid  (illegal_valid),
+      .wr_illegal_client (),
+      .wr_illegal_check  ()
   );
 
   // Watchdog
@@ -229,7 +166,7 @@ module tb_frame_writer;
     stimulus.delete();
     for (int y = 0; y < f.height; y++) begin
       for (int x = 0; x < f.width + gap && x < f.width + 16; x++) begin
-        dram.write32(row_addr(f, y) + 4 * x, SENTINEL);
+        memory.dram.write32(row_addr(f, y) + 4 * x, SENTINEL);
       end
       for (int x = 0; x < f.width; x++) begin
         pixels[y*f.width+x] = {2'b00, 30'($urandom())};
@@ -256,7 +193,7 @@ module tb_frame_writer;
     for (int y = 0; y < f.height; y++) begin
       for (int x = 0; x < f.width + gap && x < f.width + 16; x++) begin
         logic [31:0] want = (x < f.width) ? pixels[y*f.width+x] : SENTINEL;
-        logic [31:0] got = dram.read32(row_addr(f, y) + 4 * x);
+        logic [31:0] got = memory.dram.read32(row_addr(f, y) + 4 * x);
         if (got !== want) begin
           errors++;
           if (errors <= 5) begin
@@ -282,9 +219,9 @@ module tb_frame_writer;
     start_frame(f);
     while (done_count == base) @(posedge clk);
     driving = 1'b0;
-    if (dram.outstanding_writes() != 0) begin
+    if (memory.dram.outstanding_writes() != 0) begin
       mismatches++;
-      $display("%s: done with %0d writes outstanding", name, dram.outstanding_writes());
+      $display("%s: done with %0d writes outstanding", name, memory.dram.outstanding_writes());
     end
     check_frame(name, f, pixels, flag);
   endtask
@@ -326,14 +263,14 @@ module tb_frame_writer;
     run_frame("odd width", make(40'h02_0000_0fa0, 4 * 101 + 100, 101, 13));
     run_frame("page crossing", make(40'h03_0000_0013, 4096 + 96, 333, 7));
     run_frame("narrow", make(40'h04_0000_0000, 64, 3, 20));
-    dram.w_ready_percent = 20;
-    dram.aw_ready_percent = 30;
+    memory.dram.w_ready_percent = 20;
+    memory.dram.aw_ready_percent = 30;
     run_frame("slow memory", make(40'h05_0000_0060, 1024, 250, 9));
-    dram.w_ready_percent = 70;
-    dram.aw_ready_percent = 70;
+    memory.dram.w_ready_percent = 70;
+    memory.dram.aw_ready_percent = 70;
 
     // An error response is reported with the done pulse, and the next frame is clean
-    dram.arm_error_id(AMV_WID_FRAME_WRITER, AMV_AXI_RESP_SLVERR, 1'b0, 1'b1, 1);
+    memory.dram.arm_error_id(AMV_WID_FRAME_WRITER, AMV_AXI_RESP_SLVERR, 1'b0, 1'b1, 1);
     prepare(make(40'h06_0000_0000, 512, 100, 6), pixels);
     driving = 1'b1;
     start_frame(make(40'h06_0000_0000, 512, 100, 6));
@@ -344,7 +281,7 @@ module tb_frame_writer;
       $display("error response not reported");
     end
     $display("error response: reported %0b", done_error);
-    dram.clear_errors();
+    memory.dram.clear_errors();
     run_frame("after error", make(40'h07_0000_0000, 512, 100, 6));
 
     // Reset in mid-frame, then a start in the first cycle after it
@@ -377,9 +314,9 @@ module tb_frame_writer;
       mismatches++;
       $display("the arbiter reported an illegal burst");
     end
-    dram.check_idle();
-    dram.report();
-    mismatches += dram.error_count;
+    memory.dram.check_idle();
+    memory.dram.report();
+    mismatches += memory.dram.error_count;
     $display("frame_writer: %0d frames, %0d mismatches", done_count, mismatches);
     if (mismatches != 0) begin
       $fatal(1, "TEST FAILED");

@@ -87,33 +87,6 @@ module tb_render_stage #(
   end
   logic [1:0] cl_bresp;
 
-  // Memory side
-  logic m_arvalid;
-  logic m_arready;
-  logic [3:0] m_arid;
-  logic [39:0] m_araddr;
-  logic [7:0] m_arlen;
-  logic m_rvalid;
-  logic m_rready;
-  logic [3:0] m_rid;
-  logic [255:0] m_rdata;
-  logic [1:0] m_rresp;
-  logic m_rlast;
-  logic m_awvalid;
-  logic m_awready;
-  logic [3:0] m_awid;
-  logic [39:0] m_awaddr;
-  logic [7:0] m_awlen;
-  logic m_wvalid;
-  logic m_wready;
-  logic [255:0] m_wdata;
-  logic [31:0] m_wstrb;
-  logic m_wlast;
-  logic m_bvalid;
-  logic m_bready;
-  logic [3:0] m_bid;
-  logic [1:0] m_bresp;
-
   // Case data
   int panel_w;
   int panel_h;
@@ -213,104 +186,33 @@ module tb_render_stage #(
       .out_wait        ()
   );
 
-  amv_axi_rd_arb u_rd_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cl_arvalid({{(AMV_RD_CLIENTS - 2) {1'b0}}, tex_arvalid, wf_arvalid}),
-      .cl_arready(cl_arready),
-      .cl_araddr ({{(AMV_RD_CLIENTS - 2) {40'd0}}, tex_araddr, wf_araddr}),
-      .cl_arlen  ({{(AMV_RD_CLIENTS - 2) {8'd0}}, tex_arlen, wf_arlen}),
-      .cl_rvalid (cl_rvalid),
-      .cl_rdata  (cl_rdata),
-      .cl_rresp  (cl_rresp),
-      .cl_rlast  (cl_rlast),
-      .illegal_valid (cl_rillegal),
-      .illegal_client(),
-      .illegal_check (),
-      .m_arvalid (m_arvalid),
-      .m_arready (m_arready),
-      .m_arid    (m_arid),
-      .m_araddr  (m_araddr),
-      .m_arlen   (m_arlen),
-      .m_rvalid  (m_rvalid),
-      .m_rready  (m_rready),
-      .m_rid     (m_rid),
-      .m_rdata   (m_rdata),
-      .m_rresp   (m_rresp),
-      .m_rlast   (m_rlast)
-  );
-
-  amv_axi_wr_arb u_wr_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cl_awvalid({{(AMV_WR_CLIENTS - 1) {1'b0}}, fw_awvalid}),
-      .cl_awready(cl_awready),
-      .cl_awaddr ({{(AMV_WR_CLIENTS - 1) {40'd0}}, fw_awaddr}),
-      .cl_awlen  ({{(AMV_WR_CLIENTS - 1) {8'd0}}, fw_awlen}),
-      .cl_wvalid ({{(AMV_WR_CLIENTS - 1) {1'b0}}, fw_wvalid}),
-      .cl_wready (cl_wready),
-      .cl_wdata  ({{(AMV_WR_CLIENTS - 1) {256'd0}}, fw_wdata}),
-      .cl_wstrb  ({{(AMV_WR_CLIENTS - 1) {32'd0}}, fw_wstrb}),
-      .cl_bvalid (cl_bvalid),
-      .cl_bresp  (cl_bresp),
-      .illegal_valid (cl_willegal),
-      .illegal_client(),
-      .illegal_check (),
-      .m_awvalid (m_awvalid),
-      .m_awready (m_awready),
-      .m_awid    (m_awid),
-      .m_awaddr  (m_awaddr),
-      .m_awlen   (m_awlen),
-      .m_wvalid  (m_wvalid),
-      .m_wready  (m_wready),
-      .m_wdata   (m_wdata),
-      .m_wstrb   (m_wstrb),
-      .m_wlast   (m_wlast),
-      .m_bvalid  (m_bvalid),
-      .m_bready  (m_bready),
-      .m_bid     (m_bid),
-      .m_bresp   (m_bresp)
-  );
-
-  // The DRAM shares the stage reset and so stands in for the port guard
-  amv_axi_dram #(
-      .NAME("dram")
-  ) dram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awid   (m_awid),
-      .awaddr (m_awaddr),
-      .awlen  (m_awlen),
-      .awsize (3'd5),
-      .awburst(2'd1),
-      .awcache(4'b0011),
-      .awprot (3'd0),
-      .awvalid(m_awvalid),
-      .awready(m_awready),
-      .wdata  (m_wdata),
-      .wstrb  (m_wstrb),
-      .wlast  (m_wlast),
-      .wvalid (m_wvalid),
-      .wready (m_wready),
-      .bid    (m_bid),
-      .bresp  (m_bresp),
-      .bvalid (m_bvalid),
-      .bready (m_bready),
-      .arid   (m_arid),
-      .araddr (m_araddr),
-      .arlen  (m_arlen),
-      .arsize (3'd5),
-      .arburst(2'd1),
-      .arcache(4'b0011),
-      .arprot (3'd0),
-      .arvalid(m_arvalid),
-      .arready(m_arready),
-      .rid    (m_rid),
-      .rdata  (m_rdata),
-      .rresp  (m_rresp),
-      .rlast  (m_rlast),
-      .rvalid (m_rvalid),
-      .rready (m_rready)
+  amv_unit_memory memory (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cl_arvalid        ({{(AMV_RD_CLIENTS - 2) {1'b0}}, tex_arvalid, wf_arvalid}),
+      .cl_arready        (cl_arready),
+      .cl_araddr         ({{(AMV_RD_CLIENTS - 2) {40'd0}}, tex_araddr, wf_araddr}),
+      .cl_arlen          ({{(AMV_RD_CLIENTS - 2) {8'd0}}, tex_arlen, wf_arlen}),
+      .cl_rvalid         (cl_rvalid),
+      .cl_rdata          (cl_rdata),
+      .cl_rresp          (cl_rresp),
+      .cl_rlast          (cl_rlast),
+      .rd_illegal_valid  (cl_rillegal),
+      .rd_illegal_client (),
+      .rd_illegal_check  (),
+      .cl_awvalid        ({{(AMV_WR_CLIENTS - 1) {1'b0}}, fw_awvalid}),
+      .cl_awready        (cl_awready),
+      .cl_awaddr         ({{(AMV_WR_CLIENTS - 1) {40'd0}}, fw_awaddr}),
+      .cl_awlen          ({{(AMV_WR_CLIENTS - 1) {8'd0}}, fw_awlen}),
+      .cl_wvalid         ({{(AMV_WR_CLIENTS - 1) {1'b0}}, fw_wvalid}),
+      .cl_wready         (cl_wready),
+      .cl_wdata          ({{(AMV_WR_CLIENTS - 1) {256'd0}}, fw_wdata}),
+      .cl_wstrb          ({{(AMV_WR_CLIENTS - 1) {32'd0}}, fw_wstrb}),
+      .cl_bvalid         (cl_bvalid),
+      .cl_bresp          (cl_bresp),
+      .wr_illegal_valid  (cl_willegal),
+      .wr_illegal_client (),
+      .wr_illegal_check  ()
   );
 
   // Watchdog
@@ -318,11 +220,11 @@ module tb_render_stage #(
     cycle <= cycle + 1;
     if (cycle - frame_begin > FRAME_CYCLES_MAX) begin
       $fatal(1, "watchdog: frame not done after %0d cycles, %0d write beats", cycle - frame_begin,
-             dram.w_beats);
+             memory.dram.w_beats);
     end
     if ((cycle - frame_begin) % 200000 == 199999) begin
       $display("[%0d] %0d cycles into the frame, %0d read beats and %0d write beats so far", cycle,
-               cycle - frame_begin + 1, dram.r_beats, dram.w_beats);
+               cycle - frame_begin + 1, memory.dram.r_beats, memory.dram.w_beats);
     end
   end
 
@@ -678,7 +580,7 @@ module tb_render_stage #(
       $fatal(1, "input frame holds %0d pixels", words.size());
     for (int row = 0; row < view_h; row++) begin
       for (int x = 0; x < 2 * view_w; x++) begin
-        dram.write32(in_addr + row * in_stride + 4 * x, words[row*2*view_w+x]);
+        memory.dram.write32(in_addr + row * in_stride + 4 * x, words[row*2*view_w+x]);
       end
     end
 
@@ -688,13 +590,13 @@ module tb_render_stage #(
       if (words.size() % 112 != 0)
         $fatal(1, "warp problem %0d holds %0d words", problem, words.size());
       region = scratch + WARP_BASE + SLOT_BYTES * warp_slot + PROBLEM_BYTES * problem;
-      foreach (words[i]) dram.write32(region + 4 * i, words[i]);
+      foreach (words[i]) memory.dram.write32(region + 4 * i, words[i]);
     end
 
     // Output area and the gaps between its rows
     for (int row = 0; row < panel_h; row++) begin
       for (int word = 0; word < out_stride / 4; word++) begin
-        dram.write32(out_addr + row * out_stride + 4 * word, SENTINEL);
+        memory.dram.write32(out_addr + row * out_stride + 4 * word, SENTINEL);
       end
     end
 
@@ -729,7 +631,7 @@ module tb_render_stage #(
   task automatic reset_mid_frame(input int after);
     repeat (after) @(posedge clk);
     $display("[%0d] reset in mid-frame after %0d cycles, %0d write beats", cycle, after,
-             dram.w_beats);
+             memory.dram.w_beats);
     @(negedge clk);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -760,7 +662,7 @@ module tb_render_stage #(
     subpixels  = 0;
     for (int row = 0; row < panel_h; row++) begin
       for (int x = 0; x < panel_w; x++) begin
-        got  = dram.read32(out_addr + row * out_stride + 4 * x);
+        got  = memory.dram.read32(out_addr + row * out_stride + 4 * x);
         want = expected[row*panel_w+x];
         if (got !== want) begin
           if (exact_miss < LIST_MAX) begin
@@ -784,7 +686,7 @@ module tb_render_stage #(
         end
       end
       for (int word = panel_w; word < out_stride / 4; word++) begin
-        if (dram.read32(out_addr + row * out_stride + 4 * word) !== SENTINEL) gap_miss++;
+        if (memory.dram.read32(out_addr + row * out_stride + 4 * word) !== SENTINEL) gap_miss++;
       end
     end
     ppm = int'((longint'(subpixels - near_miss) * 1000000) / subpixels);
@@ -888,12 +790,12 @@ module tb_render_stage #(
     int sums_before;
     name = $sformatf("case %0d", index);
     load_case(dir, index);
-    dram.aw_ready_percent = ready_percent;
-    dram.w_ready_percent = ready_percent;
-    dram.ar_ready_percent = ready_percent;
-    dram.r_valid_percent = ready_percent;
-    dram.read_latency_max = latency_max;
-    dram.write_latency_max = latency_max;
+    memory.dram.aw_ready_percent = ready_percent;
+    memory.dram.w_ready_percent = ready_percent;
+    memory.dram.ar_ready_percent = ready_percent;
+    memory.dram.r_valid_percent = ready_percent;
+    memory.dram.read_latency_max = latency_max;
+    memory.dram.write_latency_max = latency_max;
     warp = "absent";
     if (warp_valid) warp = "valid";
     $display("[%0d] %s: warp slot %0d %s, DRAM ready %0d%%, latency up to %0d", cycle, name,
@@ -928,7 +830,7 @@ module tb_render_stage #(
     end else begin
       check_frame(name);
     end
-    dram.check_idle();
+    memory.dram.check_idle();
     if (full) report_rate(cycle - frame_begin);
   endtask
 
@@ -977,8 +879,8 @@ module tb_render_stage #(
                  share_ppm[i] / 10000, share_ppm[i] % 10000, TOLERANCE);
       end
     end
-    dram.report();
-    errors += dram.error_count;
+    memory.dram.report();
+    errors += memory.dram.error_count;
     if (cl_rillegal_seen || cl_willegal_seen) begin
       $error("an arbiter reported an illegal request");
       errors++;

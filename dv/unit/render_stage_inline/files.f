@@ -65,4 +65,5 @@ dv/checkers/amv_panel_out_bind.sv
 dv/checkers/amv_async_fifo_checker.sv
 dv/checkers/amv_async_fifo_bind.sv
 dv/bfm/amv_axi_dram.sv
+dv/bfm/amv_unit_memory.sv
 dv/unit/render_stage_inline/tb_render_stage_inline.sv

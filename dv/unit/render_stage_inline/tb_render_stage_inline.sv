@@ -95,22 +95,6 @@ module tb_render_stage_inline;
   logic [255:0] cl_rdata;
   logic [1:0] cl_rresp;
   logic cl_rlast;
-  logic m_arvalid;
-  logic m_arready;
-  logic [3:0] m_arid;
-  logic [39:0] m_araddr;
-  logic [7:0] m_arlen;
-  logic m_rvalid;
-  logic m_rready;
-  logic [3:0] m_rid;
-  logic [255:0] m_rdata;
-  logic [1:0] m_rresp;
-  logic m_rlast;
-  logic m_awready;
-  logic m_wready;
-  logic [3:0] m_bid;
-  logic [1:0] m_bresp;
-  logic m_bvalid;
 
   // Case data
   logic [31:0] context_words[CONTEXT_WORDS];
@@ -243,72 +227,33 @@ module tb_render_stage_inline;
       .vout_tready    (vout_tready)
   );
 
-  amv_axi_rd_arb u_rd_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cl_arvalid({{(AMV_RD_CLIENTS - 2) {1'b0}}, tex_arvalid, wf_arvalid}),
-      .cl_arready(cl_arready),
-      .cl_araddr ({{(AMV_RD_CLIENTS - 1) {40'd0}}, wf_araddr}),
-      .cl_arlen  ({{(AMV_RD_CLIENTS - 1) {8'd0}}, wf_arlen}),
-      .cl_rvalid (cl_rvalid),
-      .cl_rdata  (cl_rdata),
-      .cl_rresp  (cl_rresp),
-      .cl_rlast  (cl_rlast),
-      .illegal_valid (cl_rillegal),
-      .illegal_client(),
-      .illegal_check (),
-      .m_arvalid (m_arvalid),
-      .m_arready (m_arready),
-      .m_arid    (m_arid),
-      .m_araddr  (m_araddr),
-      .m_arlen   (m_arlen),
-      .m_rvalid  (m_rvalid),
-      .m_rready  (m_rready),
-      .m_rid     (m_rid),
-      .m_rdata   (m_rdata),
-      .m_rresp   (m_rresp),
-      .m_rlast   (m_rlast)
-  );
-
-  // The DRAM shares the stage reset and so stands in for the port guard
-  amv_axi_dram #(
-      .NAME("dram")
-  ) dram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awid   (4'd0),
-      .awaddr (40'd0),
-      .awlen  (8'd0),
-      .awsize (3'd5),
-      .awburst(2'd1),
-      .awcache(4'b0011),
-      .awprot (3'd0),
-      .awvalid(1'b0),
-      .awready(m_awready),
-      .wdata  (256'd0),
-      .wstrb  (32'd0),
-      .wlast  (1'b0),
-      .wvalid (1'b0),
-      .wready (m_wready),
-      .bid    (m_bid),
-      .bresp  (m_bresp),
-      .bvalid (m_bvalid),
-      .bready (1'b1),
-      .arid   (m_arid),
-      .araddr (m_araddr),
-      .arlen  (m_arlen),
-      .arsize (3'd5),
-      .arburst(2'd1),
-      .arcache(4'b0011),
-      .arprot (3'd0),
-      .arvalid(m_arvalid),
-      .arready(m_arready),
-      .rid    (m_rid),
-      .rdata  (m_rdata),
-      .rresp  (m_rresp),
-      .rlast  (m_rlast),
-      .rvalid (m_rvalid),
-      .rready (m_rready)
+  amv_unit_memory memory (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cl_arvalid        ({{(AMV_RD_CLIENTS - 2) {1'b0}}, tex_arvalid, wf_arvalid}),
+      .cl_arready        (cl_arready),
+      .cl_araddr         ({{(AMV_RD_CLIENTS - 1) {40'd0}}, wf_araddr}),
+      .cl_arlen          ({{(AMV_RD_CLIENTS - 1) {8'd0}}, wf_arlen}),
+      .cl_rvalid         (cl_rvalid),
+      .cl_rdata          (cl_rdata),
+      .cl_rresp          (cl_rresp),
+      .cl_rlast          (cl_rlast),
+      .rd_illegal_valid  (cl_rillegal),
+      .rd_illegal_client (),
+      .rd_illegal_check  (),
+      .cl_awvalid        ('0),
+      .cl_awready        (),
+      .cl_awaddr         ('0),
+      .cl_awlen          ('0),
+      .cl_wvalid         ('0),
+      .cl_wready         (),
+      .cl_wdata          ('0),
+      .cl_wstrb          ('0),
+      .cl_bvalid         (),
+      .cl_bresp          (),
+      .wr_illegal_valid  (),
+      .wr_illegal_client (),
+      .wr_illegal_check  ()
   );
 
   // Watchdog and progress
@@ -423,7 +368,7 @@ module tb_render_stage_inline;
       if (words.size() != COLUMN_WORDS)
         $fatal(1, "warp problem %0d holds %0d words", problem, words.size());
       region = scratch + WARP_BASE + SLOT_BYTES * warp_slot + PROBLEM_BYTES * problem;
-      foreach (words[i]) dram.write32(region + 4 * i, words[i]);
+      foreach (words[i]) memory.dram.write32(region + 4 * i, words[i]);
     end
 
     read_hex({prefix, "_expected.hex"}, words);
@@ -689,9 +634,9 @@ module tb_render_stage_inline;
     $fclose(fd);
     if (cases != 4) $fatal(1, "expected four cases, found %0d", cases);
 
-    dram.ar_ready_percent = 70;
-    dram.r_valid_percent = 70;
-    dram.read_latency_max = 40;
+    memory.dram.ar_ready_percent = 70;
+    memory.dram.r_valid_percent = 70;
+    memory.dram.read_latency_max = 40;
     #0.1;
     rst_n = 1'b0;
     panel_rst_n = 1'b0;
@@ -723,8 +668,8 @@ module tb_render_stage_inline;
     run_frame(dir, 3);
 
     $display("Output: %0d underrun cycles, %0d pixels discarded", underruns, discards);
-    dram.report();
-    errors += dram.error_count;
+    memory.dram.report();
+    errors += memory.dram.error_count;
     if (cl_rillegal_seen) begin
       $error("the read arbiter reported an illegal request");
       errors++;

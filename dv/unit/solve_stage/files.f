@@ -57,4 +57,5 @@ dv/checkers/amv_axi_wr_arb_bind.sv
 dv/checkers/amv_solve_stage_checker.sv
 dv/checkers/amv_solve_stage_bind.sv
 dv/bfm/amv_axi_dram.sv
+dv/bfm/amv_unit_memory.sv
 dv/unit/solve_stage/tb_solve_stage.sv

@@ -102,33 +102,6 @@ module tb_solve_stage;
   logic [AMV_WR_CLIENTS-1:0] wr_bvalid;
   logic [1:0] wr_bresp;
 
-  // Memory side
-  logic m_arvalid;
-  logic m_arready;
-  logic [ID_W-1:0] m_arid;
-  logic [ADDR_W-1:0] m_araddr;
-  logic [LEN_W-1:0] m_arlen;
-  logic m_rvalid;
-  logic m_rready;
-  logic [ID_W-1:0] m_rid;
-  logic [DATA_W-1:0] m_rdata;
-  logic [1:0] m_rresp;
-  logic m_rlast;
-  logic m_awvalid;
-  logic m_awready;
-  logic [ID_W-1:0] m_awid;
-  logic [ADDR_W-1:0] m_awaddr;
-  logic [LEN_W-1:0] m_awlen;
-  logic m_wvalid;
-  logic m_wready;
-  logic [DATA_W-1:0] m_wdata;
-  logic [STRB_W-1:0] m_wstrb;
-  logic m_wlast;
-  logic m_bvalid;
-  logic m_bready;
-  logic [ID_W-1:0] m_bid;
-  logic [1:0] m_bresp;
-
   // Case description, from NAME.meta
   string build;
   int grid_cols;
@@ -216,103 +189,33 @@ module tb_solve_stage;
   assign st_awready = wr_awready[WR_FIRST+:4];
   assign st_wready = wr_wready[WR_FIRST+:4];
 
-  amv_axi_rd_arb u_rd_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cl_arvalid(rd_arvalid),
-      .cl_arready(rd_arready),
-      .cl_araddr (rd_araddr),
-      .cl_arlen  (rd_arlen),
-      .cl_rvalid (rd_rvalid),
-      .cl_rdata  (rd_rdata),
-      .cl_rresp  (rd_rresp),
-      .cl_rlast  (rd_rlast),
-      .illegal_valid (),
-      .illegal_client(),
-      .illegal_check (),
-      .m_arvalid (m_arvalid),
-      .m_arready (m_arready),
-      .m_arid    (m_arid),
-      .m_araddr  (m_araddr),
-      .m_arlen   (m_arlen),
-      .m_rvalid  (m_rvalid),
-      .m_rready  (m_rready),
-      .m_rid     (m_rid),
-      .m_rdata   (m_rdata),
-      .m_rresp   (m_rresp),
-      .m_rlast   (m_rlast)
-  );
-
-  amv_axi_wr_arb u_wr_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cl_awvalid(wr_awvalid),
-      .cl_awready(wr_awready),
-      .cl_awaddr (wr_awaddr),
-      .cl_awlen  (wr_awlen),
-      .cl_wvalid (wr_wvalid),
-      .cl_wready (wr_wready),
-      .cl_wdata  (wr_wdata),
-      .cl_wstrb  (wr_wstrb),
-      .cl_bvalid (wr_bvalid),
-      .cl_bresp  (wr_bresp),
-      .illegal_valid (),
-      .illegal_client(),
-      .illegal_check (),
-      .m_awvalid (m_awvalid),
-      .m_awready (m_awready),
-      .m_awid    (m_awid),
-      .m_awaddr  (m_awaddr),
-      .m_awlen   (m_awlen),
-      .m_wvalid  (m_wvalid),
-      .m_wready  (m_wready),
-      .m_wdata   (m_wdata),
-      .m_wstrb   (m_wstrb),
-      .m_wlast   (m_wlast),
-      .m_bvalid  (m_bvalid),
-      .m_bready  (m_bready),
-      .m_bid     (m_bid),
-      .m_bresp   (m_bresp)
-  );
-
-  amv_axi_dram #(
-      .NAME("dram")
-  ) u_dram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awid   (m_awid),
-      .awaddr (m_awaddr),
-      .awlen  (m_awlen),
-      .awsize (3'd5),
-      .awburst(2'd1),
-      .awcache(4'b0011),
-      .awprot (3'b000),
-      .awvalid(m_awvalid),
-      .awready(m_awready),
-      .wdata  (m_wdata),
-      .wstrb  (m_wstrb),
-      .wlast  (m_wlast),
-      .wvalid (m_wvalid),
-      .wready (m_wready),
-      .bid    (m_bid),
-      .bresp  (m_bresp),
-      .bvalid (m_bvalid),
-      .bready (m_bready),
-      .arid   (m_arid),
-      .araddr (m_araddr),
-      .arlen  (m_arlen),
-      .arsize (3'd5),
-      .arburst(2'd1),
-      .arcache(4'b0011),
-      .arprot (3'b000),
-      .arvalid(m_arvalid),
-      .arready(m_arready),
-      .rid    (m_rid),
-      .rdata  (m_rdata),
-      .rresp  (m_rresp),
-      .rlast  (m_rlast),
-      .rvalid (m_rvalid),
-      .rready (m_rready)
+  amv_unit_memory memory (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cl_arvalid        (rd_arvalid),
+      .cl_arready        (rd_arready),
+      .cl_araddr         (rd_araddr),
+      .cl_arlen          (rd_arlen),
+      .cl_rvalid         (rd_rvalid),
+      .cl_rdata          (rd_rdata),
+      .cl_rresp          (rd_rresp),
+      .cl_rlast          (rd_rlast),
+      .rd_illegal_valid  (),
+      .rd_illegal_client (),
+      .rd_illegal_check  (),
+      .cl_awvalid        (wr_awvalid),
+      .cl_awready        (wr_awready),
+      .cl_awaddr         (wr_awaddr),
+      .cl_awlen          (wr_awlen),
+      .cl_wvalid         (wr_wvalid),
+      .cl_wready         (wr_wready),
+      .cl_wdata          (wr_wdata),
+      .cl_wstrb          (wr_wstrb),
+      .cl_bvalid         (wr_bvalid),
+      .cl_bresp          (wr_bresp),
+      .wr_illegal_valid  (),
+      .wr_illegal_client (),
+      .wr_illegal_check  ()
   );
 
   // Cycle count and watchdog
@@ -325,7 +228,7 @@ module tb_solve_stage;
   always @(posedge clk) begin
     if (solve_busy && cycle > start_cycle && (cycle - start_cycle) % 500_000 == 0) begin
       $display("[%0d] solving for %0d cycles, %0d write responses so far", cycle,
-               cycle - start_cycle, u_dram.b_count);
+               cycle - start_cycle, memory.dram.b_count);
     end
   end
 
@@ -353,28 +256,28 @@ module tb_solve_stage;
 
   // Memory timing: random latency, backpressure and reordering across IDs
   task automatic memory_random();
-    u_dram.aw_ready_percent = 70;
-    u_dram.w_ready_percent = 70;
-    u_dram.ar_ready_percent = 70;
-    u_dram.r_valid_percent = 80;
-    u_dram.read_latency_min = 4;
-    u_dram.read_latency_max = 120;
-    u_dram.write_latency_min = 2;
-    u_dram.write_latency_max = 150;
-    u_dram.read_interleave = 1'b1;
+    memory.dram.aw_ready_percent = 70;
+    memory.dram.w_ready_percent = 70;
+    memory.dram.ar_ready_percent = 70;
+    memory.dram.r_valid_percent = 80;
+    memory.dram.read_latency_min = 4;
+    memory.dram.read_latency_max = 120;
+    memory.dram.write_latency_min = 2;
+    memory.dram.write_latency_max = 150;
+    memory.dram.read_interleave = 1'b1;
   endtask
 
   // Memory timing of the full-size measurement: DRAM latency with mild backpressure
   task automatic memory_measure();
-    u_dram.aw_ready_percent = 90;
-    u_dram.w_ready_percent = 90;
-    u_dram.ar_ready_percent = 90;
-    u_dram.r_valid_percent = 90;
-    u_dram.read_latency_min = 80;
-    u_dram.read_latency_max = 160;
-    u_dram.write_latency_min = 20;
-    u_dram.write_latency_max = 100;
-    u_dram.read_interleave = 1'b1;
+    memory.dram.aw_ready_percent = 90;
+    memory.dram.w_ready_percent = 90;
+    memory.dram.ar_ready_percent = 90;
+    memory.dram.r_valid_percent = 90;
+    memory.dram.read_latency_min = 80;
+    memory.dram.read_latency_max = 160;
+    memory.dram.write_latency_min = 20;
+    memory.dram.write_latency_max = 100;
+    memory.dram.read_interleave = 1'b1;
   endtask
 
   task automatic clear_inputs();
@@ -405,8 +308,6 @@ module tb_solve_stage;
     int fd;
     int count;
     int maps = 0;
-    logic [39:0] address;
-    logic [255:0] beat;
     logic [31:0] words[SET_WORDS];
     int set_index, view, vertex, saliency, edge_value;
 
@@ -417,9 +318,9 @@ module tb_solve_stage;
     $fclose(fd);
     if (count != 10) $fatal(1, "bad %s.meta", name);
 
-    fd = $fopen({build, "/", name, ".dram"}, "r");
-    while ($fscanf(fd, "%h %h", address, beat) == 2) u_dram.write_word(address, beat);
-    $fclose(fd);
+    if (memory.dram.load_file_pairs({build, "/", name, ".dram"}) == 0) begin
+      $fatal(1, "empty %s.dram", name);
+    end
 
     $readmemh({build, "/", name, ".set"}, words);
     for (int i = 0; i < SET_WORDS; i++) solve_set[32*i+:32] = words[i];
@@ -494,7 +395,7 @@ module tb_solve_stage;
     for (int problem = 0; problem < 4; problem++) begin
       for (int column = 0; column < grid_cols; column++) begin
         for (int row = 0; row < WARP_ROWS; row++) begin
-          automatic logic [31:0] got = u_dram.read32(slot_word(warp_slot, problem, column, row));
+          automatic logic [31:0] got = memory.dram.read32(slot_word(warp_slot, problem, column, row));
           automatic logic [31:0] want = expect_words[(problem * grid_cols + column) * WARP_ROWS + row];
           if (row < grid_rows) begin
             automatic int k = column * grid_rows + row;
@@ -587,7 +488,7 @@ module tb_solve_stage;
   // One error response to a client fails the solve, which still runs to its end
   task automatic run_error(string name, logic [3:0] id, bit on_write);
     int saved = expect_failed;
-    u_dram.arm_error_id(id, on_write ? AMV_AXI_RESP_DECERR : AMV_AXI_RESP_SLVERR, !on_write,
+    memory.dram.arm_error_id(id, on_write ? AMV_AXI_RESP_DECERR : AMV_AXI_RESP_SLVERR, !on_write,
                         on_write, 1);
     $display("[%0d] one error response armed for %s ID %0d", cycle, on_write ? "write" : "read", id);
     load_case(name);
@@ -602,14 +503,14 @@ module tb_solve_stage;
       end
     end
     $display("[%0d] %s: done with failed %0d after the error response", cycle, name, solve_failed);
-    u_dram.clear_errors();
+    memory.dram.clear_errors();
     expect_failed = saved;
   endtask
 
   // True when none of the stage's clients has a burst open anywhere
   function automatic bit stage_quiet();
-    if (u_dram.outstanding() != 0) return 1'b0;
-    if (m_arvalid || m_awvalid || m_wvalid) return 1'b0;
+    if (memory.dram.outstanding() != 0) return 1'b0;
+    if (memory.m_arvalid || memory.m_awvalid || memory.m_wvalid) return 1'b0;
     if (st_arvalid != 0 || st_awvalid != 0 || st_wvalid != 0) return 1'b0;
     return 1'b1;
   endfunction
@@ -622,13 +523,13 @@ module tb_solve_stage;
     load_case(name);
     pulse_start();
     repeat (delay) @(posedge clk);
-    while (u_dram.outstanding_reads() == 0 || u_dram.outstanding_writes() == 0) begin
+    while (memory.dram.outstanding_reads() == 0 || memory.dram.outstanding_writes() == 0) begin
       @(posedge clk);
       waited++;
       if (waited > 200000) $fatal(1, "no reads and writes in flight to abort");
     end
     $display("[%0d] abort requested with %0d reads and %0d writes outstanding", cycle,
-             u_dram.outstanding_reads(), u_dram.outstanding_writes());
+             memory.dram.outstanding_reads(), memory.dram.outstanding_writes());
     @(negedge clk);
     solve_abort_req <= 1'b1;
     wait_end(acked);
@@ -663,7 +564,7 @@ module tb_solve_stage;
     #0.3;
     rst_n <= 1'b0;
     clear_inputs();
-    $display("[%0d] reset asserted in mid-solve with %0d bursts open", cycle, u_dram.outstanding());
+    $display("[%0d] reset asserted in mid-solve with %0d bursts open", cycle, memory.dram.outstanding());
     repeat (4) begin
       @(posedge clk);
       #0.1;
@@ -756,10 +657,10 @@ module tb_solve_stage;
     end
 
     repeat (50) @(posedge clk);
-    u_dram.check_idle();
-    u_dram.report();
-    if (errors != 0 || u_dram.error_count != 0) begin
-      $fatal(1, "TEST FAILED: %0d errors, %0d memory protocol errors", errors, u_dram.error_count);
+    memory.dram.check_idle();
+    memory.dram.report();
+    if (errors != 0 || memory.dram.error_count != 0) begin
+      $fatal(1, "TEST FAILED: %0d errors, %0d memory protocol errors", errors, memory.dram.error_count);
     end
     $display("TEST PASSED");
     $finish;

@@ -18,4 +18,5 @@ dv/checkers/amv_axi_wr_arb_bind.sv
 dv/checkers/amv_solver_mem_checker.sv
 dv/checkers/amv_solver_mem_bind.sv
 dv/bfm/amv_axi_dram.sv
+dv/bfm/amv_unit_memory.sv
 dv/unit/solver_mem/tb_solver_mem.sv

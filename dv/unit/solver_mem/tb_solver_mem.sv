@@ -102,33 +102,6 @@ module tb_solver_mem;
   logic [1:0] wr_bresp;
   logic wr_illegal;
 
-  // Memory side
-  logic m_arvalid;
-  logic m_arready;
-  logic [ID_W-1:0] m_arid;
-  logic [ADDR_W-1:0] m_araddr;
-  logic [LEN_W-1:0] m_arlen;
-  logic m_rvalid;
-  logic m_rready;
-  logic [ID_W-1:0] m_rid;
-  logic [DATA_W-1:0] m_rdata;
-  logic [1:0] m_rresp;
-  logic m_rlast;
-  logic m_awvalid;
-  logic m_awready;
-  logic [ID_W-1:0] m_awid;
-  logic [ADDR_W-1:0] m_awaddr;
-  logic [LEN_W-1:0] m_awlen;
-  logic m_wvalid;
-  logic m_wready;
-  logic [DATA_W-1:0] m_wdata;
-  logic [STRB_W-1:0] m_wstrb;
-  logic m_wlast;
-  logic m_bvalid;
-  logic m_bready;
-  logic [ID_W-1:0] m_bid;
-  logic [1:0] m_bresp;
-
   // Drivers, one per engine
   logic factor_valid_q[ENGINES];
   logic factor_buffer_q[ENGINES];
@@ -255,99 +228,33 @@ module tb_solver_mem;
   assign sm_awready = wr_awready[4:1];
   assign sm_wready  = wr_wready[4:1];
 
-  amv_axi_rd_arb u_rd_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cl_arvalid(rd_arvalid),
-      .cl_arready(rd_arready),
-      .cl_araddr (rd_araddr),
-      .cl_arlen  (rd_arlen),
-      .cl_rvalid (rd_rvalid),
-      .cl_rdata  (rd_rdata),
-      .cl_rresp  (rd_rresp),
-      .cl_rlast  (rd_rlast),
-      .illegal_valid(rd_illegal),
-      .m_arvalid (m_arvalid),
-      .m_arready (m_arready),
-      .m_arid    (m_arid),
-      .m_araddr  (m_araddr),
-      .m_arlen   (m_arlen),
-      .m_rvalid  (m_rvalid),
-      .m_rready  (m_rready),
-      .m_rid     (m_rid),
-      .m_rdata   (m_rdata),
-      .m_rresp   (m_rresp),
-      .m_rlast   (m_rlast)
-  );
-
-  amv_axi_wr_arb u_wr_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cl_awvalid(wr_awvalid),
-      .cl_awready(wr_awready),
-      .cl_awaddr (wr_awaddr),
-      .cl_awlen  (wr_awlen),
-      .cl_wvalid (wr_wvalid),
-      .cl_wready (wr_wready),
-      .cl_wdata  (wr_wdata),
-      .cl_wstrb  (wr_wstrb),
-      .cl_bvalid (wr_bvalid),
-      .cl_bresp  (wr_bresp),
-      .illegal_valid(wr_illegal),
-      .m_awvalid (m_awvalid),
-      .m_awready (m_awready),
-      .m_awid    (m_awid),
-      .m_awaddr  (m_awaddr),
-      .m_awlen   (m_awlen),
-      .m_wvalid  (m_wvalid),
-      .m_wready  (m_wready),
-      .m_wdata   (m_wdata),
-      .m_wstrb   (m_wstrb),
-      .m_wlast   (m_wlast),
-      .m_bvalid  (m_bvalid),
-      .m_bready  (m_bready),
-      .m_bid     (m_bid),
-      .m_bresp   (m_bresp)
-  );
-
-  amv_axi_dram #(
-      .NAME("dram")
-  ) u_dram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awid   (m_awid),
-      .awaddr (m_awaddr),
-      .awlen  (m_awlen),
-      .awsize (3'd5),
-      .awburst(2'd1),
-      .awcache(4'b0011),
-      .awprot (3'b000),
-      .awvalid(m_awvalid),
-      .awready(m_awready),
-      .wdata  (m_wdata),
-      .wstrb  (m_wstrb),
-      .wlast  (m_wlast),
-      .wvalid (m_wvalid),
-      .wready (m_wready),
-      .bid    (m_bid),
-      .bresp  (m_bresp),
-      .bvalid (m_bvalid),
-      .bready (m_bready),
-      .arid   (m_arid),
-      .araddr (m_araddr),
-      .arlen  (m_arlen),
-      .arsize (3'd5),
-      .arburst(2'd1),
-      .arcache(4'b0011),
-      .arprot (3'b000),
-      .arvalid(m_arvalid),
-      .arready(m_arready),
-      .rid    (m_rid),
-      .rdata  (m_rdata),
-      .rresp  (m_rresp),
-      .rlast  (m_rlast),
-      .rvalid (m_rvalid),
-      .rready (m_rready)
+  amv_unit_memory memory (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cl_arvalid        (rd_arvalid),
+      .cl_arready        (rd_arready),
+      .cl_araddr         (rd_araddr),
+      .cl_arlen          (rd_arlen),
+      .cl_rvalid         (rd_rvalid),
+      .cl_rdata          (rd_rdata),
+      .cl_rresp          (rd_rresp),
+      .cl_rlast          (rd_rlast),
+      .rd_illegal_valid  (rd_illegal),
+      .rd_illegal_client (),
+      .rd_illegal_check  (),
+      .cl_awvalid        (wr_awvalid),
+      .cl_awready        (wr_awready),
+      .cl_awaddr         (wr_awaddr),
+      .cl_awlen          (wr_awlen),
+      .cl_wvalid         (wr_wvalid),
+      .cl_wready         (wr_wready),
+      .cl_wdata          (wr_wdata),
+      .cl_wstrb          (wr_wstrb),
+      .cl_bvalid         (wr_bvalid),
+      .cl_bresp          (wr_bresp),
+      .wr_illegal_valid  (wr_illegal),
+      .wr_illegal_client (),
+      .wr_illegal_check  ()
   );
 
   function automatic bit chance(int percent);
@@ -635,8 +542,8 @@ module tb_solver_mem;
   endtask
 
   function automatic bit write_open_at_memory(int e);
-    foreach (u_dram.aw_queue[i]) if (u_dram.aw_queue[i].id == 1 + e) return 1'b1;
-    foreach (u_dram.b_queue[i]) if (u_dram.b_queue[i].id == 1 + e) return 1'b1;
+    foreach (memory.dram.aw_queue[i]) if (memory.dram.aw_queue[i].id == 1 + e) return 1'b1;
+    foreach (memory.dram.b_queue[i]) if (memory.dram.b_queue[i].id == 1 + e) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -664,7 +571,7 @@ module tb_solver_mem;
     for (int q = 0; q < 4; q++) begin
       for (int c = 0; c < grid_c; c++) begin
         for (int k = 0; k < WARP_ROWS / 8; k++) begin
-          u_dram.write_word(warp_base(slot, q) + 448 * c + 32 * k, {8{PAD_MARK}});
+          memory.dram.write_word(warp_base(slot, q) + 448 * c + 32 * k, {8{PAD_MARK}});
         end
       end
     end
@@ -678,7 +585,7 @@ module tb_solver_mem;
         for (int r = 0; r < WARP_ROWS; r++) begin
           automatic logic [39:0] addr = warp_base(slot, q) + 4 * (WARP_ROWS * c + r);
           automatic logic [31:0] expected = r < grid_r ? warp_expect[q][c*grid_r+r] : PAD_MARK;
-          automatic logic [31:0] got = u_dram.read32(addr);
+          automatic logic [31:0] got = memory.dram.read32(addr);
           if (got !== expected) begin
             if (mismatches < 5) begin
               $error("warp slot %0d problem %0d column %0d row %0d at 0x%h: got %h, expected %h",
@@ -754,7 +661,7 @@ module tb_solver_mem;
         abort_req <= 1'b1;
         $display(
             "[%0d] abort requested, %0d solver reads and %0d writes of all clients open at the memory",
-            cycle, solver_reads_open(), u_dram.outstanding_writes());
+            cycle, solver_reads_open(), memory.dram.outstanding_writes());
       end
     join_any
     while (!abort_ack) begin
@@ -779,25 +686,25 @@ module tb_solver_mem;
 
   // True when no warp write is open at the arbiter or the memory
   function automatic bit warp_quiet();
-    if (m_awvalid && m_awid inside {[3 : 4]}) return 1'b0;
-    foreach (u_dram.aw_queue[i]) if (u_dram.aw_queue[i].id inside {[3 : 4]}) return 1'b0;
-    foreach (u_dram.b_queue[i]) if (u_dram.b_queue[i].id inside {[3 : 4]}) return 1'b0;
+    if (memory.m_awvalid && memory.m_awid inside {[3 : 4]}) return 1'b0;
+    foreach (memory.dram.aw_queue[i]) if (memory.dram.aw_queue[i].id inside {[3 : 4]}) return 1'b0;
+    foreach (memory.dram.b_queue[i]) if (memory.dram.b_queue[i].id inside {[3 : 4]}) return 1'b0;
     return 1'b1;
   endfunction
 
   function automatic int solver_reads_open();
     int count = 0;
-    foreach (u_dram.r_queue[i]) if (u_dram.r_queue[i].id inside {[2 : 3]}) count++;
+    foreach (memory.dram.r_queue[i]) if (memory.dram.r_queue[i].id inside {[2 : 3]}) count++;
     return count;
   endfunction
 
   // True when no solver burst is open at the arbiters or the memory
   function automatic bit solver_quiet();
-    if (m_arvalid && m_arid inside {[2 : 3]}) return 1'b0;
-    if (m_awvalid && m_awid inside {[1 : 4]}) return 1'b0;
-    foreach (u_dram.r_queue[i]) if (u_dram.r_queue[i].id inside {[2 : 3]}) return 1'b0;
-    foreach (u_dram.aw_queue[i]) if (u_dram.aw_queue[i].id inside {[1 : 4]}) return 1'b0;
-    foreach (u_dram.b_queue[i]) if (u_dram.b_queue[i].id inside {[1 : 4]}) return 1'b0;
+    if (memory.m_arvalid && memory.m_arid inside {[2 : 3]}) return 1'b0;
+    if (memory.m_awvalid && memory.m_awid inside {[1 : 4]}) return 1'b0;
+    foreach (memory.dram.r_queue[i]) if (memory.dram.r_queue[i].id inside {[2 : 3]}) return 1'b0;
+    foreach (memory.dram.aw_queue[i]) if (memory.dram.aw_queue[i].id inside {[1 : 4]}) return 1'b0;
+    foreach (memory.dram.b_queue[i]) if (memory.dram.b_queue[i].id inside {[1 : 4]}) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -845,14 +752,14 @@ module tb_solver_mem;
     out_ready_percent = 100;
     bg_read_percent = 0;
     bg_write_percent = 0;
-    u_dram.ar_ready_percent = 100;
-    u_dram.r_valid_percent = 100;
-    u_dram.read_latency_min = 100;
-    u_dram.read_latency_max = 160;
-    u_dram.aw_ready_percent = 100;
-    u_dram.w_ready_percent = 100;
-    u_dram.write_latency_min = 20;
-    u_dram.write_latency_max = 60;
+    memory.dram.ar_ready_percent = 100;
+    memory.dram.r_valid_percent = 100;
+    memory.dram.read_latency_min = 100;
+    memory.dram.read_latency_max = 160;
+    memory.dram.aw_ready_percent = 100;
+    memory.dram.w_ready_percent = 100;
+    memory.dram.write_latency_min = 20;
+    memory.dram.write_latency_max = 60;
     fork
       factorize(0, 0, rows * cols);
       if (both) factorize(1, 0, rows * cols);
@@ -881,14 +788,14 @@ module tb_solver_mem;
   endtask
 
   task automatic default_memory();
-    u_dram.aw_ready_percent = 70;
-    u_dram.w_ready_percent = 70;
-    u_dram.ar_ready_percent = 70;
-    u_dram.r_valid_percent = 80;
-    u_dram.read_latency_min = 4;
-    u_dram.read_latency_max = 40;
-    u_dram.write_latency_min = 2;
-    u_dram.write_latency_max = 200;
+    memory.dram.aw_ready_percent = 70;
+    memory.dram.w_ready_percent = 70;
+    memory.dram.ar_ready_percent = 70;
+    memory.dram.r_valid_percent = 80;
+    memory.dram.read_latency_min = 4;
+    memory.dram.read_latency_max = 40;
+    memory.dram.write_latency_min = 2;
+    memory.dram.write_latency_max = 200;
     bg_read_percent = 3;
     bg_write_percent = 3;
   endtask
@@ -943,10 +850,10 @@ module tb_solver_mem;
     bg_write_percent = 0;
 
     repeat (2000) @(posedge clk);
-    u_dram.check_idle();
-    u_dram.report();
-    if (errors != 0 || u_dram.error_count != 0) begin
-      $fatal(1, "TEST FAILED: %0d errors, %0d memory protocol errors", errors, u_dram.error_count);
+    memory.dram.check_idle();
+    memory.dram.report();
+    if (errors != 0 || memory.dram.error_count != 0) begin
+      $fatal(1, "TEST FAILED: %0d errors, %0d memory protocol errors", errors, memory.dram.error_count);
     end
     $display("TEST PASSED");
     $finish;
