@@ -48,6 +48,37 @@ Each unit test lives in ``dv/unit/<test>`` and is described in
 ``dv/README.rst``. Expected values come from the model or an independent
 implementation written in the testbench or in its ``gen.py``.
 
+Every unit testbench that answers AXI traffic uses the DRAM model
+``amv_axi_dram`` of ``dv/bfm``. Where the unit is a client of the arbiters
+(``asm_feeder``, ``asm_feed_cap``, ``frame_reader``, ``frame_writer``,
+``render_stage``, ``render_stage_inline``, ``solve_stage`` and
+``solver_mem``), the testbench connects it to ``amv_unit_memory``, which holds
+both arbiters and the model. ``analysis_stage`` connects its read client to the
+model directly and its writers through the write arbiter, and ``warp_interp``
+connects its read port directly. The arbiter and port guard tests place the
+model behind the unit under test, and both arbiter tests draw their legal and
+illegal requests and check the illegal-request reports with the include
+``dv/bfm/amv_arb_requests.svh``. Tests whose memory behaves differently on
+purpose set the model's options (*AXI4 DRAM* in ``dv/README.rst``):
+
+=======================  ==========================================================
+Test                     Model settings beyond latency and backpressure
+=======================  ==========================================================
+``asm_feeder``,          A read of a word the case did not load fails the test
+``asm_feed_cap``
+``warp_interp``          One ID, so reads return in order. Unloaded words read as
+                         ``0x7FF00001`` XOR their byte address, and the error beats
+                         of each case are armed as range rules
+``axi_rd_arb``           Data and beat responses follow from the address, and
+                         bursts do not interleave
+``axi_wr_arb``           Responses follow from the address, every write beat is
+                         checked with its strobes, and ``wready`` waits for an
+                         accepted address
+``axi_guard``            Read data follows from the address, every write beat is
+                         checked with its strobes, bursts do not interleave, and
+                         only ``por_n`` resets the model
+=======================  ==========================================================
+
 =======================  ========================================================
 Test                     Covers
 =======================  ========================================================
