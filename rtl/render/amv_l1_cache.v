@@ -1,10 +1,5 @@
 // Render L1 subpixel cache
-module amv_l1_cache #(
-    parameter integer ENTRIES   = 64,
-    parameter integer ENTRY_W   = 6,
-    parameter integer RESERVE   = 24,
-    parameter integer MERGE_MAX = 8
-) (
+module amv_l1_cache (
     clk,
     rst_n,
     l1_in_valid,
@@ -22,19 +17,27 @@ module amv_l1_cache #(
   `include "amv_if.vh"
   `include "amv_render.vh"
 
+  parameter integer ENTRIES = 64;
+  parameter integer ENTRY_W = 6;
+  parameter integer RESERVE = 24;
+  parameter integer MERGE_MAX = 8;
+
+  // Lanes of a group, ranked in blocks. LANES must be an even multiple of BLOCK_LANES.
+  parameter integer LANES = AMV_GROUP_LANES;
+  parameter integer BLOCK_LANES = 6;
+
   input wire clk;
   input wire rst_n;
   input wire l1_in_valid;
   output wire l1_in_ready;
-  input wire [AMV_GROUP_LANES-1:0] l1_in_mask;
-  input wire [AMV_GROUP_DATA_W-1:0] l1_in_data;
+  input wire [LANES-1:0] l1_in_mask;
+  input wire [LANES*AMV_CONTRIB_W-1:0] l1_in_data;
   output wire l1_out_valid;
   input wire l1_out_ready;
   output wire [AMV_L1_OUT_RECORDS-1:0] l1_out_mask;
   output wire [AMV_L1_OUT_W-1:0] l1_out_data;
   output wire [ENTRY_W:0] l1_level;
 
-  localparam integer LANES = AMV_GROUP_LANES;
   localparam integer ADDR_W = AMV_PANEL_Y_W + AMV_SUBPIX_X_W;
   localparam integer COUNT_W = 4;
   localparam integer LEVEL_W = (ENTRY_W + 1 > 5) ? ENTRY_W + 1 : 5;
@@ -44,7 +47,6 @@ module amv_l1_cache #(
   localparam integer SLICE_OUT_W = RECORDS + AMV_L1_OUT_W;
   localparam integer VALUE_LOW_W = 13;
   localparam integer VALUE_HIGH_W = AMV_VALUE_W - VALUE_LOW_W;
-  localparam integer BLOCK_LANES = 6;
   localparam integer BLOCKS = LANES / BLOCK_LANES;
   localparam [LEVEL_W-1:0] EVICT_LEVEL = ENTRIES[LEVEL_W-1:0] - RESERVE[LEVEL_W-1:0];
   localparam [LEVEL_W-1:0] ENTRY_COUNT = ENTRIES[LEVEL_W-1:0];
