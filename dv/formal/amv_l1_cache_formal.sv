@@ -17,6 +17,8 @@ module amv_l1_cache_formal (
   localparam int RESERVE = 3;
   localparam int MERGE_MAX = 2;
   localparam int LANES = 3;
+  localparam int CACHE_LANES = 4;
+  localparam int BLOCK_LANES = 2;
   localparam int SUBPIXELS = 4;
   localparam int CONTRIB_W = 69;
   localparam int REC_W = 70;
@@ -32,16 +34,16 @@ module amv_l1_cache_formal (
     return row == 2'd3 ? 12'd4095 : {10'd0, row};
   endfunction
 
-  logic [     23:0] l1_in_mask;
-  logic [   1655:0] l1_in_data;
-  logic             l1_in_ready;
-  logic             l1_out_valid;
-  logic [      3:0] l1_out_mask;
-  logic [    279:0] l1_out_data;
-  logic [ENTRY_W:0] l1_level;
+  logic [          CACHE_LANES-1:0] l1_in_mask;
+  logic [CACHE_LANES*CONTRIB_W-1:0] l1_in_data;
+  logic                             l1_in_ready;
+  logic                             l1_out_valid;
+  logic [                      3:0] l1_out_mask;
+  logic [                    279:0] l1_out_data;
+  logic [                ENTRY_W:0] l1_level;
 
   always_comb begin
-    l1_in_mask = {21'd0, in_mask};
+    l1_in_mask = {1'b0, in_mask};
     l1_in_data = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (in_mask[lane]) begin
@@ -59,10 +61,12 @@ module amv_l1_cache_formal (
   end
 
   amv_l1_cache #(
-      .ENTRIES  (ENTRIES),
-      .ENTRY_W  (ENTRY_W),
-      .RESERVE  (RESERVE),
-      .MERGE_MAX(MERGE_MAX)
+      .ENTRIES    (ENTRIES),
+      .ENTRY_W    (ENTRY_W),
+      .RESERVE    (RESERVE),
+      .MERGE_MAX  (MERGE_MAX),
+      .LANES      (CACHE_LANES),
+      .BLOCK_LANES(BLOCK_LANES)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
