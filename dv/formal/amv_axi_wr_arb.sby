@@ -5,11 +5,10 @@ answer
 progress
 
 [options]
-~progress: mode prove
+mode prove
 order: depth 4
 answer: depth 4
-progress: mode bmc
-progress: depth 72
+progress: depth 4
 
 [engines]
 safety: abc pdr
@@ -21,7 +20,7 @@ answer: smtbmc yices
 safety: read_slang -I . amv_axi_wr_arb.v amv_sync_fifo.v amv_ram_1r1w.v amv_axi_wr_arb_formal.sv --top amv_axi_wr_arb_formal
 order: read_slang -D ORDER -D INVARIANTS -I . amv_axi_wr_arb.v amv_sync_fifo.v amv_ram_1r1w.v amv_axi_wr_arb_formal.sv --top amv_axi_wr_arb_formal
 answer: read_slang -D ANSWER -D INVARIANTS -I . amv_axi_wr_arb.v amv_sync_fifo.v amv_ram_1r1w.v amv_axi_wr_arb_formal.sv --top amv_axi_wr_arb_formal
-progress: read_slang -D PROGRESS -I . amv_axi_wr_arb.v amv_sync_fifo.v amv_ram_1r1w.v amv_axi_wr_arb_formal.sv --top amv_axi_wr_arb_formal
+progress: read_slang -D PROGRESS -D INVARIANTS -I . amv_axi_wr_arb.v amv_sync_fifo.v amv_ram_1r1w.v amv_axi_wr_arb_formal.sv --top amv_axi_wr_arb_formal
 prep -top amv_axi_wr_arb_formal
 
 [files]

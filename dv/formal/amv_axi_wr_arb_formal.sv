@@ -443,6 +443,49 @@ module amv_axi_wr_arb_formal (
     end
   end
 
+  // Strengthening invariants of the induction. closed_left bounds the cycles for which the
+  // address channel can stay closed from this cycle on: the first cycle after reset, the rest of
+  // an address stall, and while the order queue is full, the time until its head burst leaves.
+  // That time is the rest of the head's hiding and one cycle a beat for a local burst, or three
+  // for a legal one, since each legal beat can wait behind a write stall of two cycles.
+  logic [7:0] head_beats;
+  logic [7:0] address_left;
+  logic [7:0] full_left;
+  logic [7:0] closed_left;
+  always_comb begin
+    head_beats = fifo_head[7:0] - dut.beat + 8'd1;
+    address_left = m_awvalid ? 8'd2 - 8'(aw_stall) : 8'd0;
+    full_left = '0;
+    if (fifo_count == 2) begin
+      full_left = dut.u_order.shown ? 8'd0 : 8'd3 - 8'(dut.u_order.hidden);
+      if (fifo_head[12]) full_left += head_beats;
+      else full_left += 8'd3 * head_beats - (m_wvalid ? 8'(w_stall) : 8'd0);
+    end
+    closed_left = dut.run ? 8'd0 : 8'd1;
+    if (address_left > closed_left) closed_left = address_left;
+    if (full_left > closed_left) closed_left = full_left;
+  end
+
+  always_comb begin
+    if (rst_n && past_rst_n) begin
+      p_stall_kept : assert (aw_stall <= STALL_MAX && (aw_stall == 0 || m_awvalid) &&
+                             w_stall <= STALL_MAX && (w_stall == 0 || m_wvalid));
+      p_room_kept : assert (dut.run ? dut.u_order.room == (fifo_count != 2) : fifo_count == 0);
+      p_len_kept : assert ((fifo_count == 0 || (fifo_head[3:2] == 0 && fifo_head[7:5] == 0)) &&
+                           (fifo_count < 2 || (fifo_second[3:2] == 0 && fifo_second[7:5] == 0)));
+    end
+  end
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_left
+    always_comb begin
+      if (rst_n && past_rst_n) begin
+        p_wait_left : assert (8'(wait_cycles[c]) + closed_left < GRANT_BOUND);
+        p_answer_left : assert (answer_wait[c] <= 2 && (answer_wait[c] == 0 || answering[c] || local_b[c]) &&
+                                (answer_wait[c] < 2 || local_b[c]));
+      end
+    end
+  end
+
   // Properties
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
     always_ff @(posedge clk) begin
