@@ -3,18 +3,18 @@ resets
 reach
 
 [options]
-resets: mode bmc
-resets: depth 56
+resets: mode prove
+resets: depth 2
 reach: mode cover
 reach: depth 64
 multiclock on
 
 [engines]
-resets: smtbmc yices
-reach: smtbmc yices
+smtbmc yices
 
 [script]
-read_slang -I . amv_async_fifo.v amv_sync_2ff.v amv_reset_sync.v amv_async_fifo_formal.sv --top amv_async_fifo_formal
+resets: read_slang -D INVARIANTS -I . amv_async_fifo.v amv_sync_2ff.v amv_reset_sync.v amv_async_fifo_formal.sv --top amv_async_fifo_formal
+reach: read_slang -I . amv_async_fifo.v amv_sync_2ff.v amv_reset_sync.v amv_async_fifo_formal.sv --top amv_async_fifo_formal
 prep -top amv_async_fifo_formal
 
 [files]
