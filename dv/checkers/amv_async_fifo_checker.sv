@@ -12,7 +12,20 @@ module amv_async_fifo_checker #(
     input logic             rd_rst_n,
     input logic             rd_valid,
     input logic             rd_ready,
-    input logic [WIDTH-1:0] rd_data
+    input logic [WIDTH-1:0] rd_data,
+    input logic [ ADDR_W:0] wr_bin,
+    input logic [ ADDR_W:0] wr_gray,
+    input logic [ ADDR_W:0] wr_rd_gray_meta,
+    input logic [ ADDR_W:0] wr_rd_gray,
+    input logic             wr_open,
+    input logic             wr_peer_ack,
+    input logic [ ADDR_W:0] rd_bin,
+    input logic [ ADDR_W:0] rd_gray,
+    input logic [ ADDR_W:0] rd_wr_gray_meta,
+    input logic [ ADDR_W:0] rd_wr_gray,
+    input logic             rd_cleared,
+    input logic             rd_ack,
+    input logic             rd_hold
 );
 
   // Nothing taken or offered by a side in reset
@@ -80,5 +93,58 @@ module amv_async_fifo_checker #(
   a_read_recent :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) !too_old)
   else $error("%m: a word read more than %0d writes after it was written", IN_FLIGHT_MAX);
+
+  // Pointer state, as the proof's invariants state it
+  localparam int PTR_W = ADDR_W + 1;
+  localparam int DEPTH = 1 << ADDR_W;
+
+  function automatic logic [PTR_W-1:0] to_binary(logic [PTR_W-1:0] gray);
+    logic [PTR_W-1:0] binary;
+    binary[PTR_W-1] = gray[PTR_W-1];
+    for (int bit_index = PTR_W - 2; bit_index >= 0; bit_index--) begin
+      binary[bit_index] = binary[bit_index+1] ^ gray[bit_index];
+    end
+    return binary;
+  endfunction
+
+  logic [PTR_W-1:0] used;
+  logic [PTR_W-1:0] rd_seen[2];
+  logic [PTR_W-1:0] wr_seen[2];
+  assign used = wr_bin - rd_bin;
+  assign rd_seen[0] = to_binary(rd_wr_gray_meta);
+  assign rd_seen[1] = to_binary(rd_wr_gray);
+  assign wr_seen[0] = to_binary(wr_rd_gray_meta);
+  assign wr_seen[1] = to_binary(wr_rd_gray);
+
+  a_gray_kept :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+      wr_gray == (wr_bin ^ (wr_bin >> 1)) && rd_gray == (rd_bin ^ (rd_bin >> 1)))
+  else $error("%m: a Gray pointer differs from its binary pointer");
+
+  a_ack_order :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+      (!wr_open || wr_peer_ack) && (!wr_peer_ack || rd_ack) && (!rd_ack || rd_cleared))
+  else $error("%m: write side open ahead of the read side acknowledge");
+
+  a_closed_write :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+      !wr_open |-> wr_bin == 0 && rd_seen[0] == 0 && rd_seen[1] == 0 && (!wr_peer_ack || wr_seen[0] == 0))
+  else $error("%m: write pointer or its copies moved before the write side opened");
+
+  a_closed_read :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      rd_cleared && !wr_open |-> rd_bin == 0 && !rd_hold)
+  else $error("%m: read side moved before the write side opened");
+
+  a_open_pointers :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+      wr_open |-> used <= DEPTH && rd_seen[1] - rd_bin <= rd_seen[0] - rd_bin && rd_seen[0] - rd_bin <= used &&
+          used <= wr_bin - wr_seen[0] && wr_bin - wr_seen[0] <= wr_bin - wr_seen[1] &&
+          PTR_W'(wr_bin - wr_seen[1]) <= DEPTH)
+  else $error("%m: pointer copies out of order between the read and write pointers");
+
+  a_open_held :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) wr_open && rd_hold |-> rd_seen[1] != rd_bin)
+  else $error("%m: a presented word outside the words written");
 
 endmodule
