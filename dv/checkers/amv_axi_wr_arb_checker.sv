@@ -36,7 +36,15 @@ module amv_axi_wr_arb_checker #(
     input logic                      m_bready,
     input logic [          ID_W-1:0] m_bid,
     input logic [               1:0] m_bresp,
-    input logic [CLIENTS*OPEN_W-1:0] open_q
+    input logic [CLIENTS*OPEN_W-1:0] open_q,
+    input logic                      run,
+    input logic                      order_in_ready,
+    input logic                      order_valid,
+    input logic                      head_local,
+    input logic [         LEN_W-1:0] head_len,
+    input logic [         LEN_W-1:0] beat,
+    input logic                      answer_q,
+    input logic [          ID_W-1:0] answer_client_q
 );
 
   localparam logic [1:0] RESP_SLVERR = 2'd2;
@@ -177,6 +185,14 @@ module amv_axi_wr_arb_checker #(
         front_local_q[c] = local_burst[c].size() > 0 && local_burst[c][0];
       end
     end
+  end
+
+  // Cycles until the shown head of a full order queue leaves: one a beat for a local burst, and
+  // up to three for a legal one, behind a write stall
+  int unsigned head_left;
+  always_comb begin
+    head_left = int'(head_len) - int'(beat) + 1;
+    if (!head_local) head_left = 3 * head_left - (m_wvalid ? w_stall : 0);
   end
 
   // One grant at a time, to the lowest requester that is not held
@@ -393,6 +409,19 @@ module amv_axi_wr_arb_checker #(
     a_answer_bound :
     assert property (@(posedge clk) disable iff (!rst_n) answer_wait[c] < ANSWER_BOUND)
     else $error("%m: answer to client %0d waited %0d cycles", c, answer_wait[c]);
+
+    // The proof's invariants behind the bounds. The waiting time left is checked only while the
+    // order queue shows its head, since the queue hides the head's length until then.
+    a_wait_left :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wait_cycles[c] != 0 && run && !order_in_ready && order_valid |-> wait_cycles[c] + head_left < GRANT_BOUND)
+    else $error("%m: client %0d waited %0d cycles with %0d more to come", c, wait_cycles[c], head_left);
+
+    a_answer_left :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        answer_wait[c] <= 2 && (answer_wait[c] == 0 || (answer_q && answer_client_q == ID_W'(c)) || local_b[c]) &&
+        (answer_wait[c] < 2 || local_b[c]))
+    else $error("%m: answer to client %0d neither started nor sent after %0d cycles", c, answer_wait[c]);
   end
 
 endmodule
