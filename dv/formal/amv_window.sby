@@ -33,6 +33,7 @@ bitlevel: setundef -anyseq
 amv_sizes.vh rtl/include/amv_sizes.vh
 amv_if.vh rtl/include/amv_if.vh
 amv_render.vh rtl/include/amv_render.vh
+amv_row_slot.vh rtl/include/amv_row_slot.vh
 amv_window.v rtl/render/amv_window.v
 amv_window_port.v rtl/render/amv_window_port.v
 amv_window_queue.v rtl/render/amv_window_queue.v

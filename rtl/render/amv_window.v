@@ -82,28 +82,7 @@ module amv_window #(
   localparam [1:0] STATE_SWEEP = 2'd2;
   localparam [1:0] STATE_HALT = 2'd3;
 
-  // Slot of a row as the ports place it, row mod 48, or the low bits of the row for a smaller
-  // power-of-two window
-  function automatic [SLOT_W-1:0] row_slot;
-    input [ROW_W-1:0] row;
-    reg [3:0] digit_sum;
-    reg [1:0] high_mod3;
-    integer digit;
-    begin
-      digit_sum = 4'd0;
-      for (digit = 0; digit < 4; digit = digit + 1) begin
-        digit_sum = digit_sum + {2'b00, row[4+2*digit+:2]};
-      end
-      high_mod3 = (digit_sum >= 4'd12) ? 2'd0 : (digit_sum >= 4'd9) ? digit_sum[1:0] - 2'd1 :
-                  (digit_sum >= 4'd6) ? digit_sum[1:0] - 2'd2 : (digit_sum >= 4'd3) ? digit_sum[1:0] - 2'd3 :
-                  digit_sum[1:0];
-      if (ROWS == 48) begin
-        row_slot = {high_mod3, row[3:0]};
-      end else begin
-        row_slot = row[SLOT_W-1:0] & SLOT_LAST;
-      end
-    end
-  endfunction
+  `include "amv_row_slot.vh"
 
   input wire clk;
   input wire rst_n;
@@ -488,7 +467,7 @@ module amv_window #(
     op_clear <= sel_clear;
     op_sweep <= sel_sweep;
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      op_slot[bank]   <= row_slot(route_row[bank]);
+      op_slot[bank]   <= amv_row_slot(route_row[bank]);
       op_addr[bank]   <= sel_entry[bank][ADDR_W-1:0];
       op_weight[bank] <= sel_entry[bank][ENTRY_WEIGHT_LSB+:WEIGHT_W];
       op_value[bank]  <= sel_entry[bank][ENTRY_VALUE_LSB+:VALUE_W];

@@ -43,30 +43,9 @@ module amv_window_port #(
   localparam integer PLACE_W = 2;
   localparam integer LANE_W = 1 + BANK_W + PLACE_W + ENTRY_W;
   localparam integer ENTRY_ROW_LSB = ADDR_W + 42;
-  localparam integer SLOT_MASK = ROWS - 1;
   localparam [ROW_W-1:0] FRAME_END_ROW = AMV_TOKEN_FRAME_END[ROW_W-1:0];
 
-  // Slot of a row, row mod 48, or the low bits of the row for a smaller power-of-two window
-  function automatic [5:0] row_slot;
-    input [ROW_W-1:0] row;
-    reg [3:0] digit_sum;
-    reg [1:0] high_mod3;
-    integer digit;
-    begin
-      digit_sum = 4'd0;
-      for (digit = 0; digit < 4; digit = digit + 1) begin
-        digit_sum = digit_sum + {2'b00, row[4+2*digit+:2]};
-      end
-      high_mod3 = (digit_sum >= 4'd12) ? 2'd0 : (digit_sum >= 4'd9) ? digit_sum[1:0] - 2'd1 :
-                  (digit_sum >= 4'd6) ? digit_sum[1:0] - 2'd2 : (digit_sum >= 4'd3) ? digit_sum[1:0] - 2'd3 :
-                  digit_sum[1:0];
-      if (ROWS == 48) begin
-        row_slot = {high_mod3, row[3:0]};
-      end else begin
-        row_slot = row[5:0] & SLOT_MASK[5:0];
-      end
-    end
-  endfunction
+  `include "amv_row_slot.vh"
 
   function automatic [ADDR_W-1:0] bank_addr;
     input [ROW_W-1:0] row;
@@ -77,7 +56,7 @@ module amv_window_port #(
     reg [ADDR_W+GROUP_W-1:0] wide;
     // verilator lint_on UNUSEDSIGNAL
     begin
-      wide = row_slot(row) * COLS_PER_BANK[ADDR_W+GROUP_W-1:0] + {{ADDR_W{1'b0}}, col_group};
+      wide = amv_row_slot(row) * COLS_PER_BANK[ADDR_W+GROUP_W-1:0] + {{ADDR_W{1'b0}}, col_group};
       bank_addr = wide[ADDR_W-1:0];
     end
   endfunction
