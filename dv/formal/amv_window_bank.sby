@@ -1,15 +1,15 @@
 [tasks]
-bounded
+prove
 
 [options]
-mode bmc
-depth 16
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -I . amv_window_bank.v amv_ram_1r1w.v amv_window_bank_formal.sv --top amv_window_bank_formal
+read_slang -D INVARIANTS -I . amv_window_bank.v amv_ram_1r1w.v amv_window_bank_formal.sv --top amv_window_bank_formal
 prep -top amv_window_bank_formal
 
 [files]
