@@ -14,5 +14,15 @@ bind amv_window_bank amv_window_bank_checker #(
     .old_valid (old_valid),
     .old_sweep (old_sweep),
     .old_weight(old_weight),
-    .old_value (old_value)
+    .old_value (old_value),
+    .s1_valid  (s1_valid),
+    .s1_addr   (s1_addr),
+    .s1_from_s2(s1_from_s2),
+    .s1_from_s3(s1_from_s3),
+    .s1_from_s4(s1_from_s4),
+    .s2_valid  (s2_valid),
+    .s2_addr   (s2_addr),
+    .s2_from_s3(s2_from_s3),
+    .s3_valid  (s3_valid),
+    .s3_addr   (s3_addr)
 );

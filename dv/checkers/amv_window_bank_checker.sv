@@ -14,7 +14,17 @@ module amv_window_bank_checker #(
     input logic              old_valid,
     input logic              old_sweep,
     input logic [      23:0] old_weight,
-    input logic [      33:0] old_value
+    input logic [      33:0] old_value,
+    input logic              s1_valid,
+    input logic [ADDR_W-1:0] s1_addr,
+    input logic              s1_from_s2,
+    input logic              s1_from_s3,
+    input logic              s1_from_s4,
+    input logic              s2_valid,
+    input logic [ADDR_W-1:0] s2_addr,
+    input logic              s2_from_s3,
+    input logic              s3_valid,
+    input logic [ADDR_W-1:0] s3_addr
 );
 
   // Reference sums of every address cleared since reset, applied in arrival order
@@ -76,5 +86,24 @@ module amv_window_bank_checker #(
   a_sweep_flag :
   assert property (@(posedge clk) disable iff (!rst_n) old_valid |-> old_sweep == expect_sweep[LATENCY-1])
   else $error("%m: old sums left with the wrong sweep flag");
+
+  // Each stage knows which older writes in flight share its address, as the proof's invariant
+  // states it
+  logic              s4_valid;
+  logic [ADDR_W-1:0] s4_addr;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s4_valid <= 1'b0;
+    else s4_valid <= s3_valid;
+  end
+
+  always_ff @(posedge clk) s4_addr <= s3_addr;
+
+  a_forward_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!s1_valid || (s1_from_s2 == (s2_valid && s2_addr == s1_addr) &&
+                     s1_from_s3 == (s3_valid && s3_addr == s1_addr) &&
+                     s1_from_s4 == (s4_valid && s4_addr == s1_addr))) &&
+      (!s2_valid || s2_from_s3 == (s3_valid && s3_addr == s2_addr)))
+  else $error("%m: a forwarding flag differs from the addresses in flight");
 
 endmodule
