@@ -1177,14 +1177,16 @@ L1 cache
 The harness runs the cache at 8 entries with ``RESERVE`` 3 and ``MERGE_MAX``
 2, so that eviction ahead of need and full entries are reached within the
 depth. The cache needs ``ENTRY_W`` of at least 3, so 8 entries is the smallest
-size that builds. Three lanes of each group are used, over four subpixels with
-4-bit weights and values, and token row 3 stands for the frame end. The
-harness checks the output against the specification, not against a model of
-the eviction rules. It keeps the weight and value still owed to every
-subpixel, for the row segment at the output and the one behind it, and it
-assumes that a token is offered only when no other token is inside the cache.
-The compare registers load from the input, the skid buffer, the compare stage
-or the waiting group, so the harness needs no change for them.
+size that builds. It is built with four lanes (``LANES``) ranked in two blocks
+of two (``BLOCK_LANES``), where the shipped cache has 24 lanes in blocks of
+six. The harness drives three of the lanes, so a group spans both blocks, over
+four subpixels with 4-bit weights and values, and token row 3 stands for the
+frame end. The harness checks the output against the specification, not
+against a model of the eviction rules. It keeps the weight and value still
+owed to every subpixel, for the row segment at the output and the one behind
+it, and it assumes that a token is offered only when no other token is inside
+the cache. The compare registers load from the input, the skid buffer, the
+compare stage or the waiting group, so the harness needs no change for them.
 
 =====================  ========================================================
 Property               Meaning
@@ -1203,14 +1205,22 @@ Property               Meaning
 =====================  ========================================================
 
 The first two properties are the ``unique`` task and the others the ``model``
-task. Both are bounded. A contribution takes at least six cycles from the
-input to the output (input buffer, merge stage, entry, evict and read stages,
-output buffer), so the ``model`` task at depth 10 sees only a few row segments
-leave. A run of the ``model`` task to depth 12 on the 4-entry harness had not
-finished cycle 10 after 30 minutes. With a planted fault that let the group
-behind a token hit the entries flushed with it, the ``model`` task failed at
-cycle 9, so depth 10 reaches that case. Whether 12 cycles reach every way of
-breaking ``p_unique`` and ``p_merge_limit`` has not been worked out.
+task. Both are bounded, ``unique`` at 12 cycles and ``model`` at 10. A
+contribution takes at least six cycles from the input to the output (input
+buffer, merge stage, entry, evict and read stages, output buffer), so the
+``model`` task at depth 10 sees only a few row segments leave. A run of the
+``model`` task to depth 12 on an earlier 4-entry harness had not finished
+cycle 10 after 30 minutes. With a planted fault that let the group behind a
+token hit the entries flushed with it, the ``model`` task failed at cycle 9,
+so depth 10 reaches that case. Whether 12 cycles reach every way of breaking
+``p_unique`` and ``p_merge_limit`` has not been worked out.
+
+With all 24 lanes built, the ``unique`` task spent about 5 minutes converting
+the cache for the prover and ran into the 600 s limit at cycle 10 or 11. At
+four lanes it passes in about 1.5 minutes of processor time (*Results* below).
+A full proof of the ``unique`` task by PDR at four lanes had proved one of its
+two properties when it was stopped after 11 minutes on a machine with a load
+of about 20.
 
 Window
 ~~~~~~
@@ -1296,9 +1306,21 @@ both by PDR ran for several minutes without an answer, and a k-induction proof o
 ``order`` with invariants on the input slice and the watched pair's places
 still found an induction counterexample when it was stopped.
 
-The bank harness runs to 16 cycles, which covers an address cleared, added to
-through the three-cycle read-modify-write with forwarding and cleared again
-several times over.
+The bank task is a full proof by k-induction of depth 2. Its invariants say
+that, for every address cleared since reset, the stored word, replaced by the
+word of the write in the third stage when it is for that address, gives the
+reference sums once the operations of the second and first stages are applied
+to it (``p_sums_kept``). Each stage's forwarding flags name exactly the older
+writes in flight for its address, the word read from the RAM or taken into the
+second stage is the stored word when no flag is set, and the word written last
+is the stored one (``p_forward_kept``). The harness's expected sums and flags
+follow the first two stages (``p_stages_kept``, ``p_expect_kept``). Yices had
+not finished the first induction step after 20 minutes on a loaded machine,
+and Bitwuzla decides the task. Copies of the bank without the forwarding from
+the third stage, or without that from the write of the cycle before, did not
+pass, with induction counterexamples to ``p_expect_kept`` and
+``p_forward_kept``. The bank harness was earlier bounded at 16 cycles, and PDR
+had proved two of its three properties when it was stopped.
 
 AXI arbiters
 ~~~~~~~~~~~~
@@ -1388,14 +1410,31 @@ answered requests (``p_open_kept``, ``p_held_kept``, ``p_data_kept``,
 ``p_local_source``, ``p_answer_kept``, ``p_pending_data``, ``p_local_once``,
 ``p_answered_empty``, ``p_local_last``, ``p_answer_owner``, ``p_ref_ids``).
 
-The write arbiter's ``progress`` task is bounded at 72 cycles. A grant wait of
-64 cycles can only show in a trace longer than 64 cycles, so the bound reaches
-a wait of the full bound only when it begins within the first 8 cycles, after
-at most two bursts were granted ahead of it. Whether a longer set-up makes a
-longer wait has not been worked out. PDR did not decide the task within
-10 minutes, and a k-induction proof of ``p_answer_bound`` with the ``answer``
-invariants still found an induction counterexample, because the wait counter
-is not tied to the answer state.
+The write arbiter's ``progress`` task is a k-induction proof of depth 4 too.
+It adds the ``order`` and ``answer`` invariants and five of its own.
+``p_stall_kept`` keeps the harness's stall counters within ``STALL_MAX`` and
+ties them to the port valids, ``p_room_kept`` ties the order queue's room flag
+to its level, and ``p_len_kept`` keeps the queued lengths to those the harness
+allows. ``p_wait_left`` states that a client's grant wait plus ``closed_left``
+stays below 64, where ``closed_left`` bounds the cycles for which the address
+channel can stay closed from the current cycle on. It is the largest of one
+cycle just after reset, the rest of an address stall, and, while the order
+queue is full, the rest of its head's hiding plus one cycle a beat for a local
+burst or three cycles a beat for a legal one, less the write stall already
+served. ``p_answer_left`` states that an answer wait of one cycle has the
+answer started or sent and one of two cycles has it sent, so the wait never
+reaches 3 cycles.
+
+With the harness's lengths, ``closed_left`` is at most 23 cycles, for a local
+burst of 20 beats behind three cycles of hiding. In a copy of the arbiter that
+kept the address channel closed while client 1 alone requested, the proof
+found an induction counterexample to ``p_wait_left`` and did not pass. The
+earlier form of the task, bounded at 72 cycles, had checked 15 of them in 10
+minutes. By the same count, the 64-cycle bound holds at full size only while a
+local burst at the head of a full order queue has fewer than about 60 beats,
+because its beats are taken one a cycle. An illegal request of 256 beats keeps
+the queue full and every other client waiting for 256 cycles. This follows
+from the design and has not been run.
 
 AXI port guard
 ~~~~~~~~~~~~~~
@@ -1459,8 +1498,12 @@ Clock-crossing FIFO
 The FIFO runs with 4 words (``ADDR_W`` 2, the smallest that builds) of 4 bits
 and two free clocks. Each reset input asserts at any time and releases two
 edges of its own clock later, as through ``amv_reset_sync``. Words carry a
-sequence number that never resets and wraps at 16, far beyond the 6 words that
-can be in flight.
+sequence number that never resets and wraps at 16. A write reset drops the
+words held, so 16 words can be written between two reads, and the distance
+from the last word read, taken modulo 16, would then wrap. The harness
+therefore marks the last word read stale when a read edge sees 8 or more words
+written after it, and ``p_in_order`` compares only with a last word that is
+not stale.
 
 ===================  ==========================================================
 Property             Meaning
@@ -1472,70 +1515,100 @@ Property             Meaning
 ``p_wr_closed``
 ===================  ==========================================================
 
-The ``resets`` task is a bounded proof with free resets on both sides, to 56
-global steps, two to a clock edge. The ``reach`` task covers a second word
-read at step 27 and a word read after both sides were reset at step 51, so the
-bound reaches a reset of each side in mid-traffic followed by a read, with
-5 steps to spare. An earlier version of the FIFO
-failed ``p_held`` in 10 s there: a second reset of one side before the
+The ``resets`` task is a full proof by k-induction of depth 2, with free
+resets on both sides. Because either clock may stay still for any number of
+steps, the invariants must hold from one step to the next on their own, and
+they describe the FIFO in each phase of its handshake:
+
+=====================  ========================================================
+Invariant              Meaning
+=====================  ========================================================
+``p_sync_kept``        The reset synchronizers hold 00, 01 or 11, and the link
+                       synchronizers are high only while both resets are
+                       released
+``p_gray_kept``        Each Gray pointer is the Gray code of its binary pointer
+``p_ack_order``        The write side is open only behind the acknowledge, the
+                       acknowledge only behind the read side's clear, and each
+                       only outside its own link reset
+``p_closed_write``     Before the write side opens, nothing has been written
+                       and every copy of the write pointer is zero
+``p_closed_read``      Once the read side has cleared and before the write side
+                       opens, the read pointer is zero and no word is presented
+``p_closed_copies``    The copies of the read pointer that the acknowledge has
+                       passed are zero
+``p_open_pointers``    While open, at most 4 words are held, and the pointer
+                       copies of each side lie in order between the two
+                       pointers
+``p_open_words``       While open, the words held are the last ones written,
+                       numbered in order
+``p_open_held``        While open, a presented word is one the read side has
+                       seen written
+``p_held_recent``      A word presented across a write reset was written at
+                       most 4 writes before, since nothing is written until it
+                       is taken
+``p_held_kept``        After a cycle of ``rd_valid`` without ``rd_ready``, the
+                       word is still presented
+``p_last_near``,       The last word read, while not stale, is within 8 words
+``p_last_older``       of the writes and older than every word still to read
+=====================  ========================================================
+
+The ``reach`` task covers a second word read at step 27 and a word read after
+both sides were reset at step 51. An earlier version of the FIFO failed
+``p_held`` in 10 s of a bounded run: a second reset of one side before the
 handshake of the first had finished let the read side take the stale
 acknowledge and present a word that the write side then dropped. The FIFO now
-resets the handshake of both sides from the combined, synchronized reset. A
-full proof by PDR, with 8-bit and with 4-bit words, proved two of the five
-properties and found no counterexample, but did not finish within the limit
-with 8-bit words, nor within 4 minutes with 4-bit words.
+resets the handshake of both sides from the combined, synchronized reset.
+
+Three faults were planted in copies of the FIFO: a full flag that never rises,
+a write side that opens on the first flop of the acknowledge synchronizer, and
+a read pointer cleared under a presented word. The proof did not pass on any
+of them, each time with an induction counterexample (to ``p_open_pointers``
+twice and to ``p_held_kept`` and ``p_held_recent``). The earlier form of the
+task, bounded at 56 steps, had checked 41 to 42 of them in 10 minutes, and PDR
+had proved two of the five properties without finishing.
 
 Results
 ~~~~~~~
 
-The table gives the result of each proof in one run of ``make formal`` with
-three proofs at a time, on a machine shared with other jobs (a load of 40 to
-50 on 8 cores), with its wall-clock and processor time as the script printed
-them. At that load a proof gets about a fifth of a core, so the processor time
-is the better guide to an idle machine. The run predates the counting of the
-provers stopped at the limit, so the processor time of a time-out is given as
-not measured.
+The table gives the result of each proof in the last run of ``make formal``,
+three proofs at a time, on 8 cores shared with other jobs at a load of 22 to
+27, with the wall-clock and processor time that the script printed and the
+reason for the depth of each bounded proof. At that load a proof gets about a
+quarter of a core, so the processor time is the better guide to an idle
+machine, which was not available for a measurement.
 
-============================  ==========  ===============  ===========  =======  ============
-Proof                         Kind        Engine           Result       Wall     Processor
-============================  ==========  ===============  ===========  =======  ============
-``amv_async_fifo:resets``     BMC 56      smtbmc yices     time-out     600 s    not measured
-``amv_async_fifo:reach``      cover 64    smtbmc yices     reached      17 s     5 s
-``amv_axi_guard:safety``      BMC 16      abc bmc3         pass         74 s     17 s
-``amv_axi_guard:progress``    BMC 16      abc bmc3         pass         67 s     15 s
-``amv_axi_rd_arb:safety``     full        abc pdr          pass         14 s     3 s
-``amv_axi_rd_arb:answer``     k-ind 8     smtbmc yices     pass         8 s      2 s
-``amv_axi_rd_arb:progress``   k-ind 8     smtbmc yices     pass         9 s      2 s
-``amv_axi_wr_arb:safety``     full        abc pdr          pass         8 s      2 s
-``amv_axi_wr_arb:order``      k-ind 4     smtbmc yices     pass         53 s     13 s
-``amv_axi_wr_arb:answer``     k-ind 4     smtbmc yices     pass         36 s     9 s
-``amv_axi_wr_arb:progress``   BMC 72      smtbmc yices     time-out     600 s    not measured
-``amv_l1_cache:unique``       BMC 12      abc bmc3         time-out     600 s    not measured
-``amv_l1_cache:model``        BMC 10      abc bmc3         pass         454 s    101 s
-``amv_sync_fifo:depth2``      full        abc pdr          pass         6 s      1 s
-``amv_sync_fifo:depth4``      full        abc pdr          pass         9 s      2 s
-``amv_window:ownership``      BMC 20      abc bmc3         pass         245 s    46 s
-``amv_window:records``        k-ind 2     smtbmc bitwuzla  pass         90 s     16 s
-``amv_window:sums``           k-ind 12    smtbmc bitwuzla  pass         194 s    41 s
-``amv_window:order``          BMC 20      abc bmc3         pass         319 s    100 s
-``amv_window_bank:bounded``   BMC 16      abc bmc3         pass         133 s    38 s
-``amv_window_queue:prove``    full        abc pdr          pass         26 s     6 s
-============================  ==========  ===============  ===========  =======  ============
+============================  ==========  ===============  =========  ======  =========  ============================================
+Proof                         Kind        Engine           Result     Wall    Processor  Reason for the bound
+============================  ==========  ===============  =========  ======  =========  ============================================
+``amv_async_fifo:resets``     k-ind 2     smtbmc yices     pass       8 s     2 s        Full proof
+``amv_async_fifo:reach``      cover 64    smtbmc yices     reached    10 s    4 s        Reaches a read after both resets at step 51
+``amv_axi_guard:safety``      BMC 16      abc bmc3         pass       75 s    16 s       Not worked out
+``amv_axi_guard:progress``    BMC 16      abc bmc3         pass       66 s    14 s       Not worked out
+``amv_axi_rd_arb:safety``     full        abc pdr          pass       12 s    3 s        Full proof
+``amv_axi_rd_arb:answer``     k-ind 8     smtbmc yices     pass       7 s     2 s        Full proof
+``amv_axi_rd_arb:progress``   k-ind 8     smtbmc yices     pass       5 s     2 s        Full proof
+``amv_axi_wr_arb:safety``     full        abc pdr          pass       8 s     2 s        Full proof
+``amv_axi_wr_arb:order``      k-ind 4     smtbmc yices     pass       46 s    12 s       Full proof
+``amv_axi_wr_arb:answer``     k-ind 4     smtbmc yices     pass       40 s    9 s        Full proof
+``amv_axi_wr_arb:progress``   k-ind 4     smtbmc yices     pass       64 s    13 s       Full proof
+``amv_l1_cache:unique``       BMC 12      abc bmc3         pass       508 s   100 s      Not worked out
+``amv_l1_cache:model``        BMC 10      abc bmc3         pass       176 s   37 s       A planted flush fault fails at cycle 9
+``amv_sync_fifo:depth2``      full        abc pdr          pass       7 s     1 s        Full proof
+``amv_sync_fifo:depth4``      full        abc pdr          pass       10 s    2 s        Full proof
+``amv_window:ownership``      BMC 20      abc bmc3         pass       369 s   73 s       A planted early-row fault fails at cycle 16
+``amv_window:records``        k-ind 2     smtbmc bitwuzla  pass       109 s   22 s       Full proof
+``amv_window:sums``           k-ind 12    smtbmc bitwuzla  pass       232 s   52 s       Full proof
+``amv_window:order``          BMC 20      abc bmc3         pass       351 s   124 s      A planted queue-place fault fails at cycle 14
+``amv_window_bank:prove``     k-ind 2     smtbmc bitwuzla  pass       86 s    19 s       Full proof
+``amv_window_queue:prove``    full        abc pdr          pass       26 s    5 s        Full proof
+============================  ==========  ===============  =========  ======  =========  ============================================
 
-The run took 1,313 s of wall clock and printed 512 s of processor time, of
-which the three time-outs contribute only the 93 s counted before they were
-stopped. It ended with 18 proofs passed and 3 time-outs, so ``make formal``
-failed.
-
-Three proofs ran into the limit. The clock-crossing FIFO's ``resets`` task
-had checked 41 of its 56 steps, and the write arbiter's ``progress`` task 15
-of its 72. The L1 ``unique`` task spent 5 minutes converting the cache for the
-prover and had checked 9 of its 12 cycles. In an earlier run on a machine with
-a load of about 20 it passed in 585 s. None of the three found a
-counterexample. The proofs that finished took 418 s of processor time
-together, within the 20 processor-minutes planned for CI, but the run's wall
-clock of 22 minutes is over the 10 minutes planned, and the three time-outs
-alone hold three proofs for 10 minutes each.
+The run took 875 s of wall clock and 516 s of processor time, and every proof
+passed. The L1 ``unique`` task (508 s) and the window's ``order`` task (351 s)
+came closest to the 600 s limit. In an earlier run at a similar load, with
+further proof jobs running beside it, the ``order`` task ran into the limit at
+cycle 19 of 20 after 103 s of processor time, so the bounded tasks are the ones
+that a loaded machine can push past the limit.
 
 When the proofs were first run on the committed harnesses, the L1 cache and
 window bank harnesses did not build. The L1 harness used 4 entries, below the
@@ -1549,11 +1622,24 @@ Checker counterparts
 
 Every property above is also a concurrent assertion in a bound checker in
 ``dv/checkers``, run by the unit tests in the simulator. The strengthening
-invariants concern the harness and the induction and have no counterpart.
-Where a proof assumes the environment, the checker counts the bound only while
-the environment keeps that rule: the arbiters' and the guard's bounds restart
-when memory holds an address or a beat for more than two cycles or when a
-client owing write data does not present it.
+invariants of the window, of the read arbiter and of the write arbiter's
+``order`` and ``answer`` tasks tie the harness's own models to the unit and
+have no counterpart. Those of the clock-crossing FIFO, the window bank and the
+write arbiter's ``progress`` task that state the unit's own behaviour have
+one, listed at the end of the table. The bank's twin checks the forwarding
+flags only. ``p_sums_kept`` and the RAM part of ``p_forward_kept`` have none,
+because the checker would have to read the bank's 34,560 stored words, and
+``a_old_sums`` checks the same sums whenever a clear returns them.
+``p_sync_kept``, on the reset synchronizers, has none, and neither do
+``p_held_recent`` and the ``p_last_`` pair, which concern the harness's word
+numbers. ``p_open_words`` has none either, because the checker's list of
+written words follows the reads only at the read port, and ``a_read_written``
+checks the same words there. The twin of ``p_wait_left`` is checked only while
+the order queue shows its head, since the queue does not show the head's
+length before. Where a proof assumes the environment, the checker counts the
+bound only while the environment keeps that rule: the arbiters' and the
+guard's bounds restart when memory holds an address or a beat for more than
+two cycles or when a client owing write data does not present it.
 
 ================================  ===============================================
 Property                          Checker assertion
@@ -1611,6 +1697,15 @@ Property                          Checker assertion
 ``p_held``                        ``u_read`` (``amv_valid_ready_checker``)
 ``p_rd_closed``, ``p_wr_closed``  ``a_rd_closed_in_reset``,
                                   ``a_wr_closed_in_reset``
+``p_gray_kept``, ``p_ack_order``  ``a_gray_kept``, ``a_ack_order``
+``p_closed_write``,               ``a_closed_write``, ``a_closed_read``
+``p_closed_read``,
+``p_closed_copies``
+``p_open_pointers``,              ``a_open_pointers``, ``a_open_held``
+``p_open_held``
+``p_wait_left``,                  ``amv_axi_wr_arb_checker``: ``a_wait_left``,
+``p_answer_left``                 ``a_answer_left``
+``p_forward_kept``                ``amv_window_bank_checker``: ``a_forward_kept``
 ================================  ===============================================
 
 Coverage
