@@ -1215,12 +1215,12 @@ token hit the entries flushed with it, the ``model`` task failed at cycle 9,
 so depth 10 reaches that case. Whether 12 cycles reach every way of breaking
 ``p_unique`` and ``p_merge_limit`` has not been worked out.
 
-With all 24 lanes built, the ``unique`` task spent about 5 minutes converting
-the cache for the prover and ran into the 600 s limit at cycle 10 or 11. At
-four lanes it passes in about 1.5 minutes of processor time (*Results* below).
-A full proof of the ``unique`` task by PDR at four lanes had proved one of its
-two properties when it was stopped after 11 minutes on a machine with a load
-of about 20.
+With all 24 lanes built, the ``unique`` task spent 2 to 5 minutes converting
+the cache for the prover, depending on the load, and ran into the 600 s limit
+with 9 to 11 of its 12 cycles checked. At four lanes it passes in about
+1.5 minutes of processor time (*Results* below). A full proof of the
+``unique`` task by PDR at four lanes had proved one of its two properties when
+it was stopped after 11 minutes on a machine with a load of about 20.
 
 Window
 ~~~~~~
