@@ -1140,7 +1140,8 @@ Running the proofs
 ~~~~~~~~~~~~~~~~~~
 
 ``make formal`` runs ``dv/formal/run.py``, which runs every task of every
-property file, three at a time, in ``build/formal``. Each proof has a
+property file, three at a time, in ``build/formal``, starting the bounded ones
+first because they take longest. Each proof has a
 wall-clock limit of 600 s (``--timeout``), after which the prover and all its
 processes are stopped. The script prints each result as it arrives, with its
 wall-clock and processor time, and ends with a table of every proof with its

@@ -225,12 +225,14 @@ def main():
             return 1
     log("formal: %d proofs on %d jobs, limit %d s each" % (len(jobs), args.jobs, args.timeout))
 
-    # Run the proofs, a few at a time
+    # Run the proofs, a few at a time. Start the bounded ones first, since they take longest, so
+    # that the short ones fill the gaps at the end of the run.
     start = time.time()
     results = {}
+    order = sorted(jobs, key=lambda job: not job[3].startswith("BMC"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, path, task, build, args.timeout): label
-                   for label, path, task, _, _ in jobs}
+                   for label, path, task, _, _ in order}
         for future in concurrent.futures.as_completed(futures):
             label, status, seconds, cpu, failed, log_path = future.result()
             results[label] = (status, seconds, cpu)
