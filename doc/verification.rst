@@ -1572,44 +1572,46 @@ Results
 ~~~~~~~
 
 The table gives the result of each proof in the last run of ``make formal``,
-three proofs at a time, on 8 cores shared with other jobs at a load of 22 to
-27, with the wall-clock and processor time that the script printed and the
+three proofs at a time, on 8 cores shared with other jobs at a load of 19 to
+24, with the wall-clock and processor time that the script printed and the
 reason for the depth of each bounded proof. At that load a proof gets about a
-quarter of a core, so the processor time is the better guide to an idle
-machine, which was not available for a measurement.
+third of a core, so the processor time is the better guide to an idle machine,
+which was not available for a measurement.
 
 ============================  ==========  ===============  =========  ======  =========  ============================================
 Proof                         Kind        Engine           Result     Wall    Processor  Reason for the bound
 ============================  ==========  ===============  =========  ======  =========  ============================================
 ``amv_async_fifo:resets``     k-ind 2     smtbmc yices     pass       8 s     2 s        Full proof
-``amv_async_fifo:reach``      cover 64    smtbmc yices     reached    10 s    4 s        Reaches a read after both resets at step 51
-``amv_axi_guard:safety``      BMC 16      abc bmc3         pass       75 s    16 s       Not worked out
-``amv_axi_guard:progress``    BMC 16      abc bmc3         pass       66 s    14 s       Not worked out
-``amv_axi_rd_arb:safety``     full        abc pdr          pass       12 s    3 s        Full proof
-``amv_axi_rd_arb:answer``     k-ind 8     smtbmc yices     pass       7 s     2 s        Full proof
-``amv_axi_rd_arb:progress``   k-ind 8     smtbmc yices     pass       5 s     2 s        Full proof
-``amv_axi_wr_arb:safety``     full        abc pdr          pass       8 s     2 s        Full proof
-``amv_axi_wr_arb:order``      k-ind 4     smtbmc yices     pass       46 s    12 s       Full proof
-``amv_axi_wr_arb:answer``     k-ind 4     smtbmc yices     pass       40 s    9 s        Full proof
-``amv_axi_wr_arb:progress``   k-ind 4     smtbmc yices     pass       64 s    13 s       Full proof
-``amv_l1_cache:unique``       BMC 12      abc bmc3         pass       508 s   100 s      Not worked out
-``amv_l1_cache:model``        BMC 10      abc bmc3         pass       176 s   37 s       A planted flush fault fails at cycle 9
-``amv_sync_fifo:depth2``      full        abc pdr          pass       7 s     1 s        Full proof
-``amv_sync_fifo:depth4``      full        abc pdr          pass       10 s    2 s        Full proof
-``amv_window:ownership``      BMC 20      abc bmc3         pass       369 s   73 s       A planted early-row fault fails at cycle 16
-``amv_window:records``        k-ind 2     smtbmc bitwuzla  pass       109 s   22 s       Full proof
-``amv_window:sums``           k-ind 12    smtbmc bitwuzla  pass       232 s   52 s       Full proof
-``amv_window:order``          BMC 20      abc bmc3         pass       351 s   124 s      A planted queue-place fault fails at cycle 14
-``amv_window_bank:prove``     k-ind 2     smtbmc bitwuzla  pass       86 s    19 s       Full proof
-``amv_window_queue:prove``    full        abc pdr          pass       26 s    5 s        Full proof
+``amv_async_fifo:reach``      cover 64    smtbmc yices     reached    12 s    5 s        Reaches a read after both resets at step 51
+``amv_axi_guard:safety``      BMC 16      abc bmc3         pass       50 s    13 s       Not worked out
+``amv_axi_guard:progress``    BMC 16      abc bmc3         pass       47 s    12 s       Not worked out
+``amv_axi_rd_arb:safety``     full        abc pdr          pass       12 s    4 s        Full proof
+``amv_axi_rd_arb:answer``     k-ind 8     smtbmc yices     pass       8 s     2 s        Full proof
+``amv_axi_rd_arb:progress``   k-ind 8     smtbmc yices     pass       7 s     3 s        Full proof
+``amv_axi_wr_arb:safety``     full        abc pdr          pass       7 s     2 s        Full proof
+``amv_axi_wr_arb:order``      k-ind 4     smtbmc yices     pass       46 s    14 s       Full proof
+``amv_axi_wr_arb:answer``     k-ind 4     smtbmc yices     pass       28 s    9 s        Full proof
+``amv_axi_wr_arb:progress``   k-ind 4     smtbmc yices     pass       40 s    12 s       Full proof
+``amv_l1_cache:unique``       BMC 12      abc bmc3         pass       324 s   89 s       Not worked out
+``amv_l1_cache:model``        BMC 10      abc bmc3         pass       112 s   32 s       A planted flush fault fails at cycle 9
+``amv_sync_fifo:depth2``      full        abc pdr          pass       4 s     1 s        Full proof
+``amv_sync_fifo:depth4``      full        abc pdr          pass       7 s     2 s        Full proof
+``amv_window:ownership``      BMC 20      abc bmc3         pass       246 s   66 s       A planted early-row fault fails at cycle 16
+``amv_window:records``        k-ind 2     smtbmc bitwuzla  pass       63 s    19 s       Full proof
+``amv_window:sums``           k-ind 12    smtbmc bitwuzla  pass       132 s   50 s       Full proof
+``amv_window:order``          BMC 20      abc bmc3         pass       394 s   128 s      A planted queue-place fault fails at cycle 14
+``amv_window_bank:prove``     k-ind 2     smtbmc bitwuzla  pass       50 s    17 s       Full proof
+``amv_window_queue:prove``    full        abc pdr          pass       15 s    5 s        Full proof
 ============================  ==========  ===============  =========  ======  =========  ============================================
 
-The run took 875 s of wall clock and 516 s of processor time, and every proof
-passed. The L1 ``unique`` task (508 s) and the window's ``order`` task (351 s)
-came closest to the 600 s limit. In an earlier run at a similar load, with
-further proof jobs running beside it, the ``order`` task ran into the limit at
-cycle 19 of 20 after 103 s of processor time, so the bounded tasks are the ones
-that a loaded machine can push past the limit.
+The run took 553 s of wall clock and 487 s of processor time, and every proof
+passed. The run before it, which started the proofs in file order at a load of
+22 to 27, took 875 s and 516 s. The L1 ``unique`` task and the window's
+``order`` task come closest to the 600 s limit, at 324 s and 394 s of wall
+clock here and 508 s and 351 s in the run before. In an earlier run at a
+similar load, with further proof jobs running beside it, the ``order`` task
+ran into the limit at cycle 19 of 20 after 103 s of processor time, so the
+bounded tasks are the ones that a loaded machine can push past the limit.
 
 When the proofs were first run on the committed harnesses, the L1 cache and
 window bank harnesses did not build. The L1 harness used 4 entries, below the

@@ -158,9 +158,9 @@ the weaknesses found so far.
 | Inline start of frame after a late solve | Partly run | A solve still running at an input start of frame is aborted and the slot starts at once, while the next solve and the first write into the aborted solve's set wait for its drain. `make unit-frame_sched_inline` lets every start of frame in within 8 cycles with drains of up to 300 cycles. `make inline-recovery_late_solve` passes: `vin_tready` is low 9 cycles at that start of frame (specification bound 256), the next solve's warp matches the model and the solver-memory checker is bound. `make inline-deadline_sof`, whose checks now follow the same bound, is among the long tests and has not been run since. |
 | Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles. `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) pass and are among the long tests. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
-| Checks in CI | Formal not yet added | `make ci` runs lint, elab, mutants, test and coverage. A clean run of `.ci/run` on this tree took 27 min 30 s on 8 idle cores and 103 processor-minutes (test 654 s and 69.1 processor-minutes, coverage 771 s and 27.2, lint, elab and mutants about 4 minutes). `make formal` is not in `make ci`. Its last run passed all 21 proofs in 875 s of wall clock and 516 s of processor time, on 8 cores shared with other jobs at a load of 22 to 27 (row below). |
+| Checks in CI | Formal not yet added | `make ci` runs lint, elab, mutants, test and coverage. A clean run of `.ci/run` on this tree took 27 min 30 s on 8 idle cores and 103 processor-minutes (test 654 s and 69.1 processor-minutes, coverage 771 s and 27.2, lint, elab and mutants about 4 minutes). `make formal` is not in `make ci`. Its last run passed all 21 proofs in 553 s of wall clock and 487 s of processor time, on 8 cores shared with other jobs at a load of 19 to 24 (row below). |
 | Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, and the larger ones as their submodules, which doc/synthesis.rst (Layout) lists. 31 of its 49 units pass every check. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, and a routing blockage at the pin edge gave more violations, not fewer. `amv_features`, `amv_binner`, `amv_scene_cut`, `amv_box_filter` and `amv_map_store` (72 to 648 such macros each) were stopped before the end of routing, and `amv_ldlt_lanes` (224) and `amv_window_bank` (270) were not run. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. `amv_matcher` (40,402 cells) and `amv_window_port` (49,126) are above the limit with no submodule of their size, and `amv_l1_cache` (304,231 cells in an earlier run) needs a layout at reduced size, which `make pnr` does not set up. `amv_asm_core` and `amv_ldlt_record` were laid out from their RTL as it stands in this tree. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
-| Formal proofs | Bounded proofs | `make formal` runs 21 proofs, three at a time, with a limit of 600 s each, and fails on any failure, undecided proof or time-out. Its last run passed all 21 in 875 s of wall clock and 516 s of processor time, on 8 cores shared with other jobs at a load of 22 to 27. The read arbiter, the write arbiter with its grant and answer bounds, the synchronous FIFO, the clock-crossing FIFO, the window bank and the window's bank queue pass in full, by PDR or k-induction, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. At that load the L1 `unique` task took 508 s and the window's `order` task 351 s of wall clock, the closest to the limit, and in an earlier run at a similar load, with more proofs beside it, the `order` task ran into the limit at cycle 19 of 20. Details and times are in the verification plan. |
+| Formal proofs | Bounded proofs | `make formal` runs 21 proofs, three at a time, with a limit of 600 s each, and fails on any failure, undecided proof or time-out. Its last run passed all 21 in 553 s of wall clock and 487 s of processor time, on 8 cores shared with other jobs at a load of 19 to 24. The read arbiter, the write arbiter with its grant and answer bounds, the synchronous FIFO, the clock-crossing FIFO, the window bank and the window's bank queue pass in full, by PDR or k-induction, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. At that load the L1 `unique` task took 324 s and the window's `order` task 394 s of wall clock, the closest to the limit, and in an earlier run at a similar load, with more proofs beside it, the `order` task ran into the limit at cycle 19 of 20. Details and times are in the verification plan. |
 | Coverage | Partly met | `make coverage` runs in `make ci`. On this tree it reached 96.2 % of lines and 96.8 % of branches of both shipped builds and hit all six cover points, in 1,163 s of wall clock and 1,672 s of processor time with four jobs beside a full `make ci` on 8 cores. It runs the unit tests and a register test of both shipped builds from random initial state, and leaves out the analysis stage, the window and both render stage unit runs, whose stimulus or simulation costs minutes each, and the top-level tests, whose models take about ten minutes each to compile (listed with reasons in `dv/coverage/skip.txt` and `top_tests.txt`), so the window files are reached only by the register test, with no traffic. See [doc/verification.rst](doc/verification.rst). |
 | Random initial state in coverage | Known failure | In `make coverage`, which starts every register and memory at a random value in Verilator, `unit-panel_out` fails one assertion at its first clock edge and then passes. A flop reset through `amv_reset_sync` sees no reset edge when the synchronizer's output or input starts low, so it keeps its random value until its first clock edge, while in hardware the reset level holds it. The FIFO checker then finds a side of the clock-crossing FIFO open in reset. The run is listed in `dv/known_failures.txt` and does not fail `make coverage`. `unit-solve_stage` failed in the same way until its testbench held the assertions off up to the first clock edge, as the top-level testbenches do. |
 | Unit checkers at the top level | Partly run | Both top-level file lists bind the checker of every unit of their build. With them, and from a random start state, the short register, reset and power-on tests of both builds pass (`make top-reg_reset`, `top-reg_rw`, `top-core_reset`, `top-por`, `top-por_traffic`, `inline-reg_reset`, `inline-core_reset`, `inline-panel_reset`, `inline-por`). `make inline-frames` and `make inline-early_sof` pass with the binds, and so the line buffer, window and render stage assertions have run over video at the top level. `inline-early_end`, `inline-full_rate`, `inline-delay_max` and the other long tests of both builds have not been run with the binds. |
