@@ -28,19 +28,51 @@ endef
 
 all: lint elab test
 
-# Continuous integration: the test command of the README
-ci: lint elab mutants test coverage
+# Continuous integration: the test command of the README. Every part starts at once, and the parts
+# take their processes from one budget of CI_JOBS (the number of cores) through make's job server, so
+# that the long tests, coverage runs and proofs start first and the short ones fill the gaps. A part
+# that fails fails make ci once the others have ended, and its lines are marked with its name.
+CI_JOBS ?= $(shell nproc)
+CI_PARTS := lint elab test coverage formal mutants
+
+ci:
+	@rm -rf $(BUILD)/ci && mkdir -p $(BUILD)/ci
+	@echo "ci: $(CI_PARTS) on $(CI_JOBS) jobs"
+	+@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k -j$(CI_JOBS) $(addprefix ci-,$(CI_PARTS)); status=$$?; \
+	  echo "ci: part      result  wall s"; \
+	  for part in $(CI_PARTS); do \
+	    if [ -f $(BUILD)/ci/$$part.txt ]; then read code seconds < $(BUILD)/ci/$$part.txt; \
+	    else code=none; seconds=-; fi; \
+	    case $$code in 0) result=passed;; none) result="not run";; *) result=failed;; esac; \
+	    printf 'ci: %-9s %-7s %6s\n' $$part "$$result" $$seconds; \
+	  done; \
+	  echo "ci: $$(( $$(date +%s) - start )) s wall"; \
+	  if [ $$status -ne 0 ]; then echo "CI FAILED"; exit 1; fi; echo "CI PASSED"
+
+# One part of make ci, each line marked with the part's name
+ci-%:
+	+@start=$$(date +%s); set -o pipefail; \
+	  $(MAKE) --no-print-directory $* $(CI_ARGS_$*) 2>&1 | sed -u 's/^/[$*] /'; status=$$?; \
+	  echo "$$status $$(( $$(date +%s) - start ))" > $(BUILD)/ci/$*.txt; exit $$status
+
+# Each runner may use every job, and the job server keeps their sum to CI_JOBS
+CI_ARGS_test = TEST_JOBS=$(CI_JOBS)
+CI_ARGS_coverage = COVERAGE_FLAGS="--jobs $(CI_JOBS) $(COVERAGE_FLAGS)"
+CI_ARGS_formal = FORMAL_JOBS=$(CI_JOBS)
+CI_ARGS_mutants = MUTANT_JOBS=$(CI_JOBS)
 
 # Lint every shipped build
 lint: lint-verilator lint-slang
 
-lint-verilator:
+# One build a target, so that both can run at once under make -j
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
+
+lint-verilator-%:
 	@mkdir -p $(BUILD)/lint
-	@for top in $(BUILDS); do \
-	  echo "lint: Verilator -Wall on $$top"; \
-	  verilator --lint-only -Wall -Irtl/include rtl/lint.vlt -f rtl/$$top.f --top-module $$top \
-	    > $(BUILD)/lint/$$top.verilator.log 2>&1 || { cat $(BUILD)/lint/$$top.verilator.log; exit 1; }; \
-	done
+	@echo "lint: Verilator -Wall on $*"
+	@verilator --lint-only -Wall -Irtl/include rtl/lint.vlt -f rtl/$*.f --top-module $* \
+	  > $(BUILD)/lint/$*.verilator.log 2>&1 || { cat $(BUILD)/lint/$*.verilator.log; exit 1; }
 
 lint-slang:
 	@mkdir -p $(BUILD)/lint
@@ -108,8 +140,10 @@ $(addprefix top-,$(TOP_MODEL_TESTS)): top-%: tools-check
 	  || { tail -n 40 $(BUILD)/top/$*/sim.log; exit 1; }
 
 # Deliberate test bugs of dv/mutants/mutants.tsv, each run on a copy
+MUTANT_JOBS ?= $(shell nproc)
+
 mutants:
-	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 # Assemble the microcode image from its source
 microcode:
@@ -272,8 +306,10 @@ unit-render_stage-full: tools-check
 	@grep "full:" $(BUILD)/unit/render_stage_full/sim.log
 
 # Formal proofs at small sizes, every property of dv/formal
+FORMAL_JOBS ?= 3
+
 formal:
-	@$(PYTHON) dv/formal/run.py --build $(BUILD)/formal
+	@$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
 
 # Line, branch and cover point coverage under Verilator; COVERAGE_FLAGS passes options to run.py
 coverage:

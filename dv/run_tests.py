@@ -12,6 +12,9 @@ import tempfile
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from job_slots import Slots  # noqa: E402
+
 TIME_LIMIT_S = 3600
 
 
@@ -29,29 +32,32 @@ def read_list(path):
     return entries
 
 
-# Unit tests that take minutes, started with the top-level runs
-SLOW_UNITS = ("unit-render_stage_inline", "unit-render_stage", "unit-solve_stage", "unit-analysis_stage")
+# Tests of a minute or more of processor time, longest first by their last measured times
+LONG_FIRST = (
+    "inline-recovery_midline", "inline-delay_min", "top-e2e_axi_error", "unit-render_stage",
+    "top-e2e_frames", "inline-early_end", "top-e2e_nomatch", "top-e2e_bins", "top-por_traffic",
+    "unit-analysis_stage", "model", "unit-solve_stage", "inline-config_error",
+)
 
 
 def collect_tests(long_tests):
-    # Start the long top-level and unit runs first, so that the short ones fill the gaps
+    # Start the longest tests first, so that the short ones fill the gaps at the end
     tests = []
     inline_list = os.path.join(ROOT, "dv", "tb", "tests_inline.txt")
     for name in read_list(inline_list):
         tests.append("inline-" + name)
-    units = []
-    unit_root = os.path.join(ROOT, "dv", "unit")
-    if os.path.isdir(unit_root):
-        for name in sorted(os.listdir(unit_root)):
-            if os.path.exists(os.path.join(unit_root, name, "files.f")):
-                units.append("unit-" + name)
-    tests += [test for test in SLOW_UNITS if test in units]
     top_list = os.path.join(ROOT, "dv", "tb", "tests.txt")
     for name in read_list(top_list):
         tests.append("top-" + name)
     tests.append("model")
-    tests += [test for test in units if test not in SLOW_UNITS]
-    return [test for test in tests if test not in long_tests]
+    unit_root = os.path.join(ROOT, "dv", "unit")
+    if os.path.isdir(unit_root):
+        for name in sorted(os.listdir(unit_root)):
+            if os.path.exists(os.path.join(unit_root, name, "files.f")):
+                tests.append("unit-" + name)
+    tests = [test for test in tests if test not in long_tests]
+    first = [test for test in LONG_FIRST if test in tests]
+    return first + [test for test in tests if test not in first]
 
 
 def run_one(test, build):
@@ -113,12 +119,15 @@ def main():
         print("\n".join(tests))
         return 0
 
-    print("running %d tests on %d jobs" % (len(tests), args.jobs), flush=True)
+    slots = Slots(args.jobs)
+    print("running %d tests on %d jobs%s" % (
+        len(tests), args.jobs, ", shared with the other make jobs" if slots.shared() else ""),
+        flush=True)
     passed = failed = known_failed = 0
     total_cpu = 0.0
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, test, build) for test in tests]
+        futures = [pool.submit(slots.run, run_one, test, build) for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test, ok, seconds, cpu, output = future.result()
             total_cpu += cpu

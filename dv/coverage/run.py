@@ -15,6 +15,9 @@ import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from job_slots import Slots  # noqa: E402
+
 HERE = os.path.join("dv", "coverage")
 TARGET_PERCENT = 90.0
 BRANCH_KINDS = ("if", "else", "case")
@@ -32,6 +35,10 @@ RANDOM_RESET = "+verilator+rand+reset+2"
 # Go on after a failed assertion, so that a run still writes its coverage; any error in the log
 # fails the run
 ERROR_LIMIT = "+verilator+error+limit+100"
+
+# Runs of a minute or more of processor time, longest first by their last measured times
+LONG_FIRST = ("builds", "unit-solve_stage", "unit-saliency", "unit-ldlt_engine", "unit-l1_cache",
+              "unit-solver_mem")
 
 # Models whose C++ is large are compiled in parallel; the others as one file, which takes the
 # least processor time
@@ -142,47 +149,23 @@ def rewrite_file_list(source, out_path, default_dir, run_dir):
         handle.write(text)
 
 
-class Slots:
-    """Processor slots shared by every build and run"""
-
-    def __init__(self, count):
-        self.count = count
-        self.free = count
-        self.queue = []
-        self.lock = threading.Condition()
-
-    def take(self, wanted):
-        # First come, first served, so that small jobs do not keep a parallel build waiting
-        wanted = min(wanted, self.count)
-        ticket = object()
-        with self.lock:
-            self.queue.append(ticket)
-            while self.queue[0] is not ticket or self.free < wanted:
-                self.lock.wait()
-            self.queue.pop(0)
-            self.free -= wanted
-            self.lock.notify_all()
-        return wanted
-
-    def give(self, count):
-        with self.lock:
-            self.free += count
-            self.lock.notify_all()
-
-
-SLOTS = Slots(1)
+SLOTS = None
 CPU_SECONDS = {}
 CPU_LOCK = threading.Lock()
 
 
-def shell(command, log_path, timeout, slots=1):
-    # Run in a group of its own so that a limit also stops the compiler that Verilator starts
-    taken = SLOTS.take(slots)
-    command = [part.replace("{slots}", str(taken)) for part in command]
+def shell(command, log_path, timeout, extra=0, server=False):
+    # Run in a group of its own so that a limit also stops the compiler that Verilator starts. The
+    # caller holds one slot; a parallel build takes the further slots that are free now, or under
+    # make -j is given the job server and takes them from it as they come free.
+    taken = SLOTS.take_free(extra)
+    command = [part.replace("{slots}", str(taken + 1)) for part in command]
+    environment = SLOTS.make_environment() if server else None
     try:
         with open(os.path.join(ROOT, log_path), "w") as handle:
             process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                       start_new_session=True)
+                                       start_new_session=True, env=environment,
+                                       pass_fds=SLOTS.inherited() if server else ())
             deadline = time.time() + timeout
             while True:
                 pid, status, usage = os.wait4(process.pid, os.WNOHANG)
@@ -224,17 +207,27 @@ def runtime_objects(obj, prefix, runtime_dir, log_dir, timeout):
             elif section:
                 names.append(line.strip().rstrip("\\").strip())
     names = [name for name in names if name]
-    with RUNTIME_LOCK:
+    # Give the slot back while another run compiles the runtime
+    if not RUNTIME_LOCK.acquire(blocking=False):
+        SLOTS.give(1)
+        RUNTIME_LOCK.acquire()
+        SLOTS.take(1)
+    try:
         os.makedirs(os.path.join(ROOT, runtime_dir), exist_ok=True)
         missing = [name for name in names
                    if not os.path.exists(os.path.join(ROOT, runtime_dir, name + ".o"))]
         if missing:
-            code = shell(["make", "-C", obj, "-f", prefix + ".mk"] + [m + ".o" for m in missing],
-                         os.path.join(log_dir, "runtime.log"), timeout)
+            server = SLOTS.shared()
+            command = ["make", "-C", obj, "-f", prefix + ".mk"] + (
+                [] if server else ["-j", "{slots}"]) + [name + ".o" for name in missing]
+            code = shell(command, os.path.join(log_dir, "runtime.log"), timeout,
+                         extra=0 if server else len(missing) - 1, server=server)
             if code != 0:
                 return code
             for name in missing:
                 shutil.copy(os.path.join(ROOT, obj, name + ".o"), os.path.join(ROOT, runtime_dir))
+    finally:
+        RUNTIME_LOCK.release()
     for name in names:
         shutil.copy(os.path.join(ROOT, runtime_dir, name + ".o"), os.path.join(ROOT, obj))
     return 0
@@ -258,20 +251,24 @@ def build_model(file_list, top, model_dir, args, opt, log_name="build.log"):
         return code
 
     # Split a large model and compile its files in parallel, for the wall clock
+    # Under make -j, the compile's make takes its jobs from the job server as they come free
     size = sum(os.path.getsize(path) for path in glob.glob(os.path.join(ROOT, obj, "*.cpp")))
     jobs = 1
     parallel = "0"
+    server = False
     if size > LARGE_MODEL_MB * 1e6:
-        jobs = args.jobs
         parallel = "1"
-    command = ["make", "-C", obj, "-f", prefix + ".mk", "-j", "{slots}",
-               "VM_PARALLEL_BUILDS=" + parallel, "OPT_FAST=" + opt, "OPT_SLOW=" + opt, prefix]
-    return shell(command, os.path.join(model_dir, log_name), args.build_timeout, slots=jobs)
+        server = SLOTS.shared()
+        jobs = 1 if server else args.jobs
+    command = ["make", "-C", obj, "-f", prefix + ".mk"] + ([] if server else ["-j", "{slots}"]) + [
+        "VM_PARALLEL_BUILDS=" + parallel, "OPT_FAST=" + opt, "OPT_SLOW=" + opt, prefix]
+    return shell(command, os.path.join(model_dir, log_name), args.build_timeout, extra=jobs - 1,
+                 server=server)
 
 
 def build_shared(run, args):
     start = time.time()
-    code = build_model(run["files"], run["top"], run["model"], args, run["opt"])
+    code = SLOTS.run(build_model, run["files"], run["top"], run["model"], args, run["opt"])
     return code, time.time() - start
 
 
@@ -286,6 +283,13 @@ def shipped_file_list(run_dir):
 
 
 def run_one(run, args, shared_ok):
+    # Hold one slot from the stimulus to the end of the simulation
+    start = time.time()
+    result = SLOTS.run(run_steps, run, args, shared_ok)
+    return result[0], result[1], time.time() - start
+
+
+def run_steps(run, args, shared_ok):
     start = time.time()
     run_dir = run["dir"]
     os.makedirs(os.path.join(ROOT, run_dir), exist_ok=True)
@@ -494,6 +498,25 @@ def contributions(build, data, rules, shipped):
                                                                            "contributions.txt"))
 
 
+def show_log(name, runs):
+    # The end of the last log that the failed run wrote
+    run = [run for run in runs if run["name"] == name][0]
+    logs = [os.path.join(ROOT, run["dir"], log_name) for log_name in ("sim.log", "gen.log")]
+    if run["model"]:
+        logs += [os.path.join(ROOT, run["model"], log_name) for log_name in ("build.log", "verilate.log")]
+    else:
+        logs += [os.path.join(ROOT, run["dir"], log_name) for log_name in ("build.log", "verilate.log")]
+    logs = [path for path in logs if os.path.exists(path)]
+    if not logs:
+        return
+    path = max(logs, key=os.path.getmtime)
+    with open(path, errors="replace") as handle:
+        lines = handle.read().splitlines()[-30:]
+    log("coverage:   end of %s" % os.path.relpath(path, ROOT))
+    for line in lines:
+        log("    " + line)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join("build", "coverage"))
@@ -509,7 +532,8 @@ def main():
     args = parser.parse_args()
 
     started = time.time()
-    SLOTS.__init__(args.jobs)
+    global SLOTS
+    SLOTS = Slots(args.jobs)
     args.build = os.path.relpath(os.path.abspath(args.build), ROOT)
     build = args.build
     shipped = shipped_files()
@@ -530,6 +554,8 @@ def main():
         runs = [run for run in runs if run["name"] in args.tests]
     elif not args.all:
         runs = [run for run in runs if run["name"] not in skipped]
+    runs.sort(key=lambda run: LONG_FIRST.index(run["name"]) if run["name"] in LONG_FIRST
+              else len(LONG_FIRST))
     results = {}
 
     # Start the shared models first, then every run on its own model, and each run on a shared
@@ -655,6 +681,7 @@ def main():
     for name in failed:
         if "coverage-" + name not in known:
             log("coverage: run %s %s" % (name, results[name]))
+            show_log(name, all_runs)
     failed = [name for name in failed if "coverage-" + name not in known]
     if failed:
         log("coverage: %d of %d runs did not pass" % (len(failed), len(results)))

@@ -12,6 +12,9 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from job_slots import Slots  # noqa: E402
+
 TIME_LIMIT_S = 600
 
 
@@ -228,9 +231,12 @@ def main():
     # Run the proofs, a few at a time
     start = time.time()
     results = {}
+    # A k-induction runs its base case and induction step at once, so it asks for two slots
+    slots = Slots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, path, task, build, args.timeout): label
-                   for label, path, task, _, _ in jobs}
+        futures = {pool.submit(slots.run, run_one, path, task, build, args.timeout,
+                               wanted=2 if kind.startswith("k-ind") else 1): label
+                   for label, path, task, kind, _ in jobs}
         for future in concurrent.futures.as_completed(futures):
             label, status, seconds, cpu, failed, log_path = future.result()
             results[label] = (status, seconds, cpu)

@@ -11,6 +11,9 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from job_slots import Slots  # noqa: E402
+
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 COPIED = ["Makefile", "rtl", "dv", "sw", "tools"]
 TIME_LIMIT_S = 900
@@ -146,8 +149,9 @@ def main():
     print("mutants: running %d deliberate test bugs on %d jobs" % (len(rows), args.jobs), flush=True)
     counts = {}
     bad = 0
+    slots = Slots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, os.path.abspath(args.build)) for row in rows]
+        futures = [pool.submit(slots.run, run_one, row, os.path.abspath(args.build)) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, state, seconds = future.result()
             if state == "SURVIVED" and row["waiver"]:
