@@ -4,7 +4,7 @@
 // Outputs that a parent does not need are left open by name on purpose (for example the write arbiter's wlast, which the port guard regenerates)
 lint_off -rule PINCONNECTEMPTY
 
-// The busy outputs of the frame scheduler, solve stage and render stage have no reader in the core; the bound checkers of those units read them inside the units
+// The busy outputs of the frame scheduler, solve stage and render stage have no reader in either build. Their unit testbenches read them, and the bound checkers read them, or for the scheduler the register that drives them, inside the units
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'solve_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'solve_stage_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'render_busy'*"
