@@ -30,8 +30,8 @@ all: lint elab test
 
 # Continuous integration: the test command of the README. Every part starts at once, and the parts
 # take their processes from one budget of CI_JOBS (the number of cores) through make's job server, so
-# that the long tests, coverage runs and proofs start first and the short ones fill the gaps. A part
-# that fails fails make ci once the others have ended, and its lines are marked with its name.
+# that the long tests, coverage runs and proofs start first and the short ones fill the gaps. Every
+# line of a part is marked with its name, and a part that fails fails make ci once the others end.
 CI_JOBS ?= $(shell nproc)
 CI_PARTS := lint elab test coverage formal mutants
 
@@ -40,21 +40,20 @@ ci:
 	@echo "ci: $(CI_PARTS) on $(CI_JOBS) jobs"
 	+@start=$$(date +%s); \
 	  $(MAKE) --no-print-directory -k -j$(CI_JOBS) $(addprefix ci-,$(CI_PARTS)); status=$$?; \
-	  echo "ci: part      result  wall s"; \
+	  echo "ci: part      result     wall  processor"; \
 	  for part in $(CI_PARTS); do \
-	    if [ -f $(BUILD)/ci/$$part.txt ]; then read code seconds < $(BUILD)/ci/$$part.txt; \
-	    else code=none; seconds=-; fi; \
+	    code=none; seconds=-; cpu=-; \
+	    if [ -f $(BUILD)/ci/$$part.txt ]; then read code seconds cpu < $(BUILD)/ci/$$part.txt; fi; \
 	    case $$code in 0) result=passed;; none) result="not run";; *) result=failed;; esac; \
-	    printf 'ci: %-9s %-7s %6s\n' $$part "$$result" $$seconds; \
+	    printf 'ci: %-9s %-8s %6s s %8s s\n' $$part "$$result" $$seconds $$cpu; \
 	  done; \
-	  echo "ci: $$(( $$(date +%s) - start )) s wall"; \
+	  cpu=$$(cat $(BUILD)/ci/*.txt 2>/dev/null | awk '{total += $$3} END {printf "%.0f", total}'); \
+	  echo "ci: $$(( $$(date +%s) - start )) s wall, $$cpu s ($$(( cpu / 60 )) min) processor time"; \
 	  if [ $$status -ne 0 ]; then echo "CI FAILED"; exit 1; fi; echo "CI PASSED"
 
-# One part of make ci, each line marked with the part's name
+# One part of make ci
 ci-%:
-	+@start=$$(date +%s); set -o pipefail; \
-	  $(MAKE) --no-print-directory $* $(CI_ARGS_$*) 2>&1 | sed -u 's/^/[$*] /'; status=$$?; \
-	  echo "$$status $$(( $$(date +%s) - start ))" > $(BUILD)/ci/$*.txt; exit $$status
+	+@$(PYTHON) dv/ci_part.py $* $(BUILD)/ci/$*.txt -- $(MAKE) --no-print-directory $* $(CI_ARGS_$*)
 
 # Each runner may use every job, and the job server keeps their sum to CI_JOBS
 CI_ARGS_test = TEST_JOBS=$(CI_JOBS)
