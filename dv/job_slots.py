@@ -57,6 +57,13 @@ class Slots:
         auth, kept = _split_flags(self.flags)
         self.server = _open_server(auth)
 
+        # Run one process at a time where make's job server cannot be reached, as from a recipe of
+        # an older make that keeps its pipe to recursive recipes, so that the sum stays in budget
+        if auth and not self.server:
+            print("job slots: make's job server %s cannot be opened, so one process runs at a time"
+                  % auth, flush=True)
+            self.limit = 1
+
         # Children run make on their own, so they get the flags without the job server
         if auth:
             os.environ["MAKEFLAGS"] = kept

@@ -244,7 +244,10 @@ def main():
             for prop in failed:
                 log("formal:   failed %s" % prop)
             if status != "PASS":
-                log("formal:   log %s" % os.path.relpath(log_path, ROOT))
+                log("formal:   log %s, which ends:" % os.path.relpath(log_path, ROOT))
+                with open(log_path, errors="replace") as handle:
+                    for line in handle.read().splitlines()[-15:]:
+                        log("formal:     " + line)
 
     # Summarize every proof, known failures apart
     log("")
