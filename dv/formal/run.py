@@ -12,6 +12,9 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from job_slots import Slots  # noqa: E402
+
 TIME_LIMIT_S = 600
 
 
@@ -230,9 +233,12 @@ def main():
     start = time.time()
     results = {}
     order = sorted(jobs, key=lambda job: not job[3].startswith("BMC"))
+    # A k-induction runs its base case and induction step at once, so it asks for two slots
+    slots = Slots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, path, task, build, args.timeout): label
-                   for label, path, task, _, _ in order}
+        futures = {pool.submit(slots.run, run_one, path, task, build, args.timeout,
+                               wanted=2 if kind.startswith("k-ind") else 1): label
+                   for label, path, task, kind, _ in order}
         for future in concurrent.futures.as_completed(futures):
             label, status, seconds, cpu, failed, log_path = future.result()
             results[label] = (status, seconds, cpu)
@@ -240,7 +246,10 @@ def main():
             for prop in failed:
                 log("formal:   failed %s" % prop)
             if status != "PASS":
-                log("formal:   log %s" % os.path.relpath(log_path, ROOT))
+                log("formal:   log %s, which ends:" % os.path.relpath(log_path, ROOT))
+                with open(log_path, errors="replace") as handle:
+                    for line in handle.read().splitlines()[-15:]:
+                        log("formal:     " + line)
 
     # Summarize every proof, known failures apart
     log("")
