@@ -250,8 +250,8 @@ def build_model(file_list, top, model_dir, args, opt, log_name="build.log"):
     if code != 0:
         return code
 
-    # Split a large model and compile its files in parallel, for the wall clock
-    # Under make -j, the compile's make takes its jobs from the job server as they come free
+    # Split a large model and compile its files in parallel, for the wall clock. Under make -j the
+    # compile's make takes its further jobs from the job server as they come free.
     size = sum(os.path.getsize(path) for path in glob.glob(os.path.join(ROOT, obj, "*.cpp")))
     jobs = 1
     parallel = "0"
