@@ -15,6 +15,8 @@ You run the suites from the repository root:
 ==================================  ==============================================
 Command                             Runs
 ==================================  ==============================================
+``make ci``                         Lint, elab, test, coverage, formal and
+                                    mutants at once, as CI runs them
 ``make test``                       Every unit test and every top-level test
                                     but the long tests
 ``make test-long``                  The long tests of ``dv/tests_long.txt``
@@ -855,25 +857,11 @@ unit tests and the model tests)
 The longest test of ``make test`` is ``unit-render_stage`` (673 s, most of
 it in the generator's render model, which runs in one process), so on 8 cores
 the run cannot end before about 11 minutes, and 4,857 s over 8 cores is 10
-minutes. The runner starts the long top-level and unit tests first, so that
-the short ones fill the gaps.
+minutes. The runner starts the tests of a minute or more first, longest
+first, so that the short ones fill the gaps.
 
-A clean run of ``.ci/run`` on the tree that holds these tests, with ``make
-ci`` running lint, elab, mutants, test and coverage, took 27 minutes 30 s on 8
-idle cores and 103 processor-minutes:
-
-======================================  ===============  ===============
-Target                                  Processor time   Wall time
-======================================  ===============  ===============
-``make lint``, ``elab`` and             about 7 minutes  about 4 minutes
-``mutants``
-``make test``, 68 tests on 8 jobs       4,149 s          654 s
-``make coverage``, 4 jobs               1,632 s          771 s
-``.ci/run`` in all                      6,203 s          1,650 s
-======================================  ===============  ===============
-
-The lint, elab and mutant figures are the remainder of the whole run, which
-``time`` measured, after the two targets that print their own times.
+The times of ``make test`` inside ``make ci`` are given under Continuous
+integration below.
 
 Last run of the long tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1140,7 +1128,7 @@ Running the proofs
 ~~~~~~~~~~~~~~~~~~
 
 ``make formal`` runs ``dv/formal/run.py``, which runs every task of every
-property file, three at a time, in ``build/formal``. Each proof has a
+property file, three at a time (``FORMAL_JOBS``), in ``build/formal``. Each proof has a
 wall-clock limit of 600 s (``--timeout``), after which the prover and all its
 processes are stopped. The script prints each result as it arrives, with its
 wall-clock and processor time, and ends with a table of every proof with its
@@ -1629,14 +1617,20 @@ unconfigured block. The output goes to ``build/coverage``, with the summary in
 through ``COVERAGE_FLAGS``, for example ``make coverage COVERAGE_FLAGS="--jobs
 2"``.
 
-At most ``--jobs`` processes (4 by default) run at a time, builds and runs
-together. Every model is compiled without C++ optimization (``-O0``), which
-costs the least processor time for these short runs, and
-``dv/coverage/run_options.txt`` can give one run another level. The Verilator
-runtime library is compiled once and copied into every model, because all
-models are verilated with the same options. A model of more than 20 MB of
+At most ``--jobs`` runs (4 by default) go at a time, and each holds one
+process from its stimulus to the end of its simulation. The longest runs start
+first (``LONG_FIRST`` in ``dv/coverage/run.py``). Every model is compiled
+without C++ optimization (``-O0``), which costs the least processor time for
+these short runs, and ``dv/coverage/run_options.txt`` can give one run another
+level. The Verilator runtime library is compiled once and copied into every
+model, because all models are verilated with the same options, and a run that
+waits for it gives its process back meanwhile. A model of more than 20 MB of
 C++ (the shipped builds, 238 MB, and ``unit-solve_stage``) is compiled in
-parallel on all processes, and every other model as one file.
+parallel on the processes that are free, or under ``make -j`` on those that
+make's job server hands out as they come free, and every other model as one
+file. Compiled as one file, the shipped builds' model had taken more processor
+time after 11 minutes and 5 GB of memory than the whole run with the parallel
+compile (626 s, verilation included), and it was stopped.
 
 The top-level testbenches are not in the coverage run. Each needs a model of a
 whole build, about ten minutes of compile, and the register test of the
@@ -1853,7 +1847,8 @@ waiver      Reason why the fault may survive, empty when not waived
 Running the check
 ~~~~~~~~~~~~~~~~~
 
-You run every row with ``make mutants``, or a few rows with
+You run every row with ``make mutants``, which runs as many rows at a time as
+the machine has cores (``MUTANT_JOBS``), or a few rows with
 ``python3 dv/mutants/run.py --build build/mutants M19 M25``. For each row the
 runner copies the tree into the build folder and replaces the line. When edits
 above it have moved the line, the runner takes the copy of its old text nearest
@@ -1968,3 +1963,112 @@ Waivers
 ~~~~~~~
 
 No row is waived.
+
+Continuous integration
+----------------------
+
+``make ci`` is the test command that ``.ci/run`` runs. It starts six parts at
+once: lint, elab, test, coverage, formal and mutants. Each part is one job of
+``make -j``, and the runners of the tests, the coverage runs, the proofs and
+the mutants take each further process from make's job server, so the six parts
+together never run more than ``CI_JOBS`` processes (the number of cores by
+default). Lint runs Verilator on the two builds as two jobs. A runner started
+alone keeps to its own count instead: ``TEST_JOBS`` for ``make test``,
+``FORMAL_JOBS`` (3) for ``make formal``, ``MUTANT_JOBS`` for ``make
+mutants`` and ``--jobs`` in ``COVERAGE_FLAGS`` (4) for ``make coverage``. Under
+``make -j`` each of them shares the job server in the same way.
+
+The test and coverage runners start their longest items first, in the order of
+their last measured processor times (``LONG_FIRST`` in ``dv/run_tests.py`` and
+``dv/coverage/run.py``), and the short ones take the slots that come free. A
+coverage run holds one slot from its stimulus to the end of its simulation.
+The parallel compile of a large coverage model takes its further compile jobs
+from the job server as they come free. A k-induction proof asks for two slots,
+because sby runs its base case and its induction step at once, and takes the
+second only when one is free.
+
+Every line of a part is marked with the part's name, for example ``[test]
+PASS unit-fft 2s wall 1s cpu``. A part that fails does not stop the others.
+Each runner prints the end of the log of a failed test, coverage run or proof. ``make ci`` fails once every part has ended, after a table of the
+parts with their result, wall time and processor time. The processor time of
+a part is the user and system time of every process that it waited for.
+
+The specification's budget for ``make ci`` is 30 minutes of wall clock on 8
+cores and about 180 processor-minutes, so that a 2-core machine ends in about
+90 minutes. Make 4.4 or later passes its job server to every recipe. An older
+make keeps it from the runners, which then run one process at a time and say
+so.
+
+Where the processor time goes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No test, coverage run, proof or mutant was removed or shortened to meet the
+budget. The following was measured or read to find time spent twice:
+
+* The simulator compiles each test's testbench anew. Its own ways of sharing
+  one compiled image between tests do not take the random start state
+  (``tools/README.rst``, Simulation), so they are not used. A short top-level
+  test takes 5 to 11 s of processor time in all, which bounds what sharing
+  could save at a few minutes over the 68 tests.
+* Model renders are made once. Tests that share a render wait on one lock per
+  render and read it from the cache. ``top-e2e_frames`` spent 166 s of
+  processor time in its generator and ``top-e2e_axi_error`` 2 s after it,
+  ``inline-delay_min`` 181 s and ``inline-early_end`` 3 s. The long tests are
+  long in the simulator.
+* The unit stimulus generators other than those of the two render stages take
+  0.2 s to 10 s each (about 60 s in all, ``ldlt_engine`` the longest), and
+  ``make coverage`` runs them again for its own runs. Sharing them was not worth a dependency between the two targets.
+* The model tests take about a minute, 24 s of it in the saliency clip limit at
+  512 x 288.
+* Verilator takes about 56 s of processor time to lint each build. The two
+  builds are linted as two jobs.
+
+Measured times
+~~~~~~~~~~~~~~
+
+One full ``make ci CI_JOBS=3`` was run on a machine shared with other work, at
+a load average of 17 to 39 on 8 cores (about 25 most of the time), so a
+process got much less than a whole core. Its processor times are inflated as
+well as its wall times: ``top-e2e_frames`` took 2,532 s of processor time
+against 470 s in the earlier clean run, and ``inline-recovery_midline`` 1,508
+s against 628 s. The formal part failed on two proofs that ran into their
+limit (Formal proofs, Results), so ``make ci`` failed. Every other part
+passed.
+
+=====================  ====================  ====================  ==============
+Target                 ``make ci``,          ``make ci``, one      Specification
+                       3 jobs, loaded        target after the
+                                             other, 8 idle cores
+=====================  ====================  ====================  ==============
+``make lint``          113 s, 133 s wall     about 7 minutes, 4
+                                             minutes wall, with
+                                             elab and mutants
+``make elab``          10 s, 22 s wall       with lint
+``make mutants``       363 s, 499 s wall     with lint
+``make test``          7,932 s, 4,616 s      4,149 s, 654 s wall
+                       wall
+``make coverage``      1,773 s, 2,238 s      1,632 s, 771 s wall
+                       wall
+``make formal``        798 s, 2,044 s wall   not run
+                       (1,891 s by the
+                       runner)
+``make ci`` in all     10,989 s (183         6,203 s (103          180 minutes,
+                       minutes), 4,873 s     minutes), 1,650 s     30 minutes
+                       wall                  wall                  wall on 8
+                                                                   cores
+=====================  ====================  ====================  ==============
+
+Each cell gives the processor time first. The loaded run's figures are those
+of the table that ``make ci`` prints. The table counts the processor time of
+the processes that each part waited for, so it leaves out the provers that the
+formal runner stopped at the limit, which the runner adds to its own figure.
+The earlier run ran the targets one after the other through ``.ci/run``
+(``time`` measured the whole, and the lint, elab and mutant figures are the
+remainder after the targets that print their own times).
+
+The specification's 30 minutes and 180 processor-minutes on 8 idle cores have
+not been measured with formal in ``make ci``. From the clean run's figures
+and the 15 processor-minutes planned for the proofs, ``make ci`` needs about
+118 processor-minutes, which is about 15 minutes over 8 cores, and its end
+cannot come before that of its longest test (``inline-recovery_midline``,
+654 s in the clean run). These are estimates, not measurements.

@@ -84,20 +84,30 @@ What works today, each covered by the tests named in `doc/verification.rst`:
 
 ## Build and test
 
-The test command is `make ci`, which CI runs through `.ci/run`:
+The test command is `make ci`, which CI runs through `.ci/run`. It runs six
+targets at once, which share the machine's cores through make's job server
+(`CI_JOBS`, the number of cores by default), so that the longest tests, coverage
+runs and proofs start first and the short ones fill the gaps:
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `rtl/lint.vlt` and in the source, each with its reason |
 | `make elab` | Synthesis reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make test` | Reference model tests, unit tests and top-level tests on fixed seeds, with assertions on, except the long tests, and the design started from a random state drawn from the seed |
+| `make coverage` | Line, branch and cover point coverage of both shipped builds in Verilator, which must reach 90 % of lines and branches and hit every cover point |
+| `make formal` | The formal proofs of `dv/formal` at small sizes, where a failed, undecided or timed-out proof fails |
+| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+
+Each line of the output is marked with its target's name. A target that fails
+does not stop the others, and `make ci` fails once all have ended, after a
+table of each target's result, wall time and processor time. Each target
+also runs alone.
 
 `make test-long` runs the top-level tests that take too long for CI, listed
 in `dv/tests_long.txt`, and must pass before every release.
-`make unit-NAME`, `make top-NAME` and `make inline-NAME` run one test, and
-`make formal` and `make coverage` run the proofs and the coverage measurement
-described in [doc/verification.rst](doc/verification.rst). The
+`make unit-NAME`, `make top-NAME` and `make inline-NAME` run one test. The
+suites and their times are described in
+[doc/verification.rst](doc/verification.rst). The
 Python packages are NumPy, SciPy and pytest, and the clip generator needs
 Debian's `ffmpeg`. `.ci/run` installs them. Outside CI, `make synth`
 synthesizes and times each build at the slow corner, `make pnr` places and
@@ -158,7 +168,7 @@ the weaknesses found so far.
 | Inline start of frame after a late solve | Partly run | A solve still running at an input start of frame is aborted and the slot starts at once, while the next solve and the first write into the aborted solve's set wait for its drain. `make unit-frame_sched_inline` lets every start of frame in within 8 cycles with drains of up to 300 cycles. `make inline-recovery_late_solve` passes: `vin_tready` is low 9 cycles at that start of frame (specification bound 256), the next solve's warp matches the model and the solver-memory checker is bound. `make inline-deadline_sof`, whose checks now follow the same bound, is among the long tests and has not been run since. |
 | Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles. `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) pass and are among the long tests. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
-| Checks in CI | Formal not yet added | `make ci` runs lint, elab, mutants, test and coverage. A clean run of `.ci/run` on this tree took 27 min 30 s on 8 idle cores and 103 processor-minutes (test 654 s and 69.1 processor-minutes, coverage 771 s and 27.2, lint, elab and mutants about 4 minutes). `make formal` is not in `make ci`, because three of its 21 proofs ran into their 600 s limit in the last run (row below) and an undecided proof fails the run. |
+| Checks in CI | Formal fails, budget not measured | `make ci` runs lint, elab, test, coverage, formal and mutants at once, and they take their processes from one budget of `CI_JOBS` (the number of cores) through make's job server. `make ci` fails while `make formal` does, and in the one full run two proofs ran into their 600 s limit (row below). That run used 3 jobs on a machine shared at a load average of about 25 on 8 cores: 4,873 s of wall clock and 183 processor-minutes, with test at 7,932 s of processor time, coverage 1,773 s, formal 798 s, mutants 363 s, lint 113 s and elab 10 s. The load inflated the processor times too (`top-e2e_frames` 2,532 s against 470 s in the earlier clean run), so the specification's 30 minutes and about 180 processor-minutes on 8 idle cores have not been measured with formal in. From the earlier clean run (103 processor-minutes without formal) and the 15 planned for the proofs, about 118 processor-minutes are expected, which is about 15 minutes over 8 cores, an estimate only. See doc/verification.rst, Continuous integration. |
 | Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, and the larger ones as their submodules, which doc/synthesis.rst (Layout) lists. 31 of its 49 units pass every check. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, and a routing blockage at the pin edge gave more violations, not fewer. `amv_features`, `amv_binner`, `amv_scene_cut`, `amv_box_filter` and `amv_map_store` (72 to 648 such macros each) were stopped before the end of routing, and `amv_ldlt_lanes` (224) and `amv_window_bank` (270) were not run. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. `amv_matcher` (40,402 cells) and `amv_window_port` (49,126) are above the limit with no submodule of their size, and `amv_l1_cache` (304,231 cells in an earlier run) needs a layout at reduced size, which `make pnr` does not set up. `amv_asm_core` and `amv_ldlt_record` were laid out from their RTL as it stands in this tree. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
 | Formal proofs | Time-outs and bounded proofs | `make formal` runs 21 proofs, three at a time, with a limit of 600 s each, and fails on any failure, undecided proof or time-out. No proof finds a counterexample. The read arbiter, the synchronous FIFO and the window's bank queue pass in full, the write arbiter's grant, order and answer proofs pass in full or by k-induction at two clients, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles, the port guard and the window bank at 16. In the last run on a loaded machine three proofs ran into the limit: the L1 `unique` task (5 minutes of it converting the cache, 9 of 12 cycles checked), the write arbiter's `progress` task bounded at 72 cycles (15 checked) and the clock-crossing FIFO's `resets` task bounded at 56 steps (41 checked). The whole run took 1,313 s of wall clock (`make formal`, load of 40 to 50 on 8 cores), against the 10 minutes planned for CI. Details and times are in the verification plan. |
 | Coverage | Partly met | `make coverage` runs in `make ci`. On this tree it reached 96.2 % of lines and 96.8 % of branches of both shipped builds and hit all six cover points, in 1,163 s of wall clock and 1,672 s of processor time with four jobs beside a full `make ci` on 8 cores. It runs the unit tests and a register test of both shipped builds from random initial state, and leaves out the analysis stage, the window and both render stage unit runs, whose stimulus or simulation costs minutes each, and the top-level tests, whose models take about ten minutes each to compile (listed with reasons in `dv/coverage/skip.txt` and `top_tests.txt`), so the window files are reached only by the register test, with no traffic. See [doc/verification.rst](doc/verification.rst). |
