@@ -355,6 +355,9 @@ class Generator:
             else:
                 frame.cut = scene.check(frame.thumbs, words["SCENE_CUT"])
             e2e.log_frame(frame)
+        # Skip the solves when no warp is checked or rendered
+        if not needed:
+            return results
         for plan in plans:
             if plan.solves is None or plan.solves > max(needed):
                 continue
