@@ -700,8 +700,10 @@ before the registered program RAM address, record RAM address and L1 match
 flags were merged, which do not touch the inline input path. The others ran on
 the design as it stands. ``early_sof`` and ``unit-frame_sched_inline`` (seeds 1
 to 8) pass as well. ``deadline_sof``, ``inline_errors`` and ``trunc_resize``,
-whose frames also end early or meet a late solve, are long tests and were not
-run after the change.
+whose frames also end early or meet a late solve, are long tests. Of them only
+``deadline_sof`` has been run after the change, and it passes: ``vin_tready``
+is low 9 cycles at the start of frame that aborts the solve (bound 256), and
+the next solve's warp equals the model (Last run of the long tests).
 
 ``make inline-stream-full`` builds and was started before the change. It was
 stopped after 13 minutes, still in the first 45 lines of frame 0, because its
@@ -785,7 +787,7 @@ Long tests
 test that streams clip frames simulates about 1.1 M core cycles a frame,
 because the input is paced at the frame period that the analysis needs, and
 its generator spends about two minutes of processor time in the render model
-for each new clip frame. Such a test takes 7 to 27 minutes of processor time.
+for each new clip frame. Such a test takes 7 to 30 minutes of processor time.
 ``make test`` keeps these of them:
 
 * ``inline-delay_min`` and ``inline-early_end``, which render output frames of
@@ -878,25 +880,32 @@ The lint, elab and mutant figures are the remainder of the whole run, which
 Last run of the long tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table gives the last run of each long test on the current test lists, with
-seed 1. A test marked as not run has not been run since the suite was split,
-and its earlier result is in the sections above. The passing runs of the
-tests before the ``recovery_`` rows were made before the random start state,
-the checker binds of every unit, the inline input recovery and the registered
-program RAM address, record RAM address and L1 match flags were added, and
-have not been repeated since.
+The table gives the last run of each long test with seed 1. The latest runs
+were made on the tree of commit 04a6ab9 with each test's own make target,
+three at a time, from a random start state and with the checker of every unit
+bound. They shared the machine with other jobs at a load average of 20 to 38
+on 8 cores, where a simulation got a third to half of a core, so their wall
+times are two to four times their processor times, and they do not cover the
+whole list. A test marked as not run on that tree still holds its earlier
+result, which is in the sections above. Those runs were made on earlier trees,
+before some or all of the following were added: the random start state, the
+checker binds of every unit, the inline input recovery, and the registered
+program RAM address, record RAM address and L1 match flags. The runs of the
+``recovery_`` rows are given in Recovery results.
 
 ==============================  ==============================================  ========================
 Test                            Checks beyond make test                         Last run
 ==============================  ==============================================  ========================
-``inline-frames``               Four frames at a delay of 12 lines into an      Passed in 980 s of
-                                always-ready sink, the last two rendered with   processor time, 1,420 s
-                                the solved warps of the first two               wall
+``inline-frames``               Four frames at a delay of 12 lines into an      Not run on 04a6ab9,
+                                always-ready sink, the last two rendered with   passed in 980 s of
+                                the solved warps of the first two               processor time, 1,420 s
+                                                                                wall on an earlier tree
 ``inline-sink_random``          A sink with random tready and a panel clock of  Not run
                                 400 MHz
-``inline-delay_max``            The output delay at 16 lines at the ports       Passed in 538 s of
+``inline-delay_max``            The output delay at 16 lines at the ports       Not run on 04a6ab9,
+                                                                                passed in 538 s of
                                                                                 processor time, 818 s
-                                                                                wall
+                                                                                wall on an earlier tree
 ``inline-input_gaps``           Random gaps in the input stream                 Not run
 ``inline-full_rate``            Input at one pixel a cycle with no blanking,    Not run
                                 held by the window throttle without an early
@@ -907,9 +916,10 @@ Test                            Checks beyond make test                         
                                 and the frame after it
 ``inline-panel_reset_video``    A panel reset in mid-frame with video flowing   Not run
                                 and the frame after it
-``inline-inline_errors``        Long, short and unterminated lines and an       Not run
-                                extra line, each frame against the model of
-                                the stream that the input forms
+``inline-inline_errors``        Long, short and unterminated lines and an       Stopped in its generator
+                                extra line, each frame against the model of     on 04a6ab9 and not
+                                the stream that the input forms                 simulated since (see
+                                                                                below)
 ``inline-deadline``             A solve aborted by WDOG_BUDGET and the render   Not run
                                 with the last good warp
 ``inline-scene_cut``            A scene cut, the warps with and without the     Not run
@@ -921,11 +931,12 @@ Test                            Checks beyond make test                         
                                 size
 ``inline-por``                  A power-on reset in mid-frame with an AXI       Not run
                                 transaction open and an input pixel offered
-``inline-deadline_sof``         A solve still running at the next start of      Not run
-                                frame, the input held until it has drained
-``inline-illegal_axi``          An illegal bin read and record write forced in  Passed in 1,644 s of
-                                the inline build, five frames against the       processor time, 2,933 s
-                                model                                           wall
+``inline-deadline_sof``         A solve still running at the next start of      Passed in 1,312 s of
+                                frame, the input held until it has drained      processor time, 3,314 s
+                                                                                wall (04a6ab9)
+``inline-illegal_axi``          An illegal bin read and record write forced in  Passed in 1,746 s of
+                                the inline build, five frames against the       processor time, 5,533 s
+                                model                                           wall (04a6ab9)
 ``inline-short_band``           A 32x4 grid, whose band is shorter than the     Not run
                                 scalar product, in the inline build
 ``inline-nomatch``              A frame without correspondences and             Not run
@@ -934,38 +945,58 @@ Test                            Checks beyond make test                         
 ``inline-baseline2``            Nine views from -0.5 to 1.5 at twice the        Not run
                                 baseline in the inline build, warps in memory
                                 and a frame rendered with a solved warp
-``top-e2e_warp``                Warp slots of two solves against the model and  Passed in 895 s of
-                                float64                                         processor time, 1,332 s
-                                                                                wall
+``top-e2e_warp``                Warp slots of two solves against the model and  Not run on 04a6ab9,
+                                float64                                         passed in 895 s of
+                                                                                processor time, 1,332 s
+                                                                                wall on an earlier tree
 ``top-e2e_baseline2``           A frame rendered at twice the baseline in the   Not run
                                 memory-to-memory build
-``top-e2e_short_band``          A 32x4 grid, whose band is shorter than the     Passed in 737 s of
-                                scalar product, in the memory-to-memory build   processor time, 1,114 s
-                                                                                wall
-``top-e2e_deadline``            A solve aborted by WDOG_BUDGET and the frame    Not run
-                                rendered with the last good warp
+``top-e2e_short_band``          A 32x4 grid, whose band is shorter than the     Not run on 04a6ab9,
+                                scalar product, in the memory-to-memory build   passed in 737 s of
+                                                                                processor time, 1,114 s
+                                                                                wall on an earlier tree
+``top-e2e_deadline``            A solve aborted by WDOG_BUDGET and the frame    Passed in 1,639 s of
+                                rendered with the last good warp                processor time, 5,719 s
+                                                                                wall (04a6ab9)
 ``top-e2e_scene_cut``           A scene cut between two sources and no cut      Not run
                                 across a change of view size
 ``top-e2e_trunc_resize``        A truncated frame followed by a view size       Not run
                                 change, rendered against the model
 ``top-e2e_shadow``              Shadow sets committed during frames, bins and   Not run
                                 warps against the model of the set in use
-``top-illegal_axi``             An unaligned frame read and a page-crossing     Passed in 1,177 s of
-                                record write forced in the memory-to-memory     processor time, 1,846 s
-                                build                                           wall
-``unit-render_stage_inline``    The inline render stage alone through the       Passed in 1,127 s of
-                                panel output at delays of 10 and 16 lines, an   processor time, 1,779 s
-                                early end with every L1 holding entries, and a  wall
+``top-illegal_axi``             An unaligned frame read and a page-crossing     Passed in 854 s of
+                                record write forced in the memory-to-memory     processor time, 2,088 s
+                                build                                           wall (04a6ab9)
+``unit-render_stage_inline``    The inline render stage alone through the       Passed in 1,272 s of
+                                panel output at delays of 10 and 16 lines, an   processor time, 3,920 s
+                                early end with every L1 holding entries, and a  wall (04a6ab9)
                                 reset in mid-frame
-``inline-recovery_midframe``    An early start of frame in mid-frame            Passed (Recovery
-                                                                                results)
-``inline-recovery_double``      Two early starts of frame a few pixels apart    Passed (Recovery
-                                                                                results)
-``inline-recovery_cut``         An early start of frame at a cut between two    Passed (Recovery
-                                sources                                         results)
-``inline-recovery_late_solve``  A solve still running at a start of frame,      Passed (Recovery
-                                the 256-cycle bound                             results)
+``inline-recovery_midframe``    An early start of frame in mid-frame            Not run on 04a6ab9,
+                                                                                passed on an earlier
+                                                                                tree (Recovery results)
+``inline-recovery_double``      Two early starts of frame a few pixels apart    Not run on 04a6ab9,
+                                                                                passed on an earlier
+                                                                                tree (Recovery results)
+``inline-recovery_cut``         An early start of frame at a cut between two    Not run on 04a6ab9,
+                                sources                                         passed on an earlier
+                                                                                tree (Recovery results)
+``inline-recovery_late_solve``  A solve still running at a start of frame, the  Not run on 04a6ab9,
+                                256-cycle bound                                 passed on an earlier
+                                                                                tree (Recovery results)
 ==============================  ==============================================  ========================
+
+The generator of ``inline-inline_errors`` stopped on that tree before the
+simulation, because its frame without an end of line was taken as a cut while
+no solved warp was needed, and the list of needed warps was empty. The
+generator now skips the solves in that case and writes every expected file of
+the test. The simulation has not been run since.
+
+``make inline-target`` and ``make inline-target
+TARGET_PLUSARGS=+target_largest_first`` were started on the same tree beside
+the long tests and stopped in the first 1080p frame, at input line 90 and line
+135, and have given no figures. The run simulates about 15 M cycles, and at
+that load the simulator reached about 50 k cycles a minute. Input lines 45 to
+135 of that frame were taken at 7,781 cycles a line.
 
 Cover points
 ------------
