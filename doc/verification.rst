@@ -960,8 +960,9 @@ Test                            Checks beyond make test                         
                                                                                 wall (04a6ab9)
 ``top-e2e_scene_cut``           A scene cut between two sources and no cut      Not run
                                 across a change of view size
-``top-e2e_trunc_resize``        A truncated frame followed by a view size       Not run
-                                change, rendered against the model
+``top-e2e_trunc_resize``        A truncated frame followed by a view size       Passed in 1,323 s of
+                                change, rendered against the model              processor time, 2,813 s
+                                                                                wall (04a6ab9)
 ``top-e2e_shadow``              Shadow sets committed during frames, bins and   Not run
                                 warps against the model of the set in use
 ``top-illegal_axi``             An unaligned frame read and a page-crossing     Passed in 854 s of
