@@ -165,7 +165,7 @@ the weaknesses found so far.
 | Random initial state in coverage | Known failure | In `make coverage`, which starts every register and memory at a random value in Verilator, `unit-panel_out` fails one assertion at its first clock edge and then passes. A flop reset through `amv_reset_sync` sees no reset edge when the synchronizer's output or input starts low, so it keeps its random value until its first clock edge, while in hardware the reset level holds it. The FIFO checker then finds a side of the clock-crossing FIFO open in reset. The run is listed in `dv/known_failures.txt` and does not fail `make coverage`. `unit-solve_stage` failed in the same way until its testbench held the assertions off up to the first clock edge, as the top-level testbenches do. |
 | Unit checkers at the top level | Partly run | Both top-level file lists bind the checker of every unit of their build. With them, and from a random start state, the short register, reset and power-on tests of both builds pass (`make top-reg_reset`, `top-reg_rw`, `top-core_reset`, `top-por`, `top-por_traffic`, `inline-reg_reset`, `inline-core_reset`, `inline-panel_reset`, `inline-por`). `make inline-frames` and `make inline-early_sof` pass with the binds, and so the line buffer, window and render stage assertions have run over video at the top level. On the tree of the latest long-test runs, `make inline-illegal_axi`, `inline-deadline_sof`, `top-illegal_axi`, `top-e2e_deadline` and `top-e2e_trunc_resize` pass with the binds. `inline-early_end`, `inline-full_rate`, `inline-delay_max` and the other long tests of both builds have not been run with the binds. |
 | Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs it in two states, so an unknown value can no longer reach a check, and no test runs the design in four states. The unit testbenches of `async_fifo`, `axi_guard`, `panel_out` and `render_stage_inline`, whose units hold a reset synchronizer, do not hold the assertions off at the first clock edge as the top-level testbenches do, and may need to on another seed. `unit-render_stage_inline` passes from a random start on seed 1. |
-| Long tests | Outside CI, partly run | The 32 top-level and render-stage tests of `dv/tests_long.txt` run only in `make test-long`, before a release, because each takes 9 to 30 minutes of processor time. `make test` keeps two inline tests and four memory-to-memory tests that run clip frames against the model. On the tree of commit 04a6ab9, from a random start state and with every checker bound, `inline-illegal_axi`, `inline-deadline_sof`, `top-illegal_axi`, `top-e2e_deadline`, `top-e2e_trunc_resize` and `unit-render_stage_inline` pass (seed 1). The generator of `inline-inline_errors` stopped before its simulation, and has been fixed, but the test has not been simulated since. The other 24 were not run on that tree, because three simulations at a time on the shared machine ran at a third to half of a core each. `inline-frames`, `inline-delay_max`, `top-e2e_warp`, `top-e2e_short_band` and the four `recovery_` tests passed on earlier trees. See doc/verification.rst, Long tests. |
+| Long tests | Outside CI, partly run | The 32 top-level and render-stage tests of `dv/tests_long.txt` run only in `make test-long`, before a release, because each takes 9 to 30 minutes of processor time. `make test` keeps two inline tests and four memory-to-memory tests that run clip frames against the model. On the tree of commit 04a6ab9, from a random start state and with every checker bound, `inline-illegal_axi`, `inline-deadline_sof`, `top-illegal_axi`, `top-e2e_deadline`, `top-e2e_trunc_resize` and `unit-render_stage_inline` pass (seed 1). The generator of `inline-inline_errors` stopped before its simulation, and has been fixed, but the test has not been simulated since. The other 25 were not run on that tree, because three simulations at a time on the shared machine ran at a third to half of a core each. `inline-frames`, `inline-delay_max`, `top-e2e_warp`, `top-e2e_short_band` and the four `recovery_` tests passed on earlier trees. See doc/verification.rst, Long tests. |
 | Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535. That is 0.26 % of the samples of the `mandelbrot` clip and 0.083 % over the four clip sources (`make model-test`, limit 1 %). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
 | Backward substitution | Below plan | 14 cycles a column against the planned 12, inside the limit of 16 (`make unit-back_sub`). |
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
