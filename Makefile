@@ -259,7 +259,7 @@ inline-stream-full: tools-check
 	@rm -rf $(BUILD)/inline/stream_full && mkdir -p $(BUILD)/inline/stream_full
 	@$(PYTHON) dv/tb/gen_inline.py $(BUILD)/inline/stream_full stream_full > $(BUILD)/inline/stream_full/gen.log 2>&1 \
 	  || { cat $(BUILD)/inline/stream_full/gen.log; exit 1; }
-	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/stream_full,$(SEED),+test=stream_full) \
+	@$(call SIM_RUN,dv/tb/tb_inline.f,tb_inline,$(BUILD)/inline/stream_full,$(SEED),+test=stream_full,$(INLINE_DUT)) \
 	  ; grep -E "^(stream|vin):|video: output frame" $(BUILD)/inline/stream_full/sim.log; \
 	  grep -q "TEST PASSED" $(BUILD)/inline/stream_full/sim.log \
 	  || { tail -n 40 $(BUILD)/inline/stream_full/sim.log; exit 1; }
