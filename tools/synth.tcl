@@ -33,8 +33,22 @@ foreach line [split [read $handle] "\n"] {
   }
 }
 close $handle
+
+# Override the top's parameters for a reduced layout, given as NAME=VALUE words
+set parameters {}
+if {[info exists ::env(SYN_PARAMETERS)]} {
+  foreach word $::env(SYN_PARAMETERS) {
+    if {![regexp {^[A-Za-z_][A-Za-z0-9_]*=[0-9]+$} $word]} {
+      error "synth: parameter override not understood: $word"
+    }
+    lappend parameters -parameter $word
+  }
+}
 say "$top: [llength $sources] sources, [llength $libraries] libraries"
-read_rtl -top $top {*}$includes {*}$defines {*}$sources
+if {[llength $parameters] > 0} {
+  say "$top: parameters $::env(SYN_PARAMETERS)"
+}
+read_rtl -top $top {*}$includes {*}$defines {*}$parameters {*}$sources
 
 # Build each RAM wrapper shape once. Flat, the engines' lane banks alone
 # hold a million flops and the run needs more memory than the machine has.

@@ -64,10 +64,12 @@ PNR_RESULTS = $(2)/flow/results/asap7/$(1)/base
 PNR_FLOW = cd $(2)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/pnr/config.mk DESIGN_NAME=$(1) OPENROAD_EXE=$$(command -v $(PNR_EXE))
 
-# Synthesize the unit at the slow corner and keep the stages for the equivalence check
+# Synthesize the unit at the slow corner and keep the stages for the equivalence check.
+# $(3) holds the unit's parameter overrides as NAME=VALUE words, empty for the full size.
 define PNR_SYN_RUN
-mkdir -p $(2)/syn && SYN_STAGES=$(2)/syn/stages $(SYN_EXE) tools/synth.tcl $(1) $(PNR_FILE_LIST) $(2)/syn $(SYN_THREADS) \
-  $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS) > $(2)/syn/synth.log 2>&1 && grep -E 'FLOW-040' $(2)/syn/synth.log
+mkdir -p $(2)/syn && SYN_STAGES=$(2)/syn/stages SYN_PARAMETERS="$(3)" $(SYN_EXE) tools/synth.tcl $(1) $(PNR_FILE_LIST) \
+  $(2)/syn $(SYN_THREADS) $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS) > $(2)/syn/synth.log 2>&1 \
+  && grep -E 'FLOW-040' $(2)/syn/synth.log
 endef
 
 # Take the netlist through floorplan, placement, clock tree and routing, then report the routed unit
@@ -80,10 +82,12 @@ mkdir -p $(call PNR_RESULTS,$(1),$(2)) \
   && $(call PNR_FLOW,$(1),$(2)) run RUN_SCRIPT=$(CURDIR)/pnr/report.tcl RUN_LOG_NAME_STEM=6_report > $(2)/report.log 2>&1
 endef
 
-# Prove the routed netlist equal to the RTL, with the macros compared at their pins
+# Prove the routed netlist equal to the RTL, with the macros compared at their pins.
+# The reference takes the same parameter overrides $(3) as the synthesis.
 define PNR_EQ_RUN
 rm -rf $(2)/eq && mkdir -p $(2)/eq/in \
-  && $(SYN_EXE) ref --top $(1) $(foreach lib,$(ASAP7_MACRO_LIBS),--lib $(lib)) -o $(2)/eq/in/ref.v \
+  && ref_parameters="" && for word in $(3); do ref_parameters="$$ref_parameters -G $$word"; done \
+  && $(SYN_EXE) ref --top $(1) $$ref_parameters $(foreach lib,$(ASAP7_MACRO_LIBS),--lib $(lib)) -o $(2)/eq/in/ref.v \
      --findings $(2)/eq/in/ref.found -f $(PNR_FILE_LIST) > $(2)/eq/ref.log 2>&1 \
   && cp $(call PNR_RESULTS,$(1),$(2))/5_route.v $(2)/eq/in/net.v \
   && cp -r $(2)/syn/stages $(2)/eq/in/stages \
