@@ -1,5 +1,7 @@
 // Greedy Hamming matcher
-module amv_matcher (
+module amv_matcher #(
+    parameter integer BANK = 16
+) (
     clk,
     rst_n,
     cfg_threshold,
@@ -44,7 +46,7 @@ module amv_matcher (
   output wire [AMV_MATCH_REC_W-1:0] right_data;
   output reg match_count_inc;
 
-  localparam integer BANK = 16;
+  localparam integer LANE_W = $clog2(BANK);
   localparam integer DESC_W = 256;
   localparam integer ENTRY_W = DESC_W + 18;
   localparam integer INDEX_W = 9;
@@ -55,6 +57,9 @@ module amv_matcher (
   localparam integer FIFO_DEPTH = 8;
   localparam integer FIFO_ADDR_W = 3;
   localparam integer CONVERT_LATENCY = 3;
+  localparam [INDEX_W-1:0] BANK_INDEX = BANK[INDEX_W-1:0];
+  localparam [LANE_W:0] BANK_LANES = BANK[LANE_W:0];
+  localparam [LANE_W:0] LANE_ONE = 1;
   localparam [2:0] JOB_IDLE = 3'd0;
   localparam [2:0] JOB_LOAD = 3'd1;
   localparam [2:0] JOB_STREAM = 3'd2;
@@ -90,14 +95,14 @@ module amv_matcher (
   reg         [                2:0] job_state;
   reg         [          ROW_W-1:0] job_row;
   reg         [        INDEX_W-1:0] job_base;
-  reg         [                4:0] job_lanes;
-  reg         [                4:0] load_index;
+  reg         [           LANE_W:0] job_lanes;
+  reg         [           LANE_W:0] load_index;
   reg                               load_valid;
-  reg         [                3:0] load_lane;
+  reg         [         LANE_W-1:0] load_lane;
   reg         [                1:0] stream_pick;
   reg         [        INDEX_W-1:0] stream_index;
   reg         [                2:0] drain_count;
-  reg         [                4:0] emit_lane;
+  reg         [           LANE_W:0] emit_lane;
 
   reg         [         DESC_W-1:0] bank_desc         [           0:BANK-1];
   reg         [                8:0] bank_x            [           0:BANK-1];
@@ -276,15 +281,15 @@ module amv_matcher (
   assign pick_row_ok = {1'b0, ~job_last, 1'b1, ~job_first};
   assign pick_slot = job_row[1:0] + stream_pick - 2'd1;
   assign pick_count = pick_row_ok[stream_pick] ? right_count[pick_slot] : {INDEX_W{1'b0}};
-  assign load_sum = job_base + {4'd0, load_index};
+  assign load_sum = job_base + {{(INDEX_W - LANE_W - 1) {1'b0}}, load_index};
   assign load_address = load_sum[7:0];
   assign stream_done = (stream_pick == 2'd3);
   assign stream_read = (job_state == JOB_STREAM) && !stream_done && (stream_index < pick_count);
-  assign load_read = (job_state == JOB_LOAD) && ({4'd0, load_index} < {4'd0, job_lanes});
+  assign load_read = (job_state == JOB_LOAD) && ({{(INDEX_W - LANE_W - 1) {1'b0}}, load_index} < {{(INDEX_W - LANE_W - 1) {1'b0}}, job_lanes});
 
   assign emit_accept = (job_state == JOB_EMIT) && (emit_lane < job_lanes) &&
-                       bank_found[emit_lane[3:0]] && (bank_best[emit_lane[3:0]] <= cfg_threshold);
-  assign emit_margin = bank_second[emit_lane[3:0]] - bank_best[emit_lane[3:0]];
+                       bank_found[emit_lane[LANE_W-1:0]] && (bank_best[emit_lane[LANE_W-1:0]] <= cfg_threshold);
+  assign emit_margin = bank_second[emit_lane[LANE_W-1:0]] - bank_best[emit_lane[LANE_W-1:0]];
   assign emit_scaled = {15'd0, emit_margin} << cfg_conf_shift;
   assign in_flight = {3'd0, issue_valid} + {3'd0, convert_valid[0]} + {3'd0, convert_valid[1]} +
                      {3'd0, convert_valid[2]};
@@ -296,12 +301,12 @@ module amv_matcher (
       job_state <= JOB_IDLE;
       job_row <= {ROW_W{1'b0}};
       job_base <= {INDEX_W{1'b0}};
-      job_lanes <= 5'd0;
-      load_index <= 5'd0;
+      job_lanes <= {(LANE_W + 1) {1'b0}};
+      load_index <= {(LANE_W + 1) {1'b0}};
       stream_pick <= 2'd0;
       stream_index <= {INDEX_W{1'b0}};
       drain_count <= 3'd0;
-      emit_lane <= 5'd0;
+      emit_lane <= {(LANE_W + 1) {1'b0}};
       left_busy <= 2'b00;
       issue_valid <= 1'b0;
     end else begin
@@ -314,13 +319,13 @@ module amv_matcher (
           job_base <= {INDEX_W{1'b0}};
           if (job_ready) begin
             job_state  <= (job_count == {INDEX_W{1'b0}}) ? JOB_MARK : JOB_LOAD;
-            job_lanes  <= (job_count > 9'd16) ? 5'd16 : job_count[4:0];
-            load_index <= 5'd0;
+            job_lanes  <= (job_count > BANK_INDEX) ? BANK_LANES : job_count[LANE_W:0];
+            load_index <= {(LANE_W + 1) {1'b0}};
           end
         end
         JOB_LOAD: begin
           if (load_read) begin
-            load_index <= load_index + 5'd1;
+            load_index <= load_index + LANE_ONE;
           end else if (!load_valid) begin
             stream_pick <= 2'd0;
             stream_index <= {INDEX_W{1'b0}};
@@ -341,26 +346,26 @@ module amv_matcher (
         JOB_DRAIN: begin
           drain_count <= drain_count + 3'd1;
           if (drain_count == 3'd4) begin
-            emit_lane <= 5'd0;
+            emit_lane <= {(LANE_W + 1) {1'b0}};
             job_state <= JOB_EMIT;
           end
         end
         JOB_EMIT: begin
           if (emit_lane >= job_lanes) begin
-            if (job_base + {4'd0, job_lanes} < job_count) begin
-              job_base <= job_base + {4'd0, job_lanes};
-              job_lanes <= (job_count - job_base - {4'd0, job_lanes} > 9'd16) ? 5'd16 :
-                           job_count[4:0] - job_base[4:0] - job_lanes;
-              load_index <= 5'd0;
+            if (job_base + {{(INDEX_W - LANE_W - 1) {1'b0}}, job_lanes} < job_count) begin
+              job_base <= job_base + {{(INDEX_W - LANE_W - 1) {1'b0}}, job_lanes};
+              job_lanes <= (job_count - job_base - {{(INDEX_W - LANE_W - 1) {1'b0}}, job_lanes} > BANK_INDEX) ? BANK_LANES :
+                           job_count[LANE_W:0] - job_base[LANE_W:0] - job_lanes;
+              load_index <= {(LANE_W + 1) {1'b0}};
               job_state <= JOB_LOAD;
             end else begin
               job_state <= JOB_MARK;
             end
           end else if (!emit_accept) begin
-            emit_lane <= emit_lane + 5'd1;
+            emit_lane <= emit_lane + LANE_ONE;
           end else if (credit) begin
             issue_valid <= 1'b1;
-            emit_lane   <= emit_lane + 5'd1;
+            emit_lane   <= emit_lane + LANE_ONE;
           end
         end
         default: begin
@@ -379,10 +384,10 @@ module amv_matcher (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_valid <= 1'b0;
-      load_lane  <= 4'd0;
+      load_lane  <= {LANE_W{1'b0}};
     end else begin
       load_valid <= load_read;
-      load_lane  <= load_index[3:0];
+      load_lane  <= load_index[LANE_W-1:0];
     end
   end
 
@@ -417,8 +422,8 @@ module amv_matcher (
       for (part = 0; part < PARTS; part = part + 1) begin
         part_count[lane][part] = popcount32(difference[32*part+:32]);
       end
-      window_next[lane] = in_window(bank_x[lane], bank_y[lane], cand_x, cand_y, tolerance, cfg_disp_min,
-                                    cfg_disp_max);
+      window_next[lane] = in_window(bank_x[lane], bank_y[lane], cand_x, cand_y, tolerance,
+                                    cfg_disp_min, cfg_disp_max);
       part_sum[lane] = {DIST_W{1'b0}};
       for (part = 0; part < PARTS; part = part + 1) begin
         part_sum[lane] = part_sum[lane] + {3'd0, part_c2[lane][part]};
@@ -511,10 +516,10 @@ module amv_matcher (
       issue_conf <= 8'd0;
       issue_flags <= {job_last, 1'b1};
     end else begin
-      issue_lx <= bank_x[emit_lane[3:0]];
-      issue_ly <= bank_y[emit_lane[3:0]];
-      issue_rx <= bank_match_x[emit_lane[3:0]];
-      issue_ry <= bank_match_y[emit_lane[3:0]];
+      issue_lx <= bank_x[emit_lane[LANE_W-1:0]];
+      issue_ly <= bank_y[emit_lane[LANE_W-1:0]];
+      issue_rx <= bank_match_x[emit_lane[LANE_W-1:0]];
+      issue_ry <= bank_match_y[emit_lane[LANE_W-1:0]];
       issue_conf <= (emit_scaled >= 24'd255) ? 8'd255 : emit_scaled[7:0] + 8'd1;
       issue_flags <= 2'b00;
     end
