@@ -150,7 +150,9 @@ synth-module: tools-check
 # Place and route unit by unit at the slow and fast corners, for example make pnr UNITS=amv_regs.
 # FLOW_HOME names the OpenROAD flow scripts. The units are listed from the smallest up. A unit with
 # more than PNR_CELLS_MAX cells after synthesis is laid out as its submodules: the solver memory,
-# back substitution, warp interpolation, EWA unit, window, LDLT engine and stripe saliency.
+# back substitution, warp interpolation, EWA unit, window, LDLT engine and stripe saliency. Units
+# without a submodule of their size are laid out at the reduced sizes of PNR_PARAMETERS, which
+# synthesis and the equivalence reference both take, and whatever their cell count.
 PNR_UNITS := amv_watchdog amv_unpack amv_sobel amv_stream_in amv_fp_mul amv_axi_rd_arb amv_line_buffer \
 	amv_scene_cut amv_box_filter amv_panel_out amv_axi_guard amv_axi_wr_arb amv_solver_ly_write \
 	amv_frame_fetch amv_frame_writer amv_fp_recip amv_ldlt_record amv_solver_ly_read amv_frame_sched \
@@ -165,6 +167,8 @@ PNR_FILE_LIST ?= rtl/amv_inline_top.f
 PNR_RESET_SYNC_UNITS := amv_axi_guard amv_panel_out
 PNR_EQ_SECONDS ?= 3600
 PNR_CELLS_MAX := 40000
+# Units laid out at reduced sizes, with their parameter overrides
+PNR_PARAMETERS := pnr/parameters.txt
 PNR_BUILD = $(abspath $(BUILD))/pnr
 
 pnr: pnr-tools-check
@@ -173,11 +177,13 @@ pnr: pnr-tools-check
 	  folder=$(PNR_BUILD)/$$unit; \
 	  rm -rf $$folder && mkdir -p $$folder; \
 	  start=$$(date +%s); \
-	  echo "pnr: $$unit synthesis"; \
-	  ( $(call PNR_SYN_RUN,$$unit,$$folder) ) || { tail -n 20 $$folder/syn/synth.log; continue; }; \
+	  parameters=$$(awk -v unit=$$unit '$$1 == unit {$$1 = ""; print}' $(PNR_PARAMETERS)); \
+	  echo "parameters $$(echo $${parameters:-none} | tr ' ' ',')" > $$folder/parameters.txt; \
+	  echo "pnr: $$unit synthesis$${parameters:+, reduced to$$parameters}"; \
+	  ( $(call PNR_SYN_RUN,$$unit,$$folder,$$parameters) ) || { tail -n 20 $$folder/syn/synth.log; continue; }; \
 	  echo "synthesis_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
 	  cells=$$(awk '$$1 == "cells" {print $$2}' $$folder/syn/summary.txt); \
-	  if [ "$${cells:-0}" -gt $(PNR_CELLS_MAX) ]; then \
+	  if [ -z "$$parameters" ] && [ "$${cells:-0}" -gt $(PNR_CELLS_MAX) ]; then \
 	    echo "pnr: $$unit has $$cells cells after synthesis, more than $(PNR_CELLS_MAX), so its submodules are laid out instead"; \
 	    continue; \
 	  fi; \
@@ -187,7 +193,7 @@ pnr: pnr-tools-check
 	  echo "layout_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
 	  start=$$(date +%s); \
 	  echo "pnr: $$unit equivalence"; \
-	  ( $(call PNR_EQ_RUN,$$unit,$$folder) ); \
+	  ( $(call PNR_EQ_RUN,$$unit,$$folder,$$parameters) ); \
 	  echo "equivalence_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
 	  $(PYTHON) pnr/check.py $$folder | tail -n 1; \
 	done

@@ -25,6 +25,7 @@ def judge(folder):
     report = read_pairs(folder / "flow" / "reports" / "asap7" / unit / "base" / "unit_report.txt")
     report.update(read_pairs(folder / "equivalence.txt"))
     report.update(read_pairs(folder / "times.txt"))
+    report.update(read_pairs(folder / "parameters.txt"))
     synthesis = read_pairs(folder / "syn" / "summary.txt")
     if "cells" in synthesis:
         report["synthesis_cells"] = synthesis["cells"]
@@ -60,8 +61,9 @@ def main():
     args = parser.parse_args()
 
     failed = False
-    columns = ["unit", "synthesis_cells"] + FIGURES + ["insertion_clk", "equivalence_exit", "synthesis_s", "layout_s",
-                                                         "equivalence_s", "result"]
+    columns = ["unit", "parameters", "synthesis_cells"] + FIGURES + ["insertion_clk", "equivalence_exit",
+                                                                       "synthesis_s", "layout_s", "equivalence_s",
+                                                                       "result"]
     print(" ".join(columns))
     for folder in args.folders:
         unit, report, faults = judge(folder)
