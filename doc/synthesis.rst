@@ -74,7 +74,7 @@ The only single-port array is the inline source-line buffer
 (``amv_line_buffer``). It holds 8,192 words of 65 bits, two pixels a word
 (see the render unit's description), which the wrapper builds from 8
 fakeram7_2048x39 macros. Synthesized alone (``make pnr UNITS=amv_line_buffer``)
-it takes 27,129 um2 and 2,027 cells. With one pixel a word in the two-port
+it takes 27,141 um2 and 2,088 cells. With one pixel a word in the two-port
 wrapper, as it was built before, the same synthesis script gave 35,678 um2 and
 3,296 cells with 128 fakeregfile_128x64 macros.
 
@@ -298,8 +298,52 @@ A unit is a module that a build instantiates below ``amv_core`` or its top
 level, synthesized alone with its default parameters, which its parent may
 set otherwise. A unit with more than 40,000 cells after synthesis is not laid out
 whole (``PNR_CELLS_MAX``), and its submodules are laid out instead. The
-glue logic of such a unit between its submodules is then not laid out. The
-tool behind each step and its commands are described in ``tools/README.rst``.
+glue logic of such a unit between its submodules is then not laid out. A
+large unit without a submodule of its size is laid out at a reduced size
+instead (see *Reduced sizes*). The tool behind each step and its commands are
+described in ``tools/README.rst``.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+The file ``pnr/parameters.txt`` lists the units that are laid out at reduced
+sizes, each with its parameter overrides. ``make pnr`` passes them to the
+unit's synthesis and to the reference of its equivalence check alike, so the
+routed netlist is proved equal to the RTL at the same size, and it lays such a
+unit out whatever its cell count. The file ``parameters.txt`` in the unit's
+results folder records the overrides used. Each reduced size keeps every
+pipeline stage and every kind of RAM wrapper of the unit, and at least two of
+each replicated part.
+
+======================  ==============================  ==============================  =====================
+Unit                    Shipped size                    Reduced size                    Cells (syn)
+======================  ==============================  ==============================  =====================
+``amv_l1_cache``        64 entries                      32 entries                      182,369
+                                                                                        (304,231 shipped)
+``amv_window_port``     32 bank queues                  16 bank queues                  25,656 (49,126)
+``amv_matcher``         16 bank lanes                   8 bank lanes                    25,999 (40,402)
+``amv_ldlt_lanes``      112 lanes, 7 read groups        32 lanes, 2 read groups         20,552 (71,283)
+======================  ==============================  ==============================  =====================
+
+The L1 cache cannot go below 32 entries. A group of 24 lanes can miss on every
+lane, and the cache waits until that many entries are free before it merges
+the group, so a cache of fewer than 24 entries would hang. The compare of 24
+lanes against 32 entries keeps the unit above 40,000 cells. It holds no RAM
+wrapper. The window port keeps its bank queues at full depth and width and
+the slot arithmetic of a 48-row window. The matcher keeps both feature RAMs
+(60 fakeregfile_128x64 macros), the distance pipeline of every lane, the four
+coordinate multipliers and both output FIFOs. Its lane count became a module
+parameter for this. At the shipped size the reference that the equivalence
+check reads is the same text as before that change, and ``make unit-matcher``
+passes.
+
+The LDLT lane banks hold one RAM wrapper per lane, as deep as the lane count.
+The wrapper picks the macro tiling of least area, so a bank of 32 to 96 words
+is built from fakeregfile_32x46 and only 97 words or more from the shipped
+fakeregfile_128x64. No size below 97 lanes therefore keeps the shipped macro,
+and the cell count falls roughly with the lane count from 71,283 at 112 lanes,
+so 97 lanes would stay far above 40,000 cells. The reduced unit keeps the
+wrapper, the read groups and the operand paths, with 32 fakeregfile_32x46.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
@@ -406,6 +450,15 @@ the abstract whose stripes start at 96 nm, as in fakeregfile_64x64 and
 fakeregfile_32x46, routed ``amv_asm_core`` with no violation. The abstract of
 the macro that replaces it on a chip must be checked for the same spacing.
 
+The router was also allowed to place vias inside pins on metal 4
+(``VIA_IN_PIN_MIN_LAYER`` and ``VIA_IN_PIN_MAX_LAYER`` set to ``M4`` on the
+``make pnr`` command line), so that a pin could be reached from metal 5 above
+without a metal 4 wire in front of it. ``amv_sobel`` then left the same 378
+violations as without it, and the setting is not kept. The 24 nm between a
+pin and a stripe lie inside the macro's abstract, which no floorplan, power
+grid or router setting moves, so the units with fakeregfile_128x64 macros
+stay listed as failing.
+
 The single-port fakeram7_2048x39 also starts its stripes 48 nm inside its pin
 edge, but its metal 4 obstruction covers the whole macro from the edge, and
 the 8 macros of ``amv_line_buffer`` routed with no violation.
@@ -413,67 +466,74 @@ the 8 macros of ``amv_line_buffer`` routed with no violation.
 Results
 ~~~~~~~
 
-Measured by ``make pnr``, two units at a time on two threads each, on a
-machine shared with other jobs. "Cells (syn)" is the cell count after
-synthesis, "Cells" the standard cells of the routed unit without fill and tap
-cells, and the area includes the macros. Slacks are in ps, at the slow (WC)
-and fast (BC) corners, with the port budgets timed from the routed tree. A
-unit marked Split has more than 40,000 cells after synthesis and is laid out
-as the submodules listed below it.
+Measured by ``make pnr``, one or two units at a time on two or three threads
+each, on a machine shared with other jobs. "Cells (syn)" is the cell count
+after synthesis, "Cells" the standard cells of the routed unit without fill
+and tap cells, and the area includes the macros. Slacks are in ps, at the
+slow (WC) and fast (BC) corners, with the port budgets timed from the routed
+tree. The units of ``pnr/parameters.txt`` are given at their reduced sizes.
+"Current" units were laid out from this tree. "Earlier" units were not laid
+out again and keep the figures of an earlier ``make pnr`` run, whose tree was
+not recorded. Going by the commit history, the RTL of those units has changed
+since that run only by the RAM wrapper's ``READ_EVERY_CYCLE`` parameter, whose
+default leaves the wrapper's logic as it was, and
+``amv_scene_cut`` by the early start of frame. A unit whose router ended
+with open nets, or that was stopped during routing, has no report, and its
+violations are the last count in the router's log.
 
-=========================  ===========  ======  ==========  ========  =======  ========  =======  ==========  ===========  =========
-Unit                       Cells (syn)  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Violations  Equivalence  Result
-=========================  ===========  ======  ==========  ========  =======  ========  =======  ==========  ===========  =========
-``amv_watchdog``           232          362     41          +231.5    +70.5    +601.0    +18.9    0           Proved       Pass
-``amv_unpack``             516          1,206   131         +156.7    +45.6    +571.2    +19.8    0           Proved       Pass
-``amv_sobel``              846          2,023   1,328       +59.2     +34.5    +171.5    +17.5    378         Proved       Fail
-``amv_stream_in``          1,476        2,827   326         +370.5    +48.8    +672.6    +18.5    0           Proved       Pass
-``amv_fp_mul``             1,749        2,483   306         +40.7     +48.0    +509.4    +19.1    0           Proved       Pass
-``amv_axi_rd_arb``         1,836        5,390   560         +9.8      +47.6    +144.8    +18.4    0           Proved       Pass
-``amv_line_buffer``        2,027        3,992   27,562      +44.5     +71.6    +167.8    +0.8     0           Proved       Pass
-``amv_scene_cut``          2,182        -       -           -         -        -         -        -           Not run      Stopped
-``amv_box_filter``         2,689        -       -           -         -        -         -        -           Not run      Stopped
-``amv_panel_out``          2,825        5,291   640         +39.5     +48.5    +159.3    +19.6    0           Proved       Pass
-``amv_axi_guard``          3,088        9,427   1,012       +61.8     +56.0    +174.3    +17.9    0           Proved       Pass
-``amv_axi_wr_arb``         3,121        8,638   880         +15.9     +56.6    +148.7    +14.9    0           Proved       Pass
-``amv_solver_ly_write``    3,877        12,521  1,858       +33.6     +63.1    +168.8    +14.0    0           Proved       Pass
-``amv_frame_fetch``        4,578        12,333  1,928       +127.5    +63.8    +572.4    +17.6    0           Proved       Pass
-``amv_frame_writer``       6,636        13,845  2,287       +64.6     +63.4    +558.0    +16.0    0           Proved       Pass
-``amv_fp_recip``           7,847        13,715  1,703       +61.7     +61.2    +550.7    +18.4    0           Proved       Pass
-``amv_ldlt_record``        7,973        16,548  3,509       +325.8    +49.4    +624.9    +16.8    0           Proved       Pass
-``amv_solver_ly_read``     8,887        19,832  4,467       +21.4     +86.6    +181.1    +19.0    1,383       Proved       Fail
-``amv_frame_sched``        9,007        28,218  2,867       +29.6     +37.8    +154.1    +12.1    0           Proved       Pass
-``amv_solver_warp_write``  9,582        17,637  2,125       +27.1     +44.5    +166.2    +16.6    0           Proved       Pass
-``amv_normalize``          11,579       17,144  2,080       +31.7     +56.6    +162.1    +17.8    0           Proved       Pass
-``amv_regs``               13,091       24,056  2,999       +67.5     +21.8    +180.7    +14.5    0           Proved       Pass
-``amv_scaler``             13,822       26,189  9,787       +16.1     +51.6    +493.6    +14.1    1,759       Proved       Fail
-``amv_grid_sample``        13,980       22,373  5,819       +76.9     +83.7    +513.0    +17.3    496         Proved       Fail
-``amv_features``           31,403       -       -           -         -        -         -        -           Not run      Stopped
-``amv_binner``             35,275       -       -           -         -        -         -        -           Not run      Stopped
-``amv_asm_core``           35,951       58,059  10,294      +129.0    +53.7    +593.3    +11.2    503         Proved       Fail
-``amv_asm_feeder``         38,161       88,558  12,871      +29.5     +30.3    +479.1    +16.1    0           Proved       Pass
-``amv_matcher``            40,402       -       -           -         -        -         -        -           Not run      Too large
-``amv_ewa_lattice``        979          2,129   251         +459.0    +56.1    +709.6    +17.9    0           Proved       Pass
-``amv_ewa_mul``            1,020        1,603   185         +20.1     +61.9    +495.9    +17.7    0           Proved       Pass
-``amv_ewa_lane``           8,813        12,804  1,547       +4.2      +36.5    +501.4    +16.7    0           Proved       Pass
-``amv_warp_fetch``         3,643        9,047   4,340       +33.1     +69.2    +517.7    +11.5    1,738       Proved       Fail
-``amv_warp_axis``          10,799       16,805  2,176       +29.5     +55.0    +503.8    +16.6    0           Proved       Pass
-``amv_warp_view``          8,811        14,238  1,808       +13.2     +47.5    +500.6    +16.6    0           Proved       Pass
-``amv_map_store``          13,187       -       -           -         -        -         -        -           Not run      Stopped
-``amv_window_queue``       1,341        2,512   304         +161.7    +39.4    +573.5    +19.7    0           Proved       Pass
-``amv_window_sums``        16,321       37,901  4,862       +50.7     +45.2    +677.0    +16.4    0           Proved       Pass
-``amv_window_port``        49,126       -       -           -         -        -         -        -           Not run      Too large
-``amv_window_bank``        -            -       -           -         -        -         -        -           Not run      Not run
-``amv_phase_norm``         15,969       24,652  3,115       +27.3     +36.7    +511.0    +16.9    0           Proved       Pass
-``amv_sal_mul``            1,395        1,963   236         +21.9     +67.6    +499.2    +18.9    0           Proved       Pass
-``amv_fft_stage``          6,381        8,772   1,624       +47.0     +55.9    +489.1    +17.9    300         Proved       Fail
-``amv_pcs_lane``           2,740        4,313   511         +143.2    +48.8    +736.0    +18.8    0           Proved       Pass
-``amv_pcs_add``            855          1,324   136         -75.3     +63.8    +104.0    +0.3     0           Proved       Fail
-``amv_fp_pack``            954          1,666   203         +23.8     +51.5    +518.6    +18.5    0           Proved       Pass
-``amv_fp_to_fixed``        401          753     81          +321.7    +49.5    +738.6    +19.4    0           Proved       Pass
-``amv_ldlt_lanes``         -            -       -           -         -        -         -        -           Not run      Not run
-``amv_l1_cache``           304,231      -       -           -         -        -         -        -           Not run      Too large
-=========================  ===========  ======  ==========  ========  =======  ========  =======  ==========  ===========  =========
+=========================  ===========  =======  ==========  ========  =======  ========  =======  ==========  ===========  =========  =======
+Unit                       Cells (syn)  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Violations  Equivalence  Result     Tree
+=========================  ===========  =======  ==========  ========  =======  ========  =======  ==========  ===========  =========  =======
+``amv_watchdog``           232          362      41          +231.5    +70.5    +601.0    +18.9    0           Proved       Pass       Earlier
+``amv_unpack``             516          1,206    131         +156.7    +45.6    +571.2    +19.8    0           Proved       Pass       Earlier
+``amv_sobel``              846          2,023    1,328       +59.2     +34.5    +171.5    +17.5    378         Proved       Fail       Earlier
+``amv_stream_in``          1,474        2,822    325         +354.8    +48.0    +657.0    +19.3    0           Proved       Pass       Current
+``amv_fp_mul``             1,749        2,483    306         +40.7     +48.0    +509.4    +19.1    0           Proved       Pass       Earlier
+``amv_axi_rd_arb``         1,836        5,390    560         +9.8      +47.6    +144.8    +18.4    0           Proved       Pass       Earlier
+``amv_line_buffer``        2,088        4,891    27,647      +56.3     +51.8    +181.4    +7.4     0           Proved       Pass       Current
+``amv_scene_cut``          2,182        -        -           -         -        -         -        14,059      Not run      Open nets  Earlier
+``amv_box_filter``         2,689        -        -           -         -        -         -        5,731       Not run      Stopped    Earlier
+``amv_panel_out``          2,825        5,291    640         +39.5     +48.5    +159.3    +19.6    0           Proved       Pass       Earlier
+``amv_axi_guard``          3,088        9,427    1,012       +61.8     +56.0    +174.3    +17.9    0           Proved       Pass       Earlier
+``amv_axi_wr_arb``         3,121        8,638    880         +15.9     +56.6    +148.7    +14.9    0           Proved       Pass       Earlier
+``amv_solver_ly_write``    3,877        12,521   1,858       +33.6     +63.1    +168.8    +14.0    0           Proved       Pass       Earlier
+``amv_frame_fetch``        4,578        12,333   1,928       +127.5    +63.8    +572.4    +17.6    0           Proved       Pass       Earlier
+``amv_frame_writer``       6,636        13,845   2,287       +64.6     +63.4    +558.0    +16.0    0           Proved       Pass       Earlier
+``amv_fp_recip``           7,847        13,715   1,703       +61.7     +61.2    +550.7    +18.4    0           Proved       Pass       Earlier
+``amv_ldlt_record``        7,973        16,548   3,509       +325.8    +49.4    +624.9    +16.8    0           Proved       Pass       Earlier
+``amv_solver_ly_read``     8,887        19,832   4,467       +21.4     +86.6    +181.1    +19.0    1,383       Proved       Fail       Earlier
+``amv_frame_sched``        9,148        27,259   2,866       +35.4     +49.9    +157.5    +11.0    0           Proved       Pass       Current
+``amv_solver_warp_write``  9,582        17,637   2,125       +27.1     +44.5    +166.2    +16.6    0           Proved       Pass       Earlier
+``amv_normalize``          11,579       17,144   2,080       +31.7     +56.6    +162.1    +17.8    0           Proved       Pass       Earlier
+``amv_regs``               13,091       24,056   2,999       +67.5     +21.8    +180.7    +14.5    0           Proved       Pass       Earlier
+``amv_scaler``             13,822       26,189   9,787       +16.1     +51.6    +493.6    +14.1    1,759       Proved       Fail       Earlier
+``amv_grid_sample``        13,980       22,373   5,819       +76.9     +83.7    +513.0    +17.3    496         Proved       Fail       Earlier
+``amv_features``           31,403       -        -           -         -        -         -        7,284       Not run      Stopped    Current
+``amv_binner``             35,275       -        -           -         -        -         -        -           Not run      Stopped    Current
+``amv_asm_core``           35,951       58,059   10,294      +129.0    +53.7    +593.3    +11.2    503         Proved       Fail       Earlier
+``amv_asm_feeder``         38,161       88,558   12,871      +29.5     +30.3    +479.1    +16.1    0           Proved       Pass       Earlier
+``amv_matcher``            25,999       56,638   23,289      +10.7     +28.2    +167.8    +14.0    7,897       Proved       Fail       Current
+``amv_ewa_lattice``        979          2,129    251         +459.0    +56.1    +709.6    +17.9    0           Proved       Pass       Earlier
+``amv_ewa_mul``            1,020        1,603    185         +20.1     +61.9    +495.9    +17.7    0           Proved       Pass       Earlier
+``amv_ewa_lane``           8,813        12,804   1,547       +4.2      +36.5    +501.4    +16.7    0           Proved       Pass       Earlier
+``amv_warp_fetch``         3,643        9,047    4,340       +33.1     +69.2    +517.7    +11.5    1,738       Proved       Fail       Earlier
+``amv_warp_axis``          10,799       16,805   2,176       +29.5     +55.0    +503.8    +16.6    0           Proved       Pass       Earlier
+``amv_warp_view``          8,811        14,238   1,808       +13.2     +47.5    +500.6    +16.6    0           Proved       Pass       Earlier
+``amv_map_store``          13,187       -        -           -         -        -         -        -           Not run      Stopped    Earlier
+``amv_window_queue``       1,341        2,512    304         +161.7    +39.4    +573.5    +19.7    0           Proved       Pass       Earlier
+``amv_window_sums``        16,321       37,901   4,862       +50.7     +45.2    +677.0    +16.4    0           Proved       Pass       Earlier
+``amv_window_port``        25,656       46,150   5,569       +14.8     +45.2    +156.9    +16.0    0           Proved       Pass       Current
+``amv_window_bank``        9,658        -        -           -         -        -         -        -           Not run      Stopped    Current
+``amv_phase_norm``         15,969       24,652   3,115       +27.3     +36.7    +511.0    +16.9    0           Proved       Pass       Earlier
+``amv_sal_mul``            1,395        1,963    236         +21.9     +67.6    +499.2    +18.9    0           Proved       Pass       Earlier
+``amv_fft_stage``          6,381        8,772    1,624       +47.0     +55.9    +489.1    +17.9    300         Proved       Fail       Earlier
+``amv_pcs_lane``           2,740        4,313    511         +143.2    +48.8    +736.0    +18.8    0           Proved       Pass       Earlier
+``amv_pcs_add``            855          1,324    136         -75.3     +63.8    +104.0    +0.3     0           Proved       Fail       Earlier
+``amv_fp_pack``            954          1,666    203         +23.8     +51.5    +518.6    +18.5    0           Proved       Pass       Earlier
+``amv_fp_to_fixed``        401          753      81          +321.7    +49.5    +738.6    +19.4    0           Proved       Pass       Earlier
+``amv_ldlt_lanes``         20,552       55,468   9,177       +63.6     +44.2    +513.2    +19.3    0           Proved       Pass       Current
+``amv_l1_cache``           182,369      276,753  31,166      +53.8     +32.2    +514.0    +17.0    0           Proved       Pass       Current
+=========================  ===========  =======  ==========  ========  =======  ========  =======  ==========  ===========  =========  =======
 
 The units above 40,000 cells after synthesis are laid out as follows. A
 submodule takes its default parameters, which are not always the widths that
@@ -487,49 +547,58 @@ Unit                    Cells (syn)          Laid out as
                                              ``amv_solver_warp_write``
 ``amv_back_sub``        342,287              ``amv_pcs_dot`` as ``amv_pcs_lane``, ``amv_pcs_add``
                                              and ``amv_fp_pack``, and ``amv_fp_to_fixed``
-``amv_ldlt_engine``     not synthesized      ``amv_ldlt_lanes``, the parts of ``amv_pcs_dot``,
-                        alone                ``amv_fp_recip``, ``amv_fp_mul``, ``amv_ldlt_record``
+``amv_ldlt_engine``     not synthesized      ``amv_ldlt_lanes`` (71,283 at 112 lanes) at
+                        alone                32 lanes, the parts of ``amv_pcs_dot``,
+                                             ``amv_fp_recip``, ``amv_fp_mul``, ``amv_ldlt_record``
 ``amv_warp_interp``     74,141               ``amv_warp_fetch``, ``amv_warp_axis``,
                                              ``amv_warp_view``, ``amv_ewa_mul``
 ``amv_ewa_unit``        247,198 (earlier)    ``amv_ewa_lattice``, ``amv_ewa_mul`` (for
                                              ``amv_ewa_setup``, 43,139), ``amv_ewa_lane``
                                              (for ``amv_ewa_raster``, 211,268)
-``amv_window``          not synthesized      ``amv_window_port`` (49,126, of which only
-                        alone                ``amv_window_queue``), ``amv_window_bank``,
-                                             ``amv_window_sums``
+``amv_window``          not synthesized      ``amv_window_port`` (49,126) at 16 bank queues,
+                        alone                ``amv_window_bank``, ``amv_window_sums``
 ``amv_saliency``        not synthesized      ``amv_qft_stripe`` as ``amv_phase_norm``,
                         alone                ``amv_fft_stage`` (for ``amv_fft``, 45,715),
                                              ``amv_sal_mul`` and ``amv_sobel``, and
                                              ``amv_box_filter``, ``amv_grid_sample``
-``amv_matcher``         40,402               Not laid out
-``amv_l1_cache``        304,231 (earlier)    Not laid out
+``amv_matcher``         40,402               ``amv_matcher`` at 8 bank lanes
+``amv_l1_cache``        304,231 (earlier)    ``amv_l1_cache`` at 32 entries
 ======================  ===================  ==================================================
 
-``amv_features`` (104 fakeregfile_128x64 macros), ``amv_binner`` (96),
-``amv_scene_cut`` (162), ``amv_box_filter`` (72) and ``amv_map_store`` (648)
-were stopped before the end of routing, because their macros fail them on the router's violations in
-any case (see *Macro pin edges*) and the router would not have finished in the
-time available. The box filter had 5,731 violations after three iterations of
-the detailed router, at about four minutes an iteration. ``amv_ldlt_lanes``
-(224 fakeregfile_128x64 macros) and ``amv_window_bank`` (270) have not been
-run for the same reason. ``amv_l1_cache`` has no submodule of its size, and
-``make pnr`` synthesizes a unit at its default parameters only, so it has no
-layout at reduced size yet. ``amv_pcs_add`` is combinational, so its path runs
-from an input budget of 667 ps to an output budget of 667 ps and misses setup,
-which it does not do between the registers of its parent.
+The reduced L1 cache and window port pass every check. The reduced matcher
+meets setup and hold at both corners and is proved equal to its RTL, but its
+60 fakeregfile_128x64 macros leave 7,897 router violations. Its synthesis
+estimate missed the clock by 115 ps (139 ps at full size) on the path from
+the input ``cfg_step_x`` through the 667 ps input budget into the first stage
+of a coordinate multiplier, and the layout's repair closed it (+10.7 ps at the
+slow corner).
+
+``amv_features`` (104 fakeregfile_128x64 macros) was stopped after 8 passes of
+the detailed router, with 7,284 violations left. ``amv_scene_cut`` (162) ended
+with open nets and 14,059 violations, and ``amv_box_filter`` (72) was stopped
+at 5,731, both in the earlier run. ``amv_binner`` (96) was stopped in the clock
+tree step and ``amv_map_store`` (648) in macro placement of the earlier run,
+and neither has been run again. ``amv_window_bank`` is one RAM wrapper of 270
+fakeregfile_128x64 macros. After the repair of the clock tree step it still
+missed setup by 4,937 ps, from its write address register ``s3_addr`` to the
+address pins of all 270 macros across the die, and its routing had not
+finished.
+
+``amv_pcs_add`` is combinational, so its path runs from an input budget of
+667 ps to an output budget of 667 ps and misses setup, which it does not do
+between the registers of its parent.
 
 The insertion delays measured on the routed trees lie between 14 ps
-and 104 ps. Taking the earliest register as the other side of a port removed few
+and 155 ps. Taking the earliest register as the other side of a port removed few
 hold buffers, because most input paths end at registers that the tree clocks
 100 ps to 200 ps later and the hold check adds the 60 ps of clock uncertainty.
 The flow inserted 8,404 hold buffers in ``amv_regs``, 6,702 in
 ``amv_ldlt_record`` and 18,480 in ``amv_asm_core``, against about 8,700, 7,100
 and 18,800 with the budgets from the ideal edge and no margin.
 
-``amv_asm_core`` and ``amv_ldlt_record`` are laid out from their RTL as it
-stands in this tree. ``amv_asm_core`` fails on 503 router
-violations, all at the pins of its fakeregfile_128x64 macros. Its slacks are
-positive and its routed netlist is proved equal to the RTL.
+``amv_asm_core`` fails on 503 router violations, all at the pins of its
+fakeregfile_128x64 macros. Its slacks are positive and its routed netlist is
+proved equal to the RTL.
 
 Open paths
 ----------
