@@ -509,7 +509,7 @@ Unit                       Cells (syn)  Cells    Area (um2)  Setup WC  Hold WC  
 ``amv_scaler``             13,822       26,189   9,787       +16.1     +51.6    +493.6    +14.1    1,759       Proved       Fail       Earlier
 ``amv_grid_sample``        13,980       22,373   5,819       +76.9     +83.7    +513.0    +17.3    496         Proved       Fail       Earlier
 ``amv_features``           31,403       -        -           -         -        -         -        7,284       Not run      Stopped    Current
-``amv_binner``             35,275       -        -           -         -        -         -        -           Not run      Stopped    Current
+``amv_binner``             35,275       -        -           -         -        -         -        8,610       Not run      Open nets  Current
 ``amv_asm_core``           35,951       58,059   10,294      +129.0    +53.7    +593.3    +11.2    503         Proved       Fail       Earlier
 ``amv_asm_feeder``         38,161       88,558   12,871      +29.5     +30.3    +479.1    +16.1    0           Proved       Pass       Earlier
 ``amv_matcher``            25,999       56,638   23,289      +10.7     +28.2    +167.8    +14.0    7,897       Proved       Fail       Current
@@ -573,16 +573,22 @@ the input ``cfg_step_x`` through the 667 ps input budget into the first stage
 of a coordinate multiplier, and the layout's repair closed it (+10.7 ps at the
 slow corner).
 
-``amv_features`` (104 fakeregfile_128x64 macros) was stopped after 8 passes of
-the detailed router, with 7,284 violations left. ``amv_scene_cut`` (162) ended
-with open nets and 14,059 violations, and ``amv_box_filter`` (72) was stopped
-at 5,731, both in the earlier run. ``amv_binner`` (96) was stopped in the clock
-tree step and ``amv_map_store`` (648) in macro placement of the earlier run,
-and neither has been run again. ``amv_window_bank`` is one RAM wrapper of 270
-fakeregfile_128x64 macros. After the repair of the clock tree step it still
-missed setup by 4,937 ps, from its write address register ``s3_addr`` to the
-address pins of all 270 macros across the die, and its routing had not
-finished.
+The units with the most fakeregfile_128x64 macros did not finish routing.
+``amv_features`` (104 macros) was stopped after 8 passes of the detailed
+router with 7,284 violations left. ``amv_binner`` (96) ended with open nets
+and 8,610 violations after 14 rounds of the router, which stopped because the
+count no longer fell. ``amv_scene_cut`` (162) ended with open nets and 14,059 violations,
+and ``amv_box_filter`` (72) was stopped at 5,731, both in the earlier run.
+``amv_map_store`` (648) was stopped in macro placement of the earlier run and
+has not been run again. ``amv_scene_cut`` was not laid out again after its
+RTL changed, because the machine was shared with other jobs at a load of
+about 25 and its earlier run took over 15 minutes of routing alone.
+
+``amv_window_bank`` is one RAM wrapper of 270 fakeregfile_128x64 macros.
+After the repair of the clock tree step it still missed setup by 4,937 ps,
+from its write address register ``s3_addr`` to the address pins of all 270
+macros across the die. It was stopped after 31 minutes in the first pass of
+the detailed router, so it has no violation count.
 
 ``amv_pcs_add`` is combinational, so its path runs from an input budget of
 667 ps to an output budget of 667 ps and misses setup, which it does not do

@@ -137,7 +137,7 @@ Layout), and the full-size measurements below have targets of their own.
 | Core clock worst slack at the slow corner, memory-to-memory build (4.66 M cells, 734,723 registers, 2.52 M um2) | 0 ps | -30 ps, before the registered program RAM address, record RAM address and L1 match flags, and not measured since | `make synth` |
 | Core clock worst slack at the slow corner, inline build (4.65 M cells, 730,639 registers, 2.55 M um2) | 0 ps | -30 ps, before the same changes, and not measured since | `make synth` |
 | Panel clock worst slack at the slow corner, inline build | 0 ps | +536 ps or more, before repair and before the same changes | `make synth` |
-| Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL | every unit | 34 of 49 listed units, four of them at reduced sizes (see Known issues for the rest) | `make pnr` |
+| Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL | every unit | 34 of 49 listed units, three of them at reduced sizes (see Known issues for the rest) | `make pnr` |
 | Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup +4.2 ps (`amv_ewa_lane`, slow), hold +7.4 ps (`amv_line_buffer`, fast) | `make pnr` |
 | Inline source-line buffer of 16,384 pixels, synthesized alone | below the 35,678 um2 of one pixel a word in register files | 27,141 um2 with 8 single-port macros, two pixels a word | `make pnr UNITS=amv_line_buffer` |
 
@@ -160,7 +160,7 @@ the weaknesses found so far.
 | Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles. `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) pass and are among the long tests. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Checks in CI | Formal not yet added | `make ci` runs lint, elab, mutants, test and coverage. A clean run of `.ci/run` on this tree took 27 min 30 s on 8 idle cores and 103 processor-minutes (test 654 s and 69.1 processor-minutes, coverage 771 s and 27.2, lint, elab and mutants about 4 minutes). `make formal` is not in `make ci`, because three of its 21 proofs ran into their 600 s limit in the last run (row below) and an undecided proof fails the run. |
-| Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, the larger ones as their submodules, and `amv_l1_cache` (32 of 64 entries), `amv_window_port` (16 of 32 bank queues), `amv_matcher` (8 of 16 lanes) and `amv_ldlt_lanes` (32 of 112 lanes) at the reduced sizes of `pnr/parameters.txt`, which doc/synthesis.rst (Layout) gives with their reasons. 34 of its 49 units pass every check, among them the reduced L1 cache, window port and LDLT lanes. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300, `amv_matcher` 7,897), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, a routing blockage at the pin edge gave more violations, and vias inside the pins left `amv_sobel` at 378. The units with the most such macros never finish routing: `amv_features` (104 macros) was stopped after 8 passes of the detailed router at 7,284 violations, `amv_scene_cut` (162) ended with open nets at 14,059 and `amv_box_filter` (72) was stopped at 5,731 in an earlier run, `amv_binner` (96) was stopped in the clock tree step of an earlier run, and `amv_map_store` (648) was stopped in macro placement of an earlier run and has not been run again. `amv_window_bank` (one wrapper of 270 macros) misses setup by 4,937 ps after the repair of the clock tree step, from its write address register `s3_addr`, which drives the address pins of all 270 macros across the die, and had not finished routing. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. Units whose RTL has not changed since an earlier run keep that run's figures, as the table in doc/synthesis.rst marks. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
+| Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, the larger ones as their submodules, and `amv_l1_cache` (32 of 64 entries), `amv_window_port` (16 of 32 bank queues), `amv_matcher` (8 of 16 lanes) and `amv_ldlt_lanes` (32 of 112 lanes) at the reduced sizes of `pnr/parameters.txt`, which doc/synthesis.rst (Layout) gives with their reasons. 34 of its 49 units pass every check, among them the reduced L1 cache, window port and LDLT lanes. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300, `amv_matcher` 7,897), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, a routing blockage at the pin edge gave more violations, and vias inside the pins left `amv_sobel` at 378. The units with the most such macros did not finish routing. `amv_features` (104 macros) was stopped after 8 passes of the detailed router at 7,284 violations, and `amv_binner` (96) ended with open nets at 8,610. In an earlier run `amv_scene_cut` (162) ended with open nets at 14,059, `amv_box_filter` (72) was stopped at 5,731, and `amv_map_store` (648) was stopped in macro placement and has not been run again. `amv_scene_cut` has not been laid out since its RTL changed. `amv_window_bank` (one wrapper of 270 macros) misses setup by 4,937 ps after the repair of the clock tree step, from its write address register `s3_addr` to the address pins of all 270 macros across the die, and was stopped in the router's first pass. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. Units whose RTL has not changed since an earlier run keep that run's figures, as the table in doc/synthesis.rst marks. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
 | Formal proofs | Time-outs and bounded proofs | `make formal` runs 21 proofs, three at a time, with a limit of 600 s each, and fails on any failure, undecided proof or time-out. No proof finds a counterexample. The read arbiter, the synchronous FIFO and the window's bank queue pass in full, the write arbiter's grant, order and answer proofs pass in full or by k-induction at two clients, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles, the port guard and the window bank at 16. In the last run on a loaded machine three proofs ran into the limit: the L1 `unique` task (5 minutes of it converting the cache, 9 of 12 cycles checked), the write arbiter's `progress` task bounded at 72 cycles (15 checked) and the clock-crossing FIFO's `resets` task bounded at 56 steps (41 checked). The whole run took 1,313 s of wall clock (`make formal`, load of 40 to 50 on 8 cores), against the 10 minutes planned for CI. Details and times are in the verification plan. |
 | Coverage | Partly met | `make coverage` runs in `make ci`. On this tree it reached 96.2 % of lines and 96.8 % of branches of both shipped builds and hit all six cover points, in 1,163 s of wall clock and 1,672 s of processor time with four jobs beside a full `make ci` on 8 cores. It runs the unit tests and a register test of both shipped builds from random initial state, and leaves out the analysis stage, the window and both render stage unit runs, whose stimulus or simulation costs minutes each, and the top-level tests, whose models take about ten minutes each to compile (listed with reasons in `dv/coverage/skip.txt` and `top_tests.txt`), so the window files are reached only by the register test, with no traffic. See [doc/verification.rst](doc/verification.rst). |
 | Random initial state in coverage | Known failure | In `make coverage`, which starts every register and memory at a random value in Verilator, `unit-panel_out` fails one assertion at its first clock edge and then passes. A flop reset through `amv_reset_sync` sees no reset edge when the synchronizer's output or input starts low, so it keeps its random value until its first clock edge, while in hardware the reset level holds it. The FIFO checker then finds a side of the clock-crossing FIFO open in reset. The run is listed in `dv/known_failures.txt` and does not fail `make coverage`. `unit-solve_stage` failed in the same way until its testbench held the assertions off up to the first clock edge, as the top-level testbenches do. |
