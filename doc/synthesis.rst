@@ -353,9 +353,11 @@ OpenROAD flow scripts. The default list of units is ``PNR_UNITS`` in the
 Makefile, from the smallest up, and ``make pnr UNITS=amv_regs`` runs one unit.
 The units of one call run one after another on two threads (``SYN_THREADS``,
 ``NUM_CORES``). Two calls with different units can run side by side, each
-taking up to about 2 GB for the units below 40,000 cells. The units take the
-inline build's file list, which holds every module of both builds. The
-results of a unit go to ``build/pnr/<unit>/``:
+taking up to about 2 GB for the units below 40,000 cells. The reduced L1 cache
+took 4.0 GB, 40 minutes of layout on three threads and 22 minutes of
+equivalence check. The units take the inline build's file list, which holds
+every module of both builds. The results of a unit go to
+``build/pnr/<unit>/``:
 
 ======================================================  ==================================================
 File                                                    Contents
@@ -367,6 +369,7 @@ File                                                    Contents
                                                         for hold (``unit_hold_BC.txt``)
 ``eq/eq.log``, ``equivalence.txt``                      Log and result of the equivalence check
 ``times.txt``                                           Seconds taken by each step
+``parameters.txt``                                      Parameter overrides of a reduced unit, or none
 ======================================================  ==================================================
 
 The target prints one line for each unit as it finishes and a table of all
