@@ -108,3 +108,10 @@ rm -rf $(2)/eq && mkdir -p $(2)/eq/in \
        echo "budget_wall_s: $(PNR_EQ_SECONDS)"; } > $(2)/eq/job.yaml \
   && cd $(2)/eq && { $(EQ_EXE) --config job.yaml > eq.log 2>&1; echo "equivalence_exit $$?" > ../equivalence.txt; }
 endef
+
+# Simulate a synthesized netlist: $(1) cell models and netlist, $(2) file list, $(3) top, $(4) build
+# folder, $(5) seed, $(6) plusargs. The cells' specify blocks are left out, and every register,
+# memory word and cell output starts at X, with no random start.
+define GATE_SIM_RUN
+$(SIM_EXE) sim -nospecify --timescale 1ns/1ps $(1) -f $(2) --top $(3) --seed $(5) +build=$(4) $(6) > $(4)/sim.log 2>&1
+endef
