@@ -24,7 +24,7 @@ for module in $(call UNIT_DUT,$(1)); do \
 done
 endef
 
-.PHONY: all ci microcode mutants synth synth-module pnr formal coverage lint lint-verilator lint-slang elab test test-long model-test tools-check list-tests
+.PHONY: all ci microcode mutants synth synth-module gate-reset gate-reset-probe pnr formal coverage lint lint-verilator lint-slang elab test test-long model-test tools-check list-tests
 
 all: lint elab test
 
@@ -106,6 +106,64 @@ $(addprefix top-,$(TOP_MODEL_TESTS)): top-%: tools-check
 	@$(call SIM_RUN,dv/tb/tb_m2m.f,tb_m2m,$(BUILD)/top/$*,$(SEED),+test=$*,$(M2M_DUT)) \
 	  && grep -q "TEST PASSED" $(BUILD)/top/$*/sim.log \
 	  || { tail -n 40 $(BUILD)/top/$*/sim.log; exit 1; }
+
+# Synthesized netlist of the memory-to-memory build (make synth), simulated with the platform's
+# cell models and the macro models of dv/macros
+NETLIST ?= $(BUILD)/synth/amv_m2m_top/amv_m2m_top.v
+ASAP7_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) $(ASAP7_CELL_DIR)/empty.v
+GATE_PORT ?= apb_pready
+
+# Check that the netlist and the cell models are there
+define NETLIST_CHECK
+test -n "$(FLOW_HOME)" || { echo "$(1): set FLOW_HOME to the OpenROAD flow scripts"; exit 1; }; \
+test -f "$(NETLIST)" || { echo "$(1): no netlist $(NETLIST), run make synth first"; exit 1; }; \
+test -n "$(wildcard $(ASAP7_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_*.v)" \
+  || { echo "$(1): no cell models in $(ASAP7_CELL_DIR)"; exit 1; }
+endef
+
+# One top-level test of tb_m2m on the netlist, with every check at the ports, for example
+# make gate-e2e_short_band
+gate-%: tools-check
+	@$(call NETLIST_CHECK,gate-$*)
+	@rm -rf $(BUILD)/gate/$* && mkdir -p $(BUILD)/gate/$*
+	@if echo " $(TOP_MODEL_TESTS) " | grep -q " $* "; then \
+	  $(PYTHON) dv/tb/gen_e2e.py $(BUILD)/gate/$* $* --cache $(BUILD)/top/model_cache > $(BUILD)/gate/$*/gen.log 2>&1 \
+	    || { cat $(BUILD)/gate/$*/gen.log; exit 1; }; \
+	fi
+	@echo "gate-$*: simulating $(NETLIST), log in $(BUILD)/gate/$*/sim.log"
+	@$(call GATE_SIM_RUN,$(ASAP7_CELL_MODELS) $(NETLIST),dv/tb/tb_m2m_netlist.f,tb_m2m,$(BUILD)/gate/$*,$(SEED),+test=$* $(GATE_PLUSARGS)) \
+	  && grep -q "TEST PASSED" $(BUILD)/gate/$*/sim.log \
+	  || { tail -n 40 $(BUILD)/gate/$*/sim.log; exit 1; }
+	@grep "ran .* APB accesses" $(BUILD)/gate/$*/sim.log
+
+# Reset of the netlist from X: every control output known in and after reset
+gate-reset: tools-check
+	@$(call NETLIST_CHECK,gate-reset)
+	@rm -rf $(BUILD)/gate/reset && mkdir -p $(BUILD)/gate/reset
+	@echo "gate-reset: simulating $(NETLIST) from X, log in $(BUILD)/gate/reset/sim.log"
+	@$(call GATE_SIM_RUN,$(ASAP7_CELL_MODELS) $(NETLIST),dv/tb/tb_m2m_reset.f,tb_m2m_reset,$(BUILD)/gate/reset,$(SEED),) \
+	  && grep -q "TEST PASSED" $(BUILD)/gate/reset/sim.log \
+	  || { grep -E "^(ERROR|FATAL)" $(BUILD)/gate/reset/sim.log | sort | uniq -c | sort -rn | head -n 20; \
+	       tail -n 3 $(BUILD)/gate/reset/sim.log; exit 1; }
+	@grep "cycles checked" $(BUILD)/gate/reset/sim.log
+
+# Deliberate test bug on a copy of the netlist: the flop that drives GATE_PORT loses its
+# asynchronous reset, and the reset test must then fail on an unknown GATE_PORT
+gate-reset-probe: tools-check
+	@$(call NETLIST_CHECK,gate-reset-probe)
+	@rm -rf $(BUILD)/gate/reset_probe && mkdir -p $(BUILD)/gate/reset_probe
+	@$(PYTHON) dv/tb/netlist_unreset.py $(NETLIST) $(BUILD)/gate/reset_probe/netlist.v $(GATE_PORT)
+	@echo "gate-reset-probe: simulating the copy from X, log in $(BUILD)/gate/reset_probe/sim.log"
+	@$(call GATE_SIM_RUN,$(ASAP7_CELL_MODELS) $(BUILD)/gate/reset_probe/netlist.v,dv/tb/tb_m2m_reset.f,tb_m2m_reset,$(BUILD)/gate/reset_probe,$(SEED),); \
+	  if grep -q "TEST PASSED" $(BUILD)/gate/reset_probe/sim.log; then \
+	    echo "gate-reset-probe: the reset test passed with the flop behind $(GATE_PORT) unreset"; exit 1; \
+	  fi; \
+	  grep -q "tb: $(GATE_PORT) is [xz]" $(BUILD)/gate/reset_probe/sim.log \
+	    || { echo "gate-reset-probe: the reset test did not report $(GATE_PORT) unknown"; \
+	         tail -n 20 $(BUILD)/gate/reset_probe/sim.log; exit 1; }; \
+	  grep -m 3 "tb: $(GATE_PORT) is [xz]" $(BUILD)/gate/reset_probe/sim.log; \
+	  echo "gate-reset-probe: the reset test failed on an unknown $(GATE_PORT)"
 
 # Deliberate test bugs of dv/mutants/mutants.tsv, each run on a copy
 mutants:

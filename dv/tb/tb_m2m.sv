@@ -237,6 +237,13 @@ module tb_m2m;
     end
   end
 
+`ifdef AMV_NETLIST
+  // Report progress, since a netlist runs far slower
+  always @(posedge clk) begin
+    if (cycle % 10000 == 0) $display("tb_m2m: cycle %0d", cycle);
+  end
+`endif
+
   function automatic void fail(input string text);
     $error("tb: %s", text);
     errors++;
@@ -2072,6 +2079,8 @@ module tb_m2m;
   //----------------------------------------------------------------------------
   // Illegal AXI requests
 
+  // The injection forces nets inside the core, which a netlist no longer has
+`ifndef AMV_NETLIST
   `include "dv/tb/amv_illegal_axi.svh"
 
   localparam int ILLEGAL_READ_SKIP = 40;
@@ -2137,6 +2146,7 @@ module tb_m2m;
                requests_by_client[1][c]);
     end
   endtask
+`endif
 
   //----------------------------------------------------------------------------
   // Run
@@ -2182,7 +2192,11 @@ module tb_m2m;
       "e2e_trunc_resize": test_e2e_trunc_resize();
       "e2e_shadow": test_e2e_shadow();
       "por_traffic": test_por_traffic();
+`ifndef AMV_NETLIST
       "illegal_axi": test_illegal_axi();
+`else
+      "illegal_axi": $fatal(1, "tb: illegal_axi forces nets inside the core and has no netlist run");
+`endif
       default: $fatal(1, "tb: unknown test %s", test_name);
     endcase
 
