@@ -112,7 +112,7 @@ $(addprefix top-,$(TOP_MODEL_TESTS)): top-%: tools-check
 NETLIST ?= $(BUILD)/synth/amv_m2m_top/amv_m2m_top.v
 ASAP7_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) $(ASAP7_CELL_DIR)/empty.v
-GATE_PORT ?= apb_pready
+GATE_PORT ?= axi_arvalid
 
 # Check that the netlist and the cell models are there
 define NETLIST_CHECK

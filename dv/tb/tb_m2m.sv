@@ -238,9 +238,13 @@ module tb_m2m;
   end
 
 `ifdef AMV_NETLIST
-  // Report progress, since a netlist runs far slower
+  // Report progress every +progress=N cycles, since a netlist runs far slower
+  longint progress_cycles = 10000;
+
+  initial void'($value$plusargs("progress=%d", progress_cycles));
+
   always @(posedge clk) begin
-    if (cycle % 10000 == 0) $display("tb_m2m: cycle %0d", cycle);
+    if (cycle % progress_cycles == 0) $display("tb_m2m: cycle %0d", cycle);
   end
 `endif
 
