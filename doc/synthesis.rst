@@ -31,6 +31,11 @@ File                Contents
 ``endpoints.txt``   Forty worst endpoints before repair
 ==================  ==========================================================
 
+The netlist of the memory-to-memory build is also simulated, with the
+platform's cell models, by ``make gate-<test>`` and ``make gate-reset`` (see
+the verification plan, *Gate-level simulation*). The netlists are not
+committed.
+
 The slacks before repair leave high fan-out nets unbuffered, so they are far
 more pessimistic than the estimate and serve only to find a path. The figures
 below are the estimate after repair.

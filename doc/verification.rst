@@ -27,6 +27,10 @@ Command                             Runs
 ``make coverage``                   Unit tests and a register test of both
                                     shipped builds in Verilator with coverage,
                                     report in ``build/coverage/report.txt``
+``make gate-<test>``                One top-level test on the synthesized
+                                    netlist (see *Gate-level simulation*)
+``make gate-reset``                 The reset from unknown state on the
+                                    synthesized netlist
 ==================================  ==============================================
 
 Model tests
@@ -1103,8 +1107,153 @@ except the one below                 with the make target of each
 The design runs in two states, so an unknown value can no longer reach a
 check. The checks for unknown values in the checkers (``$isunknown`` in the
 valid-ready, binner and EWA unit checkers) and the testbench's comparisons
-with ``!==`` see only zeros and ones, and no test runs the design in four
-states.
+with ``!==`` see only zeros and ones. Only the netlist runs (see *Gate-level
+simulation*) run the design in four states.
+
+Gate-level simulation
+---------------------
+
+The synthesized netlist of the memory-to-memory build, which ``make synth``
+writes to ``build/synth/amv_m2m_top/amv_m2m_top.v``, is simulated with the
+standard-cell models of the ASAP7 platform of the OpenROAD flow scripts, read
+where they lie under ``FLOW_HOME``, and with the macro models of
+``dv/macros``. The cells' specify blocks are left out, so the netlist runs
+with zero delay and no timing check, which static timing covers. Every flop,
+macro word and cell output starts at X, with no random start. Set ``NETLIST``
+to simulate another netlist of the same build.
+
+==============================  ==============================================
+Command                         Runs
+==============================  ==============================================
+``make gate-<test>``            One test of ``tb_m2m`` on the netlist, output
+                                in ``build/gate/<test>``
+``make gate-reset``             The reset from unknown state, output in
+                                ``build/gate/reset``
+``make gate-reset-probe``       The reset test on a copy of the netlist with
+                                the flop behind ``GATE_PORT`` left unreset,
+                                output in ``build/gate/reset_probe``
+==============================  ==============================================
+
+None of them runs in ``make ci``, because each needs a netlist from ``make
+synth``.
+
+Netlist runs of tb_m2m
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``AMV_NETLIST`` defined (file list ``dv/tb/tb_m2m_netlist.f``),
+``tb_m2m`` reads the netlist in place of the RTL and keeps every check that it
+makes at the ports: register values over APB, the AXI rules and write order of
+the DRAM model, the reset behaviour of ``apb_pready`` and of new AXI requests,
+and the bins, warp slots and output frames in the DRAM model against the files
+that ``dv/tb/gen_e2e.py`` writes from the model. It leaves out:
+
+* the unit checkers of ``dv/checkers/amv_checkers.f``, because the units are
+  no longer modules of the netlist,
+* the test ``illegal_axi``, which forces nets inside the core and stops with
+  an error in a netlist run,
+* timing, since the cells run with zero delay.
+
+The run prints the cycle count every 10,000 cycles, or every N cycles with
+``GATE_PLUSARGS=+progress=N``.
+
+The test chosen for the netlist is ``e2e_short_band``, the shortest test that
+takes a frame through analysis, solve and render and compares bins, warp and
+output frame with the model. It simulates 1,193,840 cycles in the RTL
+(``make top-e2e_short_band``).
+
+Reset from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_m2m_reset`` (file list ``dv/tb/tb_m2m_reset.f``) powers the netlist up
+with the clock stopped and every state bit unknown, and drives the AXI
+subordinate inputs idle (every valid and ready low). It then runs three steps:
+
+#. Both resets are asserted together. 0.2 ns later, before any clock edge, the
+   outputs are checked, so only the asynchronous action of the reset counts.
+#. The clock runs for 8 edges in reset, and the outputs are checked at every
+   falling edge.
+#. Both resets are released together, and the outputs are checked at every
+   falling edge for 400 cycles. After 200 cycles the test reads ``ID``,
+   ``BUILD``, ``STATUS`` and the unmapped address 0x030, writes ``ID`` (refused),
+   reads ``ID`` again and writes ones to ``IRQ_ENABLE``. Each access must end
+   after exactly one wait state with the read data and ``apb_pslverr`` that
+   *Interface* (Register map) gives, and its read data must be known.
+
+=========================  ================  ================================
+Output                     In reset          After reset
+=========================  ================  ================================
+``apb_pready``             Known, low        Known, one wait state
+``apb_pslverr``            Known             Known, as the register map gives
+``apb_prdata``             Not checked       Known at the end of every read
+``irq``                    Known, low        Known, low
+``axi_awvalid``            Known, low        Known, low
+``axi_wvalid``             Known, low        Known, low
+``axi_arvalid``            Known, low        Known, low
+``axi_bready``             Known, low        Known
+``axi_rready``             Known, low        Known
+``axi_wlast``              Known             Known
+Fixed AXI attributes       Known             Known
+=========================  ================  ================================
+
+The fixed attributes are ``axi_awcache``, ``axi_arcache``, ``axi_awprot`` and
+``axi_arprot``. The block is unconfigured after the reset, so it must make no
+AXI request and raise no interrupt. An output that is X or Z at a check fails
+the test, and every failing check is reported with its time.
+
+``make gate-reset-probe`` is a deliberate test bug. ``dv/tb/netlist_unreset.py``
+follows ``GATE_PORT`` (``axi_arvalid`` unless set) back through buffers and
+inverters to its flop and writes a copy of the netlist in which that flop is a
+plain flop without asynchronous set and reset. The target passes only when
+the reset test fails on that copy and reports ``GATE_PORT`` unknown.
+
+``apb_pready`` and ``apb_pslverr`` leave the netlist through logic gates, so
+the script stops on them. ``axi_arvalid``, ``axi_awvalid`` and ``irq`` each
+come from a flop behind one inverter.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+These runs used the netlist of one ``make synth`` run of this tree (4,672,721
+cells, 741,451 registers, 6,825 macros), with seed 1, on a machine loaded well
+past its core count.
+
+=================================  ============================================
+Run                                Result
+=================================  ============================================
+``make gate-reset``                Fails on ``axi_wlast``, which is X from the
+                                   assertion of the reset, before any clock
+                                   edge, through all 400 cycles after its
+                                   release. Every other output of the table
+                                   above is known at every check and at the
+                                   level given, and the seven APB accesses
+                                   return the values of the register map. 248 s
+                                   of wall clock, 8.5 GB
+``make gate-reset-probe``          Passes. The copy with
+                                   ``u_core.u_axi_guard.u_ar_slice.main_valid``
+                                   unreset gives ``axi_arvalid`` X before the
+                                   first clock edge, in reset and after it, and
+                                   the reset test fails. 489 s, 6.3 GB
+``make gate-reg_reset``            Passes, 72 APB accesses in 308 cycles, as
+                                   in the RTL. 197 s
+``make gate-core_reset``           Passes, 275 APB accesses and 12 AXI reads
+                                   of 192 beats in 2,877 cycles, as in the
+                                   RTL. 526 s
+``make gate-reg_rw``               Passes, 1,435 APB accesses in 5,760 cycles,
+                                   as in the RTL. 989 s
+``make gate-e2e_short_band``       Not run to its end. It ran at 7 to 12
+                                   cycles a second after a compile of about 3
+                                   minutes, so its 1,193,840 cycles would take
+                                   28 to 47 hours. It was stopped at cycle
+                                   24,000, in the analysis of frame 0,
+                                   with no error up to there
+=================================  ============================================
+
+``axi_wlast`` comes from bit 0 of the data register of the write channel's
+register slice in the AXI port guard (``u_w_slice.main_data``), which has no
+reset, as in the RTL. It stays unknown until the first write beat passes the
+slice. ``axi_wvalid`` is low all the while, so no AXI subordinate takes the
+unknown value, but the sign-off requires every control output known after
+the reset. The test is listed in ``dv/known_failures.txt``.
 
 Formal proofs
 -------------

@@ -102,7 +102,9 @@ Python packages are NumPy, SciPy and pytest, and the clip generator needs
 Debian's `ffmpeg`. `.ci/run` installs them. Outside CI, `make synth`
 synthesizes and times each build at the slow corner, `make pnr` places and
 routes the design unit by unit (see [doc/synthesis.rst](doc/synthesis.rst),
-Layout), and the full-size measurements below have targets of their own.
+Layout), `make gate-NAME` and `make gate-reset` simulate the synthesized
+netlist of the memory-to-memory build (doc/verification.rst, Gate-level
+simulation), and the full-size measurements below have targets of their own.
 
 ## Measured results
 
@@ -138,6 +140,9 @@ Layout), and the full-size measurements below have targets of their own.
 | Panel clock worst slack at the slow corner, inline build | 0 ps | +536 ps or more, before repair and before the same changes | `make synth` |
 | Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL | every unit | 31 of 49 listed units (see Known issues for the rest) | `make pnr` |
 | Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup +4.2 ps (`amv_ewa_lane`, slow), hold +0.8 ps (`amv_line_buffer`, fast) | `make pnr` |
+| Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | all but `axi_wlast`, which is X throughout (see Known issues) | `make gate-reset` |
+| The same test on a copy of the netlist whose `axi_arvalid` flop has no reset | fails on `axi_arvalid` | fails on `axi_arvalid` | `make gate-reset-probe` |
+| Synthesized netlist through `e2e_short_band` (one frame through analysis, solve and render against the model) | passes | not run to its end: stopped at cycle 24,000 of 1,193,840 with no error, at 7 to 12 cycles a second, so about 28 to 47 hours for the whole test (see Known issues) | `make gate-e2e_short_band` |
 | Inline source-line buffer of 16,384 pixels, synthesized alone | below the 35,678 um2 of one pixel a word in register files | 27,129 um2 with 8 single-port macros, two pixels a word | `make pnr UNITS=amv_line_buffer` |
 
 ## Known issues
@@ -159,12 +164,14 @@ the weaknesses found so far.
 | Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles. `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) pass and are among the long tests. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Checks in CI | Formal not yet added | `make ci` runs lint, elab, mutants, test and coverage. A clean run of `.ci/run` on this tree took 27 min 30 s on 8 idle cores and 103 processor-minutes (test 654 s and 69.1 processor-minutes, coverage 771 s and 27.2, lint, elab and mutants about 4 minutes). `make formal` is not in `make ci`, because three of its 21 proofs ran into their 600 s limit in the last run (row below) and an undecided proof fails the run. |
-| Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, and the larger ones as their submodules, which doc/synthesis.rst (Layout) lists. 31 of its 49 units pass every check. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, and a routing blockage at the pin edge gave more violations, not fewer. `amv_features`, `amv_binner`, `amv_scene_cut`, `amv_box_filter` and `amv_map_store` (72 to 648 such macros each) were stopped before the end of routing, and `amv_ldlt_lanes` (224) and `amv_window_bank` (270) were not run. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. `amv_matcher` (40,402 cells) and `amv_window_port` (49,126) are above the limit with no submodule of their size, and `amv_l1_cache` (304,231 cells in an earlier run) needs a layout at reduced size, which `make pnr` does not set up. `amv_asm_core` and `amv_ldlt_record` were laid out from their RTL as it stands in this tree. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
+| Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, and the larger ones as their submodules, which doc/synthesis.rst (Layout) lists. 31 of its 49 units pass every check. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, and a routing blockage at the pin edge gave more violations, not fewer. `amv_features`, `amv_binner`, `amv_scene_cut`, `amv_box_filter` and `amv_map_store` (72 to 648 such macros each) were stopped before the end of routing, and `amv_ldlt_lanes` (224) and `amv_window_bank` (270) were not run. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. `amv_matcher` (40,402 cells) and `amv_window_port` (49,126) are above the limit with no submodule of their size, and `amv_l1_cache` (304,231 cells in an earlier run) needs a layout at reduced size, which `make pnr` does not set up. `amv_asm_core` and `amv_ldlt_record` were laid out from their RTL as it stands in this tree. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level runs are in the rows below. |
+| Reset from unknown state | Known failure | `make gate-reset` runs the synthesized netlist from X through reset. `axi_wlast` is X from the assertion of the reset, before any clock edge, through all 400 cycles checked after its release, because it comes from bit 0 of the unreset data register of the write channel's register slice in the AXI port guard (`u_w_slice.main_data`), in the RTL as in the netlist. It stays unknown until the first write beat passes the slice. `axi_wvalid` is low all the while, but the sign-off requires every control output known. Every other control output is known at every check. Resetting that bit, or driving `axi_wlast` low while `axi_wvalid` is low, would remove it. The test is listed in `dv/known_failures.txt`. |
+| Gate-level top-level test | Not run to its end | The sign-off requires one top-level test on the synthesized netlist to pass. `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render against the model, runs the whole netlist (4.67 M cells) at 7 to 12 cycles a second on a machine loaded to about 30 on 8 cores, so its 1,193,840 cycles would take 28 to 47 hours. It was stopped at cycle 24,000, in the analysis of frame 0, with no error up to there. The design was not cut down to make the run fit. Shorter tests of `tb_m2m` pass on the netlist with every check at the ports, `make gate-reg_reset` (308 cycles), `make gate-core_reset` (2,877 cycles, a core reset during an APB access and AXI reads) and `make gate-reg_rw` (5,760 cycles), but none of them moves a frame. |
 | Formal proofs | Time-outs and bounded proofs | `make formal` runs 21 proofs, three at a time, with a limit of 600 s each, and fails on any failure, undecided proof or time-out. No proof finds a counterexample. The read arbiter, the synchronous FIFO and the window's bank queue pass in full, the write arbiter's grant, order and answer proofs pass in full or by k-induction at two clients, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles, the port guard and the window bank at 16. In the last run on a loaded machine three proofs ran into the limit: the L1 `unique` task (5 minutes of it converting the cache, 9 of 12 cycles checked), the write arbiter's `progress` task bounded at 72 cycles (15 checked) and the clock-crossing FIFO's `resets` task bounded at 56 steps (41 checked). The whole run took 1,313 s of wall clock (`make formal`, load of 40 to 50 on 8 cores), against the 10 minutes planned for CI. Details and times are in the verification plan. |
 | Coverage | Partly met | `make coverage` runs in `make ci`. On this tree it reached 96.2 % of lines and 96.8 % of branches of both shipped builds and hit all six cover points, in 1,163 s of wall clock and 1,672 s of processor time with four jobs beside a full `make ci` on 8 cores. It runs the unit tests and a register test of both shipped builds from random initial state, and leaves out the analysis stage, the window and both render stage unit runs, whose stimulus or simulation costs minutes each, and the top-level tests, whose models take about ten minutes each to compile (listed with reasons in `dv/coverage/skip.txt` and `top_tests.txt`), so the window files are reached only by the register test, with no traffic. See [doc/verification.rst](doc/verification.rst). |
 | Random initial state in coverage | Known failure | In `make coverage`, which starts every register and memory at a random value in Verilator, `unit-panel_out` fails one assertion at its first clock edge and then passes. A flop reset through `amv_reset_sync` sees no reset edge when the synchronizer's output or input starts low, so it keeps its random value until its first clock edge, while in hardware the reset level holds it. The FIFO checker then finds a side of the clock-crossing FIFO open in reset. The run is listed in `dv/known_failures.txt` and does not fail `make coverage`. `unit-solve_stage` failed in the same way until its testbench held the assertions off up to the first clock edge, as the top-level testbenches do. |
 | Unit checkers at the top level | Partly run | Both top-level file lists bind the checker of every unit of their build. With them, and from a random start state, the short register, reset and power-on tests of both builds pass (`make top-reg_reset`, `top-reg_rw`, `top-core_reset`, `top-por`, `top-por_traffic`, `inline-reg_reset`, `inline-core_reset`, `inline-panel_reset`, `inline-por`). `make inline-frames` and `make inline-early_sof` pass with the binds, and so the line buffer, window and render stage assertions have run over video at the top level. `inline-early_end`, `inline-full_rate`, `inline-delay_max` and the other long tests of both builds have not been run with the binds. |
-| Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs it in two states, so an unknown value can no longer reach a check, and no test runs the design in four states. The unit testbenches of `async_fifo`, `axi_guard`, `panel_out` and `render_stage_inline`, whose units hold a reset synchronizer, do not hold the assertions off at the first clock edge as the top-level testbenches do, and may need to on another seed. `unit-render_stage_inline` has not run to its end from a random start. |
+| Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs it in two states, so an unknown value can no longer reach a check, and only the netlist runs (`make gate-reset`, `make gate-NAME`) run the design in four states. The unit testbenches of `async_fifo`, `axi_guard`, `panel_out` and `render_stage_inline`, whose units hold a reset synchronizer, do not hold the assertions off at the first clock edge as the top-level testbenches do, and may need to on another seed. `unit-render_stage_inline` has not run to its end from a random start. |
 | Long tests | Outside CI | The 28 top-level and render-stage tests of `dv/tests_long.txt` run only in `make test-long`, before a release, because each takes 9 to 27 minutes of processor time in the runs so far. `make test` keeps two inline tests and four memory-to-memory tests that run clip frames against the model. Since the split, `inline-frames`, `inline-delay_max`, `inline-illegal_axi`, `top-e2e_warp`, `top-e2e_short_band`, `top-illegal_axi` and `unit-render_stage_inline` have passed and the other 21 have not been run. See doc/verification.rst, Long tests. |
 | Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535. That is 0.26 % of the samples of the `mandelbrot` clip and 0.083 % over the four clip sources (`make model-test`, limit 1 %). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
 | Backward substitution | Below plan | 14 cycles a column against the planned 12, inside the limit of 16 (`make unit-back_sub`). |
