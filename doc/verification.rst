@@ -1240,12 +1240,20 @@ Run                                Result
                                    RTL. 526 s
 ``make gate-reg_rw``               Passes, 1,435 APB accesses in 5,760 cycles,
                                    as in the RTL. 989 s
-``make gate-e2e_short_band``       Not run to its end. It ran at 7 to 12
-                                   cycles a second after a compile of about 3
-                                   minutes, so its 1,193,840 cycles would take
-                                   28 to 47 hours. It was stopped at cycle
-                                   24,000, in the analysis of frame 0,
-                                   with no error up to there
+``make gate-<test>``               Passes for ``por`` (333 cycles), ``irq``
+                                   (312), ``desc_queue`` (403), ``commit``
+                                   (772), ``core_reset_desc`` (1,455),
+                                   ``prog_window`` (2,320), ``config_error``
+                                   (2,996) and ``scratch_lock`` (288). 121 s
+                                   to 401 s each
+``make gate-e2e_short_band``       Not run to its end. It was stopped at cycle
+                                   41,000, in the analysis of frame 0, with no
+                                   error up to there, after 81 minutes of wall
+                                   clock and 43 minutes of processor time. At
+                                   7 to 12 cycles a second its 1,193,840 cycles
+                                   would take 28 to 47 hours on this machine,
+                                   and at 16 cycles per processor second about
+                                   21 hours on an idle core
 =================================  ============================================
 
 ``axi_wlast`` comes from bit 0 of the data register of the write channel's

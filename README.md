@@ -142,7 +142,7 @@ simulation), and the full-size measurements below have targets of their own.
 | Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup +4.2 ps (`amv_ewa_lane`, slow), hold +0.8 ps (`amv_line_buffer`, fast) | `make pnr` |
 | Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | all but `axi_wlast`, which is X throughout (see Known issues) | `make gate-reset` |
 | The same test on a copy of the netlist whose `axi_arvalid` flop has no reset | fails on `axi_arvalid` | fails on `axi_arvalid` | `make gate-reset-probe` |
-| Synthesized netlist through `e2e_short_band` (one frame through analysis, solve and render against the model) | passes | not run to its end: stopped at cycle 24,000 of 1,193,840 with no error, at 7 to 12 cycles a second, so about 28 to 47 hours for the whole test (see Known issues) | `make gate-e2e_short_band` |
+| Synthesized netlist through `e2e_short_band` (one frame through analysis, solve and render against the model) | passes | not run to its end: stopped at cycle 41,000 of 1,193,840 with no error, at 7 to 12 cycles a second, so about 28 to 47 hours for the whole test (see Known issues) | `make gate-e2e_short_band` |
 | Inline source-line buffer of 16,384 pixels, synthesized alone | below the 35,678 um2 of one pixel a word in register files | 27,129 um2 with 8 single-port macros, two pixels a word | `make pnr UNITS=amv_line_buffer` |
 
 ## Known issues
@@ -166,7 +166,7 @@ the weaknesses found so far.
 | Checks in CI | Formal not yet added | `make ci` runs lint, elab, mutants, test and coverage. A clean run of `.ci/run` on this tree took 27 min 30 s on 8 idle cores and 103 processor-minutes (test 654 s and 69.1 processor-minutes, coverage 771 s and 27.2, lint, elab and mutants about 4 minutes). `make formal` is not in `make ci`, because three of its 21 proofs ran into their 600 s limit in the last run (row below) and an undecided proof fails the run. |
 | Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, and the larger ones as their submodules, which doc/synthesis.rst (Layout) lists. 31 of its 49 units pass every check. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, and a routing blockage at the pin edge gave more violations, not fewer. `amv_features`, `amv_binner`, `amv_scene_cut`, `amv_box_filter` and `amv_map_store` (72 to 648 such macros each) were stopped before the end of routing, and `amv_ldlt_lanes` (224) and `amv_window_bank` (270) were not run. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. `amv_matcher` (40,402 cells) and `amv_window_port` (49,126) are above the limit with no submodule of their size, and `amv_l1_cache` (304,231 cells in an earlier run) needs a layout at reduced size, which `make pnr` does not set up. `amv_asm_core` and `amv_ldlt_record` were laid out from their RTL as it stands in this tree. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level runs are in the rows below. |
 | Reset from unknown state | Known failure | `make gate-reset` runs the synthesized netlist from X through reset. `axi_wlast` is X from the assertion of the reset, before any clock edge, through all 400 cycles checked after its release, because it comes from bit 0 of the unreset data register of the write channel's register slice in the AXI port guard (`u_w_slice.main_data`), in the RTL as in the netlist. It stays unknown until the first write beat passes the slice. `axi_wvalid` is low all the while, but the sign-off requires every control output known. Every other control output is known at every check. Resetting that bit, or driving `axi_wlast` low while `axi_wvalid` is low, would remove it. The test is listed in `dv/known_failures.txt`. |
-| Gate-level top-level test | Not run to its end | The sign-off requires one top-level test on the synthesized netlist to pass. `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render against the model, runs the whole netlist (4.67 M cells) at 7 to 12 cycles a second on a machine loaded to about 30 on 8 cores, so its 1,193,840 cycles would take 28 to 47 hours. It was stopped at cycle 24,000, in the analysis of frame 0, with no error up to there. The design was not cut down to make the run fit. Shorter tests of `tb_m2m` pass on the netlist with every check at the ports, `make gate-reg_reset` (308 cycles), `make gate-core_reset` (2,877 cycles, a core reset during an APB access and AXI reads) and `make gate-reg_rw` (5,760 cycles), but none of them moves a frame. |
+| Gate-level top-level test | Not run to its end | The sign-off requires one top-level test on the synthesized netlist to pass. `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render against the model, runs the whole netlist (4.67 M cells) at 7 to 12 cycles a second on a machine loaded to about 30 on 8 cores, so its 1,193,840 cycles would take 28 to 47 hours, and at the 16 cycles per processor second measured about 21 hours on an idle core. It was stopped at cycle 41,000, in the analysis of frame 0, with no error up to there. The design was not cut down to make the run fit. Shorter tests of `tb_m2m` pass on the netlist with every check at the ports, `make gate-reg_reset` (308 cycles), `make gate-core_reset` (2,877 cycles, a core reset during an APB access and AXI reads) `make gate-reg_rw` (5,760 cycles) and eight other short tests (doc/verification.rst, Gate-level results), but none of them moves a frame. `por_traffic`, the other `e2e_` tests and `illegal_axi`, which has no netlist run, were not run on the netlist. |
 | Formal proofs | Time-outs and bounded proofs | `make formal` runs 21 proofs, three at a time, with a limit of 600 s each, and fails on any failure, undecided proof or time-out. No proof finds a counterexample. The read arbiter, the synchronous FIFO and the window's bank queue pass in full, the write arbiter's grant, order and answer proofs pass in full or by k-induction at two clients, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles, the port guard and the window bank at 16. In the last run on a loaded machine three proofs ran into the limit: the L1 `unique` task (5 minutes of it converting the cache, 9 of 12 cycles checked), the write arbiter's `progress` task bounded at 72 cycles (15 checked) and the clock-crossing FIFO's `resets` task bounded at 56 steps (41 checked). The whole run took 1,313 s of wall clock (`make formal`, load of 40 to 50 on 8 cores), against the 10 minutes planned for CI. Details and times are in the verification plan. |
 | Coverage | Partly met | `make coverage` runs in `make ci`. On this tree it reached 96.2 % of lines and 96.8 % of branches of both shipped builds and hit all six cover points, in 1,163 s of wall clock and 1,672 s of processor time with four jobs beside a full `make ci` on 8 cores. It runs the unit tests and a register test of both shipped builds from random initial state, and leaves out the analysis stage, the window and both render stage unit runs, whose stimulus or simulation costs minutes each, and the top-level tests, whose models take about ten minutes each to compile (listed with reasons in `dv/coverage/skip.txt` and `top_tests.txt`), so the window files are reached only by the register test, with no traffic. See [doc/verification.rst](doc/verification.rst). |
 | Random initial state in coverage | Known failure | In `make coverage`, which starts every register and memory at a random value in Verilator, `unit-panel_out` fails one assertion at its first clock edge and then passes. A flop reset through `amv_reset_sync` sees no reset edge when the synchronizer's output or input starts low, so it keeps its random value until its first clock edge, while in hardware the reset level holds it. The FIFO checker then finds a side of the clock-crossing FIFO open in reset. The run is listed in `dv/known_failures.txt` and does not fail `make coverage`. `unit-solve_stage` failed in the same way until its testbench held the assertions off up to the first clock edge, as the top-level testbenches do. |
