@@ -211,6 +211,14 @@ need not be a power of two. ``in_ready`` is a flop and stays low in reset and in
 the first cycle after it. ``amv_reg_slice`` is a two-entry slice with
 registered ready, which follows the same reset rule.
 
+By default the FIFO counts the pop of the current cycle when it decides to read
+ahead from the RAM, so the RAM read and write enables wait on ``out_ready``.
+Set ``LATE_POP`` where ``out_ready`` settles late in the cycle. The enables are
+then formed from registers alone and the head buffer holds three words, which
+keeps one word per cycle. The behaviour at the ports is the same in both
+forms. The assembly core sets it on its data and configuration queues, whose
+pops follow the issue decision.
+
 Clock crossing
 --------------
 

@@ -1438,7 +1438,8 @@ plain array, takes a word whenever its registered ready is high, shows the
 oldest word when the prover chooses, at the latest after two cycles, keeps it
 until it is taken, and shows free data while no word is shown. The proof runs
 the FIFO with 4-bit words, because it never looks at them, at depths 2 and 4,
-against a reference queue.
+against a reference queue. The ``late2`` and ``late4`` tasks prove the same
+properties with ``LATE_POP`` set.
 
 ===================  ==========================================================
 Property             Meaning
@@ -1494,7 +1495,8 @@ three proofs at a time, on a machine shared with other jobs (a load of 40 to
 them. At that load a proof gets about a fifth of a core, so the processor time
 is the better guide to an idle machine. The run predates the counting of the
 provers stopped at the limit, so the processor time of a time-out is given as
-not measured.
+not measured. The ``late2`` and ``late4`` rows come from a later run of
+``dv/formal/run.py amv_sync_fifo`` alone, two proofs at a time.
 
 ============================  ==========  ===============  ===========  =======  ============
 Proof                         Kind        Engine           Result       Wall     Processor
@@ -1514,6 +1516,8 @@ Proof                         Kind        Engine           Result       Wall    
 ``amv_l1_cache:model``        BMC 10      abc bmc3         pass         454 s    101 s
 ``amv_sync_fifo:depth2``      full        abc pdr          pass         6 s      1 s
 ``amv_sync_fifo:depth4``      full        abc pdr          pass         9 s      2 s
+``amv_sync_fifo:late2``       full        abc pdr          pass         2 s      1 s
+``amv_sync_fifo:late4``       full        abc pdr          pass         6 s      4 s
 ``amv_window:ownership``      BMC 20      abc bmc3         pass         245 s    46 s
 ``amv_window:records``        k-ind 2     smtbmc bitwuzla  pass         90 s     16 s
 ``amv_window:sums``           k-ind 12    smtbmc bitwuzla  pass         194 s    41 s

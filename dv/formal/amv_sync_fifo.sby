@@ -1,6 +1,8 @@
 [tasks]
 depth2
 depth4
+late2
+late4
 
 [options]
 mode prove
@@ -11,6 +13,8 @@ abc pdr
 [script]
 depth2: read_slang -I . amv_sync_fifo.v amv_ram_1r1w.v amv_sync_fifo_formal.sv --top amv_sync_fifo_formal
 depth4: read_slang -D DEPTH4 -I . amv_sync_fifo.v amv_ram_1r1w.v amv_sync_fifo_formal.sv --top amv_sync_fifo_formal
+late2: read_slang -D LATE_POP -I . amv_sync_fifo.v amv_ram_1r1w.v amv_sync_fifo_formal.sv --top amv_sync_fifo_formal
+late4: read_slang -D LATE_POP -D DEPTH4 -I . amv_sync_fifo.v amv_ram_1r1w.v amv_sync_fifo_formal.sv --top amv_sync_fifo_formal
 prep -top amv_sync_fifo_formal
 
 [files]

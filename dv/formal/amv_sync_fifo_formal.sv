@@ -16,6 +16,11 @@ module amv_sync_fifo_formal (
   localparam int ADDR_W = 1;
 `endif
   localparam int HIDE_MAX = 2;
+`ifdef LATE_POP
+  localparam int LATE_POP = 1;
+`else
+  localparam int LATE_POP = 0;
+`endif
 
   logic in_ready;
   logic out_valid;
@@ -23,9 +28,10 @@ module amv_sync_fifo_formal (
   logic [ADDR_W:0] level;
 
   amv_sync_fifo #(
-      .WIDTH (WIDTH),
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
+      .WIDTH   (WIDTH),
+      .DEPTH   (DEPTH),
+      .ADDR_W  (ADDR_W),
+      .LATE_POP(LATE_POP)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -4,7 +4,7 @@ module amv_ram_1r1w #(
     parameter integer DEPTH = 16,
     parameter integer ADDR_W = 4,
     // Nonzero: every macro reads rd_addr in every cycle and rd_en only decides
-    // whether the word is taken, so that a late rd_en reaches flops alone
+    // whether the word is taken, so that a late rd_en reaches one flop alone
     parameter integer READ_EVERY_CYCLE = 0
 ) (
     input  wire              clk,
@@ -147,6 +147,8 @@ module amv_ram_1r1w #(
       wire    [        ROWS-1:0] wr_select;
       wire    [        ROWS-1:0] rd_select;
       wire    [        ROWS-1:0] rd_enable;
+      wire    [        ROWS-1:0] rd_row_next;
+      wire    [        ROWS-1:0] rd_take;
       wire    [  ROWS*ROW_W-1:0] bank_data;
       reg     [       WIDTH-1:0] bank_word;
       reg     [        ROWS-1:0] rd_row_q;
@@ -184,9 +186,10 @@ module amv_ram_1r1w #(
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         localparam [BANK_W-1:0] ROW_BANK = row;
 
-        assign wr_select[row] = wr_en & (wr_bank == ROW_BANK);
-        assign rd_select[row] = rd_en & (rd_bank == ROW_BANK);
-        assign rd_enable[row] = (READ_EVERY_CYCLE != 0) ? 1'b1 : rd_select[row];
+        assign wr_select[row]   = wr_en & (wr_bank == ROW_BANK);
+        assign rd_select[row]   = rd_en & (rd_bank == ROW_BANK);
+        assign rd_enable[row]   = (READ_EVERY_CYCLE != 0) ? 1'b1 : rd_select[row];
+        assign rd_row_next[row] = (READ_EVERY_CYCLE != 0) ? (rd_bank == ROW_BANK) : rd_select[row];
 
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
           localparam integer DATA_LSB = row * ROW_W + column * MACRO_WIDTH;
@@ -231,10 +234,12 @@ module amv_ram_1r1w #(
         end
       end
 
-      // Register the row read as a one-hot select
+      // Register the row read as a one-hot select. When every macro reads in
+      // every cycle, the select follows the address alone and rd_fresh_q
+      // gates it, so that rd_en reaches no other flop.
       always @(posedge clk) begin
         rd_fresh_q <= rd_en;
-        rd_row_q   <= rd_select;
+        rd_row_q   <= rd_row_next;
       end
 
       // Hold read data in flops between reads. The macro output is not
@@ -246,11 +251,13 @@ module amv_ram_1r1w #(
         end
       end
 
+      assign rd_take = (READ_EVERY_CYCLE != 0) ? (rd_row_q & {ROWS{rd_fresh_q}}) : rd_row_q;
+
       // Merge the row read last cycle with the held word as an AND-OR tree
       always @(*) begin
         bank_word = rd_hold_q & {WIDTH{~rd_fresh_q}};
         for (read_row = 0; read_row < ROWS; read_row = read_row + 1) begin
-          bank_word = bank_word | (bank_data[read_row*ROW_W+:WIDTH] & {WIDTH{rd_row_q[read_row]}});
+          bank_word = bank_word | (bank_data[read_row*ROW_W+:WIDTH] & {WIDTH{rd_take[read_row]}});
         end
       end
 

@@ -3,9 +3,10 @@
 `timescale 1ns / 1ps
 
 module sync_fifo_lane #(
-    parameter int WIDTH  = 16,
-    parameter int DEPTH  = 6,
-    parameter int ADDR_W = 3
+    parameter int WIDTH    = 16,
+    parameter int DEPTH    = 6,
+    parameter int ADDR_W   = 3,
+    parameter int LATE_POP = 0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -28,9 +29,10 @@ module sync_fifo_lane #(
   logic             started;
 
   amv_sync_fifo #(
-      .WIDTH (WIDTH),
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
+      .WIDTH   (WIDTH),
+      .DEPTH   (DEPTH),
+      .ADDR_W  (ADDR_W),
+      .LATE_POP(LATE_POP)
   ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -116,17 +118,24 @@ module tb_sync_fifo;
   // the random start state
   initial #0 rst_n = 1'b0;
 
-  int   push_pct = 0;
-  int   pop_pct = 0;
-  int   cycles = 0;
-  int   errors_small;
-  int   errors_odd;
-  int   errors_wide;
-  int   delivered_small;
-  int   delivered_odd;
-  int   delivered_wide;
-  int   delivered_before;
-  int   errors_top = 0;
+  int push_pct = 0;
+  int pop_pct = 0;
+  int cycles = 0;
+  int errors_small;
+  int errors_odd;
+  int errors_wide;
+  int errors_late_small;
+  int errors_late_odd;
+  int errors_late_wide;
+  int delivered_small;
+  int delivered_odd;
+  int delivered_wide;
+  int delivered_late_small;
+  int delivered_late_odd;
+  int delivered_late_wide;
+  int delivered_late_before;
+  int delivered_before;
+  int errors_top = 0;
 
   always #1 clk = ~clk;
 
@@ -169,6 +178,49 @@ module tb_sync_fifo;
       .delivered(delivered_wide)
   );
 
+  // The same shapes with the RAM enables formed from registers alone
+  sync_fifo_lane #(
+      .WIDTH   (8),
+      .DEPTH   (2),
+      .ADDR_W  (1),
+      .LATE_POP(1)
+  ) u_late_small (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push_pct (push_pct),
+      .pop_pct  (pop_pct),
+      .errors   (errors_late_small),
+      .delivered(delivered_late_small)
+  );
+
+  sync_fifo_lane #(
+      .WIDTH   (16),
+      .DEPTH   (6),
+      .ADDR_W  (3),
+      .LATE_POP(1)
+  ) u_late_odd (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push_pct (push_pct),
+      .pop_pct  (pop_pct),
+      .errors   (errors_late_odd),
+      .delivered(delivered_late_odd)
+  );
+
+  sync_fifo_lane #(
+      .WIDTH   (32),
+      .DEPTH   (16),
+      .ADDR_W  (4),
+      .LATE_POP(1)
+  ) u_late_wide (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push_pct (push_pct),
+      .pop_pct  (pop_pct),
+      .errors   (errors_late_wide),
+      .delivered(delivered_late_wide)
+  );
+
   // Stop a hung run
   always @(posedge clk) begin
     cycles++;
@@ -209,17 +261,28 @@ module tb_sync_fifo;
     run_phase("fill again", 100, 0, 40);
     reset_in_traffic(1);
     delivered_before = delivered_wide;
+    delivered_late_before = delivered_late_wide;
     run_phase("first cycles after reset", 100, 100, 50);
     if (delivered_wide - delivered_before < 45) begin
       errors_top++;
       $display("throughput after reset: %0d words in 50 cycles", delivered_wide - delivered_before);
+    end
+    if (delivered_late_wide - delivered_late_before < 45) begin
+      errors_top++;
+      $display("late-pop throughput after reset: %0d words in 50 cycles",
+               delivered_late_wide - delivered_late_before);
     end
     run_phase("random", 70, 70, 8000);
     run_phase("drain", 0, 100, 40);
 
     $display("delivered %0d, %0d and %0d words", delivered_small, delivered_odd, delivered_wide);
     $display("mismatches %0d, %0d and %0d", errors_small, errors_odd, errors_wide);
+    $display("late pop: delivered %0d, %0d and %0d words", delivered_late_small,
+             delivered_late_odd, delivered_late_wide);
+    $display("late pop: mismatches %0d, %0d and %0d", errors_late_small, errors_late_odd,
+             errors_late_wide);
     if (errors_small + errors_odd + errors_wide + errors_top != 0) $fatal(1, "TEST FAILED");
+    if (errors_late_small + errors_late_odd + errors_late_wide != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
     $finish;
   end
