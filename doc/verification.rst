@@ -59,8 +59,9 @@ Test                     Covers
                          early start of frame and the frame after it in the
                          same sets, each against the model
 ``asm_core``             Constraint assembly against the model: random problems,
-                         no matches, a scene cut, a tall grid, the four-point cap
-                         and the overflow flag
+                         no matches, a scene cut, a tall grid, the four-point cap,
+                         the overflow flag, and matrix loads right behind stores
+                         from a program of their own (``forward.asm``)
 ``asm_feed_cap``         Feeder and both assembly cores at the four-point cap,
                          cycles per vertex
 ``asm_feeder``           Feeder records for both cores against the model

@@ -138,13 +138,19 @@ module amv_asm_core (
   reg     [          TAG_W-1:0] tag_last;
 
   reg     [         SLOT_W-1:0] vertex_base;
-  reg     [         SLOT_W-1:0] rows_minus_one;
-  reg     [         SLOT_W-1:0] rows;
-  reg     [         SLOT_W-1:0] rows_plus_one;
-  reg     [         SLOT_W-1:0] slot_offset;
-  wire    [         SLOT_W-1:0] slot;
+  reg     [         SLOT_W-1:0] slot_one;
+  reg     [         SLOT_W-1:0] slot_hm1;
+  reg     [         SLOT_W-1:0] slot_h;
+  reg     [         SLOT_W-1:0] slot_h1;
+  reg     [         SLOT_W-1:0] slot;
   wire    [     MAT_ADDR_W-1:0] mat_addr;
   wire    [       AMV_FP_W-1:0] mat_rd_data;
+  wire                          store_issue;
+  reg                           store_valid;
+  reg     [     MAT_ADDR_W-1:0] store_addr;
+  reg     [       AMV_FP_W-1:0] store_data;
+  reg                           store_forward_s1;
+  wire    [       AMV_FP_W-1:0] mat_word_s1;
 
   reg                           load_valid_s1;
   reg                           load_from_mat_s1;
@@ -333,26 +339,34 @@ module amv_asm_core (
     end
   end
 
-  // Tag of the last data word and the vertex base
+  // Tag of the last data word and the vertex base. Each neighbour slot is
+  // kept summed with the base, so that no adder sits in front of the matrix
+  // RAM pins behind the instruction decode.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_last <= {TAG_W{1'b0}};
       vertex_base <= {SLOT_W{1'b0}};
-      rows_minus_one <= {SLOT_W{1'b0}};
-      rows <= {SLOT_W{1'b0}};
-      rows_plus_one <= {SLOT_W{1'b0}};
+      slot_one <= {SLOT_W{1'b0}};
+      slot_hm1 <= {SLOT_W{1'b0}};
+      slot_h <= {SLOT_W{1'b0}};
+      slot_h1 <= {SLOT_W{1'b0}};
     end else if ((run_state == RUN_IDLE) && asm_start) begin
       tag_last <= {TAG_W{1'b0}};
       vertex_base <= {SLOT_W{1'b0}};
-      rows_minus_one <= asm_grid_rows - 1'b1;
-      rows <= asm_grid_rows;
-      rows_plus_one <= asm_grid_rows + 1'b1;
+      slot_one <= {{(SLOT_W - 1) {1'b0}}, 1'b1};
+      slot_hm1 <= asm_grid_rows - 1'b1;
+      slot_h <= asm_grid_rows;
+      slot_h1 <= asm_grid_rows + 1'b1;
     end else if (issue) begin
       if (mop == MOP_LDIN) begin
         tag_last <= tag_now;
       end
       if (adv) begin
         vertex_base <= vertex_base + 1'b1;
+        slot_one <= slot_one + 1'b1;
+        slot_hm1 <= slot_hm1 + 1'b1;
+        slot_h <= slot_h + 1'b1;
+        slot_h1 <= slot_h1 + 1'b1;
       end
     end
   end
@@ -360,30 +374,55 @@ module amv_asm_core (
   // Matrix memory
   always @(*) begin
     case (offset_select)
-      OFF_ONE: slot_offset = {{(SLOT_W - 1) {1'b0}}, 1'b1};
-      OFF_HM1: slot_offset = rows_minus_one;
-      OFF_H:   slot_offset = rows;
-      OFF_H1:  slot_offset = rows_plus_one;
-      default: slot_offset = {SLOT_W{1'b0}};
+      OFF_ONE: slot = slot_one;
+      OFF_HM1: slot = slot_hm1;
+      OFF_H:   slot = slot_h;
+      OFF_H1:  slot = slot_h1;
+      default: slot = vertex_base;
     endcase
   end
 
-  assign slot = vertex_base + slot_offset;
   assign mat_addr = {slot, field};
 
+  // Write a store one cycle after its issue, from registers, because the
+  // issue decision settles too late for the macro pins. A load in the next
+  // cycle at the same address takes the stored word instead of the RAM's.
+  assign store_issue = issue && (mop == MOP_STMAT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_valid <= 1'b0;
+    end else begin
+      store_valid <= store_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (store_issue) begin
+      store_addr <= mat_addr;
+      store_data <= value_mem;
+    end
+    store_forward_s1 <= store_valid && (store_addr == mat_addr);
+  end
+
+  // The macros read in every cycle, so that the issue decision reaches only
+  // the wrapper's own flops
   amv_ram_1r1w #(
-      .WIDTH (AMV_FP_W),
-      .DEPTH (MAT_DEPTH),
-      .ADDR_W(MAT_ADDR_W)
+      .WIDTH           (AMV_FP_W),
+      .DEPTH           (MAT_DEPTH),
+      .ADDR_W          (MAT_ADDR_W),
+      .READ_EVERY_CYCLE(1)
   ) u_matrix (
       .clk    (clk),
-      .wr_en  (issue && (mop == MOP_STMAT)),
-      .wr_addr(mat_addr),
-      .wr_data(value_mem),
+      .wr_en  (store_valid),
+      .wr_addr(store_addr),
+      .wr_data(store_data),
       .rd_en  (issue && ((mop == MOP_LDMAT) || (mop == MOP_LDACC))),
       .rd_addr(mat_addr),
       .rd_data(mat_rd_data)
   );
+
+  assign mat_word_s1 = store_forward_s1 ? store_data : mat_rd_data;
 
   // Loads write back one cycle after issue
   always @(posedge clk or negedge rst_n) begin
@@ -401,7 +440,7 @@ module amv_asm_core (
     load_fifo_word_s1 <= (mop == MOP_LDIN) ? data_out_data[AMV_FP_W-1:0] : cfg_out_data;
   end
 
-  assign load_word_s1 = load_from_mat_s1 ? mat_rd_data : load_fifo_word_s1;
+  assign load_word_s1 = load_from_mat_s1 ? mat_word_s1 : load_fifo_word_s1;
 
   amv_asm_mac u_mac (
       .clk          (clk),
@@ -416,7 +455,7 @@ module amv_asm_core (
       .op_b         (value_b),
       .load_valid_s1(load_valid_s1 && load_to_acc_s1),
       .load_acc_s1  (load_reg_s1[3:0]),
-      .load_word_s1 (mat_rd_data),
+      .load_word_s1 (mat_word_s1),
       .mul_wb_valid (mul_wb_valid),
       .mul_wb_reg   (mul_wb_reg),
       .mul_wb_data  (mul_wb_data),
@@ -431,10 +470,12 @@ module amv_asm_core (
   assign cfg_pop  = issue && (mop == MOP_LDCF);
   assign data_pop = issue && (mop == MOP_LDIN);
 
+  // The pops follow the issue decision, which settles late
   amv_sync_fifo #(
-      .WIDTH (AMV_FP_W),
-      .DEPTH (CFG_FIFO_DEPTH),
-      .ADDR_W(CFG_FIFO_ADDR_W)
+      .WIDTH   (AMV_FP_W),
+      .DEPTH   (CFG_FIFO_DEPTH),
+      .ADDR_W  (CFG_FIFO_ADDR_W),
+      .LATE_POP(1)
   ) u_cfg_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -448,9 +489,10 @@ module amv_asm_core (
   );
 
   amv_sync_fifo #(
-      .WIDTH (DATA_W),
-      .DEPTH (DATA_FIFO_DEPTH),
-      .ADDR_W(DATA_FIFO_ADDR_W)
+      .WIDTH   (DATA_W),
+      .DEPTH   (DATA_FIFO_DEPTH),
+      .ADDR_W  (DATA_FIFO_ADDR_W),
+      .LATE_POP(1)
   ) u_data_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

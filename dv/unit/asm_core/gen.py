@@ -16,6 +16,7 @@ from amv_model import microcode  # noqa: E402
 IMAGE = os.path.join(ROOT, "sw", "microcode", "assembly.hex")
 SOURCE = os.path.join(ROOT, "sw", "microcode", "assembly.asm")
 ASSEMBLER = os.path.join(ROOT, "sw", "microcode", "amv_asm.py")
+FORWARD_SOURCE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "forward.asm")
 END_TAG = 4
 OVERFLOW_SCALE = 1 << 22
 SEED = 1
@@ -84,8 +85,8 @@ def problem(rng, columns, rows, scene_cut, edge_on_rows, records_of, scale=1):
     return config, data
 
 
-def read_image():
-    with open(IMAGE) as handle:
+def read_image(path=IMAGE):
+    with open(path) as handle:
         lines = [line.strip() for line in handle if not line.startswith("//")]
     return [int(line, 16) for line in lines if line]
 
@@ -147,6 +148,16 @@ def main():
     overflow = write_case(folder, "overflow", 5, image, config, data)
     if not overflow:
         sys.exit("case overflow: the model sets no overflow flag")
+
+    # Matrix loads right behind stores, with a program of their own
+    forward_hex = os.path.join(folder, "forward.hex")
+    subprocess.run([sys.executable, ASSEMBLER, FORWARD_SOURCE, "-o", forward_hex], check=True)
+    forward_image = read_image(forward_hex)
+    with open(os.path.join(folder, "forward_program.hex"), "w") as handle:
+        handle.writelines(f"{value:016x}\n" for value in forward_image)
+    config = [word(Fraction(3, 4)), word(-5), word(Fraction(1, 3)), fpformat.ZERO]
+    data = [(word(Fraction(-7, 8)), 0)]
+    write_case(folder, "forward", 4, forward_image, config, data)
 
 
 if __name__ == "__main__":

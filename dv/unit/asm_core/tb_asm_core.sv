@@ -111,9 +111,9 @@ module tb_asm_core;
     $readmemh({build_dir, "/", name, ".exp"}, exp_records);
   endtask
 
-  task automatic load_program();
+  task automatic load_program(input string file_name);
     integer index;
-    $readmemh({build_dir, "/program.hex"}, program_words);
+    $readmemh({build_dir, "/", file_name}, program_words);
     for (index = 0; index < 256; index = index + 1) begin
       @(posedge clk);
       prog_wr_en   <= 1'b1;
@@ -250,7 +250,7 @@ module tb_asm_core;
     @(posedge clk);
 
     $display("loading the program");
-    load_program();
+    load_program("program.hex");
 
     run_case("random_x", 0, 0);
     run_case("random_y", 40, 20);
@@ -276,6 +276,11 @@ module tb_asm_core;
       $error("cap: above %0d cycles per vertex", CAP_MAX_CYCLES);
       errors = errors + 1;
     end
+
+    // Matrix loads right behind stores take the stored word
+    $display("loading the store-to-load program");
+    load_program("forward_program.hex");
+    run_case("forward", 30, 10);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
