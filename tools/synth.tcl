@@ -58,6 +58,7 @@ report_results
 # Write the netlist and reports
 write_netlist $out_dir/$top.v
 report_cell_usage > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
 report_design_area > $out_dir/area.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 5 -digits 1 > $out_dir/paths.txt
