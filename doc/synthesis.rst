@@ -25,6 +25,7 @@ File                Contents
 ``summary.txt``     Cells, macros, registers and the slack of each clock
                     before repair
 ``cells.txt``       Cells and area by module
+``memories.txt``    Memories that synthesis built in flops, with their size
 ``estimate.txt``    Latest paths of each module after repair, by the layout
                     estimate
 ``paths.txt``       Five worst paths before repair
@@ -111,11 +112,12 @@ and 710 ps after the clock, more for more rows, so you must leave that much of
 the period unused behind a read of a large wrapper.
 
 A wrapper built with ``READ_EVERY_CYCLE`` set enables every macro read in every
-cycle and uses ``rd_en`` only for the row select and hold registers. Its
-``rd_data`` is the same as without the parameter, but a late ``rd_en`` then
-reaches flops alone and never a macro pin. The assembly core's program RAM is
-built this way, with its read address in a register (see *Open paths*). It
-reads two macros in every cycle, also while the core is idle.
+cycle. Its row select register follows the read address alone, and ``rd_en``
+reaches only the register that marks a fresh read. Its ``rd_data`` is the same
+as without the parameter, but a late ``rd_en`` then reaches one flop and never
+a macro pin. The assembly core's program RAM and matrix RAM are built this way
+(see *Issue decision off the macro pins*). Each reads its macros in every cycle,
+also while the core is idle.
 
 The stripe saliency unit registers the words of its stripe RAMs, its row ring
 and its channel 0 buffer before the pixel arithmetic and the squarers. Behind
@@ -684,11 +686,84 @@ Data queue RAM ``wr_en`` to the macro write enable     -6.4 ps
 =====================================================  ==========
 
 The data and configuration queues are ``amv_sync_fifo`` instances, whose RAM
-read and write enables depend on the pop, which follows the issue decision.
+read and write enables depended on the pop, which follows the issue decision.
 The same estimate gave -9.5 ps and -6.4 ps on the data queue before the
-change. Taking these paths off the issue decision needs the FIFO's RAM enables
-to be formed without the pop of the same cycle, which changes the FIFO used
-across the design, and is not done.
+change. These paths were taken off the issue decision afterwards (see *Issue
+decision off the macro pins*).
+
+Issue decision off the macro pins
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every macro pin and RAM enable of the assembly core is now driven from
+registers, and the core keeps its cycle behaviour at its ports:
+
+* With ``READ_EVERY_CYCLE`` set, the wrapper's row select register loads from
+  the read address alone, and the registered ``rd_en`` gates it when the row
+  is merged into ``rd_data``. ``rd_en`` then reaches one flop
+  (``rd_fresh_q``).
+* ``amv_sync_fifo`` takes the parameter ``LATE_POP``. When it is set, the read
+  ahead no longer counts the pop of the same cycle, and a head buffer of three
+  words keeps one word per cycle. The RAM read and write enables then come from
+  the FIFO's registers and from ``in_valid``. The core sets it on its data and
+  configuration queues. Every other FIFO keeps the default form.
+* The matrix RAM reads in every cycle. A store is registered at issue
+  (``store_valid``, ``store_addr``, ``store_data``) and written in the next
+  cycle. A load issued in that cycle at the same word takes ``store_data``
+  instead of the RAM word, so a load still sees a store of the cycle before,
+  as the instruction set requires.
+* The neighbour slots (``slot_one``, ``slot_hm1``, ``slot_h``, ``slot_h1``)
+  are kept summed with the vertex base, so the matrix address is a choice of
+  registers behind the decode, with no adder.
+
+Measured by ``make synth-module TOP=amv_asm_core``:
+
+==============================================  ============  ============
+Figure                                          Before        After
+==============================================  ============  ============
+Worst slack, layout estimate of the module      +27 ps        +12 ps
+Program RAM border, latest path                 -13.9 ps      +1.1 ps
+Configuration queue RAM ``wr_en`` border        -8.9 ps       +103 ps
+Data queue RAM ``rd_en`` and ``wr_en`` border   -9.5, -6.4    -9.5, -6.4
+Matrix RAM border, latest path                  -0.4 ps       +5.9 ps
+Record queue RAM ``wr_en`` border               +0.6 ps       +1.7 ps
+Registers                                       8,116         8,240
+Area (um2)                                      8,311.7       8,361.2
+==============================================  ============  ============
+
+The module figure covers the paths across the wrapper borders with their real
+arrival times. The border figures are each wrapper's own estimate against the
+share of the period that synthesis guessed for its ports. The data queue
+figures did not move by a picosecond, while the logic in front of those ports
+went from the issue decision to the FIFO's registers, so they measure the
+guess and not the path. A timing of the whole netlist before repair, run
+with ``report_checks`` from a scratch copy of the synthesis script, gives these
+slacks at the macro pins after the change:
+
+=================================================  ==============================  ==========
+Macro pin                                          Start of the latest path        Slack
+=================================================  ==============================  ==========
+Data queue read enable                             ``ram_count`` register          +1,265 ps
+Data queue write enable                            Input port ``data_valid``       +693 ps
+Matrix write enable                                ``store_addr`` register         +1,277 ps
+Matrix write address                               ``store_addr`` register         +1,164 ps
+Matrix read address                                Program RAM output (decode)     +552 ps
+Program read address                               ``read_addr`` register          +1,328 ps
+Program and matrix read enables                    tied high                       none
+=================================================  ==============================  ==========
+
+Before the store change, the same timing gave -111 ps at the matrix write
+enable and -105 ps at its read enable, both behind the issue decision. The
+issue decision now ends at flops only. The matrix read address is the one
+macro pin left behind logic, the decode of the instruction that the program
+RAM gives at the start of the cycle.
+
+``make unit-asm_core`` gives 95 cycles per vertex at the cap and
+``make unit-asm_feed_cap`` 96, as before the change. The unit test now also
+runs a program of matrix loads right behind stores (``forward.asm``) against
+the model. A copy of the core without the store forwarding, and one that
+forwards whatever the address, each fail the test. ``make unit-sync_fifo``
+runs each of its FIFO shapes in both forms, and the FIFO proof gained the
+tasks ``late2`` and ``late4``.
 
 Multiplier stages
 ~~~~~~~~~~~~~~~~~
