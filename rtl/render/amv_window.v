@@ -525,8 +525,10 @@ module amv_window #(
       end else if (retire_issue && retire_pixel == {ROW_W{1'b0}}) begin
         rows_begun <= retire_row + 1'b1;
       end
+      // The mark is loaded from route_valid as op_valid is, so it alone tells an applied record.
+      // Leaving op_valid out keeps its fan-out to the bank RAM's read enable small.
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        if (op_valid[bank] && op_mark[bank]) begin
+        if (op_mark[bank]) begin
           row_written[op_slot[bank]] <= 1'b1;
         end
       end
