@@ -167,12 +167,114 @@ of the period.
 Results
 -------
 
-Measured by ``make synth`` at the slow corner on two threads, with the layout
-estimate after repair. The macro area is included in the total area. Both
-builds were synthesized from the design with the full-rate render, the
-integrated inline build and the registered L1 cache compare, before the
-named-width, read-guard and illegal-request changes, which add or move little
-logic.
+Measured by ``make synth`` at the slow corner on two threads, one build at a
+time (``make synth BUILDS=<top>``), with the layout estimate after repair. The
+macro area is included in the total area. The runs were made from the design
+with the assembly core's macro pins driven from registers (see *Issue decision
+off the macro pins*), before the window change below.
+
+========================  ==============  ==============
+Figure                    amv_m2m_top     amv_inline_top
+========================  ==============  ==============
+Cells                     4,683,335       not measured
+Registers                 741,697         not measured
+Macros                    6,825           not measured
+Total area (um2)          2,525,415       not measured
+Core clock worst slack    -39 ps          not measured
+Panel clock worst slack                   not measured
+Peak memory               11.6 GB         more than 9.7 GB
+Processor time            29 minutes      not measured
+========================  ==============  ==============
+
+The inline build has not finished a run since the registered program RAM
+address. A run started before the memory-to-memory one was stopped after 13
+minutes at 7.1 GB, because the machine's memory and swap together had fallen
+below 5 GB under other jobs. A second run, after the memory-to-memory one,
+passed 9.7 GB in its first 26 minutes, and no result of it is given here.
+
+At this size synthesis does not time the paths that cross the border of a kept
+RAM wrapper, and says so beside its figure. Each side of such a path is timed
+against the share of the period that synthesis guessed for the border. A
+register that drives a wrapper port is then held to the guessed time at the
+port, and the wrapper's own logic from the port to a macro pin gets the rest.
+Neither figure is the slack of the whole path.
+
+The ten latest endpoints of the memory-to-memory build, taken from
+``estimate.txt``, which lists the four latest paths of each kind in every
+module:
+
+===================================================================  ==========  ==========================
+Endpoint                                                             Slack       Kind
+===================================================================  ==========  ==========================
+Window bank 1 RAM ``rd_en`` port, from ``op_valid[1]``               -38.9 ps    Register to a border
+Window bank 10 RAM ``rd_en`` port, from ``op_valid[10]``             -38.7 ps    Register to a border
+Window bank 20 RAM ``rd_en`` port, from ``op_valid[20]``             -36.6 ps    Register to a border
+Window bank 24 RAM ``rd_en`` port, from ``op_valid[24]``             -36.4 ps    Register to a border
+Read enable of a 32 x 46 register file, from ``rd_en``               -9.6 ps     Border to a macro pin
+Read enable of a 128 x 64 register file, from ``rd_en``              -9.5 ps     Border to a macro pin
+Data queue RAM read enable (``amv_asm_core``), from ``rd_en``        -9.5 ps     Border to a macro pin
+Write data bits 138 to 141 of a 32 x 46 register file tiling         -6.7 ps     Border to a macro pin
+Write data bits 276 to 279 of another 32 x 46 tiling                 -6.7 ps     Border to a macro pin
+Data queue RAM write enable (``amv_asm_core``), from ``wr_en``       -6.4 ps     Border to a macro pin
+===================================================================  ==========  ==========================
+
+The last six endpoints are a port buffer in front of a macro pin, which took
+48 ps to 51 ps against the 41 ps to 42 ps that the guess left for it. The
+wrappers are the FFT delay lines, the solver memory's and the feeder's write
+buffers, the frame writer's beat buffer and the assembly data queues. The same
+buffers gave -6 ps to -10 ps in the last full runs before this change, and the
+data queue's figures did not move when its enables were taken off the issue
+decision. The estimate lists four paths of each kind, and in the flat logic
+between registers all four are window paths, so every other register path has
+-36.4 ps or more. The other 28 window banks can be among them. The program
+RAM, the L1 cache compare and the LDLT record RAM, the latest paths of the
+runs before, are no longer the latest.
+
+In the four window paths ``op_valid`` arrives at the port 298 ps after the
+clock edge, where the guess allowed 259 ps. Since the written flag per row was
+added, ``op_valid`` also took part in setting the flags of the 48 row slots,
+and the estimate put a chain of three inverters behind it. The written flag is
+now set by ``op_mark`` alone, which is loaded from ``route_valid`` as
+``op_valid`` is and so implies it, and ``op_valid`` reaches only its bank. This
+change has not been through a full run. ``make unit-window`` and
+``make unit-render_stage`` pass with it, and so do the four window proofs
+(``dv/formal/run.py amv_window``).
+
+Memory
+~~~~~~
+
+The memory-to-memory build took 11.6 GB and 29 minutes of processor time
+(38 minutes of wall clock on a machine shared with other jobs), against
+10.2 GB and about 20 minutes in the runs before the registered L1 cache
+compare. ``memories.txt`` lists every memory that synthesis built in flops.
+None of the memory-to-memory build is larger than 4,096 bits, so no array
+that the wrappers should map to macros was left in flops. The largest are the
+matcher's descriptor banks (16 x 256 bits), a 8 x 256 wrapper below the flop
+limit and the L1 caches' entry arrays (64 x 16 bits each). more than 9.7 GB_NOTE
+
+Timing exceptions
+~~~~~~~~~~~~~~~~~
+
+``syn/constraints.sdc`` holds two timing exceptions, each with its reason
+beside it:
+
+==============================================  ==========================================
+Exception                                       Reason
+==============================================  ==========================================
+False paths from ``rst_n``, ``por_n`` and       The resets are asserted asynchronously and
+``panel_rst_n``                                 released through synchronizers inside the
+                                                block.
+Asynchronous clock groups ``clk`` and           The two clocks meet only in the
+``panel_clk`` (inline build)                    asynchronous FIFO, whose Gray pointers
+                                                pass through synchronizers.
+==============================================  ==========================================
+
+Earlier full runs
+~~~~~~~~~~~~~~~~~
+
+The last full runs before the registered program RAM address, record RAM
+address and L1 match flags, from the design with the full-rate render, the
+integrated inline build and the registered L1 cache compare, gave:
 
 ========================  ==============  ==============
 Figure                    amv_m2m_top     amv_inline_top
@@ -185,45 +287,10 @@ Core clock worst slack    -30 ps          -30 ps
 Panel clock worst slack                   +536 ps or more
 ========================  ==============  ==============
 
-The panel clock figure is the slack before repair, which repair can only
-improve.
-
-The latest path of both builds enters the program RAM of an assembly core
-(``amv_asm_core``, two rows of 128 x 64 macros): the read address bit that
-chooses the row reaches the macro's read enable 30 ps late. The wrapper is a
-kept module, so its ports are timed against an estimated share of the period
-and not against the real arrival of the program counter. Every RAM wrapper
-shows -6 ps to -10 ps on a plain buffer from its enable or address port by the
-same estimate.
-
-Inside the flat logic the latest paths are:
-
-====================================================  ===========  ===========
-Path                                                  m2m          inline
-====================================================  ===========  ===========
-L1 cache compare registers to the group hit flags     -23 ps       +0.4 ps
-and the miss count (``amv_l1_cache``)
-LDLT record FIFO read address register to its RAM     -23 ps       not listed
-(``amv_ldlt_record``)
-Program RAM read data into the MAC side pipeline      not listed   +4 ps
-(``amv_asm_core``)
-====================================================  ===========  ===========
-
-The L1 cache path is the one that missed by 111 ps (memory-to-memory build)
-and 79 ps (inline build) before the cache compared from its own registers. The
-two builds hold the same cache, so the difference between -23 ps and +0.4 ps is
-the spread of synthesis on unchanged logic (see *Module runs*).
-
-Each of these three paths now starts at a register (see *Registers at the
-macro pins*). Neither build has been synthesized in full since that change,
-so the figures above are the last full-build figures, and the ten latest
-endpoints of each build after the change are not known yet. A run of the
-memory-to-memory build was stopped after 60 minutes, at about a third of its
-usual processor time, on a machine loaded far past its core count, and a run
-of the inline build was stopped after 24 minutes at 12.1 GB of memory, where
-earlier runs of that build took 4.2 GB. The cause of the larger memory has not
-been found. The L1 cache, a third of the build's gates, took less memory alone
-after the change than before it (see *Registers at the macro pins*).
+The latest path of both builds then entered the program RAM of an assembly
+core, and the L1 cache compare and the LDLT record RAM read address followed
+at -23 ps. The panel clock figure was the slack before repair, which repair
+can only improve.
 
 Area and registers by unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
