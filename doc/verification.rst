@@ -147,7 +147,8 @@ Test                     Covers
                          the abort pulse, a ready that changes only at the clock
                          edge, frames dropped at the port, a reset in mid-frame
                          with a start of frame in the first cycle after it
-``sync_fifo``            Synchronous FIFO and register slice at every level
+``sync_fifo``            Synchronous FIFO, with and without ``LATE_POP``, and
+                         register slice at every level
 ``unpack_scaler``        Unpacker and scaler against an independent model at
                          several sizes, a reset in mid-frame
 ``warp_interp``          Warp interpolation: valid, absent and other-grid warps,
