@@ -176,21 +176,21 @@ off the macro pins*), before the window change below.
 ========================  ==============  ==============
 Figure                    amv_m2m_top     amv_inline_top
 ========================  ==============  ==============
-Cells                     4,683,335       not measured
-Registers                 741,697         not measured
-Macros                    6,825           not measured
-Total area (um2)          2,525,415       not measured
-Core clock worst slack    -39 ps          not measured
-Panel clock worst slack                   not measured
-Peak memory               11.6 GB         more than 9.7 GB
-Processor time            29 minutes      not measured
+Cells                     4,683,335       4,662,381
+Registers                 741,697         738,139
+Macros                    6,825           6,814
+Total area (um2)          2,525,415       2,549,247
+Core clock worst slack    -39 ps          -10 ps
+Panel clock worst slack                   +400 ps or more
+Peak memory               11.6 GB         10.6 GB
+Processor time            29 minutes      26 minutes
 ========================  ==============  ==============
 
-The inline build has not finished a run since the registered program RAM
-address. A run started before the memory-to-memory one was stopped after 13
-minutes at 7.1 GB, because the machine's memory and swap together had fallen
-below 5 GB under other jobs. A second run, after the memory-to-memory one,
-passed 9.7 GB in its first 26 minutes, and no result of it is given here.
+The panel clock figure is the slack before repair, which repair can only
+improve. A first run of the inline build was stopped after 13 minutes at
+7.1 GB, because the machine's memory and swap together had fallen below 5 GB
+under other jobs, and the figures above come from the run after the
+memory-to-memory one.
 
 At this size synthesis does not time the paths that cross the border of a kept
 RAM wrapper, and says so beside its figure. Each side of such a path is timed
@@ -218,17 +218,37 @@ Write data bits 276 to 279 of another 32 x 46 tiling                 -6.7 ps    
 Data queue RAM write enable (``amv_asm_core``), from ``wr_en``       -6.4 ps     Border to a macro pin
 ===================================================================  ==========  ==========================
 
-The last six endpoints are a port buffer in front of a macro pin, which took
-48 ps to 51 ps against the 41 ps to 42 ps that the guess left for it. The
-wrappers are the FFT delay lines, the solver memory's and the feeder's write
+The inline build's ten latest endpoints are all of this second kind:
+
+===================================================================  ==========
+Endpoint                                                             Slack
+===================================================================  ==========
+FFT delay line RAM read enable (32 x 46 tiling), from ``rd_en``      -9.6 ps
+FFT delay line RAM read enable (128 x 64 tiling), from ``rd_en``     -9.5 ps
+Data queue RAM read enable (``amv_asm_core``), from ``rd_en``        -9.5 ps
+Write data bits 138 to 141 of the solver memory's and feeder's       -6.7 ps
+write buffers (four endpoints)
+Read address bits 3 and 4 of the 128 x 64 FFT delay line             -6.4 ps
+(two endpoints)
+Write enable of the 128 x 64 FFT delay line                          -6.4 ps
+===================================================================  ==========
+
+In its flat logic the latest register path is the program RAM read data into
+the MAC side pipeline of an assembly core, at +4.0 ps.
+
+In both builds these endpoints are a port buffer in front of a macro pin,
+which took 48 ps to 51 ps against the 41 ps to 42 ps that the guess left for
+it. The wrappers are the FFT delay lines, the solver memory's and the feeder's write
 buffers, the frame writer's beat buffer and the assembly data queues. The same
 buffers gave -6 ps to -10 ps in the last full runs before this change, and the
 data queue's figures did not move when its enables were taken off the issue
-decision. The estimate lists four paths of each kind, and in the flat logic
-between registers all four are window paths, so every other register path has
--36.4 ps or more. The other 28 window banks can be among them. The program
-RAM, the L1 cache compare and the LDLT record RAM, the latest paths of the
-runs before, are no longer the latest.
+decision. In the flat logic of the memory-to-memory build the four latest
+register paths are window paths, so every other register path there has
+-36.4 ps or more, and the other 28 window banks can be among them. In the
+inline build, from the same RTL, no window path is among the latest, so they
+have +4.0 ps or more there. The program RAM, the L1 cache compare and the LDLT
+record RAM, the latest paths of the runs before, are no longer the latest in
+either build.
 
 In the four window paths ``op_valid`` arrives at the port 298 ps after the
 clock edge, where the guess allowed 259 ps. Since the written flag per row was
@@ -247,10 +267,13 @@ The memory-to-memory build took 11.6 GB and 29 minutes of processor time
 (38 minutes of wall clock on a machine shared with other jobs), against
 10.2 GB and about 20 minutes in the runs before the registered L1 cache
 compare. ``memories.txt`` lists every memory that synthesis built in flops.
-None of the memory-to-memory build is larger than 4,096 bits, so no array
-that the wrappers should map to macros was left in flops. The largest are the
-matcher's descriptor banks (16 x 256 bits), a 8 x 256 wrapper below the flop
-limit and the L1 caches' entry arrays (64 x 16 bits each). more than 9.7 GB_NOTE
+None of either build is larger than 4,096 bits, so no array that the wrappers
+should map to macros was left in flops. The largest are the matcher's
+descriptor banks (16 x 256 bits), an 8 x 256 wrapper below the flop limit and
+the L1 caches' entry arrays (64 x 16 bits each). The inline build took
+10.6 GB and 26 minutes of processor time, close to the memory-to-memory build
+as their sizes suggest. Earlier runs of the inline build took 4.2 GB in about
+5 minutes, and what made those runs so much smaller is not known. more than 9.7 GB_NOTE
 
 Timing exceptions
 ~~~~~~~~~~~~~~~~~

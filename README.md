@@ -134,8 +134,8 @@ Layout), and the full-size measurements below have targets of their own.
 | Weight sums of the early-ended 1080p frame | balanced | 9,308,402,158 emitted = 8,073,217,793 retired + 1,235,184,365 discarded | `make inline-target` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
 | Core clock worst slack at the slow corner, memory-to-memory build (4.68 M cells, 741,697 registers, 2.53 M um2) | 0 ps | -39 ps, on the window bank RAM read enables against the share of the period guessed at the RAM wrapper border (doc/synthesis.rst, Results), before the window change that followed | `make synth` |
-| Core clock worst slack at the slow corner, inline build (4.65 M cells, 730,639 registers, 2.55 M um2) | 0 ps | -30 ps, before the registered program RAM address, record RAM address and L1 match flags, and not measured since | `make synth` |
-| Panel clock worst slack at the slow corner, inline build | 0 ps | +536 ps or more, before repair and before the same changes | `make synth` |
+| Core clock worst slack at the slow corner, inline build (4.66 M cells, 738,139 registers, 2.55 M um2) | 0 ps | -10 ps, on port buffers in front of macro pins inside RAM wrappers, against the share of the period guessed at the wrapper border. The latest path of the flat logic has +4.0 ps (doc/synthesis.rst, Results) | `make synth` |
+| Panel clock worst slack at the slow corner, inline build | 0 ps | +400 ps or more, before repair | `make synth` |
 | Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL | every unit | 31 of 49 listed units (see Known issues for the rest) | `make pnr` |
 | Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup +4.2 ps (`amv_ewa_lane`, slow), hold +0.8 ps (`amv_line_buffer`, fast) | `make pnr` |
 | Inline source-line buffer of 16,384 pixels, synthesized alone | below the 35,678 um2 of one pixel a word in register files | 27,129 um2 with 8 single-port macros, two pixels a word | `make pnr UNITS=amv_line_buffer` |
@@ -151,7 +151,7 @@ the weaknesses found so far.
 | --- | --- | --- |
 | Inline target after an early end | Partly rerun | The frame after an early end used to start its output after 9 input lines at delays of 16 and 10, with `CNT_OUT_WAIT` rising by 76,789 and 122,165 in `make inline-target`. The cause was a row grant that the panel output gave while the stream input padded the ended frame. The render stage passed it to the next frame's window, which runs a few cycles before that frame's start of frame reaches the stage, so row 0 left as soon as the render had passed it with the margin, and every later row was granted one row ahead of the pacing. The stage now drops the grants from an early end up to the next input start of frame. `make inline-early_end` reproduces the case at 320x180 and passes (3 input lines received at a delay of 10 before the change). `make inline-target` passes again in its default order, with the frame after the early end at a delay of 16 (16 lines received, zero late, early and wait counts). The other order (`TARGET_PLUSARGS=+target_largest_first`, delay 10 after the early end) has not been rerun since the change. The input has no rows of wide splats (all but a few splats of the counted lines take one EWA pass), so the run does not exercise review finding R11. |
 | Core clock, memory-to-memory build | Missed timing | `make synth` gave -39 ps by the layout estimate, after -111 ps and -30 ps in the runs before. The program RAM, L1 cache compare and LDLT record RAM paths of those runs are no longer the latest, and every macro pin of the assembly cores is now driven from registers (doc/synthesis.rst, Issue decision off the macro pins). The four latest paths run from the window's `op_valid` registers to the read enable ports of its bank RAMs, which missed the time that synthesis guessed for the RAM wrapper border by up to 39 ps. `op_valid` now drives only its bank, and this has not been through a full run. The next six endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers, timed against the same guess. At this size synthesis does not time the paths across those borders as a whole. |
-| Core clock, inline build | Missed timing, not measured since | `make synth` gave -30 ps on the program RAM path before the registered program RAM address. No run has finished since. Runs were stopped at 12.1 GB and at 7.1 GB (the latter because the shared machine's memory and swap ran low), and a third passed 9.7 GB in its first 26 minutes, where earlier runs of this build took 4.2 GB. The memory-to-memory build took 11.6 GB and lists no memory over 4,096 bits in flops (doc/synthesis.rst, Memory), so the cause of the inline build's growth is not known. |
+| Core clock, inline build | Missed timing | `make synth` gave -10 ps by the layout estimate, after -30 ps before the registered program RAM address. The ten latest endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers (FFT delay lines, write buffers, assembly data queues), each timed against the share of the period that synthesis guessed for the wrapper border, and at this size synthesis does not time the paths across those borders as a whole. The same buffers gave -6 ps to -10 ps in the runs before, so the estimate will not reach 0 ps while such a buffer misses its guess. The flat logic's latest path has +4.0 ps. The run took 10.6 GB and 26 minutes of processor time, close to the memory-to-memory build, with no memory over 4,096 bits in flops. Earlier inline runs took 4.2 GB in about 5 minutes, and why is not known. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints. In layout, the units that hold these multipliers and were run met setup at the slow corner (`amv_fp_mul` +40.7 ps, `amv_sal_mul` +21.9 ps, `amv_ewa_mul` +20.1 ps, `amv_fft_stage` +47.0 ps, `amv_pcs_lane` +143.2 ps, all `make pnr`), so synthesis keeps the same setup margin as the layout. |
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
 | Inline frame without render | Restriction | The render stage's line buffer keeps every frame it is given until a render reads it or a later start of frame arrives behind it, and ignores an early end while no render runs. The core never gives it a frame that has neither: the stream input drops at the port every frame that starts no render (for example one refused for its configuration), and the scheduler withholds a render only from a frame that ended early before its render started. `make inline-target` renders a 1080p frame at the programmed delay right after a frame dropped for its configuration. A render stage used outside the core must keep to the same order. |
