@@ -825,8 +825,8 @@ arrival times. The border figures are each wrapper's own estimate against the
 share of the period that synthesis guessed for its ports. The data queue
 figures did not move by a picosecond, while the logic in front of those ports
 went from the issue decision to the FIFO's registers, so they measure the
-guess and not the path. A timing of the whole netlist before repair, run
-with ``report_checks`` from a scratch copy of the synthesis script, gives these
+guess and not the path. A path report of the whole netlist before repair,
+added to a scratch copy of the synthesis script for this check, gives these
 slacks at the macro pins after the change:
 
 =================================================  ==============================  ==========
