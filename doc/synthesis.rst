@@ -720,7 +720,8 @@ macro pin or behind a late compare, and each now starts at a register:
   decision no longer reaches the RAM address. A stalled instruction stays at
   the RAM output because ``rd_en`` is then low and the wrapper holds its last
   word. The program RAM is built with ``READ_EVERY_CYCLE`` (see *Memories*),
-  so ``rd_en`` reaches only the wrapper's row select and hold registers.
+  so ``rd_en`` reached only the wrapper's row select and hold registers, and
+  since the later change only one register.
   A taken branch still costs one cycle and ``make unit-asm_feed_cap`` still
   gives 96 cycles per vertex.
 * The LDLT record buffer reads its RAM at ``read_addr``, a register that
