@@ -260,6 +260,14 @@ change has not been through a full run. ``make unit-window`` and
 ``make unit-render_stage`` pass with it, and so do the four window proofs
 (``dv/formal/run.py amv_window``).
 
+``make synth-module TOP=amv_window`` after the change gives -19 ps. Its latest
+paths are the carry of the retired weight sum (``u_sums.u_sum_retired``) at
+-19.5 ps, the sweep adder tree at -17.5 ps, a bank's ``s3_word`` at -14.5 ps
+and a retire queue's read enable border at -14.4 ps. No path from
+``op_valid`` to a bank RAM is among them. The module was not run before the
+change, so the run shows where the window stands and not what the change
+gained.
+
 Memory
 ~~~~~~
 
