@@ -150,7 +150,7 @@ the weaknesses found so far.
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
 | Inline target after an early end | Partly rerun | The frame after an early end used to start its output after 9 input lines at delays of 16 and 10, with `CNT_OUT_WAIT` rising by 76,789 and 122,165 in `make inline-target`. The cause was a row grant that the panel output gave while the stream input padded the ended frame. The render stage passed it to the next frame's window, which runs a few cycles before that frame's start of frame reaches the stage, so row 0 left as soon as the render had passed it with the margin, and every later row was granted one row ahead of the pacing. The stage now drops the grants from an early end up to the next input start of frame. `make inline-early_end` reproduces the case at 320x180 and passes (3 input lines received at a delay of 10 before the change). `make inline-target` passes again in its default order, with the frame after the early end at a delay of 16 (16 lines received, zero late, early and wait counts). The other order (`TARGET_PLUSARGS=+target_largest_first`, delay 10 after the early end) has not been rerun since the change. The input has no rows of wide splats (all but a few splats of the counted lines take one EWA pass), so the run does not exercise review finding R11. |
-| Core clock, memory-to-memory build | Missed timing | `make synth` gave -39 ps by the layout estimate, after -111 ps and -30 ps in the runs before. The program RAM, L1 cache compare and LDLT record RAM paths of those runs are no longer the latest, and every macro pin of the assembly cores is now driven from registers (doc/synthesis.rst, Issue decision off the macro pins). The four latest paths run from the window's `op_valid` registers to the read enable ports of its bank RAMs, which missed the time that synthesis guessed for the RAM wrapper border by up to 39 ps. `op_valid` now drives only its bank, and this has not been through a full run. The next six endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers, timed against the same guess. At this size synthesis does not time the paths across those borders as a whole. |
+| Core clock, memory-to-memory build | Missed timing | `make synth` gave -39 ps by the layout estimate, after -111 ps and -30 ps in the runs before. The program RAM, L1 cache compare and LDLT record RAM paths of those runs are no longer the latest, and every macro pin of the assembly cores is now driven from registers (doc/synthesis.rst, Issue decision off the macro pins). The four latest paths run from the window's `op_valid` registers to the read enable ports of its bank RAMs, which missed the time that synthesis guessed for the RAM wrapper border by up to 39 ps. `op_valid` now drives only its bank, and this has not been through a full run. `make synth-module TOP=amv_window` then gives -19 ps, on the window's weight sum adders and a retire queue border, with no `op_valid` path among its latest. The next six endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers, timed against the same guess. At this size synthesis does not time the paths across those borders as a whole. |
 | Core clock, inline build | Missed timing | `make synth` gave -10 ps by the layout estimate, after -30 ps before the registered program RAM address. The ten latest endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers (FFT delay lines, write buffers, assembly data queues), each timed against the share of the period that synthesis guessed for the wrapper border, and at this size synthesis does not time the paths across those borders as a whole. The same buffers gave -6 ps to -10 ps in the runs before, so the estimate will not reach 0 ps while such a buffer misses its guess. The flat logic's latest path has +4.0 ps. The run took 10.6 GB and 26 minutes of processor time, close to the memory-to-memory build, with no memory over 4,096 bits in flops. Earlier inline runs took 4.2 GB in about 5 minutes, and why is not known. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints. In layout, the units that hold these multipliers and were run met setup at the slow corner (`amv_fp_mul` +40.7 ps, `amv_sal_mul` +21.9 ps, `amv_ewa_mul` +20.1 ps, `amv_fft_stage` +47.0 ps, `amv_pcs_lane` +143.2 ps, all `make pnr`), so synthesis keeps the same setup margin as the layout. |
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
