@@ -25,6 +25,7 @@ File                Contents
 ``summary.txt``     Cells, macros, registers and the slack of each clock
                     before repair
 ``cells.txt``       Cells and area by module
+``memories.txt``    Memories that synthesis built in flops, with their size
 ``estimate.txt``    Latest paths of each module after repair, by the layout
                     estimate
 ``paths.txt``       Five worst paths before repair
@@ -116,11 +117,12 @@ and 710 ps after the clock, more for more rows, so you must leave that much of
 the period unused behind a read of a large wrapper.
 
 A wrapper built with ``READ_EVERY_CYCLE`` set enables every macro read in every
-cycle and uses ``rd_en`` only for the row select and hold registers. Its
-``rd_data`` is the same as without the parameter, but a late ``rd_en`` then
-reaches flops alone and never a macro pin. The assembly core's program RAM is
-built this way, with its read address in a register (see *Open paths*). It
-reads two macros in every cycle, also while the core is idle.
+cycle. Its row select register follows the read address alone, and ``rd_en``
+reaches only the register that marks a fresh read. Its ``rd_data`` is the same
+as without the parameter, but a late ``rd_en`` then reaches one flop and never
+a macro pin. The assembly core's program RAM and matrix RAM are built this way
+(see *Issue decision off the macro pins*). Each reads its macros in every cycle,
+also while the core is idle.
 
 The stripe saliency unit registers the words of its stripe RAMs, its row ring
 and its channel 0 buffer before the pixel arithmetic and the squarers. Behind
@@ -170,12 +172,145 @@ of the period.
 Results
 -------
 
-Measured by ``make synth`` at the slow corner on two threads, with the layout
-estimate after repair. The macro area is included in the total area. Both
-builds were synthesized from the design with the full-rate render, the
-integrated inline build and the registered L1 cache compare, before the
-named-width, read-guard and illegal-request changes, which add or move little
-logic.
+Measured by ``make synth`` at the slow corner on two threads, one build at a
+time (``make synth BUILDS=<top>``), with the layout estimate after repair. The
+macro area is included in the total area. The runs were made from the design
+with the assembly core's macro pins driven from registers (see *Issue decision
+off the macro pins*), before the window change below.
+
+========================  ==============  ==============
+Figure                    amv_m2m_top     amv_inline_top
+========================  ==============  ==============
+Cells                     4,683,335       4,662,381
+Registers                 741,697         738,139
+Macros                    6,825           6,814
+Total area (um2)          2,525,415       2,549,247
+Core clock worst slack    -39 ps          -10 ps
+Panel clock worst slack                   +400 ps or more
+Peak memory               11.6 GB         10.6 GB
+Processor time            29 minutes      26 minutes
+========================  ==============  ==============
+
+The panel clock figure is the slack before repair, which repair can only
+improve. A first run of the inline build was stopped after 13 minutes at
+7.1 GB, because the machine's memory and swap together had fallen below 5 GB
+under other jobs, and the figures above come from the run after the
+memory-to-memory one.
+
+At this size synthesis does not time the paths that cross the border of a kept
+RAM wrapper, and says so beside its figure. Each side of such a path is timed
+against the share of the period that synthesis guessed for the border. A
+register that drives a wrapper port is then held to the guessed time at the
+port, and the wrapper's own logic from the port to a macro pin gets the rest.
+Neither figure is the slack of the whole path.
+
+The ten latest endpoints of the memory-to-memory build, taken from
+``estimate.txt``, which lists the four latest paths of each kind in every
+module:
+
+===================================================================  ==========  ==========================
+Endpoint                                                             Slack       Kind
+===================================================================  ==========  ==========================
+Window bank 1 RAM ``rd_en`` port, from ``op_valid[1]``               -38.9 ps    Register to a border
+Window bank 10 RAM ``rd_en`` port, from ``op_valid[10]``             -38.7 ps    Register to a border
+Window bank 20 RAM ``rd_en`` port, from ``op_valid[20]``             -36.6 ps    Register to a border
+Window bank 24 RAM ``rd_en`` port, from ``op_valid[24]``             -36.4 ps    Register to a border
+Read enable of a 32 x 46 register file, from ``rd_en``               -9.6 ps     Border to a macro pin
+Read enable of a 128 x 64 register file, from ``rd_en``              -9.5 ps     Border to a macro pin
+Data queue RAM read enable (``amv_asm_core``), from ``rd_en``        -9.5 ps     Border to a macro pin
+Write data bits 138 to 141 of a 32 x 46 register file tiling         -6.7 ps     Border to a macro pin
+Write data bits 276 to 279 of another 32 x 46 tiling                 -6.7 ps     Border to a macro pin
+Data queue RAM write enable (``amv_asm_core``), from ``wr_en``       -6.4 ps     Border to a macro pin
+===================================================================  ==========  ==========================
+
+The inline build's ten latest endpoints are all of this second kind:
+
+===================================================================  ==========
+Endpoint                                                             Slack
+===================================================================  ==========
+FFT delay line RAM read enable (32 x 46 tiling), from ``rd_en``      -9.6 ps
+FFT delay line RAM read enable (128 x 64 tiling), from ``rd_en``     -9.5 ps
+Data queue RAM read enable (``amv_asm_core``), from ``rd_en``        -9.5 ps
+Write data bits 138 to 141 of the solver memory's and feeder's       -6.7 ps
+write buffers (four endpoints)
+Read address bits 3 and 4 of the 128 x 64 FFT delay line             -6.4 ps
+(two endpoints)
+Write enable of the 128 x 64 FFT delay line                          -6.4 ps
+===================================================================  ==========
+
+In its flat logic the latest register path is the program RAM read data into
+the MAC side pipeline of an assembly core, at +4.0 ps.
+
+In both builds these endpoints are a port buffer in front of a macro pin,
+which took 48 ps to 51 ps against the 41 ps to 42 ps that the guess left for
+it. The wrappers are the FFT delay lines, the solver memory's and the feeder's write
+buffers, the frame writer's beat buffer and the assembly data queues. The same
+buffers gave -6 ps to -10 ps in the last full runs before this change, and the
+data queue's figures did not move when its enables were taken off the issue
+decision. In the flat logic of the memory-to-memory build the four latest
+register paths are window paths, so every other register path there has
+-36.4 ps or more, and the other 28 window banks can be among them. In the
+inline build, from the same RTL, no window path is among the latest, so they
+have +4.0 ps or more there. The program RAM, the L1 cache compare and the LDLT
+record RAM, the latest paths of the runs before, are no longer the latest in
+either build.
+
+In the four window paths ``op_valid`` arrives at the port 298 ps after the
+clock edge, where the guess allowed 259 ps. Since the written flag per row was
+added, ``op_valid`` also took part in setting the flags of the 48 row slots,
+and the estimate put a chain of three inverters behind it. The written flag is
+now set by ``op_mark`` alone, which is loaded from ``route_valid`` as
+``op_valid`` is and so implies it, and ``op_valid`` reaches only its bank. This
+change has not been through a full run. ``make unit-window`` and
+``make unit-render_stage`` pass with it, and so do the four window proofs
+(``dv/formal/run.py amv_window``).
+
+``make synth-module TOP=amv_window`` after the change gives -19 ps. Its latest
+paths are the carry of the retired weight sum (``u_sums.u_sum_retired``) at
+-19.5 ps, the sweep adder tree at -17.5 ps, a bank's ``s3_word`` at -14.5 ps
+and a retire queue's read enable border at -14.4 ps. No path from
+``op_valid`` to a bank RAM is among them. The module was not run before the
+change, so the run shows where the window stands and not what the change
+gained.
+
+Memory
+~~~~~~
+
+The memory-to-memory build took 11.6 GB and 29 minutes of processor time
+(38 minutes of wall clock on a machine shared with other jobs), against
+10.2 GB and about 20 minutes in the runs before the registered L1 cache
+compare. ``memories.txt`` lists every memory that synthesis built in flops.
+None of either build is larger than 4,096 bits, so no array that the wrappers
+should map to macros was left in flops. The largest are the matcher's
+descriptor banks (16 x 256 bits), an 8 x 256 wrapper below the flop limit and
+the L1 caches' entry arrays (64 x 16 bits each). The inline build took
+10.6 GB and 26 minutes of processor time, close to the memory-to-memory build
+as their sizes suggest. Earlier runs of the inline build took 4.2 GB in about
+5 minutes, and what made those runs so much smaller is not known. more than 9.7 GB_NOTE
+
+Timing exceptions
+~~~~~~~~~~~~~~~~~
+
+``syn/constraints.sdc`` holds two timing exceptions, each with its reason
+beside it:
+
+==============================================  ==========================================
+Exception                                       Reason
+==============================================  ==========================================
+False paths from ``rst_n``, ``por_n`` and       The resets are asserted asynchronously and
+``panel_rst_n``                                 released through synchronizers inside the
+                                                block.
+Asynchronous clock groups ``clk`` and           The two clocks meet only in the
+``panel_clk`` (inline build)                    asynchronous FIFO, whose Gray pointers
+                                                pass through synchronizers.
+==============================================  ==========================================
+
+Earlier full runs
+~~~~~~~~~~~~~~~~~
+
+The last full runs before the registered program RAM address, record RAM
+address and L1 match flags, from the design with the full-rate render, the
+integrated inline build and the registered L1 cache compare, gave:
 
 ========================  ==============  ==============
 Figure                    amv_m2m_top     amv_inline_top
@@ -188,45 +323,10 @@ Core clock worst slack    -30 ps          -30 ps
 Panel clock worst slack                   +536 ps or more
 ========================  ==============  ==============
 
-The panel clock figure is the slack before repair, which repair can only
-improve.
-
-The latest path of both builds enters the program RAM of an assembly core
-(``amv_asm_core``, two rows of 128 x 64 macros): the read address bit that
-chooses the row reaches the macro's read enable 30 ps late. The wrapper is a
-kept module, so its ports are timed against an estimated share of the period
-and not against the real arrival of the program counter. Every RAM wrapper
-shows -6 ps to -10 ps on a plain buffer from its enable or address port by the
-same estimate.
-
-Inside the flat logic the latest paths are:
-
-====================================================  ===========  ===========
-Path                                                  m2m          inline
-====================================================  ===========  ===========
-L1 cache compare registers to the group hit flags     -23 ps       +0.4 ps
-and the miss count (``amv_l1_cache``)
-LDLT record FIFO read address register to its RAM     -23 ps       not listed
-(``amv_ldlt_record``)
-Program RAM read data into the MAC side pipeline      not listed   +4 ps
-(``amv_asm_core``)
-====================================================  ===========  ===========
-
-The L1 cache path is the one that missed by 111 ps (memory-to-memory build)
-and 79 ps (inline build) before the cache compared from its own registers. The
-two builds hold the same cache, so the difference between -23 ps and +0.4 ps is
-the spread of synthesis on unchanged logic (see *Module runs*).
-
-Each of these three paths now starts at a register (see *Registers at the
-macro pins*). Neither build has been synthesized in full since that change,
-so the figures above are the last full-build figures, and the ten latest
-endpoints of each build after the change are not known yet. A run of the
-memory-to-memory build was stopped after 60 minutes, at about a third of its
-usual processor time, on a machine loaded far past its core count, and a run
-of the inline build was stopped after 24 minutes at 12.1 GB of memory, where
-earlier runs of that build took 4.2 GB. The cause of the larger memory has not
-been found. The L1 cache, a third of the build's gates, took less memory alone
-after the change than before it (see *Registers at the macro pins*).
+The latest path of both builds then entered the program RAM of an assembly
+core, and the L1 cache compare and the LDLT record RAM read address followed
+at -23 ps. The panel clock figure was the slack before repair, which repair
+can only improve.
 
 Area and registers by unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -711,7 +811,8 @@ macro pin or behind a late compare, and each now starts at a register:
   decision no longer reaches the RAM address. A stalled instruction stays at
   the RAM output because ``rd_en`` is then low and the wrapper holds its last
   word. The program RAM is built with ``READ_EVERY_CYCLE`` (see *Memories*),
-  so ``rd_en`` reaches only the wrapper's row select and hold registers.
+  so ``rd_en`` reached only the wrapper's row select and hold registers, and
+  since the later change only one register.
   A taken branch still costs one cycle and ``make unit-asm_feed_cap`` still
   gives 96 cycles per vertex.
 * The LDLT record buffer reads its RAM at ``read_addr``, a register that
@@ -767,11 +868,84 @@ Data queue RAM ``wr_en`` to the macro write enable     -6.4 ps
 =====================================================  ==========
 
 The data and configuration queues are ``amv_sync_fifo`` instances, whose RAM
-read and write enables depend on the pop, which follows the issue decision.
+read and write enables depended on the pop, which follows the issue decision.
 The same estimate gave -9.5 ps and -6.4 ps on the data queue before the
-change. Taking these paths off the issue decision needs the FIFO's RAM enables
-to be formed without the pop of the same cycle, which changes the FIFO used
-across the design, and is not done.
+change. These paths were taken off the issue decision afterwards (see *Issue
+decision off the macro pins*).
+
+Issue decision off the macro pins
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every macro pin and RAM enable of the assembly core is now driven from
+registers, and the core keeps its cycle behaviour at its ports:
+
+* With ``READ_EVERY_CYCLE`` set, the wrapper's row select register loads from
+  the read address alone, and the registered ``rd_en`` gates it when the row
+  is merged into ``rd_data``. ``rd_en`` then reaches one flop
+  (``rd_fresh_q``).
+* ``amv_sync_fifo`` takes the parameter ``LATE_POP``. When it is set, the read
+  ahead no longer counts the pop of the same cycle, and a head buffer of three
+  words keeps one word per cycle. The RAM read and write enables then come from
+  the FIFO's registers and from ``in_valid``. The core sets it on its data and
+  configuration queues. Every other FIFO keeps the default form.
+* The matrix RAM reads in every cycle. A store is registered at issue
+  (``store_valid``, ``store_addr``, ``store_data``) and written in the next
+  cycle. A load issued in that cycle at the same word takes ``store_data``
+  instead of the RAM word, so a load still sees a store of the cycle before,
+  as the instruction set requires.
+* The neighbour slots (``slot_one``, ``slot_hm1``, ``slot_h``, ``slot_h1``)
+  are kept summed with the vertex base, so the matrix address is a choice of
+  registers behind the decode, with no adder.
+
+Measured by ``make synth-module TOP=amv_asm_core``:
+
+==============================================  ============  ============
+Figure                                          Before        After
+==============================================  ============  ============
+Worst slack, layout estimate of the module      +27 ps        +12 ps
+Program RAM border, latest path                 -13.9 ps      +1.1 ps
+Configuration queue RAM ``wr_en`` border        -8.9 ps       +103 ps
+Data queue RAM ``rd_en`` and ``wr_en`` border   -9.5, -6.4    -9.5, -6.4
+Matrix RAM border, latest path                  -0.4 ps       +5.9 ps
+Record queue RAM ``wr_en`` border               +0.6 ps       +1.7 ps
+Registers                                       8,116         8,240
+Area (um2)                                      8,311.7       8,361.2
+==============================================  ============  ============
+
+The module figure covers the paths across the wrapper borders with their real
+arrival times. The border figures are each wrapper's own estimate against the
+share of the period that synthesis guessed for its ports. The data queue
+figures did not move by a picosecond, while the logic in front of those ports
+went from the issue decision to the FIFO's registers, so they measure the
+guess and not the path. A path report of the whole netlist before repair,
+added to a scratch copy of the synthesis script for this check, gives these
+slacks at the macro pins after the change:
+
+=================================================  ==============================  ==========
+Macro pin                                          Start of the latest path        Slack
+=================================================  ==============================  ==========
+Data queue read enable                             ``ram_count`` register          +1,265 ps
+Data queue write enable                            Input port ``data_valid``       +693 ps
+Matrix write enable                                ``store_addr`` register         +1,277 ps
+Matrix write address                               ``store_addr`` register         +1,164 ps
+Matrix read address                                Program RAM output (decode)     +552 ps
+Program read address                               ``read_addr`` register          +1,328 ps
+Program and matrix read enables                    tied high                       none
+=================================================  ==============================  ==========
+
+Before the store change, the same timing gave -111 ps at the matrix write
+enable and -105 ps at its read enable, both behind the issue decision. The
+issue decision now ends at flops only. The matrix read address is the one
+macro pin left behind logic, the decode of the instruction that the program
+RAM gives at the start of the cycle.
+
+``make unit-asm_core`` gives 95 cycles per vertex at the cap and
+``make unit-asm_feed_cap`` 96, as before the change. The unit test now also
+runs a program of matrix loads right behind stores (``forward.asm``) against
+the model. A copy of the core without the store forwarding, and one that
+forwards whatever the address, each fail the test. ``make unit-sync_fifo``
+runs each of its FIFO shapes in both forms, and the FIFO proof gained the
+tasks ``late2`` and ``late4``.
 
 Multiplier stages
 ~~~~~~~~~~~~~~~~~

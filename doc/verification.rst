@@ -96,8 +96,9 @@ Test                     Covers
                          early start of frame and the frame after it in the
                          same sets, each against the model
 ``asm_core``             Constraint assembly against the model: random problems,
-                         no matches, a scene cut, a tall grid, the four-point cap
-                         and the overflow flag
+                         no matches, a scene cut, a tall grid, the four-point cap,
+                         the overflow flag, and matrix loads right behind stores
+                         from a program of their own (``forward.asm``)
 ``asm_feed_cap``         Feeder and both assembly cores at the four-point cap,
                          cycles per vertex
 ``asm_feeder``           Feeder records for both cores against the model
@@ -183,7 +184,8 @@ Test                     Covers
                          the abort pulse, a ready that changes only at the clock
                          edge, frames dropped at the port, a reset in mid-frame
                          with a start of frame in the first cycle after it
-``sync_fifo``            Synchronous FIFO and register slice at every level
+``sync_fifo``            Synchronous FIFO, with and without ``LATE_POP``, and
+                         register slice at every level
 ``unpack_scaler``        Unpacker and scaler against an independent model at
                          several sizes, a reset in mid-frame
 ``warp_interp``          Warp interpolation: valid, absent and other-grid warps,
@@ -1686,7 +1688,8 @@ plain array, takes a word whenever its registered ready is high, shows the
 oldest word when the prover chooses, at the latest after two cycles, keeps it
 until it is taken, and shows free data while no word is shown. The proof runs
 the FIFO with 4-bit words, because it never looks at them, at depths 2 and 4,
-against a reference queue.
+against a reference queue. The ``late2`` and ``late4`` tasks prove the same
+properties with ``LATE_POP`` set.
 
 ===================  ==========================================================
 Property             Meaning
@@ -1784,7 +1787,9 @@ three proofs at a time, on 8 cores shared with other jobs at a load of 19 to
 24, with the wall-clock and processor time that the script printed and the
 reason for the depth of each bounded proof. At that load a proof gets about a
 third of a core, so the processor time is the better guide to an idle machine,
-which was not available for a measurement.
+which was not available for a measurement. The ``late2`` and ``late4`` rows
+come from a later run of ``dv/formal/run.py amv_sync_fifo`` alone, two proofs
+at a time.
 
 ============================  ==========  ===============  =========  ======  =========  ============================================
 Proof                         Kind        Engine           Result     Wall    Processor  Reason for the bound
@@ -1804,6 +1809,8 @@ Proof                         Kind        Engine           Result     Wall    Pr
 ``amv_l1_cache:model``        BMC 10      abc bmc3         pass       112 s   32 s       A planted flush fault fails at cycle 9
 ``amv_sync_fifo:depth2``      full        abc pdr          pass       4 s     1 s        Full proof
 ``amv_sync_fifo:depth4``      full        abc pdr          pass       7 s     2 s        Full proof
+``amv_sync_fifo:late2``       full        abc pdr          pass       2 s     1 s        Full proof
+``amv_sync_fifo:late4``       full        abc pdr          pass       6 s     4 s        Full proof
 ``amv_window:ownership``      BMC 20      abc bmc3         pass       246 s   66 s       A planted early-row fault fails at cycle 16
 ``amv_window:records``        k-ind 2     smtbmc bitwuzla  pass       63 s    19 s       Full proof
 ``amv_window:sums``           k-ind 12    smtbmc bitwuzla  pass       132 s   50 s       Full proof
