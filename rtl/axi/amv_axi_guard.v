@@ -168,6 +168,7 @@ module amv_axi_guard (
   wire w_accept;
   wire [W_CH_W-1:0] w_in_data;
   wire w_out_valid;
+  wire w_out_last;
   wire w_out_ready;
   wire w_issue_allowed;
 
@@ -315,8 +316,11 @@ module amv_axi_guard (
       .in_data  (w_in_data),
       .out_valid(w_out_valid),
       .out_ready(w_out_ready),
-      .out_data ({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
+      .out_data ({m_axi_wdata, m_axi_wstrb, w_out_last})
   );
+
+  // Gate WLAST with the slice's valid, because the slice's data flops have no reset
+  assign m_axi_wlast = w_out_valid & w_out_last;
 
   // Hold write data until its address has been taken by the port
   assign w_issue_allowed = (bursts_ahead != {WRITES_W{1'b0}});
