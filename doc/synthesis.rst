@@ -172,30 +172,29 @@ of the period.
 Results
 -------
 
-Measured by ``make synth`` at the slow corner on two threads, one build at a
-time (``make synth BUILDS=<top>``), with the layout estimate after repair. The
-macro area is included in the total area. The runs were made from the design
-with the assembly core's macro pins driven from registers (see *Issue decision
-off the macro pins*), before the window change below.
+Measured by ``make synth`` at the slow corner, one build at a time
+(``make synth BUILDS=<top>``), with the layout estimate after repair. The
+macro area is included in the total area. The memory-to-memory figures come
+from the design with the window change described below, on four threads. The
+inline figures come from the run before that change, on two threads, and the
+inline build has not been synthesized with it.
 
 ========================  ==============  ==============
 Figure                    amv_m2m_top     amv_inline_top
 ========================  ==============  ==============
-Cells                     4,683,335       4,662,381
+Cells                     4,678,922       4,662,381
 Registers                 741,697         738,139
 Macros                    6,825           6,814
-Total area (um2)          2,525,415       2,549,247
-Core clock worst slack    -39 ps          -10 ps
+Total area (um2)          2,525,330       2,549,247
+Core clock worst slack    -10 ps          -10 ps
 Panel clock worst slack                   +400 ps or more
-Peak memory               11.6 GB         10.6 GB
-Processor time            29 minutes      26 minutes
+Peak memory               not measured    10.6 GB
+Processor time            not measured    26 minutes
 ========================  ==============  ==============
 
 The panel clock figure is the slack before repair, which repair can only
-improve. A first run of the inline build was stopped after 13 minutes at
-7.1 GB, because the machine's memory and swap together had fallen below 5 GB
-under other jobs, and the figures above come from the run after the
-memory-to-memory one.
+improve. The memory-to-memory run took 12 minutes of wall clock on four
+threads on a quiet machine.
 
 At this size synthesis does not time the paths that cross the border of a kept
 RAM wrapper, and says so beside its figure. Each side of such a path is timed
@@ -208,22 +207,19 @@ The ten latest endpoints of the memory-to-memory build, taken from
 ``estimate.txt``, which lists the four latest paths of each kind in every
 module:
 
-===================================================================  ==========  ==========================
-Endpoint                                                             Slack       Kind
-===================================================================  ==========  ==========================
-Window bank 1 RAM ``rd_en`` port, from ``op_valid[1]``               -38.9 ps    Register to a border
-Window bank 10 RAM ``rd_en`` port, from ``op_valid[10]``             -38.7 ps    Register to a border
-Window bank 20 RAM ``rd_en`` port, from ``op_valid[20]``             -36.6 ps    Register to a border
-Window bank 24 RAM ``rd_en`` port, from ``op_valid[24]``             -36.4 ps    Register to a border
-Read enable of a 32 x 46 register file, from ``rd_en``               -9.6 ps     Border to a macro pin
-Read enable of a 128 x 64 register file, from ``rd_en``              -9.5 ps     Border to a macro pin
-Data queue RAM read enable (``amv_asm_core``), from ``rd_en``        -9.5 ps     Border to a macro pin
-Write data bits 138 to 141 of a 32 x 46 register file tiling         -6.7 ps     Border to a macro pin
-Write data bits 276 to 279 of another 32 x 46 tiling                 -6.7 ps     Border to a macro pin
-Data queue RAM write enable (``amv_asm_core``), from ``wr_en``       -6.4 ps     Border to a macro pin
-===================================================================  ==========  ==========================
+===================================================================  ==========
+Endpoint                                                             Slack
+===================================================================  ==========
+Read enable of a 32 x 46 register file tiling, from ``rd_en``        -9.6 ps
+Read enable of a 128 x 64 register file tiling, from ``rd_en``       -9.5 ps
+Read enable of another 32 x 46 register file tiling, from ``rd_en``  -9.5 ps
+Write data bits 138 to 141 of a 32 x 46 register file tiling         -6.7 ps
+(four endpoints)
+Write data bits 276 to 279 of another 32 x 46 tiling (three of       -6.7 ps
+the four endpoints)
+===================================================================  ==========
 
-The inline build's ten latest endpoints are all of this second kind:
+The inline build's ten latest endpoints are of the same kind:
 
 ===================================================================  ==========
 Endpoint                                                             Slack
@@ -238,46 +234,41 @@ Read address bits 3 and 4 of the 128 x 64 FFT delay line             -6.4 ps
 Write enable of the 128 x 64 FFT delay line                          -6.4 ps
 ===================================================================  ==========
 
-In its flat logic the latest register path is the program RAM read data into
-the MAC side pipeline of an assembly core, at +4.0 ps.
+In both builds the latest register path in the flat logic is the program RAM
+read data into the MAC side pipeline of an assembly core, at +4.0 ps, so every
+negative figure is a port buffer in front of a macro pin, which took 48 ps to
+51 ps against the 41 ps to 42 ps that the guess left for it. The wrappers are
+the FFT delay lines, the solver memory's and the feeder's write buffers, the
+frame writer's beat buffer and the assembly data queues. The same buffers gave
+-6 ps to -10 ps in the last full runs before this change, and the data queue's
+figures did not move when its enables were taken off the issue decision. The
+program RAM, the L1 cache compare and the LDLT record RAM, the latest paths of
+the runs before, are no longer the latest in either build.
 
-In both builds these endpoints are a port buffer in front of a macro pin,
-which took 48 ps to 51 ps against the 41 ps to 42 ps that the guess left for
-it. The wrappers are the FFT delay lines, the solver memory's and the feeder's write
-buffers, the frame writer's beat buffer and the assembly data queues. The same
-buffers gave -6 ps to -10 ps in the last full runs before this change, and the
-data queue's figures did not move when its enables were taken off the issue
-decision. In the flat logic of the memory-to-memory build the four latest
-register paths are window paths, so every other register path there has
--36.4 ps or more, and the other 28 window banks can be among them. In the
-inline build, from the same RTL, no window path is among the latest, so they
-have +4.0 ps or more there. The program RAM, the L1 cache compare and the LDLT
-record RAM, the latest paths of the runs before, are no longer the latest in
-either build.
-
-In the four window paths ``op_valid`` arrives at the port 298 ps after the
-clock edge, where the guess allowed 259 ps. Since the written flag per row was
-added, ``op_valid`` also took part in setting the flags of the 48 row slots,
-and the estimate put a chain of three inverters behind it. The written flag is
-now set by ``op_mark`` alone, which is loaded from ``route_valid`` as
-``op_valid`` is and so implies it, and ``op_valid`` reaches only its bank. This
-change has not been through a full run. ``make unit-window`` and
+In the run before the window change the memory-to-memory build gave -39 ps,
+on the read enables of window banks 1, 10, 20 and 24, where ``op_valid``
+arrived at the port 298 ps after the clock edge against the 259 ps that the
+guess allowed. Since the written flag per row was added, ``op_valid`` also
+took part in setting the flags of the 48 row slots, and the estimate put a
+chain of three inverters behind it. The written flag is now set by ``op_mark``
+alone, which is loaded from ``route_valid`` as ``op_valid`` is and so implies
+it, and ``op_valid`` reaches only its bank. With that change no window path is
+among the latest of the memory-to-memory build. ``make unit-window`` and
 ``make unit-render_stage`` pass with it, and so do the four window proofs
 (``dv/formal/run.py amv_window``).
 
 ``make synth-module TOP=amv_window`` after the change gives -19 ps. Its latest
 paths are the carry of the retired weight sum (``u_sums.u_sum_retired``) at
 -19.5 ps, the sweep adder tree at -17.5 ps, a bank's ``s3_word`` at -14.5 ps
-and a retire queue's read enable border at -14.4 ps. No path from
-``op_valid`` to a bank RAM is among them. The module was not run before the
-change, so the run shows where the window stands and not what the change
-gained.
+and a retire queue's read enable border at -14.4 ps. In the whole build
+these paths are not among the ten latest.
 
 Memory
 ~~~~~~
 
-The memory-to-memory build took 11.6 GB and 29 minutes of processor time
-(38 minutes of wall clock on a machine shared with other jobs), against
+The memory-to-memory build took 11.6 GB and 29 minutes of processor time in
+the run before the window change (38 minutes of wall clock on a machine shared
+with other jobs), against
 10.2 GB and about 20 minutes in the runs before the registered L1 cache
 compare. ``memories.txt`` lists every memory that synthesis built in flops.
 None of either build is larger than 4,096 bits, so no array that the wrappers
@@ -286,7 +277,7 @@ descriptor banks (16 x 256 bits), an 8 x 256 wrapper below the flop limit and
 the L1 caches' entry arrays (64 x 16 bits each). The inline build took
 10.6 GB and 26 minutes of processor time, close to the memory-to-memory build
 as their sizes suggest. Earlier runs of the inline build took 4.2 GB in about
-5 minutes, and what made those runs so much smaller is not known. more than 9.7 GB_NOTE
+5 minutes, and what made those runs so much smaller is not known.
 
 Timing exceptions
 ~~~~~~~~~~~~~~~~~

@@ -1266,21 +1266,22 @@ come from a flop behind one inverter.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-These runs used the netlist of one ``make synth`` run of this tree (4,672,721
-cells, 741,451 registers, 6,825 macros), with seed 1, on a machine loaded well
-past its core count.
+The reset runs used the netlist of the last ``make synth`` run of this tree
+(4,678,922 cells, 741,697 registers, 6,825 macros), on a quiet machine. The
+other runs used the netlist of an earlier run (4,672,721 cells), made before
+the port guard's ``axi_wlast`` was gated with its valid and the window and
+assembly core timing changes, on a machine loaded well past its core count.
+All runs used seed 1.
 
 =================================  ============================================
 Run                                Result
 =================================  ============================================
-``make gate-reset``                Fails on ``axi_wlast``, which is X from the
-                                   assertion of the reset, before any clock
-                                   edge, through all 400 cycles after its
-                                   release. Every other output of the table
-                                   above is known at every check and at the
-                                   level given, and the seven APB accesses
-                                   return the values of the register map. 248 s
-                                   of wall clock, 8.5 GB
+``make gate-reset``                Passes. Every output of the table above is
+                                   known at every check and at the level
+                                   given, and the seven APB accesses return
+                                   the values of the register map. On the
+                                   earlier netlist it failed on ``axi_wlast``
+                                   (see below)
 ``make gate-reset-probe``          Passes. The copy with
                                    ``u_core.u_axi_guard.u_ar_slice.main_valid``
                                    unreset gives ``axi_arvalid`` X before the
@@ -1309,12 +1310,12 @@ Run                                Result
                                    21 hours on an idle core
 =================================  ============================================
 
-``axi_wlast`` comes from bit 0 of the data register of the write channel's
-register slice in the AXI port guard (``u_w_slice.main_data``), which has no
-reset, as in the RTL. It stays unknown until the first write beat passes the
-slice. ``axi_wvalid`` is low all the while, so no AXI subordinate takes the
-unknown value, but the sign-off requires every control output known after
-the reset. The test is listed in ``dv/known_failures.txt``.
+On the earlier netlist ``axi_wlast`` was X from the assertion of the reset
+through all 400 cycles after it, because it came from bit 0 of the data
+register of the write channel's register slice in the AXI port guard, which has
+no reset. The port guard now drives ``axi_wlast`` low while the slice holds no
+beat, and the RTL run of the same test in four states and the netlist run both
+pass with it.
 
 Formal proofs
 -------------

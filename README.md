@@ -146,12 +146,12 @@ simulation), and the full-size measurements below have targets of their own.
 | `vin_tready` low at a start of frame with a solve still running, 320x180 | 256 cycles | 9 cycles | `make inline-recovery_late_solve` |
 | Weight sums of the early-ended 1080p frame | balanced | 9,308,402,158 emitted = 8,073,217,793 retired + 1,235,184,365 discarded | `make inline-target` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
-| Core clock worst slack at the slow corner, memory-to-memory build (4.68 M cells, 741,697 registers, 2.53 M um2) | 0 ps | -39 ps, on the window bank RAM read enables against the share of the period guessed at the RAM wrapper border (doc/synthesis.rst, Results), before the window change that followed | `make synth` |
+| Core clock worst slack at the slow corner, memory-to-memory build (4.68 M cells, 741,697 registers, 2.53 M um2) | 0 ps | -10 ps, on port buffers in front of macro pins inside RAM wrappers, against the share of the period guessed at the wrapper border. The latest path of the flat logic has +4.0 ps (doc/synthesis.rst, Results) | `make synth` |
 | Core clock worst slack at the slow corner, inline build (4.66 M cells, 738,139 registers, 2.55 M um2) | 0 ps | -10 ps, on port buffers in front of macro pins inside RAM wrappers, against the share of the period guessed at the wrapper border. The latest path of the flat logic has +4.0 ps (doc/synthesis.rst, Results) | `make synth` |
 | Panel clock worst slack at the slow corner, inline build | 0 ps | +400 ps or more, before repair | `make synth` |
 | Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL | every unit | 34 of 49 listed units, three of them at reduced sizes (see Known issues for the rest) | `make pnr` |
 | Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup +4.2 ps (`amv_ewa_lane`, slow), hold +7.4 ps (`amv_line_buffer`, fast) | `make pnr` |
-| Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | all but `axi_wlast`, which is X throughout (see Known issues) | `make gate-reset` |
+| Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | every one | `make gate-reset` |
 | The same test on a copy of the netlist whose `axi_arvalid` flop has no reset | fails on `axi_arvalid` | fails on `axi_arvalid` | `make gate-reset-probe` |
 | Synthesized netlist through `e2e_short_band` (one frame through analysis, solve and render against the model) | passes | not run to its end: stopped at cycle 41,000 of 1,193,840 with no error, at 7 to 12 cycles a second, so about 28 to 47 hours for the whole test (see Known issues) | `make gate-e2e_short_band` |
 | Inline source-line buffer of 16,384 pixels, synthesized alone | below the 35,678 um2 of one pixel a word in register files | 27,141 um2 with 8 single-port macros, two pixels a word | `make pnr UNITS=amv_line_buffer` |
@@ -166,7 +166,7 @@ the weaknesses found so far.
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
 | Inline target after an early end | Partly rerun | The frame after an early end used to start its output after 9 input lines at delays of 16 and 10, with `CNT_OUT_WAIT` rising by 76,789 and 122,165 in `make inline-target`. The cause was a row grant that the panel output gave while the stream input padded the ended frame. The render stage passed it to the next frame's window, which runs a few cycles before that frame's start of frame reaches the stage, so row 0 left as soon as the render had passed it with the margin, and every later row was granted one row ahead of the pacing. The stage now drops the grants from an early end up to the next input start of frame. `make inline-early_end` reproduces the case at 320x180 and passes (3 input lines received at a delay of 10 before the change). `make inline-target` passes again in its default order, with the frame after the early end at a delay of 16 (16 lines received, zero late, early and wait counts). The other order (`TARGET_PLUSARGS=+target_largest_first`, delay 10 after the early end) has not been rerun to its end since the change. Both orders were started again on the tree of the latest long-test runs and stopped in the first 1080p frame without figures, because the run simulates about 15 M cycles and the loaded machine gave about 50 k cycles a minute. The input has no rows of wide splats (all but a few splats of the counted lines take one EWA pass), so the run does not exercise review finding R11. |
-| Core clock, memory-to-memory build | Missed timing | `make synth` gave -39 ps by the layout estimate, after -111 ps and -30 ps in the runs before. The program RAM, L1 cache compare and LDLT record RAM paths of those runs are no longer the latest, and every macro pin of the assembly cores is now driven from registers (doc/synthesis.rst, Issue decision off the macro pins). The four latest paths run from the window's `op_valid` registers to the read enable ports of its bank RAMs, which missed the time that synthesis guessed for the RAM wrapper border by up to 39 ps. `op_valid` now drives only its bank, and this has not been through a full run. `make synth-module TOP=amv_window` then gives -19 ps, on the window's weight sum adders and a retire queue border, with no `op_valid` path among its latest. The next six endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers, timed against the same guess. At this size synthesis does not time the paths across those borders as a whole. |
+| Core clock, memory-to-memory build | Missed timing | `make synth` gave -10 ps by the layout estimate, best figure after -111 ps, -30 ps and -39 ps in the runs before. The program RAM, L1 cache compare and LDLT record RAM paths of the earlier runs are no longer the latest, every macro pin of the assembly cores is driven from registers (doc/synthesis.rst, Issue decision off the macro pins), and the window's `op_valid` paths of the -39 ps run left the latest once `op_valid` drove only its bank. The ten latest endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers, each timed against the share of the period that synthesis guessed for the wrapper border, and at this size synthesis does not time the paths across those borders as a whole. The flat logic's latest path has +4.0 ps. `make synth-module TOP=amv_window` gives -19 ps on the window's weight sum adders and a retire queue border, which are not among the latest of the whole build. |
 | Core clock, inline build | Missed timing | `make synth` gave -10 ps by the layout estimate, after -30 ps before the registered program RAM address. The ten latest endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers (FFT delay lines, write buffers, assembly data queues), each timed against the share of the period that synthesis guessed for the wrapper border, and at this size synthesis does not time the paths across those borders as a whole. The same buffers gave -6 ps to -10 ps in the runs before, so the estimate will not reach 0 ps while such a buffer misses its guess. The flat logic's latest path has +4.0 ps. The run took 10.6 GB and 26 minutes of processor time, close to the memory-to-memory build, with no memory over 4,096 bits in flops. Earlier inline runs took 4.2 GB in about 5 minutes, and why is not known. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints. In layout, the units that hold these multipliers and were run met setup at the slow corner (`amv_fp_mul` +40.7 ps, `amv_sal_mul` +21.9 ps, `amv_ewa_mul` +20.1 ps, `amv_fft_stage` +47.0 ps, `amv_pcs_lane` +143.2 ps, all `make pnr`), so synthesis keeps the same setup margin as the layout. |
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
@@ -176,7 +176,6 @@ the weaknesses found so far.
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Checks in CI | Formal fails, budget not measured | `make ci` runs lint, elab, test, coverage, formal and mutants at once, and they take their processes from one budget of `CI_JOBS` (the number of cores) through make's job server. `make ci` fails while `make formal` does, and in the one full run two proofs ran into their 600 s limit (row below). That run used 3 jobs on a machine shared at a load average of about 25 on 8 cores: 4,873 s of wall clock and 183 processor-minutes, with test at 7,932 s of processor time, coverage 1,773 s, formal 798 s, mutants 363 s, lint 113 s and elab 10 s. The load inflated the processor times too (`top-e2e_frames` 2,532 s against 470 s in the earlier clean run), so the specification's 30 minutes and about 180 processor-minutes on 8 idle cores have not been measured with formal in. From the earlier clean run (103 processor-minutes without formal) and the 15 planned for the proofs, about 118 processor-minutes are expected, which is about 15 minutes over 8 cores, an estimate only. See doc/verification.rst, Continuous integration. |
 | Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, the larger ones as their submodules, and `amv_l1_cache` (32 of 64 entries), `amv_window_port` (16 of 32 bank queues), `amv_matcher` (8 of 16 lanes) and `amv_ldlt_lanes` (32 of 112 lanes) at the reduced sizes of `pnr/parameters.txt`, which doc/synthesis.rst (Layout) gives with their reasons. 34 of its 49 units pass every check, among them the reduced L1 cache, window port and LDLT lanes. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300, `amv_matcher` 7,897), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, a routing blockage at the pin edge gave more violations, and vias inside the pins left `amv_sobel` at 378. The units with the most such macros did not finish routing. `amv_features` (104 macros) was stopped after 8 passes of the detailed router at 7,284 violations, and `amv_binner` (96) ended with open nets at 8,610. In an earlier run `amv_scene_cut` (162) ended with open nets at 14,059, `amv_box_filter` (72) was stopped at 5,731, and `amv_map_store` (648) was stopped in macro placement and has not been run again. `amv_scene_cut` has not been laid out since its RTL changed. `amv_window_bank` (one wrapper of 270 macros) misses setup by 4,937 ps after the repair of the clock tree step, from its write address register `s3_addr` to the address pins of all 270 macros across the die, and was stopped in the router's first pass. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. Units whose RTL has not changed since an earlier run keep that run's figures, as the table in doc/synthesis.rst marks. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level test of the synthesized netlist and the reset test from unknown state are not set up. |
-| Reset from unknown state | Known failure | `make gate-reset` runs the synthesized netlist from X through reset. `axi_wlast` is X from the assertion of the reset, before any clock edge, through all 400 cycles checked after its release, because it comes from bit 0 of the unreset data register of the write channel's register slice in the AXI port guard (`u_w_slice.main_data`), in the RTL as in the netlist. It stays unknown until the first write beat passes the slice. `axi_wvalid` is low all the while, but the sign-off requires every control output known. Every other control output is known at every check. Resetting that bit, or driving `axi_wlast` low while `axi_wvalid` is low, would remove it. The test is listed in `dv/known_failures.txt`. |
 | Gate-level top-level test | Not run to its end | The sign-off requires one top-level test on the synthesized netlist to pass. `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render against the model, runs the whole netlist (4.67 M cells) at 7 to 12 cycles a second on a machine loaded to about 30 on 8 cores, so its 1,193,840 cycles would take 28 to 47 hours, and at the 16 cycles per processor second measured about 21 hours on an idle core. It was stopped at cycle 41,000, in the analysis of frame 0, with no error up to there. The design was not cut down to make the run fit. Shorter tests of `tb_m2m` pass on the netlist with every check at the ports, `make gate-reg_reset` (308 cycles), `make gate-core_reset` (2,877 cycles, a core reset during an APB access and AXI reads) `make gate-reg_rw` (5,760 cycles) and eight other short tests (doc/verification.rst, Gate-level results), but none of them moves a frame. `por_traffic`, the other `e2e_` tests and `illegal_axi`, which has no netlist run, were not run on the netlist. |
 | Formal proofs | Bounded proofs | `make formal` runs 21 proofs, three at a time, with a limit of 600 s each, and fails on any failure, undecided proof or time-out. Its last run passed all 21 in 553 s of wall clock and 487 s of processor time, on 8 cores shared with other jobs at a load of 19 to 24. The read arbiter, the write arbiter with its grant and answer bounds, the synchronous FIFO, the clock-crossing FIFO, the window bank and the window's bank queue pass in full, by PDR or k-induction, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. At that load the L1 `unique` task took 324 s and the window's `order` task 394 s of wall clock, the closest to the limit, and in an earlier run at a similar load, with more proofs beside it, the `order` task ran into the limit at cycle 19 of 20. Details and times are in the verification plan. |
 | Coverage | Partly met | `make coverage` runs in `make ci`. On this tree it reached 96.2 % of lines and 96.8 % of branches of both shipped builds and hit all six cover points, in 1,163 s of wall clock and 1,672 s of processor time with four jobs beside a full `make ci` on 8 cores. It runs the unit tests and a register test of both shipped builds from random initial state, and leaves out the analysis stage, the window and both render stage unit runs, whose stimulus or simulation costs minutes each, and the top-level tests, whose models take about ten minutes each to compile (listed with reasons in `dv/coverage/skip.txt` and `top_tests.txt`), so the window files are reached only by the register test, with no traffic. See [doc/verification.rst](doc/verification.rst). |
