@@ -20,8 +20,7 @@ Command                             Runs
 ``make test``                       Every unit test and every top-level test
                                     but the long tests
 ``make test-long``                  The long tests of ``dv/tests_long.txt``
-``make model-test``                 The reference model's own tests, output in
-                                    ``build/model``
+``make model-test``                 The reference model's own tests
 ``make unit-<test>``                One unit test, output in ``build/unit/<test>``
 ``make top-<test>``                 One top-level test, output in
                                     ``build/top/<test>``
@@ -44,15 +43,14 @@ arithmetic. One of them checks a limit on the data instead.
 ``test_saliency_clips.py`` runs the bit-accurate saliency model on the test
 clips at both analysis sizes and fails when more saliency samples clip than
 the saliency specification allows (*Grid sampling* in ``doc/saliency.rst``).
-It prints the share of clipped samples of each clip source and size, and it
-takes about a minute, most of it at 512 x 288.
+It prints the share of clipped samples of each clip source and size.
 
 Unit tests
 ----------
 
-Each unit test lives in ``dv/unit/<test>`` and is described in
-``dv/README.rst``. Expected values come from the model or an independent
-implementation written in the testbench or in its ``gen.py``.
+Each unit test lives in ``dv/unit/<test>`` and is described in the table
+below. Expected values come from the model or an independent implementation
+written in the testbench or in its ``gen.py``.
 
 Every unit testbench that answers AXI traffic uses the DRAM model
 ``amv_axi_dram`` of ``dv/bfm``. Where the unit is a client of the arbiters
