@@ -163,7 +163,9 @@ Test                     Covers
                          ``ERROR_INFO`` fields of the header against the
                          specification
 ``render_stage``         Three frames into a nine-view panel with random, absent
-                         and twice-baseline warps, a reset in mid-frame
+                         and twice-baseline warps, a reset in mid-frame, and a
+                         fourth frame at a margin of zero with late and early
+                         drops
 ``render_stage_inline``  Inline render from the frame stream through the panel
                          output: delays of 10 and 16 lines, an early end in line
                          98 at the first pixel boundary at which every L1 holds
@@ -207,7 +209,8 @@ descriptor queue (``desc_queue``), resets (``core_reset``, ``core_reset_desc``,
 ``por``, ``por_traffic``) and the end-to-end runs against the model
 (``e2e_bins``, ``e2e_warp``, ``e2e_nomatch``, ``e2e_frames``, ``e2e_baseline2``,
 ``e2e_axi_error``, ``e2e_short_band``, ``e2e_deadline``, ``e2e_scene_cut``,
-``e2e_trunc_resize``, ``e2e_shadow``).
+``e2e_trunc_resize``, ``e2e_shadow``) and illegal AXI requests
+(``illegal_axi``, see *Illegal AXI requests* below).
 
 Both top-level file lists, ``dv/tb/tb_m2m.f`` and ``dv/tb/tb_inline.f``, bind
 the checker of every unit that their build instantiates, so every unit
