@@ -834,6 +834,8 @@ for each new clip frame. Such a test takes 7 to 30 minutes of processor time.
   the inline build against the model and measure the output delay at the
   ports, after a complete frame and after an early end. They share their two
   model renders.
+* ``inline-recovery_midline``, which checks the input after an early start of
+  frame in mid-line and the frame after it against the model.
 * ``top-e2e_frames``, which renders two frames of the memory-to-memory build
   against the model and float64 EWA, with their bins and warps.
 * ``top-e2e_bins`` and ``top-e2e_nomatch``, which take side-by-side,
@@ -894,9 +896,11 @@ unit tests and the model tests)
                                                          estimated
 ======================================  ===============  ===============
 
-The longest test of ``make test`` is ``unit-render_stage`` (673 s, most of
-it in the generator's render model, which runs in one process), so on 8 cores
-the run cannot end before about 11 minutes, and 4,857 s over 8 cores is 10
+These figures were taken before ``inline-recovery_midline`` joined ``make
+test``, which now runs 68 tests (``make list-tests``). The longest test of
+``make test`` was then ``unit-render_stage`` (673 s, most of it in the
+generator's render model, which runs in one process), so on 8 cores the run
+could not end before about 11 minutes, and 4,857 s over 8 cores is 10
 minutes. The runner starts the tests of a minute or more first, longest
 first, so that the short ones fill the gaps.
 
