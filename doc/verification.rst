@@ -1145,9 +1145,10 @@ Runs                                 Result
 ===================================  ==============================================
 Every unit test of ``dv/unit``       Passed, after the testbench fixes above,
 except the one below                 with the make target of each
-``unit-render_stage_inline``         Not run to its end yet. It was stopped in
-                                     its first case after 1,000,000 cycles with
-                                     no error
+``unit-render_stage_inline``         Stopped in its first case after 1,000,000
+                                     cycles with no error. It passed later on
+                                     the tree of commit 04a6ab9 (*Last run of
+                                     the long tests*)
 ``top-reg_reset``, ``top-reg_rw``,   Passed
 ``top-core_reset``, ``top-por``,
 ``top-por_traffic``
