@@ -1029,7 +1029,7 @@ the long tests and stopped in the first 1080p frame, at input line 90 and line
 that load the simulator reached about 50 k cycles a minute. Input lines 45 to
 135 of that frame were taken at 7,781 cycles a line.
 
-Cover points
+Corner cases
 ------------
 
 The requirements name six corner cases. The table gives the tests that reach
@@ -1236,7 +1236,8 @@ subordinate inputs idle (every valid and ready low). It then runs three steps:
    ``BUILD``, ``STATUS`` and the unmapped address 0x030, writes ``ID`` (refused),
    reads ``ID`` again and writes ones to ``IRQ_ENABLE``. Each access must end
    after exactly one wait state with the read data and ``apb_pslverr`` that
-   *Interface* (Register map) gives, and its read data must be known.
+   *Aude-MVS interface specification* (Register map) gives, and its read data
+   must be known.
 
 =========================  ================  ================================
 Output                     In reset          After reset
@@ -1357,7 +1358,8 @@ Running the proofs
 ~~~~~~~~~~~~~~~~~~
 
 ``make formal`` runs ``dv/formal/run.py``, which runs every task of every
-property file, three at a time (``FORMAL_JOBS``), in ``build/formal``, starting
+property file (23 proofs in nine files, as ``--list`` below prints them),
+three at a time (``FORMAL_JOBS``), in ``build/formal``, starting
 the bounded ones first because they take longest. Each proof has a
 wall-clock limit of 600 s (``--timeout``), after which the prover and all its
 processes are stopped. The script prints each result as it arrives, with its
@@ -1826,9 +1828,10 @@ Proof                         Kind        Engine           Result     Wall    Pr
 ``amv_window_queue:prove``    full        abc pdr          pass       15 s    5 s        Full proof
 ============================  ==========  ===============  =========  ======  =========  ============================================
 
-The run took 553 s of wall clock and 487 s of processor time, and every proof
-passed. The run before it, which started the proofs in file order at a load of
-22 to 27, took 875 s and 516 s. The L1 ``unique`` task and the window's
+That run held the 21 proofs other than ``late2`` and ``late4``, took 553 s of
+wall clock and 487 s of processor time, and every proof passed. The run before
+it, which started the proofs in file order at a load of 22 to 27, took 875 s
+and 516 s. The L1 ``unique`` task and the window's
 ``order`` task come closest to the 600 s limit, at 324 s and 394 s of wall
 clock here and 508 s and 351 s in the run before. In an earlier run at a
 similar load, with further proof jobs running beside it, the ``order`` task
