@@ -450,7 +450,7 @@ Test                   Stimulus and checks beyond the above
 
 The ``recovery_`` tests cover the inline input after an early start of frame
 and after a solve that runs into the next start of frame (review findings R12,
-R14 and R16 to R18). Their cuts come after the solve running in the slot has
+R14 and R16 to R18 in ``doc/design_review.rst``). Their cuts come after the solve running in the slot has
 ended, which ``CNT_DEADLINE`` at zero confirms, except in
 ``recovery_late_solve``. Every output frame is checked as above, a frame ended
 early must discard weight, and ``CNT_TRUNCATED``, ``TRUNCATED`` and
