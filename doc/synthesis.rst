@@ -14,8 +14,9 @@ Running synthesis
 Run ``make synth`` from the repository root. It synthesizes every build that
 has a file list ``rtl/amv_*_top.f`` with the constraints in
 ``syn/constraints.sdc``, and stops at the first build that fails. Set
-``SYN_THREADS=2`` on a shared machine. Each build takes 5 to 20 minutes and
-up to about 11 GB of memory. The results of a build go to ``build/synth/<top>/``:
+``SYN_THREADS=2`` on a shared machine. The time and memory that each build
+takes are given under *Memory* below. The results of a build go to
+``build/synth/<top>/``:
 
 ==================  ==========================================================
 File                Contents
@@ -1075,7 +1076,8 @@ now runs from an entry address through the compare and the ranking into
 ``group_miss_count``. The slack before repair got worse. Its latest path
 starts with the unbuffered fan-out of an entry address to the 24 lane
 compares, about 540 ps, which repair buffers.
-The full build has not been synthesized again.
+In the later full runs the L1 cache compare is no longer among the latest
+paths (*Results* of the full builds above).
 
 ``make unit-l1_cache`` gives the same counts as before the change (13,384
 cycles, 14,006 groups compared again, 4.62 records a splat and 0.861 groups a
@@ -1132,7 +1134,7 @@ Macros of one engine            0                 128
 These figures were taken before the operand copies of the lane multipliers,
 which add 2,499 um2 to one engine (see *Multiplier stages*). The lane banks
 alone shrink by about 362,000 um2, which is about 41% of the
-inline build's last full-run area. The engine's record RAMs went from 963 um2
+inline build's area in its first run (*Earlier runs*). The engine's record RAMs went from 963 um2
 to 186 um2 each, and ``amv_asm_feeder`` from 12,303 um2 to 8,049 um2.
 
 Reads past the end
