@@ -55,7 +55,7 @@ First review
      - A 16x16 multiply in one stage leaves 0.17 ns for flop overhead, skew and wires at 600 MHz.
      - Missed clock
      - At most about 1.2 ns of logic a stage. A 24x24 significand multiply takes three stages.
-     - ``make synth``, run. The inline build misses the core clock by 29 ps and the memory-to-memory build by a path in the window's weight sums, listed in the README's known issues.
+     - ``make synth``, run. Both builds still miss the core clock, on port buffers in front of macro pins inside RAM wrappers, as the README gives under Measured results and Known issues.
    * - R8
      - Both engines back-substitute their last problems together and need 1.75 read beats a cycle on one port.
      - Minor
@@ -65,12 +65,12 @@ First review
      - The reference program takes 130 cycles a vertex at four matches, against the engine's 111.
      - Missed rate
      - The feeder forms the fixed-point products, and the program applies only the weights.
-     - Unit test ``asm_core`` measures 95 cycles a vertex at the four-point cap.
+     - ``make unit-asm_core`` measures 95 cycles a vertex at the four-point cap, and ``make unit-asm_feed_cap`` 96 with the feeder in front.
    * - R10
      - A core reset alone clears the output FIFO's write pointer but not the panel-side read pointer.
      - Data corruption after a reset
      - A reset on either side resets both pointers through a reset handshake.
-     - Unit test ``async_fifo`` resets each side alone in mid-traffic, and the formal proof ``amv_async_fifo.sby`` checks the handshake.
+     - Unit test ``async_fifo`` resets each side alone in mid-traffic, and the formal proof ``amv_async_fifo:resets`` of ``make formal`` checks the handshake.
 
 Second review
 -------------
@@ -96,7 +96,7 @@ plan as it stood and was fixed as shown.
      - Absolute positions in the truncating format shrink a solution with strong edge coupling and no matches by about 0.9 %, which is 9 pixels at x = 1000.
      - Missed accuracy
      - The solver works in displacements from the regular grid, so every smoothness target is zero and the relative error applies to a few pixels.
-     - Model test ``test_displacement_form_within_half_pixel``: 0.12 pixel at most in displacements, against 10.1 pixels in absolute positions (``test_absolute_form_error``).
+     - Model test ``test_displacement_form_within_half_pixel`` (``make model-test``): 0.12 pixel at most in displacements, against 10.1 pixels in absolute positions (``test_absolute_form_error``).
    * - S3
      - A core reset in mid-burst leaves the AXI port with a half-sent write burst and outstanding reads, so the next burst's beats complete the old one.
      - Data corruption or hang
