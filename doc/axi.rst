@@ -167,8 +167,8 @@ following:
 
 The core therefore never sees a response to a request made before its reset. A
 request that the core presents in the first cycle after its reset waits,
-valid, until the guard opens. The test measured up to about 750 cycles with 63
-reads open and slow memory.
+valid, until the guard opens. ``make unit-axi_guard`` measured up to about
+750 cycles with 63 reads open and slow memory.
 
 Note that a filled write burst leaves memory partly written. Software should
 set the stop bit and wait for ``STATUS.IDLE`` before a core reset, so that the
@@ -250,8 +250,8 @@ Both at once           Every word in the FIFO is dropped.
 No word is ever delivered twice or out of order, and apart from a held word no
 word written before a reset is delivered after it. A write in the first cycle
 after a reset ends is held until ``wr_ready`` rises. With clock periods from
-1.0 ns (write) and 3.7 ns (read) to 4.1 ns and 1.3 ns, the test measured 6 to
-39 write cycles from the release to the first accepted word.
+1.0 ns (write) and 3.7 ns (read) to 4.1 ns and 1.3 ns, ``make unit-async_fifo``
+measured 6 to 39 write cycles from the release to the first accepted word.
 
 After both resets are released, the read side clears its pointer once any
 held word has been taken, and then opens. Its acknowledgement reaches the write

@@ -57,7 +57,7 @@ reaches past the last vertex is zero.
 Recommended weights
 ~~~~~~~~~~~~~~~~~~~
 
-The reference paper recommends 50 lambda_t = lambda_pt / c_pt = 0.1 lambda_sal =
+The reference paper recommends, in its Section V-A3, 50 lambda_t = lambda_pt / c_pt = 0.1 lambda_sal =
 0.001 lambda_edge = 1, with c_pt computed from the match count by the program.
 With samples scaled to [0, 1) this gives the register values below.
 
@@ -299,8 +299,8 @@ Performance
 ~~~~~~~~~~~
 
 The program takes 95 cycles per vertex when every vertex has four match
-records, against the engine's column time of 111 cycles. This was measured in
-the core's unit test (case ``cap``, 192 vertices with four records each and no
+records, against the engine's column time of 111 cycles. This was measured by
+``make unit-asm_core`` (case ``cap``, 192 vertices with four records each and no
 backpressure) as the cycles between the first and the last record leaving the
 core, divided by the 191 vertex intervals. The start of a problem adds about
 2,900 cycles for the memory clear and the reciprocal.

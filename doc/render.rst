@@ -882,7 +882,7 @@ With one record a cycle out of each L1 cache, the caches set the rate. With
 four, unit 0 takes 6,720 cycles per input line against the 8,889 of 1080p60
 (0.857 splats a cycle), and the rest of its stalls are L1 evictions that wait
 for room. The window's banks run at 43.5 % of their capacity, below the
-60 % that the plan allows, and no L1 waits for the window. The normalizer and
+budget of about 60 %, and no L1 waits for the window. The normalizer and
 the frame writer never held the stage before them (245,760 pixels retired in
 245,760 cycles), so the retire of one pixel a cycle keeps pace. On their own,
 the warp interpolation and render units take 5,763 cycles per input line

@@ -127,7 +127,7 @@ record slots is free, which is how output backpressure reaches the issue.
 Measured rate
 ~~~~~~~~~~~~~
 
-The unit test (``dv/unit/ldlt_engine``) compares every record with the
+The unit test (``make unit-ldlt_engine``) compares every record with the
 reference model and measures the rate without input gaps or backpressure.
 
 =====  =====  =================  =============
@@ -144,8 +144,8 @@ Below about p = 50 the loop L(c+1, c), W, D_{c+1}, reciprocal sets the rate at
 about 52 cycles per column. At p = 109 the run averages over the last 109
 columns, which have fewer elements, and a full column takes p + 2 = 111 slots.
 The 192x108 grid (n = 20736) takes 2.30 M cycles. Its reference takes a few
-minutes to compute, so it runs outside the regular test, with
-``gen.py BUILD_DIR --full`` and the same testbench.
+minutes to compute, so it runs outside the regular test, with the same
+testbench, as ``make unit-ldlt_engine-full``.
 
 Solver memory manager
 ---------------------
@@ -284,7 +284,7 @@ at each ``factor_start`` and ``back_start`` handshake.
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The unit test (``dv/unit/solver_mem``) runs the manager through the real
+The unit test (``make unit-solver_mem``) runs the manager through the real
 arbiters against the DRAM model, which returns reads ahead of older writes
 whenever AXI allows it and delays write responses by up to 200 cycles. It
 checks every delivered record against the data the engine wrote, every warp
@@ -386,7 +386,7 @@ start in the first cycle after the reset is taken.
 Measured rate
 ~~~~~~~~~~~~~
 
-The unit test (``dv/unit/back_sub``) compares every warp word and its vertex
+The unit test (``make unit-back_sub``) compares every warp word and its vertex
 index with the reference model and measures the rate without input gaps or
 output stalls. It fails when a column takes more than 16 cycles.
 
@@ -508,7 +508,7 @@ Port                       Dir    Width  Description
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The unit test (``dv/unit/solve_stage``) runs the stage behind the real
+The unit test (``make unit-solve_stage``) runs the stage behind the real
 arbiters against the DRAM model with random latency (reads 4 to 120 cycles,
 write responses 2 to 150), random ready and valid on every channel, and reads
 returned out of order across IDs. Every warp word of the slot is compared with
