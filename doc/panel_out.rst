@@ -144,7 +144,7 @@ come from the render set of the frame.
 Verification
 ------------
 
-The unit test ``panel_out`` runs the core clock at 600 MHz and the panel clock
+The unit test (``make unit-panel_out``) runs the core clock at 600 MHz and the panel clock
 at 594 MHz with a 24x16 panel, 8 input lines a frame, a delay of 2 lines and a
 step of 2.0. A window model in the testbench answers each grant with one row
 of pixels whose values follow from frame, row and column. A scoreboard

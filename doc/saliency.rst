@@ -359,7 +359,7 @@ Rate
 At 512 x 288 a stripe of one view takes AW (O + 2M) x 2 + AW x 2 SL x 2 +
 AW O x 2 = 108,544 core steps plus one pipeline flush per run, about 110 k
 cycles. A frame of 32 stripes takes about 3.5 M cycles, inside the 4.2 M
-budget. The unit test measures these figures:
+budget. ``make unit-saliency`` measures these figures:
 
 ==========  ================  =================
 Image       Cycles a stripe   Cycles a frame
