@@ -184,7 +184,7 @@ the weaknesses found so far.
 | Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs it in two states, so an unknown value can no longer reach a check, and only the netlist runs (`make gate-reset`, `make gate-NAME`) run the design in four states. The unit testbenches of `async_fifo`, `axi_guard`, `panel_out` and `render_stage_inline`, whose units hold a reset synchronizer, do not hold the assertions off at the first clock edge as the top-level testbenches do, and may need to on another seed. `unit-render_stage_inline` passes from a random start on seed 1. |
 | Long tests | Outside CI, partly run | The 32 top-level and render-stage tests of `dv/tests_long.txt` run only in `make test-long`, before a release, because each takes 9 to 30 minutes of processor time. `make test` keeps three inline tests and four memory-to-memory tests that run clip frames against the model (doc/verification.rst, Long tests). On the tree of commit 04a6ab9, from a random start state and with every checker bound, `inline-illegal_axi`, `inline-deadline_sof`, `top-illegal_axi`, `top-e2e_deadline`, `top-e2e_trunc_resize` and `unit-render_stage_inline` pass (seed 1). The generator of `inline-inline_errors` stopped before its simulation, and has been fixed, but the test has not been simulated since. The other 25 were not run on that tree, because three simulations at a time on the shared machine ran at a third to half of a core each. `inline-frames`, `inline-delay_max`, `top-e2e_warp`, `top-e2e_short_band` and the four `recovery_` tests passed on earlier trees. See doc/verification.rst, Long tests. |
 | Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535, within the limit of 1 % (clipped shares under Measured results). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
-| Backward substitution | Below plan | 14 cycles a column against the planned 12, inside the limit of 16 (`make unit-back_sub`). |
+| Backward substitution | Below target | 14 cycles a column against the target of about 12, inside the limit of 16 (`make unit-back_sub`). |
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
 | Memory macros | To confirm | The RAM wrappers assume that a register file returns the old word on a read and a write of one address and that enables and mask bits are active high, which the platform does not document. |
 | Illegal AXI requests | Weakness | The arbiters' local SLVERR answers are checked in simulation by the unit tests (`make unit-axi_rd_arb`, `unit-axi_wr_arb`) and by one top-level test of each build (`make top-illegal_axi`, `make inline-illegal_axi`), which force an unaligned or page-crossing address onto one request of a read client and of a write client. Both pass. A request over 16 beats is tested in the unit tests only, because a forced length would hand a read client more beats than it asked for or wait for write beats that the client does not hold. `make formal` proves the read arbiter's local answer and report in full. `make formal` proves the write arbiter's order, answers and grant and answer bounds in full with illegal requests at two clients, with lengths of 1 to 4 and 17 to 20 beats. An illegal write also keeps its place in the order queue until its data has drained, one beat a cycle, so at full size an illegal burst of more than about 60 beats at the head of a full order queue keeps every other client waiting past the 64-cycle grant bound, and `a_grant_bound` would fail in such a run. This follows from the design and has not been run. An illegal write keeps its place in the data order, so a client that cannot present all `len` + 1 data beats of it stops the write data of every client until a core reset, and an illegal read answered with more beats than the client's buffer holds overruns that buffer. |
