@@ -94,7 +94,7 @@ runs and proofs start first and the short ones fill the gaps:
 | `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `rtl/lint.vlt` and in the source, each with its reason |
 | `make elab` | Synthesis reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Reference model tests, unit tests and top-level tests on fixed seeds, with assertions on, except the long tests, and the design started from a random state drawn from the seed |
-| `make coverage` | Line, branch and cover point coverage of both shipped builds in Verilator, which must reach 90 % of lines and branches and hit every cover point |
+| `make coverage` | Line, branch and cover point coverage of both shipped builds in Verilator, failing below the thresholds of doc/verification.rst (Coverage) |
 | `make formal` | The formal proofs of `dv/formal` at small sizes, where a failed, undecided or timed-out proof fails |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 
