@@ -281,9 +281,9 @@ number n = cx h + cy.
 
 A bin holds at most four matches. Its matches are ranked by confidence, higher
 first, and equal confidences in arrival order. A new match enters when the bin
-holds fewer than four, or when its confidence is above the lowest one held; the
-lowest-ranked match (lowest confidence, latest arrival among equals) then
-leaves. Entry i of the bin word (bits 64 i + 63 to 64 i) holds the match of rank
+holds fewer than four, or when its confidence is above the lowest one held. In
+the second case the lowest-ranked match (lowest confidence, latest arrival
+among equals) leaves. Entry i of the bin word (bits 64 i + 63 to 64 i) holds the match of rank
 i, in the ``AMV_MATCH`` layout of bits 63:0, and unused entries are zero.
 
 Writing the bins

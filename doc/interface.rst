@@ -498,7 +498,7 @@ Warps
 ~~~~~
 
 Warps live in three slots in the scratch area. A solve writes a slot that is
-neither the newest complete one nor the one being rendered; when two slots
+neither the newest complete one nor the one being rendered. When two slots
 qualify, the lower-numbered one is taken. A slot becomes complete only when the
 write responses of every vertex of all four problems have returned. A warp
 whose grid or view size differs from the frame that would use it counts as

@@ -80,7 +80,7 @@ What works today, each covered by the tests named in `doc/verification.rst`:
 | `syn/` | Timing constraints and the script that sums area and registers by unit |
 | `pnr/` | Layout settings, the reduced sizes of the largest units, the hooks that size the core, time the ports from the clock tree and repair hold, and the report of a routed unit |
 | `scripts/` | Generators of the constant tables in the RTL |
-| `tools/` | Everything that names the team's EDA tools; see [tools/README.rst](tools/README.rst) |
+| `tools/` | Everything that names the team's EDA tools (see [tools/README.rst](tools/README.rst)) |
 
 ## Build and test
 
