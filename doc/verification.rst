@@ -20,8 +20,7 @@ Command                             Runs
 ``make test``                       Every unit test and every top-level test
                                     but the long tests
 ``make test-long``                  The long tests of ``dv/tests_long.txt``
-``make model-test``                 The reference model's own tests, output in
-                                    ``build/model``
+``make model-test``                 The reference model's own tests
 ``make unit-<test>``                One unit test, output in ``build/unit/<test>``
 ``make top-<test>``                 One top-level test, output in
                                     ``build/top/<test>``
@@ -44,15 +43,14 @@ arithmetic. One of them checks a limit on the data instead.
 ``test_saliency_clips.py`` runs the bit-accurate saliency model on the test
 clips at both analysis sizes and fails when more saliency samples clip than
 the saliency specification allows (*Grid sampling* in ``doc/saliency.rst``).
-It prints the share of clipped samples of each clip source and size, and it
-takes about a minute, most of it at 512 x 288.
+It prints the share of clipped samples of each clip source and size.
 
 Unit tests
 ----------
 
-Each unit test lives in ``dv/unit/<test>`` and is described in
-``dv/README.rst``. Expected values come from the model or an independent
-implementation written in the testbench or in its ``gen.py``.
+Each unit test lives in ``dv/unit/<test>`` and is described in the table
+below. Expected values come from the model or an independent implementation
+written in the testbench or in its ``gen.py``.
 
 Every unit testbench that answers AXI traffic uses the DRAM model
 ``amv_axi_dram`` of ``dv/bfm``. Where the unit is a client of the arbiters
@@ -165,7 +163,9 @@ Test                     Covers
                          ``ERROR_INFO`` fields of the header against the
                          specification
 ``render_stage``         Three frames into a nine-view panel with random, absent
-                         and twice-baseline warps, a reset in mid-frame
+                         and twice-baseline warps, a reset in mid-frame, and a
+                         fourth frame at a margin of zero with late and early
+                         drops
 ``render_stage_inline``  Inline render from the frame stream through the panel
                          output: delays of 10 and 16 lines, an early end in line
                          98 at the first pixel boundary at which every L1 holds
@@ -209,7 +209,8 @@ descriptor queue (``desc_queue``), resets (``core_reset``, ``core_reset_desc``,
 ``por``, ``por_traffic``) and the end-to-end runs against the model
 (``e2e_bins``, ``e2e_warp``, ``e2e_nomatch``, ``e2e_frames``, ``e2e_baseline2``,
 ``e2e_axi_error``, ``e2e_short_band``, ``e2e_deadline``, ``e2e_scene_cut``,
-``e2e_trunc_resize``, ``e2e_shadow``).
+``e2e_trunc_resize``, ``e2e_shadow``) and illegal AXI requests
+(``illegal_axi``, see *Illegal AXI requests* below).
 
 Both top-level file lists, ``dv/tb/tb_m2m.f`` and ``dv/tb/tb_inline.f``, bind
 the checker of every unit that their build instantiates, so every unit
@@ -449,7 +450,7 @@ Test                   Stimulus and checks beyond the above
 
 The ``recovery_`` tests cover the inline input after an early start of frame
 and after a solve that runs into the next start of frame (review findings R12,
-R14 and R16 to R18). Their cuts come after the solve running in the slot has
+R14 and R16 to R18 in ``doc/design_review.rst``). Their cuts come after the solve running in the slot has
 ended, which ``CNT_DEADLINE`` at zero confirms, except in
 ``recovery_late_solve``. Every output frame is checked as above, a frame ended
 early must discard weight, and ``CNT_TRUNCATED``, ``TRUNCATED`` and
@@ -833,6 +834,8 @@ for each new clip frame. Such a test takes 7 to 30 minutes of processor time.
   the inline build against the model and measure the output delay at the
   ports, after a complete frame and after an early end. They share their two
   model renders.
+* ``inline-recovery_midline``, which checks the input after an early start of
+  frame in mid-line and the frame after it against the model.
 * ``top-e2e_frames``, which renders two frames of the memory-to-memory build
   against the model and float64 EWA, with their bins and warps.
 * ``top-e2e_bins`` and ``top-e2e_nomatch``, which take side-by-side,
@@ -893,9 +896,11 @@ unit tests and the model tests)
                                                          estimated
 ======================================  ===============  ===============
 
-The longest test of ``make test`` is ``unit-render_stage`` (673 s, most of
-it in the generator's render model, which runs in one process), so on 8 cores
-the run cannot end before about 11 minutes, and 4,857 s over 8 cores is 10
+These figures were taken before ``inline-recovery_midline`` joined ``make
+test``, which now runs 68 tests (``make list-tests``). The longest test of
+``make test`` was then ``unit-render_stage`` (673 s, most of it in the
+generator's render model, which runs in one process), so on 8 cores the run
+could not end before about 11 minutes, and 4,857 s over 8 cores is 10
 minutes. The runner starts the tests of a minute or more first, longest
 first, so that the short ones fill the gaps.
 
@@ -1024,7 +1029,7 @@ the long tests and stopped in the first 1080p frame, at input line 90 and line
 that load the simulator reached about 50 k cycles a minute. Input lines 45 to
 135 of that frame were taken at 7,781 cycles a line.
 
-Cover points
+Corner cases
 ------------
 
 The requirements name six corner cases. The table gives the tests that reach
@@ -1140,9 +1145,10 @@ Runs                                 Result
 ===================================  ==============================================
 Every unit test of ``dv/unit``       Passed, after the testbench fixes above,
 except the one below                 with the make target of each
-``unit-render_stage_inline``         Not run to its end yet. It was stopped in
-                                     its first case after 1,000,000 cycles with
-                                     no error
+``unit-render_stage_inline``         Stopped in its first case after 1,000,000
+                                     cycles with no error. It passed later on
+                                     the tree of commit 04a6ab9 (*Last run of
+                                     the long tests*)
 ``top-reg_reset``, ``top-reg_rw``,   Passed
 ``top-core_reset``, ``top-por``,
 ``top-por_traffic``
@@ -1230,7 +1236,8 @@ subordinate inputs idle (every valid and ready low). It then runs three steps:
    ``BUILD``, ``STATUS`` and the unmapped address 0x030, writes ``ID`` (refused),
    reads ``ID`` again and writes ones to ``IRQ_ENABLE``. Each access must end
    after exactly one wait state with the read data and ``apb_pslverr`` that
-   *Interface* (Register map) gives, and its read data must be known.
+   *Aude-MVS interface specification* (Register map) gives, and its read data
+   must be known.
 
 =========================  ================  ================================
 Output                     In reset          After reset
@@ -1351,7 +1358,8 @@ Running the proofs
 ~~~~~~~~~~~~~~~~~~
 
 ``make formal`` runs ``dv/formal/run.py``, which runs every task of every
-property file, three at a time (``FORMAL_JOBS``), in ``build/formal``, starting
+property file (23 proofs in nine files, as ``--list`` below prints them),
+three at a time (``FORMAL_JOBS``), in ``build/formal``, starting
 the bounded ones first because they take longest. Each proof has a
 wall-clock limit of 600 s (``--timeout``), after which the prover and all its
 processes are stopped. The script prints each result as it arrives, with its
@@ -1820,9 +1828,10 @@ Proof                         Kind        Engine           Result     Wall    Pr
 ``amv_window_queue:prove``    full        abc pdr          pass       15 s    5 s        Full proof
 ============================  ==========  ===============  =========  ======  =========  ============================================
 
-The run took 553 s of wall clock and 487 s of processor time, and every proof
-passed. The run before it, which started the proofs in file order at a load of
-22 to 27, took 875 s and 516 s. The L1 ``unique`` task and the window's
+That run held the 21 proofs other than ``late2`` and ``late4``, took 553 s of
+wall clock and 487 s of processor time, and every proof passed. The run before
+it, which started the proofs in file order at a load of 22 to 27, took 875 s
+and 516 s. The L1 ``unique`` task and the window's
 ``order`` task come closest to the 600 s limit, at 324 s and 394 s of wall
 clock here and 508 s and 351 s in the run before. In an earlier run at a
 similar load, with further proof jobs running beside it, the ``order`` task
