@@ -316,7 +316,7 @@ inline-target: tools-check
 	  || { tail -n 40 $(BUILD)/inline/target/sim.log; exit 1; }
 
 # Inline stream at full size and the 1080p60 line timing: two whole half-resolution side-by-side
-# frames and the first lines of two more under a warp that magnifies a band of rows, at the smallest
+# frames and the first lines of two more under the warp that the known shift implies, at the smallest
 # and largest delay, outside the regular suite; reports delay, late, early and output-wait counts
 # and vin_tready low per frame
 inline-stream-full: tools-check

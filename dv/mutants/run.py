@@ -18,6 +18,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 COPIED = ["Makefile", "rtl", "dv", "sw", "tools"]
 TIME_LIMIT_S = 900
 EQUIV_PREFIX = "equiv-"
+MAX_WAIVERS = 2
 
 
 def read_table():
@@ -145,7 +146,16 @@ def main():
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
-    rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
+    table = read_table()
+
+    # Refuse a table with more waivers than the plan allows
+    waived = [row["id"] for row in table if row["waiver"]]
+    if len(waived) > MAX_WAIVERS:
+        print("mutants: %d rows waived (%s), at most %d allowed" % (len(waived), ", ".join(waived), MAX_WAIVERS),
+              flush=True)
+        return 1
+
+    rows = [row for row in table if not args.ids or row["id"] in args.ids]
     print("mutants: running %d deliberate test bugs on %d jobs" % (len(rows), args.jobs), flush=True)
     counts = {}
     bad = 0
