@@ -870,42 +870,34 @@ Test times
 The runner prints the wall time and the processor time of each test and of the
 whole run. The processor time is the user and system time of every process of
 the test: make, the generator with its render workers, and the simulator. The
-figures below were taken on a shared machine with a load average of 25 to 57
-on 8 cores, so the wall times are longer than on an idle machine, where a
-simulation gets a whole core. ``make test`` was not run as one command with 8
-jobs. Its figures are the sums of its tests, each run by the runner with 1 to
-3 tests at a time, and its wall time on 8 cores is estimated from them.
+figures below are those of the test part of the ``make ci`` run given under
+Continuous integration, where the tests shared 8 cores with the other parts.
 
 ======================================  ===============  ===============
 Tests                                   Processor time   Wall time
 ======================================  ===============  ===============
-``make test`` without the nine below    852 s            1,333 s at one
-(58 tests: short top-level tests,                        test at a time
+``make test`` without the ten below     688 s            714 s, summed
+(58 tests: short top-level tests,                        over the tests
 unit tests and the model tests)
-``inline-delay_min`` and                637 s and 404 s  1,092 s and 500 s
-``inline-early_end``, run together
-``top-e2e_frames``                      630 s            848 s
-``top-e2e_bins``                        539 s            885 s
-``top-e2e_nomatch``                     601 s            1,102 s
-``unit-render_stage``                   673 s            1,241 s
-``inline-config_error``                 85 s             113 s
-``top-e2e_axi_error``                   145 s            222 s
-``top-por_traffic``                     291 s            328 s
-``make test``, 67 tests                 4,857 s          about 12 minutes
-                                        (81 minutes)     on 8 idle cores,
-                                                         estimated
+``inline-recovery_midline``             1,254 s          1,054 s
+``top-e2e_frames``                      986 s            858 s
+``inline-delay_min``                    791 s            827 s
+``unit-render_stage``                   704 s            691 s
+``inline-early_end``                    385 s            391 s
+``top-e2e_nomatch``                     307 s            308 s
+``top-e2e_axi_error``                   260 s            250 s
+``top-e2e_bins``                        155 s            157 s
+``inline-config_error``                 123 s            122 s
+``top-por_traffic``                     81 s             83 s
+``make test``, 68 tests                 5,737 s          1,389 s
+                                        (96 minutes)
 ======================================  ===============  ===============
 
-These figures were taken before ``inline-recovery_midline`` joined ``make
-test``, which now runs 68 tests (``make list-tests``). The longest test of
-``make test`` was then ``unit-render_stage`` (673 s, most of it in the
-generator's render model, which runs in one process), so on 8 cores the run
-could not end before about 11 minutes, and 4,857 s over 8 cores is 10
-minutes. The runner starts the tests of a minute or more first, longest
-first, so that the short ones fill the gaps.
-
-The times of ``make test`` inside ``make ci`` are given under Continuous
-integration below.
+The tests that share a model render wait for the first of them to make it, so
+the render falls to whichever test starts first (``top-e2e_frames`` before
+``top-e2e_axi_error``, ``inline-delay_min`` before ``inline-early_end``). The runner starts the tests of a minute or more first,
+longest first, so that the short ones fill the gaps, and the longest test,
+``inline-recovery_midline``, sets the end of the part.
 
 Last run of the long tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1791,52 +1783,48 @@ had proved two of the five properties without finishing.
 Results
 ~~~~~~~
 
-The table gives the result of each proof in the last run of ``make formal``,
-three proofs at a time, on 8 cores shared with other jobs at a load of 19 to
-24, with the wall-clock and processor time that the script printed and the
-reason for the depth of each bounded proof. At that load a proof gets about a
-third of a core, so the processor time is the better guide to an idle machine,
-which was not available for a measurement. The ``late2`` and ``late4`` rows
-come from a later run of ``dv/formal/run.py amv_sync_fifo`` alone, two proofs
-at a time.
+The table gives the result of each proof in the formal part of the ``make ci``
+run given under Continuous integration, where ``dv/formal/run.py`` took its
+proofs from the 8 job slots that it shared with the other parts. It gives the
+wall-clock and processor time that the script printed and the reason for the
+depth of each bounded proof.
 
 ============================  ==========  ===============  =========  ======  =========  ============================================
 Proof                         Kind        Engine           Result     Wall    Processor  Reason for the bound
 ============================  ==========  ===============  =========  ======  =========  ============================================
-``amv_async_fifo:resets``     k-ind 2     smtbmc yices     pass       8 s     2 s        Full proof
-``amv_async_fifo:reach``      cover 64    smtbmc yices     reached    12 s    5 s        Reaches a read after both resets at step 51
-``amv_axi_guard:safety``      BMC 16      abc bmc3         pass       50 s    13 s       Not worked out
-``amv_axi_guard:progress``    BMC 16      abc bmc3         pass       47 s    12 s       Not worked out
-``amv_axi_rd_arb:safety``     full        abc pdr          pass       12 s    4 s        Full proof
-``amv_axi_rd_arb:answer``     k-ind 8     smtbmc yices     pass       8 s     2 s        Full proof
-``amv_axi_rd_arb:progress``   k-ind 8     smtbmc yices     pass       7 s     3 s        Full proof
-``amv_axi_wr_arb:safety``     full        abc pdr          pass       7 s     2 s        Full proof
-``amv_axi_wr_arb:order``      k-ind 4     smtbmc yices     pass       46 s    14 s       Full proof
-``amv_axi_wr_arb:answer``     k-ind 4     smtbmc yices     pass       28 s    9 s        Full proof
-``amv_axi_wr_arb:progress``   k-ind 4     smtbmc yices     pass       40 s    12 s       Full proof
-``amv_l1_cache:unique``       BMC 12      abc bmc3         pass       324 s   89 s       Not worked out
-``amv_l1_cache:model``        BMC 10      abc bmc3         pass       112 s   32 s       A planted flush fault fails at cycle 9
-``amv_sync_fifo:depth2``      full        abc pdr          pass       4 s     1 s        Full proof
-``amv_sync_fifo:depth4``      full        abc pdr          pass       7 s     2 s        Full proof
+``amv_async_fifo:resets``     k-ind 2     smtbmc yices     pass       4 s     2 s        Full proof
+``amv_async_fifo:reach``      cover 64    smtbmc yices     reached    7 s     6 s        Reaches a read after both resets at step 51
+``amv_axi_guard:safety``      BMC 16      abc bmc3         pass       20 s    16 s       Not worked out
+``amv_axi_guard:progress``    BMC 16      abc bmc3         pass       18 s    15 s       Not worked out
+``amv_axi_rd_arb:safety``     full        abc pdr          pass       6 s     4 s        Full proof
+``amv_axi_rd_arb:answer``     k-ind 8     smtbmc yices     pass       3 s     3 s        Full proof
+``amv_axi_rd_arb:progress``   k-ind 8     smtbmc yices     pass       4 s     3 s        Full proof
+``amv_axi_wr_arb:safety``     full        abc pdr          pass       3 s     2 s        Full proof
+``amv_axi_wr_arb:order``      k-ind 4     smtbmc yices     pass       11 s    10 s       Full proof
+``amv_axi_wr_arb:answer``     k-ind 4     smtbmc yices     pass       9 s     7 s        Full proof
+``amv_axi_wr_arb:progress``   k-ind 4     smtbmc yices     pass       14 s    13 s       Full proof
+``amv_l1_cache:unique``       BMC 12      abc bmc3         pass       85 s    79 s       Not worked out
+``amv_l1_cache:model``        BMC 10      abc bmc3         pass       30 s    29 s       A planted flush fault fails at cycle 9
+``amv_sync_fifo:depth2``      full        abc pdr          pass       2 s     1 s        Full proof
+``amv_sync_fifo:depth4``      full        abc pdr          pass       4 s     3 s        Full proof
 ``amv_sync_fifo:late2``       full        abc pdr          pass       2 s     1 s        Full proof
-``amv_sync_fifo:late4``       full        abc pdr          pass       6 s     4 s        Full proof
-``amv_window:ownership``      BMC 20      abc bmc3         pass       246 s   66 s       A planted early-row fault fails at cycle 16
-``amv_window:records``        k-ind 2     smtbmc bitwuzla  pass       63 s    19 s       Full proof
-``amv_window:sums``           k-ind 12    smtbmc bitwuzla  pass       132 s   50 s       Full proof
-``amv_window:order``          BMC 20      abc bmc3         pass       394 s   128 s      A planted queue-place fault fails at cycle 14
-``amv_window_bank:prove``     k-ind 2     smtbmc bitwuzla  pass       50 s    17 s       Full proof
-``amv_window_queue:prove``    full        abc pdr          pass       15 s    5 s        Full proof
+``amv_sync_fifo:late4``       full        abc pdr          pass       6 s     5 s        Full proof
+``amv_window:ownership``      BMC 20      abc bmc3         pass       78 s    55 s       A planted early-row fault fails at cycle 16
+``amv_window:records``        k-ind 2     smtbmc bitwuzla  pass       22 s    20 s       Full proof
+``amv_window:sums``           k-ind 12    smtbmc bitwuzla  pass       47 s    48 s       Full proof
+``amv_window:order``          BMC 20      abc bmc3         pass       207 s   128 s      A planted queue-place fault fails at cycle 14
+``amv_window_bank:prove``     k-ind 2     smtbmc bitwuzla  pass       17 s    16 s       Full proof
+``amv_window_queue:prove``    full        abc pdr          pass       8 s     6 s        Full proof
 ============================  ==========  ===============  =========  ======  =========  ============================================
 
-That run held the 21 proofs other than ``late2`` and ``late4``, took 553 s of
-wall clock and 487 s of processor time, and every proof passed. The run before
-it, which started the proofs in file order at a load of 22 to 27, took 875 s
-and 516 s. The L1 ``unique`` task and the window's
-``order`` task come closest to the 600 s limit, at 324 s and 394 s of wall
-clock here and 508 s and 351 s in the run before. In an earlier run at a
-similar load, with further proof jobs running beside it, the ``order`` task
-ran into the limit at cycle 19 of 20 after 103 s of processor time, so the
-bounded tasks are the ones that a loaded machine can push past the limit.
+That run took 589 s of wall clock and 470 s of processor time, and every
+proof passed. The window's ``order`` task and the L1 ``unique`` task take the
+longest. In an earlier ``make formal`` run, three proofs at a time on 8 cores
+shared with other jobs at a load of 19 to 24, they took 394 s and 324 s of
+wall clock, and in a run at a similar load with further proof jobs beside it
+the ``order`` task ran into the limit at cycle 19 of 20 after 103 s of
+processor time, so the bounded tasks are the ones that a loaded machine can
+push past the limit.
 
 When the proofs were first run on the committed harnesses, the L1 cache and
 window bank harnesses did not build. The L1 harness used 4 entries, below the
@@ -2065,38 +2053,32 @@ Cover property                              Corner case
 Figures
 ~~~~~~~
 
-The last complete run (``make coverage COVERAGE_FLAGS="--timeout 1500
---contributions"``) ran on a shared machine with a load average of 45 to 58
-on 8 cores, so its wall clock is several times that of an idle machine, and
-the run limit was raised for the same reason. It ran 32 runs, ``unit-window``
-among them, and failed only on ``unit-window``, which was stopped after 820 s
-of processor time at -O2 without finishing. ``unit-window`` was then added to
-``dv/coverage/skip.txt``, and the report of the other 31 runs (``run.py
---report-only``, the same merge and checks) passes. The figures are those of
-the 31 runs. ``unit-panel_out`` and ``unit-solve_stage`` failed at their first
-clock edge only, as known failures, and their coverage is counted.
+The figures below are those of the coverage part of the ``make ci`` run
+given under Continuous integration (commit 4f9cb6d, 8 processes shared with
+the other parts). It ran 31 runs. ``unit-panel_out`` failed at its first clock
+edge only, as a known failure, and its coverage is counted.
 
 ==============================  ===========================================
 Figure                          Value
 ==============================  ===========================================
-Lines of both shipped builds    9165 of 9482 (96.7%)
-Branches                        6996 of 7199 (97.2%)
+Lines of both shipped builds    9,377 of 9,745 (96.2 %)
+Branches                        7,096 of 7,329 (96.8 %)
 Cover points hit                6 of 6
-Runs                            31 of 46 (15 in ``dv/coverage/skip.txt``)
-Processor time                  2214 s (3034 s with ``unit-window``)
-Wall clock, 4 processes         About 41 minutes (3512 s with ``unit-window``)
+Runs                            31 (15 in ``dv/coverage/skip.txt``)
+Processor time                  2,035 s
+Wall clock                      712 s
 ==============================  ===========================================
 
 =============================================  ======  ==================================
 Cover point                                    Hits    Runs
 =============================================  ======  ==================================
-``amv_ldlt_engine_checker.c_short_band``       35      ``unit-ldlt_engine`` (2),
-                                                       ``unit-solve_stage`` (33)
+``amv_ldlt_engine_checker.c_short_band``       34      ``unit-ldlt_engine`` (2),
+                                                       ``unit-solve_stage`` (32)
 ``amv_asm_core_checker.c_no_match``            3       ``unit-asm_core`` (1),
                                                        ``unit-solve_stage`` (2)
-``amv_scene_cut_checker.c_scene_cut``          8       ``unit-scene_cut``
-``amv_watchdog_checker.c_abort``               12      ``unit-frame_sched`` (6),
-                                                       ``unit-frame_sched_inline`` (6)
+``amv_scene_cut_checker.c_scene_cut``          11      ``unit-scene_cut``
+``amv_watchdog_checker.c_abort``               17      ``unit-frame_sched`` (6),
+                                                       ``unit-frame_sched_inline`` (11)
 ``amv_frame_sched_checker.c_trunc_resize``     1       ``unit-frame_sched``
 ``amv_warp_interp_checker.c_extrapolated``     6       ``unit-warp_interp``
 =============================================  ======  ==================================
@@ -2104,18 +2086,17 @@ Cover point                                    Hits    Runs
 ==============================  ==============  ========================================
 Item                            Processor time  Note
 ==============================  ==============  ========================================
-Shipped builds (``builds``)     640 s           169 s to verilate, 238 MB of C++
-``unit-solve_stage``            859 s           Mostly its -O1 compile of 30 MB of C++
-``unit-saliency``               210 s           -O1
-``unit-window``                 820 s           Stopped unfinished, now skipped
-``unit-ldlt_engine``            76 s
-27 other unit runs              4 s to 48 s     430 s in all
+Shipped builds (``builds``)     634 s           Verilated once, 238 MB of C++ compiled
+                                                in parallel
+``unit-solve_stage``            561 s           Mostly its compile of 30 MB of C++
+``unit-saliency``               217 s
+``unit-ldlt_engine``            94 s
+27 other unit runs              4 s to 78 s     526 s in all
 ==============================  ==============  ========================================
 
-The processor time is above the 40 minutes aimed at. The -O1 level of
-``unit-solve_stage`` did not pay: one of its files took six minutes of
-compile, while its run took 82 s. At -O0 its compile and stimulus took 145 s
-in an earlier run, and its run is not measured at that level.
+The remaining 3 s of the part's 2,035 s went to the runner and the merge.
+``unit-window`` was stopped unfinished after 820 s of processor time at -O2
+in an earlier run and is skipped since.
 
 The wall clock of a run shows its time from the start of ``make coverage``
 including the wait for a free process, because every build and run waits its
@@ -2324,7 +2305,8 @@ second only when one is free.
 
 Every line of a part is marked with the part's name, for example ``[test]
 PASS unit-fft 2s wall 1s cpu``. A part that fails does not stop the others.
-Each runner prints the end of the log of a failed test, coverage run or proof. ``make ci`` fails once every part has ended, after a table of the
+Each runner prints the end of the log of a failed test, coverage run or
+proof. ``make ci`` fails once every part has ended, after a table of the
 parts with their result, wall time and processor time. The processor time of
 a part is the user and system time of every process that it waited for.
 
@@ -2341,10 +2323,10 @@ No test, coverage run, proof or mutant was removed or shortened to meet the
 budget. The following was measured or read to find time spent twice:
 
 * The simulator compiles each test's testbench anew. Its own ways of sharing
-  one compiled image between tests do not take the random start state
-  (``tools/README.rst``, Simulation), so they are not used. A short top-level
-  test takes 5 to 11 s of processor time in all, which bounds what sharing
-  could save at a few minutes over the 68 tests.
+  one compiled image between tests do not take the random start state, so
+  they are not used. The time of a short top-level test, given in
+  ``tools/README.rst`` (Simulation), bounds what sharing could save at a few
+  minutes over the 68 tests.
 * Model renders are made once. Tests that share a render wait on one lock per
   render and read it from the cache. ``top-e2e_frames`` spent 166 s of
   processor time in its generator and ``top-e2e_axi_error`` 2 s after it,
@@ -2361,49 +2343,33 @@ budget. The following was measured or read to find time spent twice:
 Measured times
 ~~~~~~~~~~~~~~
 
-One full ``make ci CI_JOBS=3`` was run on a machine shared with other work, at
-a load average of 17 to 39 on 8 cores (about 25 most of the time), so a
-process got much less than a whole core. Its processor times are inflated as
-well as its wall times: ``top-e2e_frames`` took 2,532 s of processor time
-against 470 s in the earlier clean run, and ``inline-recovery_midline`` 1,508
-s against 628 s. The formal part failed on two proofs that ran into their
-limit (Formal proofs, Results), so ``make ci`` failed. Every other part
-passed.
+``.ci/run`` was run on a clean clone of commit 4f9cb6d with an empty home
+directory, on 8 cores with no other simulation, proof or synthesis on the
+machine. It installed its packages and ran ``make ci`` at the default
+``CI_JOBS`` of 8, which passed. The table gives the figures that ``make ci``
+printed.
 
-=====================  ====================  ====================  ==============
-Target                 ``make ci``,          ``make ci``, one      Specification
-                       3 jobs, loaded        target after the
-                                             other, 8 idle cores
-=====================  ====================  ====================  ==============
-``make lint``          113 s, 133 s wall     about 7 minutes, 4
-                                             minutes wall, with
-                                             elab and mutants
-``make elab``          10 s, 22 s wall       with lint
-``make mutants``       363 s, 499 s wall     with lint
-``make test``          7,932 s, 4,616 s      4,149 s, 654 s wall
-                       wall
-``make coverage``      1,773 s, 2,238 s      1,632 s, 771 s wall
-                       wall
-``make formal``        798 s, 2,044 s wall   not run
-                       (1,891 s by the
-                       runner)
-``make ci`` in all     10,989 s (183         6,203 s (103          180 minutes,
-                       minutes), 4,873 s     minutes), 1,650 s     30 minutes
-                       wall                  wall                  wall on 8
-                                                                   cores
-=====================  ====================  ====================  ==============
+=====================  ==============  ==========  ======================
+Target                 Processor time  Wall clock  Specification
+=====================  ==============  ==========  ======================
+``make lint``          107 s           58 s
+``make elab``          14 s            17 s
+``make test``          5,737 s         1,389 s
+``make coverage``      2,035 s         712 s
+``make formal``        470 s           589 s
+``make mutants``       467 s           454 s
+``make ci`` in all     8,830 s (147    1,390 s     180 minutes, 30
+                       minutes)        (23 min)    minutes wall on 8
+                                                   cores
+=====================  ==============  ==========  ======================
 
-Each cell gives the processor time first. The loaded run's figures are those
-of the table that ``make ci`` prints. The table counts the processor time of
-the processes that each part waited for, so it leaves out the provers that the
-formal runner stopped at the limit, which the runner adds to its own figure.
-The earlier run ran the targets one after the other through ``.ci/run``
-(``time`` measured the whole, and the lint, elab and mutant figures are the
-remainder after the targets that print their own times).
+The whole of ``.ci/run``, package installation included, took 1,418 s of wall
+clock. ``make test`` sets the end of ``make ci``, and its longest test,
+``inline-recovery_midline`` (1,054 s wall, 1,254 s of processor time), starts
+first and ends near the end of the part. Its processor time is above its wall
+time because the simulator ran at up to about 1.3 cores, so the
+load average rose to about 21 at times although the parts never held more
+than 8 job slots.
 
-The specification's 30 minutes and 180 processor-minutes on 8 idle cores have
-not been measured with formal in ``make ci``. From the clean run's figures
-and the 15 processor-minutes planned for the proofs, ``make ci`` needs about
-118 processor-minutes, which is about 15 minutes over 8 cores, and its end
-cannot come before that of its longest test (``inline-recovery_midline``,
-654 s in the clean run). These are estimates, not measurements.
+A 2-core machine has not been tried. Spread over two cores, the 147
+processor-minutes take at least 74 minutes.
