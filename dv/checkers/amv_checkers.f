@@ -72,5 +72,9 @@ dv/checkers/amv_watchdog_checker.sv
 dv/checkers/amv_watchdog_bind.sv
 dv/checkers/amv_window_bank_checker.sv
 dv/checkers/amv_window_bank_bind.sv
+dv/checkers/amv_window_queue_checker.sv
+dv/checkers/amv_window_queue_bind.sv
+dv/checkers/amv_window_port_checker.sv
+dv/checkers/amv_window_port_bind.sv
 dv/checkers/amv_window_checker.sv
 dv/checkers/amv_window_bind.sv

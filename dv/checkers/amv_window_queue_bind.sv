@@ -14,5 +14,7 @@ bind amv_window_queue amv_window_queue_checker #(
     .count    (count),
     .empty    (empty),
     .space    (space),
-    .head     (head)
+    .head     (head),
+    .write_ptr(write_ptr),
+    .read_ptr (read_ptr)
 );

@@ -13,7 +13,9 @@ module amv_window_queue_checker #(
     input logic [          PTR_W:0] count,
     input logic                     empty,
     input logic [        DEPTH-1:0] space,
-    input logic [        WIDTH-1:0] head
+    input logic [        WIDTH-1:0] head,
+    input logic [        PTR_W-1:0] write_ptr,
+    input logic [        PTR_W-1:0] read_ptr
 );
 
   // Reference queue, oldest first
@@ -48,5 +50,17 @@ module amv_window_queue_checker #(
   a_head :
   assert property (@(posedge clk) disable iff (!rst_n) !empty |-> head == model_head)
   else $error("%m: head is not the oldest record");
+
+  // The level, flags and pointers agree with each other
+  logic [DEPTH-1:0] space_from_count;
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) space_from_count[index] = count + index < DEPTH;
+  end
+
+  a_queue_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count <= DEPTH && empty == (count == 0) && space == space_from_count &&
+      write_ptr == PTR_W'(read_ptr + count))
+  else $error("%m: level %0d disagrees with the flags or the pointers", count);
 
 endmodule

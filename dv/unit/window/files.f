@@ -13,6 +13,8 @@ dv/checkers/amv_window_bank_checker.sv
 dv/checkers/amv_window_bank_bind.sv
 dv/checkers/amv_window_queue_checker.sv
 dv/checkers/amv_window_queue_bind.sv
+dv/checkers/amv_window_port_checker.sv
+dv/checkers/amv_window_port_bind.sv
 dv/checkers/amv_window_checker.sv
 dv/checkers/amv_window_bind.sv
 dv/unit/window/tb_window.sv
