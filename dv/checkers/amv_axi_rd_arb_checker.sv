@@ -32,7 +32,12 @@ module amv_axi_rd_arb_checker #(
     input logic [        DATA_W-1:0] m_rdata,
     input logic [               1:0] m_rresp,
     input logic                      m_rlast,
-    input logic [CLIENTS*OPEN_W-1:0] open_q
+    input logic [CLIENTS*OPEN_W-1:0] open_q,
+    input logic [       CLIENTS-1:0] arb_held_q,
+    input logic [ CLIENTS*LEN_W-1:0] held_len_q,
+    input logic                      answer_q,
+    input logic [          ID_W-1:0] answer_client_q,
+    input logic [         LEN_W-1:0] answer_left_q
 );
 
   localparam logic [1:0] RESP_SLVERR = 2'd2;
@@ -66,6 +71,8 @@ module amv_axi_rd_arb_checker #(
   logic        [CLIENTS-1:0] beat_error;
   int unsigned wait_cycles[CLIENTS];
   int unsigned answer_wait[CLIENTS];
+  int unsigned issued_model[CLIENTS];
+  int unsigned left_model [CLIENTS];
 
   // A held client is free again in the cycle that its last local beat reaches it
   assign held = held_q & ~(cl_rvalid & {CLIENTS{cl_rlast}} & front_local_q);
@@ -77,6 +84,8 @@ module amv_axi_rd_arb_checker #(
         burst_len[c].delete();
         beat[c] = 0;
         open_model[c] = 0;
+        issued_model[c] = 0;
+        left_model[c] = 0;
       end
       held_q = '0;
       front_local_q = '0;
@@ -128,6 +137,14 @@ module amv_axi_rd_arb_checker #(
         held_q[c] = 1'b0;
         for (int n = 0; n < local_burst[c].size(); n++) if (local_burst[c][n]) held_q[c] = 1'b1;
         front_local_q[c] = local_burst[c].size() > 0 && local_burst[c][0];
+      end
+
+      // Bursts issued to memory and not yet ended, and the beats still owed to an illegal request
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (m_arvalid && m_arready && m_arid == ID_W'(c)) issued_model[c]++;
+        if (m_rvalid && m_rready && m_rlast && m_rid == ID_W'(c)) issued_model[c]--;
+        if (local_beat[c]) left_model[c]--;
+        if (cl_arvalid[c] && cl_arready[c] && !legal[c]) left_model[c] = int'(cl_arlen[c*LEN_W+:LEN_W]) + 1;
       end
     end
   end
@@ -296,6 +313,59 @@ module amv_axi_rd_arb_checker #(
     if (!rst_n) stall <= 0;
     else stall <= (m_arvalid && !m_arready) ? stall + 1 : 0;
   end
+
+  // The answer in flight and the held requests, as the proof's invariants tie them to the model.
+  // The proof also bounds the open bursts by the 63 that its clients keep to, which is left out
+  // here, because a burst in the output register behind 63 in the port guard makes 64.
+  logic [CLIENTS-1:0] answering;
+  logic [CLIENTS-1:0] past_answering;
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) answering[c] = answer_q && answer_client_q == ID_W'(c);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) past_answering <= '0;
+    else past_answering <= answering;
+  end
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_state
+    a_issued_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) |-> open_model[c] == issued_model[c] + (m_arvalid && m_arid == ID_W'(c)) &&
+        issued_model[c] <= open_model[c])
+    else $error("%m: client %0d has %0d bursts open and %0d issued", c, open_model[c], issued_model[c]);
+
+    a_held_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) |-> arb_held_q[c] == (held_q[c] && !(local_beat[c] && cl_rlast)))
+    else $error("%m: held flag of client %0d differs from its unanswered illegal request", c);
+
+    a_local_source :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> local_beat[c] == past_answering[c])
+    else $error("%m: local beat of client %0d without the answer behind it, or the reverse", c);
+
+    a_left_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && held_q[c] && !answering[c] && !local_beat[c] |->
+        left_model[c] == int'(held_len_q[c*LEN_W+:LEN_W]) + 1)
+    else $error("%m: held length of client %0d differs from the beats it is owed", c);
+
+    a_left_answering :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && answering[c] |-> held_q[c] && open_q[c*OPEN_W+:OPEN_W] == 0 &&
+        left_model[c] == int'(answer_left_q) + 1 + int'(local_beat[c]))
+    else $error("%m: answer to client %0d has %0d beats left, %0d owed", c, answer_left_q, left_model[c]);
+
+    a_left_last :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && local_beat[c] && !answering[c] |-> left_model[c] == 1)
+    else $error("%m: answer to client %0d ended with %0d beats owed", c, left_model[c]);
+  end
+
+  a_answer_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && answer_q |-> answer_client_q < CLIENTS && arb_held_q[answer_client_q])
+  else $error("%m: an answer is in flight for client %0d, which holds no illegal request", answer_client_q);
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_bound
     a_grant_bound :
