@@ -1,14 +1,16 @@
 // Write arbiter checker bind
 
 bind amv_axi_wr_arb amv_axi_wr_arb_checker #(
-    .CLIENTS(CLIENTS),
-    .ID_W   (AMV_AXI_ID_W),
-    .ADDR_W (AMV_AXI_ADDR_W),
-    .LEN_W  (AMV_AXI_LEN_W),
-    .DATA_W (AMV_AXI_DATA_W),
-    .STRB_W (AMV_AXI_STRB_W),
-    .CHECK_W(AMV_AXI_CHECK_W),
-    .OPEN_W (OPEN_W)
+    .CLIENTS     (CLIENTS),
+    .ID_W        (AMV_AXI_ID_W),
+    .ADDR_W      (AMV_AXI_ADDR_W),
+    .LEN_W       (AMV_AXI_LEN_W),
+    .DATA_W      (AMV_AXI_DATA_W),
+    .STRB_W      (AMV_AXI_STRB_W),
+    .CHECK_W     (AMV_AXI_CHECK_W),
+    .OPEN_W      (OPEN_W),
+    .ORDER_DEPTH (ORDER_DEPTH),
+    .ORDER_ADDR_W(ORDER_ADDR_W)
 ) u_wr_arb_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -45,5 +47,13 @@ bind amv_axi_wr_arb amv_axi_wr_arb_checker #(
     .head_len       (head_len),
     .beat           (beat),
     .answer_q       (answer_q),
-    .answer_client_q(answer_client_q)
+    .answer_client_q(answer_client_q),
+    .arb_held_q     (held_q),
+    .held_data_q    (held_data_q),
+    .aw_take        (aw_take),
+    .grant_illegal  (grant_illegal),
+    .grant_id       (grant_id),
+    .grant_len      (grant_len),
+    .order_pop      (order_pop),
+    .order_level    (u_order.level)
 );

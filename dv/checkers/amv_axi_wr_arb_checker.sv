@@ -7,7 +7,9 @@ module amv_axi_wr_arb_checker #(
     parameter int DATA_W  = 256,
     parameter int STRB_W  = 32,
     parameter int CHECK_W = 3,
-    parameter int OPEN_W  = 7
+    parameter int OPEN_W  = 7,
+    parameter int ORDER_DEPTH = 4,
+    parameter int ORDER_ADDR_W = 2
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -44,7 +46,15 @@ module amv_axi_wr_arb_checker #(
     input logic [         LEN_W-1:0] head_len,
     input logic [         LEN_W-1:0] beat,
     input logic                      answer_q,
-    input logic [          ID_W-1:0] answer_client_q
+    input logic [          ID_W-1:0] answer_client_q,
+    input logic [       CLIENTS-1:0] arb_held_q,
+    input logic [       CLIENTS-1:0] held_data_q,
+    input logic                      aw_take,
+    input logic                      grant_illegal,
+    input logic [          ID_W-1:0] grant_id,
+    input logic [         LEN_W-1:0] grant_len,
+    input logic                      order_pop,
+    input logic [    ORDER_ADDR_W:0] order_level
 );
 
   localparam logic [1:0] RESP_SLVERR = 2'd2;
@@ -423,5 +433,301 @@ module amv_axi_wr_arb_checker #(
         (answer_wait[c] < 2 || local_b[c]))
     else $error("%m: answer to client %0d neither started nor sent after %0d cycles", c, answer_wait[c]);
   end
+
+  // Model of the proof's invariants. Every granted burst in grant order until its client data
+  // is in, the words of the order queue as its ports show them, and the legal bursts from the
+  // grant until both their address and their last beat have left the port.
+  typedef struct packed {
+    logic             local_burst;
+    logic [ID_W-1:0]  id;
+    logic [LEN_W-1:0] len;
+  } order_word_t;
+
+  order_word_t granted[$];
+  order_word_t order_words[$];
+  order_word_t legal_bursts[$];
+  int unsigned grant_beat;
+  int unsigned port_beat_model;
+  int unsigned aw_ahead;
+  int unsigned w_ahead;
+  int unsigned order_hidden;
+  int unsigned open_count [CLIENTS];
+  int unsigned answerable [CLIENTS];
+  int unsigned queued     [CLIENTS];
+  int unsigned local_queued[CLIENTS];
+  logic [CLIENTS-1:0] pending;
+  logic [CLIENTS-1:0] local_data_in;
+  logic [CLIENTS-1:0] owes_data;
+  logic [CLIENTS-1:0] local_not_last;
+
+  // Summaries of the model after each edge, read by the assertions at the next one
+  int unsigned level_model;
+  int unsigned legal_in_queue;
+  int unsigned first_gap;
+  int          w_gap;
+  logic        head_legal;
+  int unsigned head_len_model;
+  logic        port_beat_ok;
+  logic        words_error;
+  logic        legal_len_error;
+  logic        head_ref_error;
+  logic        ref_ids_error;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted.delete();
+      order_words.delete();
+      legal_bursts.delete();
+      grant_beat = 0;
+      port_beat_model = 0;
+      aw_ahead = 0;
+      w_ahead = 0;
+      order_hidden = 0;
+      pending = '0;
+      local_data_in = '0;
+      foreach (open_count[c]) begin
+        open_count[c] = 0;
+        answerable[c] = 0;
+      end
+    end else begin
+      logic b_open;
+      logic client_last;
+      b_open = aw_ahead != 0 && w_ahead != 0;
+      client_last = granted.size() != 0 && grant_beat == granted[0].len;
+      order_hidden = (granted.size() != 0 && !order_valid) ? order_hidden + 1 : 0;
+
+      // Responses from memory, and the legal burst whose address and data have both left
+      if (m_bvalid && m_bready && m_bid < CLIENTS) begin
+        open_count[m_bid]--;
+        answerable[m_bid]--;
+      end
+      if (b_open) begin
+        if (legal_bursts[0].id < CLIENTS) answerable[legal_bursts[0].id]++;
+        void'(legal_bursts.pop_front());
+        aw_ahead--;
+        w_ahead--;
+      end
+      if (m_awvalid && m_awready) aw_ahead++;
+      if (m_wvalid && m_wready && m_wlast) w_ahead++;
+      if (m_wvalid && m_wready) port_beat_model = m_wlast ? 0 : port_beat_model + 1;
+
+      // Client data, and the local answers
+      for (int c = 0; c < CLIENTS; c++) if (local_b[c]) begin
+        pending[c] = 1'b0;
+        local_data_in[c] = 1'b0;
+      end
+      if ((cl_wvalid & cl_wready) != 0 && granted.size() != 0) begin
+        if (client_last) begin
+          if (granted[0].local_burst && granted[0].id < CLIENTS) local_data_in[granted[0].id] = 1'b1;
+          void'(granted.pop_front());
+          grant_beat = 0;
+        end else begin
+          grant_beat++;
+        end
+      end
+
+      // Grants, as the clients see them and as the order queue takes them
+      if (order_valid && order_pop && order_words.size() != 0) void'(order_words.pop_front());
+      if (aw_take) begin
+        order_words.push_back('{grant_illegal, grant_id, grant_len});
+        if (!grant_illegal) legal_bursts.push_back('{1'b0, grant_id, grant_len});
+      end
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (cl_awvalid[c] && cl_awready[c]) begin
+          granted.push_back('{!legal[c], ID_W'(c), cl_awlen[c*LEN_W+:LEN_W]});
+          if (legal[c]) open_count[c]++;
+          else pending[c] = 1'b1;
+        end
+      end
+    end
+
+    // Summaries
+    level_model = granted.size();
+    legal_in_queue = 0;
+    foreach (granted[n]) if (!granted[n].local_burst) legal_in_queue++;
+    first_gap = legal_bursts.size() - legal_in_queue;
+    w_gap = int'(legal_bursts.size()) - int'(w_ahead) - int'(legal_in_queue);
+    head_legal = granted.size() != 0 && !granted[0].local_burst;
+    head_len_model = granted.size() != 0 ? granted[0].len : 0;
+    port_beat_ok = w_ahead >= legal_bursts.size() || port_beat_model <= legal_bursts[w_ahead].len;
+    words_error = order_words.size() != granted.size();
+    legal_len_error = 1'b0;
+    foreach (order_words[n]) begin
+      if (n < granted.size() && order_words[n] != granted[n]) words_error = 1'b1;
+      if (order_words[n].id >= CLIENTS) words_error = 1'b1;
+      if (!order_words[n].local_burst && order_words[n].len > 15) legal_len_error = 1'b1;
+    end
+    head_ref_error = legal_bursts.size() < legal_in_queue;
+    for (int n = 0, k = first_gap; n < granted.size() && !head_ref_error; n++) begin
+      if (!granted[n].local_burst) begin
+        if (legal_bursts[k].id != granted[n].id || legal_bursts[k].len != granted[n].len) head_ref_error = 1'b1;
+        k++;
+      end
+    end
+    ref_ids_error = legal_bursts.size() != 0 && legal_bursts[0].id >= CLIENTS;
+    owes_data = '0;
+    local_not_last = '0;
+    foreach (queued[c]) begin
+      queued[c] = 0;
+      local_queued[c] = 0;
+    end
+    foreach (legal_bursts[n]) if (legal_bursts[n].id < CLIENTS) queued[legal_bursts[n].id]++;
+    foreach (granted[n]) begin
+      owes_data[granted[n].id] = 1'b1;
+      if (granted[n].local_burst) local_queued[granted[n].id]++;
+      for (int later = n + 1; later < granted.size(); later++) begin
+        if (granted[n].local_burst && granted[later].id == granted[n].id) local_not_last[granted[n].id] = 1'b1;
+      end
+    end
+  end
+
+  logic [CLIENTS-1:0] answering;
+  logic [CLIENTS-1:0] past_answering;
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) answering[c] = answer_q && answer_client_q == ID_W'(c);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) past_answering <= '0;
+    else past_answering <= answering;
+  end
+
+  // The order queue holds the granted bursts whose data is not yet in
+  a_fifo_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> int'(order_level) == level_model && level_model <= ORDER_DEPTH &&
+      (!order_valid || level_model != 0) && order_hidden <= 2 &&
+      (!order_in_ready || level_model != ORDER_DEPTH))
+  else $error("%m: order queue level %0d with %0d granted bursts still owing data", order_level, level_model);
+
+  a_fifo_words :
+  assert property (@(posedge clk) disable iff (!rst_n) !words_error)
+  else $error("%m: the order queue's words differ from the granted bursts");
+
+  a_beat_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> int'(beat) == grant_beat && (level_model != 0 || grant_beat == 0) &&
+      (level_model == 0 || grant_beat <= head_len_model))
+  else $error("%m: beat count %0d, %0d beats of the head burst taken", beat, grant_beat);
+
+  a_legal_len :
+  assert property (@(posedge clk) disable iff (!rst_n) !legal_len_error)
+  else $error("%m: a legal burst in the order queue is longer than 16 beats");
+
+  // The legal bursts in the order queue follow those on the port
+  a_aw_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> legal_bursts.size() - aw_ahead == int'(m_awvalid))
+  else $error("%m: %0d legal bursts wait for their address", legal_bursts.size() - aw_ahead);
+
+  a_w_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> w_gap == int'(m_wvalid && m_wlast) && port_beat_ok)
+  else $error("%m: %0d legal bursts have their data in but not out", w_gap);
+
+  a_head_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_ref_error)
+  else $error("%m: the legal bursts in the order queue differ from those still to leave the port");
+
+  a_beat_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && m_wvalid && !m_wlast |->
+      head_legal && first_gap == w_ahead && grant_beat == port_beat_model + 1)
+  else $error("%m: a port beat that is not the last is not of the head burst");
+
+  a_beat_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !m_wvalid |->
+      (head_legal ? first_gap == w_ahead && port_beat_model == grant_beat : port_beat_model == 0))
+  else $error("%m: port beat count %0d differs from the client beat count %0d", port_beat_model, grant_beat);
+
+  a_beat_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && m_wvalid && m_wlast && head_legal |-> grant_beat == 0)
+  else $error("%m: a last port beat waits while the next legal burst has data taken");
+
+  a_b_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> aw_ahead <= legal_bursts.size() && w_ahead <= legal_bursts.size() &&
+      (aw_ahead <= 1 || w_ahead <= 1))
+  else $error("%m: address or data left the port for a burst not granted");
+
+  // Legal bursts owing their address or data, and granted bursts owing client data, stay within
+  // the order queue, the address and data registers, and one cycle of lag behind the port
+  a_ref_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> legal_bursts.size() <= ORDER_DEPTH + 3 && level_model <= ORDER_DEPTH)
+  else $error("%m: %0d legal bursts still to leave the port", legal_bursts.size());
+
+  a_ref_ids :
+  assert property (@(posedge clk) disable iff (!rst_n) !ref_ids_error)
+  else $error("%m: a legal burst was queued for no client");
+
+  // The proof also bounds the open bursts by the 63 that its clients keep to, which is left out
+  // here, because a burst in the address register behind 63 in the port guard makes 64
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_state
+    a_open_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) |-> int'(open_q[c*OPEN_W+:OPEN_W]) == open_count[c] &&
+        open_count[c] == answerable[c] + queued[c] && answerable[c] <= open_count[c] &&
+        queued[c] <= open_count[c])
+    else $error("%m: client %0d has %0d bursts open, %0d answerable and %0d queued", c,
+                open_count[c], answerable[c], queued[c]);
+
+    a_held_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) |-> arb_held_q[c] == (pending[c] && !local_b[c]))
+    else $error("%m: held flag of client %0d differs from its unanswered illegal request", c);
+
+    a_data_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) |-> held_data_q[c] == (local_data_in[c] && !answering[c] && !local_b[c]) &&
+        (!local_data_in[c] || pending[c]))
+    else $error("%m: data flag of client %0d differs from the data of its illegal request", c);
+
+    a_local_source :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> local_b[c] == past_answering[c])
+    else $error("%m: local response of client %0d without the answer behind it, or the reverse", c);
+
+    a_answer_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && answering[c] |-> pending[c] && local_data_in[c] && open_count[c] == 0)
+    else $error("%m: answer to client %0d started before its data was in or its bursts returned", c);
+
+    a_pending_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && pending[c] |-> local_data_in[c] || owes_data[c])
+    else $error("%m: illegal request of client %0d neither answered, owing data nor with its data in", c);
+
+    a_local_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) |-> local_queued[c] == int'(pending[c] && !local_data_in[c]))
+    else $error("%m: client %0d has %0d illegal bursts in the order queue", c, local_queued[c]);
+
+    a_answered_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && pending[c] && local_data_in[c] |-> !owes_data[c])
+    else $error("%m: client %0d was granted while its illegal request waits for its answer", c);
+
+    a_local_last :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> !local_not_last[c])
+    else $error("%m: client %0d was granted behind its illegal burst", c);
+  end
+
+  a_answer_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_q |-> answer_client_q < CLIENTS)
+  else $error("%m: an answer is in flight for client %0d", answer_client_q);
+
+  // The memory side stalls only a valid channel, and the order queue has room exactly below its
+  // depth once running
+  a_stall_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> (aw_stall == 0 || m_awvalid) && (w_stall == 0 || m_wvalid))
+  else $error("%m: a stall counted on a channel that is not valid");
+
+  a_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> (run ? order_in_ready == (order_level != ORDER_DEPTH) : order_level == 0))
+  else $error("%m: order queue room %0b at level %0d", order_in_ready, order_level);
 
 endmodule
