@@ -25,7 +25,12 @@ module amv_async_fifo_checker #(
     input logic [ ADDR_W:0] rd_wr_gray,
     input logic             rd_cleared,
     input logic             rd_ack,
-    input logic             rd_hold
+    input logic             rd_hold,
+    input logic [WIDTH-1:0] mem            [1<<ADDR_W],
+    input logic             wr_link_meta,
+    input logic             wr_link_rst_n,
+    input logic             rd_link_meta,
+    input logic             rd_link_rst_n
 );
 
   // Nothing taken or offered by a side in reset
@@ -146,5 +151,110 @@ module amv_async_fifo_checker #(
   a_open_held :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) wr_open && rd_hold |-> rd_seen[1] != rd_bin)
   else $error("%m: a presented word outside the words written");
+
+  // Check the state only once both sides have been reset, because it starts unknown
+  bit wr_reset_seen = 1'b0;
+  bit rd_reset_seen = 1'b0;
+  logic started;
+  assign started = wr_reset_seen && rd_reset_seen;
+
+  always @(posedge wr_clk or negedge wr_rst_n) if (!wr_rst_n) wr_reset_seen <= 1'b1;
+  always @(posedge rd_clk or negedge rd_rst_n) if (!rd_rst_n) rd_reset_seen <= 1'b1;
+
+  // Each link synchronizer fills from its first flop, which is high only while both resets are
+  // released
+  logic sync_ok;
+  assign sync_ok = (!wr_link_rst_n || wr_link_meta) && (!rd_link_rst_n || rd_link_meta) &&
+      (!wr_link_meta || (wr_rst_n && rd_rst_n)) && (!rd_link_meta || (wr_rst_n && rd_rst_n));
+
+  a_sync_kept_wr :
+  assert property (@(posedge wr_clk) started |-> sync_ok)
+  else $error("%m: a link reset synchronizer released ahead of its first flop or of a reset");
+
+  a_sync_kept_rd :
+  assert property (@(posedge rd_clk) started |-> sync_ok)
+  else $error("%m: a link reset synchronizer released ahead of its first flop or of a reset");
+
+  // Number the words as the proof does: every word written takes the next number, which never
+  // resets. Each memory slot keeps the number of the word last written to it, so that words
+  // are told apart even when their data repeats.
+  localparam int HALF = 2 * DEPTH;
+  logic [WIDTH-1:0] recent_word [HALF];
+  int unsigned      slot_number [DEPTH];
+  bit               slot_written[DEPTH] = '{default: 1'b0};
+  int unsigned      last_read;
+  bit               read_any = 1'b0;
+  bit               stale = 1'b0;
+  int unsigned      last_age;
+  int unsigned      held_age;
+  logic             held_known;
+  logic             words_ok;
+
+  always @(posedge wr_clk) begin
+    if (wr_rst_n && wr_valid && wr_ready) begin
+      recent_word[write_count%HALF] <= wr_data;
+      slot_number[wr_bin[ADDR_W-1:0]] <= write_count;
+      slot_written[wr_bin[ADDR_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // Mark the last word read stale once HALF or more words were written after it, as the proof
+  // does to keep its numbers from wrapping
+  always @(posedge rd_clk) begin
+    if (rd_rst_n && rd_valid && rd_ready) begin
+      read_any  <= 1'b1;
+      stale     <= 1'b0;
+      last_read <= slot_number[rd_bin[ADDR_W-1:0]];
+    end else if (last_age >= HALF) begin
+      stale <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    logic [ADDR_W-1:0] slot;
+    int unsigned number;
+    last_age = write_count - last_read;
+    slot = rd_bin[ADDR_W-1:0];
+    held_age = write_count - slot_number[slot];
+    held_known = slot_written[slot] && held_age >= 1 && held_age <= DEPTH &&
+        rd_data == recent_word[slot_number[slot]%HALF];
+
+    // The words held are the last ones written, in order
+    words_ok = used <= DEPTH && used <= write_count;
+    for (int index = 0; index < DEPTH; index++) begin
+      if (words_ok && index < used) begin
+        slot = ADDR_W'(rd_bin + PTR_W'(index));
+        number = write_count - used + index;
+        if (!slot_written[slot] || slot_number[slot] != number || mem[slot] != recent_word[number%HALF]) begin
+          words_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_open_words_wr :
+  assert property (@(posedge wr_clk) started && wr_open |-> words_ok)
+  else $error("%m: the words held are not the last %0d written", used);
+
+  a_open_words_rd :
+  assert property (@(posedge rd_clk) started && wr_open |-> words_ok)
+  else $error("%m: the words held are not the last %0d written", used);
+
+  // A word presented across a write reset was written at most DEPTH writes before
+  a_held_recent :
+  assert property (@(posedge rd_clk) started && !rd_cleared && rd_hold |-> held_known)
+  else $error("%m: a word held across a write reset is %0d writes old", held_age);
+
+  // The last word read is within HALF words of the writes and older than every word still to read
+  a_last_near :
+  assert property (@(posedge rd_clk) started && read_any && !stale |->
+      last_age != 0 && (rd_cleared ? (wr_open ? int'(last_age) - int'(used) < HALF : last_age < HALF) :
+                        last_age < HALF + DEPTH))
+  else $error("%m: the last word read is %0d writes old", last_age);
+
+  a_last_older :
+  assert property (@(posedge rd_clk) started && read_any && !stale && last_age < HALF |->
+      (!wr_open || used < last_age) && (rd_cleared || !rd_hold || held_age < last_age))
+  else $error("%m: a word still to read is older than the last word read");
 
 endmodule

@@ -49,6 +49,8 @@ dv/checkers/amv_qft_stripe_bind.sv
 dv/checkers/amv_reg_slice_bind.sv
 dv/checkers/amv_regs_checker.sv
 dv/checkers/amv_regs_bind.sv
+dv/checkers/amv_reset_sync_checker.sv
+dv/checkers/amv_reset_sync_bind.sv
 dv/checkers/amv_render_stage_checker.sv
 dv/checkers/amv_render_stage_bind.sv
 dv/checkers/amv_saliency_checker.sv
