@@ -1325,9 +1325,9 @@ file ``dv/formal/<unit>.sby``. The harness instantiates the unit at a small
 size, constrains its inputs with assumptions and states the properties as
 immediate assertions, because the proof tool takes no sequences. A reference
 model in the harness supplies the expected order and contents wherever the
-property concerns data. The properties are also written as concurrent SVA in
-the bound checkers in ``dv/checkers`` and run in simulation, as listed at the
-end of this section.
+property concerns data. The properties and the strengthening invariants are
+also written as concurrent SVA in the bound checkers in ``dv/checkers`` and run
+in simulation, as listed at the end of this section.
 
 Three kinds of proof are used:
 
@@ -1839,93 +1839,196 @@ Both run again after those harness changes and pass.
 Checker counterparts
 ~~~~~~~~~~~~~~~~~~~~
 
-Every property above is also a concurrent assertion in a bound checker in
-``dv/checkers``, run by the unit tests in the simulator. The strengthening
-invariants of the window, of the read arbiter and of the write arbiter's
-``order`` and ``answer`` tasks tie the harness's own models to the unit and
-have no counterpart. Those of the clock-crossing FIFO, the window bank and the
-write arbiter's ``progress`` task that state the unit's own behaviour have
-one, listed at the end of the table. The bank's twin checks the forwarding
-flags only. ``p_sums_kept`` and the RAM part of ``p_forward_kept`` have none,
-because the checker would have to read the bank's 34,560 stored words, and
-``a_old_sums`` checks the same sums whenever a clear returns them.
-``p_sync_kept``, on the reset synchronizers, has none, and neither do
-``p_held_recent`` and the ``p_last_`` pair, which concern the harness's word
-numbers. ``p_open_words`` has none either, because the checker's list of
-written words follows the reads only at the read port, and ``a_read_written``
-checks the same words there. The twin of ``p_wait_left`` is checked only while
-the order queue shows its head, since the queue does not show the head's
-length before. Where a proof assumes the environment, the checker counts the
-bound only while the environment keeps that rule: the arbiters' and the
-guard's bounds restart when memory holds an address or a beat for more than
-two cycles or when a client owing write data does not present it.
+Every property and every strengthening invariant above is also a concurrent
+assertion in a bound checker in ``dv/checkers``, run by the unit tests and the
+top-level tests in the simulator. Where an invariant ties the unit's state to
+the harness's own model, the checker keeps a model of the same thing, built
+from the unit's ports and from the internal signals that the harness reads,
+and the assertion states the same relation against it.
 
-================================  ===============================================
-Property                          Checker assertion
-================================  ===============================================
-``p_unique``, ``p_merge_limit``   ``amv_l1_cache_checker``: ``a_unique_entries``,
-                                  ``a_merge_limit``
-``p_prefix``, ``p_token_last``,   ``a_out_prefix``, ``a_token_last``,
-``p_tag``                         ``a_frame_tag``
-``p_address``, ``p_sums``,        ``a_address_sent``, ``a_sums_owed``,
-``p_token_row``                   ``a_token_row``
-``p_old_sums``,                   ``amv_window_bank_checker``: ``a_old_sums``,
-``p_clear_output``,               ``a_clear_output``, ``a_sweep_flag``
+* The window bank checker keeps every word that the bank writes to its RAM,
+  taken from the RAM's write port, and takes the first word read from an
+  address that has not been written as the RAM's power-up contents. The
+  stored word of an address and its reference sums change only while the
+  address is in one of the four stages, so ``a_sums_kept`` checks those four
+  addresses in every cycle, which covers every address.
+* The window port checker reads the port's input slice and bank queue levels,
+  and the queue checker the queue's pointers.
+* The write arbiter checker keeps the granted bursts as the clients see them,
+  the order queue's words as the queue's ports show them, and the legal bursts
+  until their address and last beat have both left the port. It compares every
+  word of the order queue, where the harness compares the two it holds.
+* The clock-crossing FIFO checker numbers the words written as the harness
+  does, and keeps the number of the word last written to each memory slot, so
+  that words are told apart when their data repeats. It marks the last word
+  read stale after 2 × depth writes, as the harness does after 8 writes at a
+  depth of 4.
+
+Some parts of the invariants are the harness's assumptions on its environment,
+not facts of the unit, and are left out of the counterparts:
+
+* ``p_sync_kept`` states of the harness's reset synchronizers, which stand for
+  those driving the FIFO's resets, that they hold 00, 01 or 11. The checker
+  bound to every ``amv_reset_sync`` of the design states the same of it, and
+  the FIFO checker states the rest of ``p_sync_kept`` of its link
+  synchronizers.
+* ``p_stall_kept`` keeps the harness's stall counters within ``STALL_MAX``,
+  which memory is assumed to keep. ``a_stall_kept`` checks the part that the
+  unit owns, which is that a stall is counted only while its channel is valid.
+* ``p_len_kept`` keeps the queued lengths to the set that the harness lets
+  clients ask for. ``a_fifo_words`` checks every queued length against the one
+  granted.
+* ``p_issued_kept`` (read) and ``p_open_kept`` (write) bound each client's
+  open bursts by 63, the number that the harness's clients keep to. At the
+  top level a client's count in the arbiter reaches 64, with a burst in the
+  arbiter's output register behind 63 in the port guard, which the arbiters'
+  7-bit counters allow. ``top-e2e_bins`` reached 64 for a client of the write
+  arbiter. The counterparts leave the bound out, and ``a_open_count`` checks
+  the counter against the model.
+* The bound of ``p_ref_room`` is the size of the harness's arrays.
+  ``a_ref_room`` checks the bound that the arbiter itself keeps. A legal burst
+  waits in the order queue, in the address or data register, or one cycle
+  behind the port, so at most ``ORDER_DEPTH`` + 3 of them wait.
+
+The twin of ``p_wait_left`` is checked only while the order queue shows its
+head, since the queue does not show the head's length before. Where a proof
+assumes the environment, the checker counts the bound only while the
+environment keeps that rule: the arbiters' and the guard's bounds restart when
+memory holds an address or a beat for more than two cycles or when a client
+owing write data does not present it. The clock-crossing FIFO checker checks
+its pointers and words only once both sides have been reset, because they
+start unknown.
+
+The unit tests ``unit-window``, ``unit-axi_rd_arb``, ``unit-axi_wr_arb``,
+``unit-async_fifo`` and ``unit-panel_out`` and the top-level tests
+``top-reg_reset``, ``top-core_reset``, ``top-e2e_bins``,
+``top-e2e_axi_error``, ``inline-reg_reset``, ``inline-core_reset`` and
+``inline-early_end`` pass with these assertions. Each group of new
+assertions was also run with its unit's testbench on a copy of the unit with a
+planted fault, and failed as follows:
+
+================================================  ==============================
+Planted fault                                     New assertions that failed
+================================================  ==============================
+The bank's RAM drops writes to addresses whose    ``a_forward_ram``,
+low four bits are 5                               ``a_sums_kept``,
+                                                  ``a_expect_kept``
+The port counts a record itself in its queue      ``a_slice_places``
+place
+The read arbiter holds an illegal request's       ``a_left_waiting``
+length one too long
+The write arbiter queues an illegal burst with    ``a_fifo_count``,
+its lowest length bit flipped                     ``a_fifo_words``,
+                                                  ``a_beat_kept``
+The clock-crossing FIFO writes each word into     ``a_open_words_wr``,
+the neighbouring slot on every other pass of the  ``a_open_words_rd``,
+write pointer                                     ``a_held_recent``
+The clock-crossing FIFO's read pointer stays at   ``a_last_older``
+slot 2 on some pops
+================================================  ==============================
+
+=====================================  ==================================================
+Property                               Checker assertion
+=====================================  ==================================================
+``p_unique``, ``p_merge_limit``        ``amv_l1_cache_checker``: ``a_unique_entries``,
+                                       ``a_merge_limit``
+``p_prefix``, ``p_token_last``,        ``a_out_prefix``, ``a_token_last``,
+``p_tag``                              ``a_frame_tag``
+``p_address``, ``p_sums``,             ``a_address_sent``, ``a_sums_owed``,
+``p_token_row``                        ``a_token_row``
+``p_old_sums``,                        ``amv_window_bank_checker``: ``a_old_sums``,
+``p_clear_output``,                    ``a_clear_output``, ``a_sweep_flag``
 ``p_sweep_flag``
-``p_count``, ``p_space``,         ``amv_window_queue_checker``: ``a_count``,
-``p_order``                       ``a_space``, ``a_head``
-``p_live_row_kept``               ``amv_window_checker``: ``a_live_row_kept``
-``p_records_kept``,               ``a_records_kept``, ``a_one_outcome``
+``p_sums_kept``                        ``a_sums_kept``
+``p_forward_kept``                     ``a_forward_kept`` (flags), ``a_forward_ram``
+                                       (RAM words)
+``p_stages_kept``, ``p_expect_kept``   ``a_stages_kept``, ``a_expect_kept``
+``p_count``, ``p_space``,              ``amv_window_queue_checker``: ``a_count``,
+``p_order``                            ``a_space``, ``a_head``
+``p_queue_kept``                       ``a_queue_kept``
+``p_slice_places``,                    ``amv_window_port_checker``: ``a_slice_places``,
+``p_unit_queued``                      ``a_unit_queued``
+``p_live_row_kept``                    ``amv_window_checker``: ``a_live_row_kept``
+``p_records_kept``,                    ``a_records_kept``, ``a_one_outcome``
 ``p_one_outcome``
-``p_sum_in``, ``p_sum_late``      ``a_sum_in``, ``a_sum_late``
-``p_bank_order``,                 ``a_queue_order``, ``a_token_behind_records``
+``p_sum_in``, ``p_sum_late``           ``a_sum_in``, ``a_sum_late``
+``p_bank_order``,                      ``a_queue_order``, ``a_token_behind_records``
 ``p_token_behind``
-``p_ready``, ``p_level``,         ``amv_fifo_checker``: ``a_ready_room``,
-``p_shown``, ``p_kept``,          ``a_level_step``, ``a_shown_oldest``, the hold
-``p_prompt``                      check of ``u_out``, ``a_prompt``
-``p_one_grant``,                  ``amv_axi_rd_arb_checker`` and
-``p_held_refused``,               ``amv_axi_wr_arb_checker``: ``a_one_grant``,
-``p_report``                      ``a_held_refused``, ``a_report``
-``p_issue_matches``,              ``a_issue_matches``, ``a_issue_fields`` (read),
-``p_issue_fields``,               ``a_aw_order`` (write)
+``p_ready``, ``p_level``,              ``amv_fifo_checker``: ``a_ready_room``,
+``p_shown``, ``p_kept``,               ``a_level_step``, ``a_shown_oldest``, the hold
+``p_prompt``                           check of ``u_out``, ``a_prompt``
+``p_one_grant``,                       ``amv_axi_rd_arb_checker`` and
+``p_held_refused``,                    ``amv_axi_wr_arb_checker``: ``a_one_grant``,
+``p_report``                           ``a_held_refused``, ``a_report``
+``p_one_writer``                       ``a_one_writer`` (write)
+``p_issue_matches``,                   ``a_issue_matches``, ``a_issue_fields`` (read),
+``p_issue_fields``,                    ``a_aw_order`` (write)
 ``p_aw_order``
-``p_issue_legal``,                ``a_issue_legal``
+``p_issue_legal``,                     ``a_issue_legal``
 ``p_aw_legal``
-``p_data_owner``, ``p_w_order``,  ``a_w_order`` (write)
+``p_data_owner``, ``p_w_order``,       ``a_w_order`` (write)
 ``p_w_granted``, ``p_w_last``
-``p_r_route``, ``p_b_route``      ``a_r_route``, ``a_b_route``
-``p_rdata_route``,                ``a_rdata_route``, ``a_bresp_route``
+``p_r_route``, ``p_b_route``           ``a_r_route``, ``a_b_route``
+``p_rdata_route``,                     ``a_rdata_route``, ``a_bresp_route``
 ``p_bresp_route``
-``p_r_local``, ``p_b_local``      ``a_r_local``, ``a_beat_order``,
-                                  ``a_r_local_zero`` (read), ``a_b_local``,
-                                  ``a_response_order`` (write)
-``p_one_reader``,                 ``a_one_reader``, ``a_one_response``
+``p_r_local``, ``p_b_local``           ``a_r_local``, ``a_beat_order``,
+                                       ``a_r_local_zero`` (read), ``a_b_local``,
+                                       ``a_response_order`` (write)
+``p_one_reader``,                      ``a_one_reader``, ``a_one_response``
 ``p_one_response``
-``p_rready``, ``p_bready``        ``a_rready``, ``a_bready``
-``p_grant_bound``,                ``a_grant_bound``, ``a_answer_bound``
+``p_rready``, ``p_bready``             ``a_rready``, ``a_bready``
+``p_grant_bound``,                     ``a_grant_bound``, ``a_answer_bound``
 ``p_answer_bound``
-``p_closed``                      ``amv_axi_guard_checker``:
-                                  ``a_closed_in_reset``, ``a_closed_until_idle``
-``p_ar_held``, ``p_aw_held``,     ``amv_axi_checker`` through ``u_port``
+``p_open_kept``                        ``a_open_count`` (read), ``a_open_kept``
+                                       (write)
+``p_held_kept``, ``p_local_source``,   ``a_held_kept``, ``a_local_source``,
+``p_answer_owner``                     ``a_answer_owner``
+``p_issued_kept``,                     ``a_issued_kept``, ``a_left_waiting``,
+``p_left_waiting``,                    ``a_left_answering``, ``a_left_last`` (read)
+``p_left_answering``, ``p_left_last``
+``p_fifo_count``                       ``a_fifo_count`` (write)
+``p_fifo_head``, ``p_fifo_second``,    ``a_fifo_words``
+``p_fifo_ids``, ``p_len_kept``
+``p_beat_kept``, ``p_legal_len``       ``a_beat_kept``, ``a_legal_len``
+``p_aw_kept``, ``p_w_kept``,           ``a_aw_kept``, ``a_w_kept``, ``a_b_kept``
+``p_b_kept``
+``p_head_ref``, ``p_second_ref``       ``a_head_ref``
+``p_beat_open``, ``p_beat_idle``,      ``a_beat_open``, ``a_beat_idle``,
+``p_beat_next``                        ``a_beat_next``
+``p_ref_room``, ``p_ref_ids``          ``a_ref_room``, ``a_ref_ids``
+``p_data_kept``, ``p_answer_kept``,    ``a_data_kept``, ``a_answer_kept``,
+``p_pending_data``                     ``a_pending_data``
+``p_local_once``,                      ``a_local_once``, ``a_answered_empty``,
+``p_answered_empty``,                  ``a_local_last``
+``p_local_last``
+``p_stall_kept``, ``p_room_kept``      ``a_stall_kept``, ``a_room_kept``
+``p_wait_left``,                       ``a_wait_left``, ``a_answer_left``
+``p_answer_left``
+``p_closed``                           ``amv_axi_guard_checker``:
+                                       ``a_closed_in_reset``, ``a_closed_until_idle``
+``p_ar_held``, ``p_aw_held``,          ``amv_axi_checker`` through ``u_port``
 ``p_w_held``, ``p_wlast``
-``p_w_after_aw``, ``p_w_owed``    ``a_w_after_aw``, ``a_w_owed``
-``p_idle``                        ``a_idle_after_quiet``
-``p_fill_progress``               ``a_fill_progress``
-``p_written``, ``p_in_order``     ``amv_async_fifo_checker``:
-                                  ``a_read_written``, ``a_read_recent``
-``p_held``                        ``u_read`` (``amv_valid_ready_checker``)
-``p_rd_closed``, ``p_wr_closed``  ``a_rd_closed_in_reset``,
-                                  ``a_wr_closed_in_reset``
-``p_gray_kept``, ``p_ack_order``  ``a_gray_kept``, ``a_ack_order``
-``p_closed_write``,               ``a_closed_write``, ``a_closed_read``
+``p_w_after_aw``, ``p_w_owed``         ``a_w_after_aw``, ``a_w_owed``
+``p_idle``                             ``a_idle_after_quiet``
+``p_fill_progress``                    ``a_fill_progress``
+``p_written``, ``p_in_order``          ``amv_async_fifo_checker``:
+                                       ``a_read_written``, ``a_read_recent``
+``p_held``, ``p_held_kept``            ``u_read`` (``amv_valid_ready_checker``)
+``p_rd_closed``, ``p_wr_closed``       ``a_rd_closed_in_reset``,
+                                       ``a_wr_closed_in_reset``
+``p_sync_kept``                        ``a_sync_kept_wr``, ``a_sync_kept_rd``, and
+                                       ``a_sync_kept`` of ``amv_reset_sync_checker``
+``p_gray_kept``, ``p_ack_order``       ``a_gray_kept``, ``a_ack_order``
+``p_closed_write``,                    ``a_closed_write``, ``a_closed_read``
 ``p_closed_read``,
 ``p_closed_copies``
-``p_open_pointers``,              ``a_open_pointers``, ``a_open_held``
+``p_open_pointers``,                   ``a_open_pointers``, ``a_open_held``
 ``p_open_held``
-``p_wait_left``,                  ``amv_axi_wr_arb_checker``: ``a_wait_left``,
-``p_answer_left``                 ``a_answer_left``
-``p_forward_kept``                ``amv_window_bank_checker``: ``a_forward_kept``
-================================  ===============================================
+``p_open_words``                       ``a_open_words_wr``, ``a_open_words_rd``
+``p_held_recent``                      ``a_held_recent``
+``p_last_near``, ``p_last_older``      ``a_last_near``, ``a_last_older``
+=====================================  ==================================================
+
 
 Coverage
 --------
