@@ -49,6 +49,8 @@ dv/checkers/amv_qft_stripe_bind.sv
 dv/checkers/amv_reg_slice_bind.sv
 dv/checkers/amv_regs_checker.sv
 dv/checkers/amv_regs_bind.sv
+dv/checkers/amv_reset_sync_checker.sv
+dv/checkers/amv_reset_sync_bind.sv
 dv/checkers/amv_render_stage_checker.sv
 dv/checkers/amv_render_stage_bind.sv
 dv/checkers/amv_saliency_checker.sv
@@ -72,5 +74,9 @@ dv/checkers/amv_watchdog_checker.sv
 dv/checkers/amv_watchdog_bind.sv
 dv/checkers/amv_window_bank_checker.sv
 dv/checkers/amv_window_bank_bind.sv
+dv/checkers/amv_window_queue_checker.sv
+dv/checkers/amv_window_queue_bind.sv
+dv/checkers/amv_window_port_checker.sv
+dv/checkers/amv_window_port_bind.sv
 dv/checkers/amv_window_checker.sv
 dv/checkers/amv_window_bind.sv
