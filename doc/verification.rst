@@ -1544,8 +1544,8 @@ ask for illegal bursts. The harness checks every request itself (aligned to
 client's open bursts, from the grant to the last read beat or to the write
 response, and its illegal request until the answer. Memory returns read beats
 and write responses only for bursts that it has taken, and holds a beat or
-response while ready is low. A client keeps at most 63 bursts open, as the
-port guard allows. In the read harness ``len`` stays below 32 and memory data
+response while ready is low. A client keeps at most 64 bursts open, 63 in
+the port guard and one in the arbiter's output register. In the read harness ``len`` stays below 32 and memory data
 has 8 free bits, the other bits being zero, so that the answer counters and
 the data path stay small. In the write harness ``len`` is 0 to 3 or 16 to 19,
 so a burst over 16 beats can still be asked for, and the order queue has two
@@ -1876,12 +1876,12 @@ not facts of the unit, and are left out of the counterparts:
   clients ask for. ``a_fifo_words`` checks every queued length against the one
   granted.
 * ``p_issued_kept`` (read) and ``p_open_kept`` (write) bound each client's
-  open bursts by 63, the number that the harness's clients keep to. At the
+  open bursts by 64, the number that the harness's clients keep to. At the
   top level a client's count in the arbiter reaches 64, with a burst in the
-  arbiter's output register behind 63 in the port guard, which the arbiters'
-  7-bit counters allow. ``top-e2e_bins`` reached 64 for a client of the write
-  arbiter. The counterparts leave the bound out, and ``a_open_count`` checks
-  the counter against the model.
+  arbiter's output register behind 63 in the port guard (``top-e2e_bins``
+  reached it for a client of the write arbiter). The bound belongs to the
+  port guard, not to the arbiter, so the counterparts leave it out, and
+  ``a_open_count`` checks the counter against the model.
 * The bound of ``p_ref_room`` is the size of the harness's arrays.
   ``a_ref_room`` checks the bound that the arbiter itself keeps. A legal burst
   waits in the order queue, in the address or data register, or one cycle

@@ -136,10 +136,10 @@ module amv_axi_rd_arb_formal (
     end
   end
 
-  // A client keeps at most 63 bursts open, as the port guard allows
+  // A client keeps at most 64 bursts open, 63 in the port guard and one in the output register
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
-      if (rst_n && open[c] >= 7'd63) assume (!(cl_arvalid[c] && legal[c]));
+      if (rst_n && open[c] >= 7'd64) assume (!(cl_arvalid[c] && legal[c]));
     end
   end
 
@@ -294,7 +294,7 @@ module amv_axi_rd_arb_formal (
       if (rst_n && past_rst_n) begin
         p_open_kept : assert (dut.open_q[c*7+:7] == open[c]);
         p_issued_kept : assert (open[c] == issued[c] + 7'(m_arvalid && m_arid == 4'(c)) &&
-                                issued[c] <= open[c] && open[c] <= 7'd63);
+                                issued[c] <= open[c] && open[c] <= 7'd64);
         p_held_kept : assert (dut.held_q[c] == held[c]);
         p_local_source : assert (local_beat[c] == past_answering[c]);
         p_left_waiting : assert (!pending[c] || answering[c] || local_beat[c] ||

@@ -212,10 +212,10 @@ module amv_axi_wr_arb_formal (
     end
   end
 
-  // A client keeps at most 63 bursts open, as the port guard allows
+  // A client keeps at most 64 bursts open, 63 in the port guard and one in the output register
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
-      if (rst_n && open[c] >= 7'd63) assume (!(cl_awvalid[c] && legal[c]));
+      if (rst_n && open[c] >= 7'd64) assume (!(cl_awvalid[c] && legal[c]));
     end
   end
 
@@ -367,7 +367,7 @@ module amv_axi_wr_arb_formal (
     always_comb begin
       if (rst_n && past_rst_n) begin
         p_open_kept : assert (dut.open_q[c*7+:7] == open[c] && open[c] == answerable[c] + queued[c] &&
-                              answerable[c] <= open[c] && queued[c] <= open[c] && open[c] <= 7'd63);
+                              answerable[c] <= open[c] && queued[c] <= open[c] && open[c] <= 7'd64);
         p_held_kept : assert (dut.held_q[c] == held[c]);
         p_data_kept : assert (dut.held_data_q[c] == (data_in[c] && !answering[c] && !local_b[c]) &&
                               (!data_in[c] || pending[c]));
