@@ -44,51 +44,7 @@ module tb_inline;
     $asserton;
   end
 
-  logic apb_psel;
-  logic apb_penable;
-  logic apb_pwrite;
-  logic [15:0] apb_paddr;
-  logic [31:0] apb_pwdata;
-  logic [3:0] apb_pstrb;
-  logic [2:0] apb_pprot;
-  logic [31:0] apb_prdata;
-  logic apb_pready;
-  logic apb_pslverr;
-  logic irq;
-
-  logic [3:0] axi_awid;
-  logic [39:0] axi_awaddr;
-  logic [7:0] axi_awlen;
-  logic [2:0] axi_awsize;
-  logic [1:0] axi_awburst;
-  logic [3:0] axi_awcache;
-  logic [2:0] axi_awprot;
-  logic axi_awvalid;
-  logic axi_awready;
-  logic [255:0] axi_wdata;
-  logic [31:0] axi_wstrb;
-  logic axi_wlast;
-  logic axi_wvalid;
-  logic axi_wready;
-  logic [3:0] axi_bid;
-  logic [1:0] axi_bresp;
-  logic axi_bvalid;
-  logic axi_bready;
-  logic [3:0] axi_arid;
-  logic [39:0] axi_araddr;
-  logic [7:0] axi_arlen;
-  logic [2:0] axi_arsize;
-  logic [1:0] axi_arburst;
-  logic [3:0] axi_arcache;
-  logic [2:0] axi_arprot;
-  logic axi_arvalid;
-  logic axi_arready;
-  logic [3:0] axi_rid;
-  logic [255:0] axi_rdata;
-  logic [1:0] axi_rresp;
-  logic axi_rlast;
-  logic axi_rvalid;
-  logic axi_rready;
+  `include "dv/tb/amv_top_nets.svh"
 
   logic [31:0] vin_tdata;
   logic vin_tuser;
@@ -124,53 +80,6 @@ module tb_inline;
   always @(posedge panel_clk) panel_cycle <= panel_cycle + 1;
 
   amv_inline_top dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .por_n(por_n),
-      .apb_psel(apb_psel),
-      .apb_penable(apb_penable),
-      .apb_pwrite(apb_pwrite),
-      .apb_paddr(apb_paddr),
-      .apb_pwdata(apb_pwdata),
-      .apb_pstrb(apb_pstrb),
-      .apb_pprot(apb_pprot),
-      .apb_prdata(apb_prdata),
-      .apb_pready(apb_pready),
-      .apb_pslverr(apb_pslverr),
-      .irq(irq),
-      .axi_awid(axi_awid),
-      .axi_awaddr(axi_awaddr),
-      .axi_awlen(axi_awlen),
-      .axi_awsize(axi_awsize),
-      .axi_awburst(axi_awburst),
-      .axi_awcache(axi_awcache),
-      .axi_awprot(axi_awprot),
-      .axi_awvalid(axi_awvalid),
-      .axi_awready(axi_awready),
-      .axi_wdata(axi_wdata),
-      .axi_wstrb(axi_wstrb),
-      .axi_wlast(axi_wlast),
-      .axi_wvalid(axi_wvalid),
-      .axi_wready(axi_wready),
-      .axi_bid(axi_bid),
-      .axi_bresp(axi_bresp),
-      .axi_bvalid(axi_bvalid),
-      .axi_bready(axi_bready),
-      .axi_arid(axi_arid),
-      .axi_araddr(axi_araddr),
-      .axi_arlen(axi_arlen),
-      .axi_arsize(axi_arsize),
-      .axi_arburst(axi_arburst),
-      .axi_arcache(axi_arcache),
-      .axi_arprot(axi_arprot),
-      .axi_arvalid(axi_arvalid),
-      .axi_arready(axi_arready),
-      .axi_rid(axi_rid),
-      .axi_rdata(axi_rdata),
-      .axi_rresp(axi_rresp),
-      .axi_rlast(axi_rlast),
-      .axi_rvalid(axi_rvalid),
-      .axi_rready(axi_rready),
       .panel_clk(panel_clk),
       .panel_rst_n(panel_rst_n),
       .vin_tdata(vin_tdata),
@@ -182,62 +91,11 @@ module tb_inline;
       .vout_tuser(vout_tuser),
       .vout_tlast(vout_tlast),
       .vout_tvalid(vout_tvalid),
-      .vout_tready(vout_tready)
+      .vout_tready(vout_tready),
+      `include "dv/tb/amv_top_connections.svh"
   );
 
-  amv_apb_master apb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .psel(apb_psel),
-      .penable(apb_penable),
-      .pwrite(apb_pwrite),
-      .paddr(apb_paddr),
-      .pwdata(apb_pwdata),
-      .pstrb(apb_pstrb),
-      .pprot(apb_pprot),
-      .prdata(apb_prdata),
-      .pready(apb_pready),
-      .pslverr(apb_pslverr)
-  );
-
-  // The DRAM port is reset by por_n only, as the AXI port guard is
-  amv_axi_dram dram (
-      .clk(clk),
-      .rst_n(por_n),
-      .awid(axi_awid),
-      .awaddr(axi_awaddr),
-      .awlen(axi_awlen),
-      .awsize(axi_awsize),
-      .awburst(axi_awburst),
-      .awcache(axi_awcache),
-      .awprot(axi_awprot),
-      .awvalid(axi_awvalid),
-      .awready(axi_awready),
-      .wdata(axi_wdata),
-      .wstrb(axi_wstrb),
-      .wlast(axi_wlast),
-      .wvalid(axi_wvalid),
-      .wready(axi_wready),
-      .bid(axi_bid),
-      .bresp(axi_bresp),
-      .bvalid(axi_bvalid),
-      .bready(axi_bready),
-      .arid(axi_arid),
-      .araddr(axi_araddr),
-      .arlen(axi_arlen),
-      .arsize(axi_arsize),
-      .arburst(axi_arburst),
-      .arcache(axi_arcache),
-      .arprot(axi_arprot),
-      .arvalid(axi_arvalid),
-      .arready(axi_arready),
-      .rid(axi_rid),
-      .rdata(axi_rdata),
-      .rresp(axi_rresp),
-      .rlast(axi_rlast),
-      .rvalid(axi_rvalid),
-      .rready(axi_rready)
-  );
+  `include "dv/tb/amv_top_models.svh"
 
   amv_axis_source #(
       .NAME("vin")

@@ -1,0 +1,55 @@
+// APB master and DRAM model of both builds
+
+amv_apb_master apb (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(apb_psel),
+    .penable(apb_penable),
+    .pwrite(apb_pwrite),
+    .paddr(apb_paddr),
+    .pwdata(apb_pwdata),
+    .pstrb(apb_pstrb),
+    .pprot(apb_pprot),
+    .prdata(apb_prdata),
+    .pready(apb_pready),
+    .pslverr(apb_pslverr)
+);
+
+// The DRAM port is reset by por_n only, as the AXI port guard is
+amv_axi_dram dram (
+    .clk(clk),
+    .rst_n(por_n),
+    .awid(axi_awid),
+    .awaddr(axi_awaddr),
+    .awlen(axi_awlen),
+    .awsize(axi_awsize),
+    .awburst(axi_awburst),
+    .awcache(axi_awcache),
+    .awprot(axi_awprot),
+    .awvalid(axi_awvalid),
+    .awready(axi_awready),
+    .wdata(axi_wdata),
+    .wstrb(axi_wstrb),
+    .wlast(axi_wlast),
+    .wvalid(axi_wvalid),
+    .wready(axi_wready),
+    .bid(axi_bid),
+    .bresp(axi_bresp),
+    .bvalid(axi_bvalid),
+    .bready(axi_bready),
+    .arid(axi_arid),
+    .araddr(axi_araddr),
+    .arlen(axi_arlen),
+    .arsize(axi_arsize),
+    .arburst(axi_arburst),
+    .arcache(axi_arcache),
+    .arprot(axi_arprot),
+    .arvalid(axi_arvalid),
+    .arready(axi_arready),
+    .rid(axi_rid),
+    .rdata(axi_rdata),
+    .rresp(axi_rresp),
+    .rlast(axi_rlast),
+    .rvalid(axi_rvalid),
+    .rready(axi_rready)
+);

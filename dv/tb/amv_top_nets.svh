@@ -1,0 +1,47 @@
+// APB and AXI port nets of both builds
+
+logic apb_psel;
+logic apb_penable;
+logic apb_pwrite;
+logic [15:0] apb_paddr;
+logic [31:0] apb_pwdata;
+logic [3:0] apb_pstrb;
+logic [2:0] apb_pprot;
+logic [31:0] apb_prdata;
+logic apb_pready;
+logic apb_pslverr;
+logic irq;
+
+logic [3:0] axi_awid;
+logic [39:0] axi_awaddr;
+logic [7:0] axi_awlen;
+logic [2:0] axi_awsize;
+logic [1:0] axi_awburst;
+logic [3:0] axi_awcache;
+logic [2:0] axi_awprot;
+logic axi_awvalid;
+logic axi_awready;
+logic [255:0] axi_wdata;
+logic [31:0] axi_wstrb;
+logic axi_wlast;
+logic axi_wvalid;
+logic axi_wready;
+logic [3:0] axi_bid;
+logic [1:0] axi_bresp;
+logic axi_bvalid;
+logic axi_bready;
+logic [3:0] axi_arid;
+logic [39:0] axi_araddr;
+logic [7:0] axi_arlen;
+logic [2:0] axi_arsize;
+logic [1:0] axi_arburst;
+logic [3:0] axi_arcache;
+logic [2:0] axi_arprot;
+logic axi_arvalid;
+logic axi_arready;
+logic [3:0] axi_rid;
+logic [255:0] axi_rdata;
+logic [1:0] axi_rresp;
+logic axi_rlast;
+logic axi_rvalid;
+logic axi_rready;
