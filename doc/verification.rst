@@ -64,8 +64,11 @@ model directly and its writers through the write arbiter, and ``warp_interp``
 connects its read port directly. The arbiter and port guard tests place the
 model behind the unit under test, and both arbiter tests draw their legal and
 illegal requests and check the illegal-request reports with the include
-``dv/bfm/amv_arb_requests.svh``. Tests whose memory behaves differently on
-purpose set the model's options (*AXI4 DRAM* in ``dv/README.rst``):
+``dv/bfm/amv_arb_requests.svh``. ``asm_feeder`` and ``asm_feed_cap`` take the
+feeder, map store and memory wiring from ``dv/bfm/amv_feeder_wiring.svh`` and
+load their cases with ``dv/bfm/amv_feeder_cases.svh``. Tests whose memory
+behaves differently on purpose set the model's options (*AXI4 DRAM* in
+``dv/README.rst``):
 
 =======================  ==========================================================
 Test                     Model settings beyond latency and backpressure

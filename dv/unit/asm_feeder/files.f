@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/bfm
 rtl/common/amv_ram_1r1w.v
 rtl/common/amv_sync_fifo.v
 rtl/solver/amv_mul_24x24.v
