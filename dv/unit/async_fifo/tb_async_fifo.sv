@@ -229,4 +229,19 @@ module tb_async_fifo;
     $finish;
   end
 
+  // Hold the assertions off until the first edge of both clocks has passed. The link reset
+  // synchronizers of both sides start from a random state, and when one starts low the flops
+  // behind it see no falling reset edge and keep their random state up to the first edge of its
+  // own clock. The hold ends before the second edge of either clock. The block stays the last
+  // process of the module, so that the processes above keep their random seeds.
+  initial begin
+    $assertoff;
+    fork
+      @(posedge wr_clk);
+      @(posedge rd_clk);
+    join
+    #0.4;
+    $asserton;
+  end
+
 endmodule
