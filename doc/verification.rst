@@ -1092,12 +1092,15 @@ reset high and pull it low before the first clock edge: the unit testbenches
 at time zero behind the design's processes (``#0``), the top-level testbenches
 0.4 ns after time zero. A reset synchronizer inside the design may itself start
 low, and then gives the flops behind it no falling edge either. The top-level
-testbenches and ``tb_solve_stage`` therefore hold every assertion off
+testbenches and the unit testbenches of every unit with a reset synchronizer
+inside (``analysis_stage``, ``async_fifo``, ``axi_guard``, ``panel_out``,
+``render_stage_inline`` and ``solve_stage``) therefore hold every assertion off
 (``$assertoff``) until the first edge of each clock has passed, and that edge
-resets those flops. The other unit testbenches of units with a reset
-synchronizer inside (``async_fifo``, ``axi_guard``, ``panel_out`` and
-``render_stage_inline``) have no such hold. The first three pass without it on
-seed 1, and another seed may need it.
+resets those flops. With two clocks the hold ends 0.4 ns after the later of the
+two first edges, before the second edge of either clock. Except in
+``tb_solve_stage``, the hold is the last process of the unit testbench, so
+that the processes above it keep their random seeds. No assertion checks the
+design at the first clock edge, while the testbenches' own checks run there.
 
 The random start found faults in the testbenches and none in the RTL:
 
@@ -2000,13 +2003,15 @@ Run                           Finding
 ``unit-frame_sched_inline``
 ``unit-panel_out``            A reset synchronizer of the clock-crossing FIFO starts
                               low, and the FIFO checker finds a side open in reset at
-                              the first clock edge. With the errors let through, the
-                              rest of the test passes. Listed as a known failure.
+                              the first clock edge. The testbench now holds the
+                              assertions off up to the first edge of both clocks,
+                              and the run passes.
 ``unit-solve_stage``          The solve stage's unit reset synchronizer (input
                               ``rst_n & ~unit_clear``) starts with its input low, so
                               the assembly cores run from random values until the
-                              first clock edge, where their checker fails. The rest
-                              of the test passes. Listed as a known failure.
+                              first clock edge, where their checker fails. The
+                              testbench now holds the assertions off up to that
+                              edge, and the run passes.
 ============================  =======================================================
 
 The figures count every line and every ``if``, ``else`` and ``case`` branch of
