@@ -2167,7 +2167,12 @@ Figures
 The figures below are those of the coverage part of the ``make ci`` run
 given under Continuous integration (commit 4f9cb6d, 8 processes shared with
 the other parts). It ran 31 runs. ``unit-panel_out`` failed at its first clock
-edge only, as a known failure, and its coverage is counted.
+edge only, as a known failure then, and its coverage is counted. Its
+testbench now holds the assertions off up to that edge (Random initial
+state). ``unit-solve_stage`` simulated for 400 s of the run limit of 600 s
+(``--timeout``) at -O0, and in a later ``make coverage`` on a machine loaded
+to about 20 on 8 cores it ran over the limit, so a loaded machine can fail
+the part on it.
 
 ==============================  ===========================================
 Figure                          Value
