@@ -34,6 +34,19 @@ STEP_Y = 0x2000
 LINE_PERIOD = 5200
 BLANK_LINES = 24
 
+
+def frame_timing(height):
+    """Line period and blank lines of a frame of another height at the clip's frame rate.
+
+    The line period grows as the height shrinks and the blanking shrinks with it, as in the
+    standard video timings. Both are rounded up, so the active lines and the whole frame take
+    at least as long as those of a clip frame and the analysis gets its lines no faster.
+    """
+    period = -(-LINE_PERIOD * VIEW_H // height)
+    blank = -(-BLANK_LINES * height // VIEW_H)
+    return period, blank
+
+
 # Panel line at the same ratio to the input line as at 1080p60 (4,400 panel cycles to 8,889 core
 # cycles), two panel rows an input line
 PANEL_PERIOD = LINE_PERIOD * 4400 // 8889
@@ -572,8 +585,14 @@ class Generator:
         if case.matches:
             meta["matches_last"] = stream[len(plans) - 1].matches
         for index, (width, height) in case.sizes.items():
+            period, blank = frame_timing(height)
             meta[f"view_w_{index}"] = width
             meta[f"view_h_{index}"] = height
+            meta[f"line_period_{index}"] = period
+            meta[f"blank_lines_{index}"] = blank
+            print(f"gen: input frame {index} is {width}x{height}, sent at {period} cycles a line "
+                  f"with {blank} blank lines, {(height + blank) * period} cycles a frame against "
+                  f"{(VIEW_H + BLANK_LINES) * LINE_PERIOD}", flush=True)
         with open(self.path("meta.txt"), "w") as handle:
             for key, value in meta.items():
                 handle.write(f"{key} {int(value)}\n")

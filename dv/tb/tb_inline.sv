@@ -708,6 +708,17 @@ module tb_inline;
     return meta_values.exists(key) ? int'(meta_values[key]) : int'(meta("view_h"));
   endfunction
 
+  // A frame of another height keeps the frame rate with its own line period and blanking
+  function automatic longint frame_line_period(input int index);
+    string key = $sformatf("line_period_%0d", index);
+    return meta_values.exists(key) ? meta_values[key] : meta("line_period");
+  endfunction
+
+  function automatic int frame_blank_lines(input int index);
+    string key = $sformatf("blank_lines_%0d", index);
+    return meta_values.exists(key) ? int'(meta_values[key]) : int'(meta("blank_lines"));
+  endfunction
+
   // A frame that the input flags as truncated, by its own fault or by a late start of frame
   function automatic bit flagged(input int index);
     return faults.exists(index) && faults[index].kind != "extra_line";
@@ -917,7 +928,7 @@ module tb_inline;
   task automatic send_input(input int index, input int first_line, input int last_line,
                             input int cut_line, input int cut_pixel);
     int width = 2 * frame_width(index);
-    longint period = meta("line_period");
+    longint period = frame_line_period(index);
     longint line_start;
     int held = 0;
     bit cut = 1'b0;
@@ -960,9 +971,9 @@ module tb_inline;
     end
   endtask
 
-  // Vertical blanking after a complete frame
-  task automatic blank_lines(input int lines);
-    if (pacing != PACE_FULL) repeat (lines * int'(meta("line_period"))) @(posedge clk);
+  // Vertical blanking after complete input frame index
+  task automatic blank_lines(input int index);
+    if (pacing != PACE_FULL) repeat (frame_blank_lines(index) * frame_line_period(index)) @(posedge clk);
   endtask
 
   task automatic read_sum(input logic [15:0] addr, output longint value);
@@ -1100,7 +1111,7 @@ module tb_inline;
   // Output delay of output frame frame in input lines, at the ports
   task automatic check_delay(input int frame, input int input_frame);
     real lines;
-    real period = 2.0 * clock_half * real'(meta("line_period"));
+    real period = 2.0 * clock_half * real'(frame_line_period(input_frame));
     if (vout_sof_time.size() <= frame || vin_sof_time.size() <= input_frame) begin
       fail($sformatf("no output start of frame %0d to measure", frame));
       return;
@@ -1119,8 +1130,15 @@ module tb_inline;
     if (!timeout_given) timeout_cycles = value;
   endfunction
 
+  // Longest input frame period with blanking
   function automatic longint frame_cycles();
-    return (meta("view_h") + meta("blank_lines")) * meta("line_period");
+    longint longest = (meta("view_h") + meta("blank_lines")) * meta("line_period");
+    int frames = meta_values.exists("frames") ? int'(meta_values["frames"]) : 0;
+    for (int index = 0; index < frames; index++) begin
+      longint period = (frame_height(index) + frame_blank_lines(index)) * frame_line_period(index);
+      if (period > longest) longest = period;
+    end
+    return longest;
   endfunction
 
   // Send every planned frame, then check each output frame as it closes
@@ -1139,7 +1157,7 @@ module tb_inline;
             automatic bit faulted = faults.exists(index) && faults[index].kind != "flagged";
             if (faulted) send_faulty(index, faults[index]);
             else send_input(index, 0, frame_height(index), plans[i].cut_line, plans[i].cut_pixel);
-            if (plans[i].cut_line < 0 || faulted) blank_lines(int'(meta("blank_lines")));
+            if (plans[i].cut_line < 0 || faulted) blank_lines(index);
           end
           run_frame_accesses(vin_sof_cycle.size());
         join_none
@@ -1291,7 +1309,7 @@ module tb_inline;
       fail("the input pixel offered in the first cycle after the reset was not taken in the second");
     end
     check_reset_values("after the core reset");
-    blank_lines(int'(meta("blank_lines")));
+    blank_lines(plans[0].input_frame);
 
     $display("core_reset_video: configured again, frame 1 renders with no warp");
     video_configure();
@@ -1336,7 +1354,7 @@ module tb_inline;
     reg_read(AMV_REG_CNT_OUT_DISCARD, discarded);
     $display("panel_reset_video: CNT_OUT_DISCARD %0d after frame 0", discarded);
     if (discarded == 0) fail("no output pixel discarded after the panel reset");
-    blank_lines(int'(meta("blank_lines")));
+    blank_lines(plans[0].input_frame);
 
     fork
       send_input(plans[1].input_frame, 0, height, -1, -1);
@@ -1430,7 +1448,7 @@ module tb_inline;
     int width = 2 * frame_width(index);
     int height = frame_height(index);
     int lines = height + (fault.kind == "extra_line" ? fault.value : 0);
-    longint period = meta("line_period");
+    longint period = frame_line_period(index);
     longint line_start;
     read_words($sformatf("in_%0d.hex", index), input_pixels);
     if (input_pixels.size() != width * height) begin
@@ -1847,7 +1865,7 @@ module tb_inline;
     fork
       begin
         send_input(plans[0].input_frame, 0, height, -1, -1);
-        blank_lines(int'(meta("blank_lines")));
+        blank_lines(plans[0].input_frame);
       end
       begin
         wait_output(0, 3 * frame_cycles(), closed);
@@ -1895,7 +1913,7 @@ module tb_inline;
     end
     check_reset_values("after the power-on reset");
     pacing = PACE_LINES;
-    blank_lines(int'(meta("blank_lines")));
+    blank_lines(plans[1].input_frame);
 
     $display("por: configured again, frame 2 renders with no warp");
     video_configure();

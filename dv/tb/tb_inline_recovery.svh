@@ -21,7 +21,7 @@
           foreach (plans[i]) begin
             automatic int index = plans[i].input_frame;
             send_input(index, 0, frame_height(index), plans[i].cut_line, plans[i].cut_pixel);
-            if (plans[i].cut_line < 0) blank_lines(int'(meta("blank_lines")));
+            if (plans[i].cut_line < 0) blank_lines(index);
           end
           run_frame_accesses(vin_sof_cycle.size());
         join_none
@@ -303,7 +303,7 @@
       read_sums(previous);
       $display("stream: frame %0d, %0d lines at the 1080p60 line timing, no warp", frame, height);
       send_input(frame, 0, height, -1, -1);
-      blank_lines(int'(meta("blank_lines")));
+      blank_lines(frame);
       stream_counts($sformatf("frame %0d", frame), delays[frame], frame, frame, previous);
     end
     poll_status(WARP_VALID, 20_000_000, "a complete warp of frame 0");
