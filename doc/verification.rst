@@ -286,12 +286,16 @@ the known disparity and keystone of ``amv_model.clips`` (11 pixels scaled to
 the clip) into a 640x360 panel with nine views and a 32x18 grid. The input is
 paced at the frame period that the analysis of a 256x144 image needs (its
 saliency takes 1,048,576 cycles a frame), which is 5,200 core cycles a line
-with 24 blank lines a frame, unless a test says otherwise. The panel-rate sink
-takes a panel row in 2,573 panel cycles, the 1080p60 ratio of panel line to
-input line. The expected frames come
-from ``amv_model.inline.schedule``, which gives each frame its warp (the
-identity for the first two frames, then the warp of the frame two before),
-and from the bit-accurate warp interpolation and render models. The margin
+with 24 blank lines a frame, unless a test says otherwise. A frame of another
+height h keeps the frame rate, as a real source would send it. Its line period
+is 5,200 x 180 / h cycles and its blanking 24 x h / 180 lines, both rounded up
+(6,500 cycles and 20 lines for the 256x144 frames of ``trunc_resize``), so that
+its active lines and its whole frame take at least as long as those of a
+320x180 frame. The panel-rate sink takes a panel row in 2,573 panel cycles, the
+1080p60 ratio of panel line to input line. The expected frames come from
+``amv_model.inline.schedule``, which gives each frame its warp (the identity
+for the first two frames, then the warp of the frame two before), and from the
+bit-accurate warp interpolation and render models. The margin
 ``OUT_DELAY[21:16]`` is set to the largest row reach of the rendered
 footprints (plus one row below), so no contribution can be late or early by
 construction of the retire rule and the window throttle.
