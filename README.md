@@ -172,7 +172,7 @@ the weaknesses found so far.
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
 | Inline frame without render | Restriction | The render stage's line buffer keeps every frame it is given until a render reads it or a later start of frame arrives behind it, and ignores an early end while no render runs. The core never gives it a frame that has neither: the stream input drops at the port every frame that starts no render (for example one refused for its configuration), and the scheduler withholds a render only from a frame that ended early before its render started. `make inline-target` renders a 1080p frame at the programmed delay right after a frame dropped for its configuration. A render stage used outside the core must keep to the same order. |
 | Inline start of frame after a late solve | Partly run | A solve still running at an input start of frame is aborted and the slot starts at once, while the next solve and the first write into the aborted solve's set wait for its drain. `make unit-frame_sched_inline` lets every start of frame in within 8 cycles with drains of up to 300 cycles. `make inline-recovery_late_solve` passes: `vin_tready` is low 9 cycles at that start of frame (specification bound 256), the next solve's warp matches the model and the solver-memory checker is bound. `make inline-deadline_sof`, whose checks follow the same bound, passes on the tree of the latest long-test runs: the start of frame that aborts the solve holds `vin_tready` low 9 cycles, the input is taken again 7 cycles after the start of frame while the solver drains about 3,300 cycles later, and the next solve's warp matches the model. |
-| Inline start of frame after a change of input size | Weakness | In `make inline-trunc_resize` the input size changes from 320x180 to 256x144 after an early start of frame, and every frame is sent at the clip frame rate (a 144-line frame at 6,500 cycles a line with 20 blank lines, 1,066,000 cycles against the 1,048,576 of the analysis). The frame after the early start of frame is held 18 cycles in all, but the start of the next frame (a normal one) is held 170,851 cycles, where a 320x180 frame is held 7. The frame before it had no solve, because the frame before that was truncated, so the wait is not a late solve, and its cause has not been found. A live source would lose about 26 lines there. The test checks the 256-cycle bound of doc/interface.rst only at the starts of frame of `inline-deadline_sof` and the recovery tests, so it passes. |
+| Inline start of frame after a change of input size | Weakness | In `make inline-trunc_resize` the input size changes from 320x180 to 256x144 after an early start of frame, and every frame is sent at the clip frame rate (a 144-line frame at 6,500 cycles a line with 20 blank lines, 1,066,000 cycles against the 1,048,576 of the analysis). The frame after the early start of frame is held 18 cycles in all, but the start of the next frame (a normal one) is held 170,851 cycles, where a 320x180 frame is held 7. The frame before it had no solve, because the frame before that was truncated, so the wait is not a late solve, and its cause has not been found. A live source would have to hold about 26 of its lines meanwhile. The test checks the 256-cycle bound of doc/interface.rst only at the starts of frame of `inline-deadline_sof` and the recovery tests, so it passes. |
 | Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles. `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) passed and are among the long tests, and were not rerun in the latest long-test runs. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Checks in CI | Met on 8 cores, 2 cores not tried | `make ci` runs lint, elab, test, coverage, formal and mutants at once, and they take their processes from one budget of `CI_JOBS` (the number of cores) through make's job server. `.ci/run` on a clean clone of commit 4f9cb6d with an empty home directory passed in 1,418 s of wall clock, packages included, with nothing else running on the 8 cores. `make ci` took 1,390 s and 147 processor-minutes against the specification's 30 minutes and about 180 processor-minutes: test 1,389 s wall and 5,737 s of processor time, coverage 712 s and 2,035 s, formal 589 s and 470 s, mutants 454 s and 467 s, lint 58 s and 107 s, elab 17 s and 14 s. The longest test, `inline-recovery_midline` (1,054 s wall), sets the end. A 2-core machine has not been tried, and the 147 processor-minutes over two cores take at least 74 minutes. See doc/verification.rst, Continuous integration. |
