@@ -905,124 +905,115 @@ integration below.
 Last run of the long tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table gives the last run of each long test with seed 1. The latest runs
-were made on the tree of commit 04a6ab9 with each test's own make target,
-three at a time, from a random start state and with the checker of every unit
-bound. They shared the machine with other jobs at a load average of 20 to 38
-on 8 cores, where a simulation got a third to half of a core, so their wall
-times are two to four times their processor times, and they do not cover the
-whole list. A test marked as not run on that tree still holds its earlier
-result, which is in the sections above. Those runs were made on earlier trees,
-before some or all of the following were added: the random start state, the
-checker binds of every unit, the inline input recovery, and the registered
-program RAM address, record RAM address and L1 match flags. The runs of the
-``recovery_`` rows are given in Recovery results.
+The table gives the last run of each long test. The run was made on the tree
+of commit 4f9cb6d with ``make test-long TEST_JOBS=5``, five tests at a time,
+with seed 1, the default of ``SEED``. Every design module of each testbench
+started from a random state drawn from the seed. The top-level testbenches
+bound the unit checkers of ``dv/checkers``, and ``unit-render_stage_inline``
+bound those of its own units. The one checker not bound in these tests is that
+of ``amv_window_queue``, which only the unit test ``window`` binds. The machine
+was shared with other jobs at a load average of 12 to 29 on 8 cores for most
+of the run, falling to between 1 and 8 in the last 15 minutes, when only
+``inline-recovery_late_solve`` was left. The simulator ran on more than one
+core at times, so a test's processor time can exceed its wall time. The run
+took 8,850 s of wall time and 43,475 s (725 minutes) of processor time.
+31 tests passed and one failed.
 
 ==============================  ==============================================  ========================
 Test                            Checks beyond make test                         Last run
 ==============================  ==============================================  ========================
-``inline-frames``               Four frames at a delay of 12 lines into an      Not run on 04a6ab9,
-                                always-ready sink, the last two rendered with   passed in 980 s of
-                                the solved warps of the first two               processor time, 1,420 s
-                                                                                wall on an earlier tree
-``inline-sink_random``          A sink with random tready and a panel clock of  Not run
-                                400 MHz
-``inline-delay_max``            The output delay at 16 lines at the ports       Not run on 04a6ab9,
-                                                                                passed in 538 s of
-                                                                                processor time, 818 s
-                                                                                wall on an earlier tree
-``inline-input_gaps``           Random gaps in the input stream                 Not run
-``inline-full_rate``            Input at one pixel a cycle with no blanking,    Not run
-                                held by the window throttle without an early
+``inline-frames``               Four frames at a delay of 12 lines into an      Passed, 1,712 s
+                                always-ready sink, the last two rendered with   processor, 1,770 s wall
+                                the solved warps of the first two
+``inline-sink_random``          A sink with random tready and a panel clock of  Passed, 1,011 s
+                                400 MHz                                         processor, 1,091 s wall
+``inline-delay_max``            The output delay at 16 lines at the ports       Passed, 1,054 s
+                                                                                processor, 1,062 s wall
+``inline-input_gaps``           Random gaps in the input stream                 Passed, 1,102 s
+                                                                                processor, 941 s wall
+``inline-full_rate``            Input at one pixel a cycle with no blanking,    Passed, 820 s
+                                held by the window throttle without an early    processor, 859 s wall
                                 splat
-``inline-early_sof``            An early start of frame in mid-row, its weight  Not run
-                                sums and the next frame without an output wait
-``inline-core_reset_video``     A core reset in mid-frame with video flowing    Not run
-                                and the frame after it
-``inline-panel_reset_video``    A panel reset in mid-frame with video flowing   Not run
-                                and the frame after it
-``inline-inline_errors``        Long, short and unterminated lines and an       Stopped in its generator
-                                extra line, each frame against the model of     on 04a6ab9 and not
-                                the stream that the input forms                 simulated since (see
-                                                                                below)
-``inline-deadline``             A solve aborted by WDOG_BUDGET and the render   Not run
-                                with the last good warp
-``inline-scene_cut``            A scene cut, the warps with and without the     Not run
-                                temporal term in memory
-``inline-shadow``               Shadow writes and commits in mid-frame, each    Not run
-                                frame against the model of its own set
-``inline-trunc_resize``         An early start of frame with a view size        Not run
-                                committed during it, then frames at the new
-                                size
-``inline-por``                  A power-on reset in mid-frame with an AXI       Not run
-                                transaction open and an input pixel offered
-``inline-deadline_sof``         A solve still running at the next start of      Passed in 1,312 s of
-                                frame, the input held until it has drained      processor time, 3,314 s
-                                                                                wall (04a6ab9)
-``inline-illegal_axi``          An illegal bin read and record write forced in  Passed in 1,746 s of
-                                the inline build, five frames against the       processor time, 5,533 s
-                                model                                           wall (04a6ab9)
-``inline-short_band``           A 32x4 grid, whose band is shorter than the     Not run
-                                scalar product, in the inline build
-``inline-nomatch``              A frame without correspondences and             Not run
-                                CNT_MATCHES at every start of frame in the
+``inline-early_sof``            An early start of frame in mid-row, its weight  Passed, 649 s
+                                sums and the next frame without an output wait  processor, 591 s wall
+``inline-core_reset_video``     A core reset in mid-frame with video flowing    Passed, 744 s
+                                and the frame after it                          processor, 694 s wall
+``inline-panel_reset_video``    A panel reset in mid-frame with video flowing   Passed, 1,092 s
+                                and the frame after it                          processor, 1,045 s wall
+``inline-inline_errors``        Long, short and unterminated lines and an       Passed, 2,692 s
+                                extra line, each frame against the model of     processor, 2,475 s wall
+                                the stream that the input forms
+``inline-deadline``             A solve aborted by WDOG_BUDGET and the render   Passed, 2,018 s
+                                with the last good warp                         processor, 1,971 s wall
+``inline-scene_cut``            A scene cut, the warps with and without the     Passed, 2,310 s
+                                temporal term in memory                         processor, 2,135 s wall
+``inline-shadow``               Shadow writes and commits in mid-frame, each    Passed, 1,872 s
+                                frame against the model of its own set          processor, 1,700 s wall
+``inline-trunc_resize``         An early start of frame with a view size        Failed, 1,509 s
+                                committed during it, then frames at the new     processor, 1,349 s wall
+                                size                                            (see below)
+``inline-por``                  A power-on reset in mid-frame with an AXI       Passed, 1,564 s
+                                transaction open and an input pixel offered     processor, 1,713 s wall
+``inline-deadline_sof``         A solve still running at the next start of      Passed, 1,692 s
+                                frame, the input held until it has drained      processor, 1,831 s wall
+``inline-illegal_axi``          An illegal bin read and record write forced in  Passed, 2,413 s
+                                the inline build, five frames against the       processor, 2,584 s wall
+                                model
+``inline-short_band``           A 32x4 grid, whose band is shorter than the     Passed, 1,771 s
+                                scalar product, in the inline build             processor, 1,913 s wall
+``inline-nomatch``              A frame without correspondences and             Passed, 1,731 s
+                                CNT_MATCHES at every start of frame in the      processor, 1,866 s wall
                                 inline build
-``inline-baseline2``            Nine views from -0.5 to 1.5 at twice the        Not run
-                                baseline in the inline build, warps in memory
+``inline-baseline2``            Nine views from -0.5 to 1.5 at twice the        Passed, 2,050 s
+                                baseline in the inline build, warps in memory   processor, 1,851 s wall
                                 and a frame rendered with a solved warp
-``top-e2e_warp``                Warp slots of two solves against the model and  Not run on 04a6ab9,
-                                float64                                         passed in 895 s of
-                                                                                processor time, 1,332 s
-                                                                                wall on an earlier tree
-``top-e2e_baseline2``           A frame rendered at twice the baseline in the   Not run
-                                memory-to-memory build
-``top-e2e_short_band``          A 32x4 grid, whose band is shorter than the     Not run on 04a6ab9,
-                                scalar product, in the memory-to-memory build   passed in 737 s of
-                                                                                processor time, 1,114 s
-                                                                                wall on an earlier tree
-``top-e2e_deadline``            A solve aborted by WDOG_BUDGET and the frame    Passed in 1,639 s of
-                                rendered with the last good warp                processor time, 5,719 s
-                                                                                wall (04a6ab9)
-``top-e2e_scene_cut``           A scene cut between two sources and no cut      Not run
-                                across a change of view size
-``top-e2e_trunc_resize``        A truncated frame followed by a view size       Passed in 1,323 s of
-                                change, rendered against the model              processor time, 2,813 s
-                                                                                wall (04a6ab9)
-``top-e2e_shadow``              Shadow sets committed during frames, bins and   Not run
-                                warps against the model of the set in use
-``top-illegal_axi``             An unaligned frame read and a page-crossing     Passed in 854 s of
-                                record write forced in the memory-to-memory     processor time, 2,088 s
-                                build                                           wall (04a6ab9)
-``unit-render_stage_inline``    The inline render stage alone through the       Passed in 1,272 s of
-                                panel output at delays of 10 and 16 lines, an   processor time, 3,920 s
-                                early end with every L1 holding entries, and a  wall (04a6ab9)
+``top-e2e_warp``                Warp slots of two solves against the model and  Passed, 672 s
+                                float64                                         processor, 651 s wall
+``top-e2e_baseline2``           A frame rendered at twice the baseline in the   Passed, 676 s
+                                memory-to-memory build                          processor, 618 s wall
+``top-e2e_short_band``          A 32x4 grid, whose band is shorter than the     Passed, 532 s
+                                scalar product, in the memory-to-memory build   processor, 420 s wall
+``top-e2e_deadline``            A solve aborted by WDOG_BUDGET and the frame    Passed, 964 s
+                                rendered with the last good warp                processor, 832 s wall
+``top-e2e_scene_cut``           A scene cut between two sources and no cut      Passed, 1,093 s
+                                across a change of view size                    processor, 959 s wall
+``top-e2e_trunc_resize``        A truncated frame followed by a view size       Passed, 1,200 s
+                                change, rendered against the model              processor, 1,071 s wall
+``top-e2e_shadow``              Shadow sets committed during frames, bins and   Passed, 726 s
+                                warps against the model of the set in use       processor, 597 s wall
+``top-illegal_axi``             An unaligned frame read and a page-crossing     Passed, 756 s
+                                record write forced in the memory-to-memory     processor, 543 s wall
+                                build
+``unit-render_stage_inline``    The inline render stage alone through the       Passed, 1,528 s
+                                panel output at delays of 10 and 16 lines, an   processor, 1,429 s wall
+                                early end with every L1 holding entries, and a
                                 reset in mid-frame
-``inline-recovery_midframe``    An early start of frame in mid-frame            Not run on 04a6ab9,
-                                                                                passed on an earlier
-                                                                                tree (Recovery results)
-``inline-recovery_double``      Two early starts of frame a few pixels apart    Not run on 04a6ab9,
-                                                                                passed on an earlier
-                                                                                tree (Recovery results)
-``inline-recovery_cut``         An early start of frame at a cut between two    Not run on 04a6ab9,
-                                sources                                         passed on an earlier
-                                                                                tree (Recovery results)
-``inline-recovery_late_solve``  A solve still running at a start of frame, the  Not run on 04a6ab9,
-                                256-cycle bound                                 passed on an earlier
-                                                                                tree (Recovery results)
+``inline-recovery_midframe``    An early start of frame in mid-frame            Passed, 957 s
+                                                                                processor, 899 s wall
+``inline-recovery_double``      Two early starts of frame a few pixels apart    Passed, 1,408 s
+                                                                                processor, 954 s wall
+``inline-recovery_cut``         An early start of frame at a cut between two    Passed, 1,141 s
+                                sources                                         processor, 918 s wall
+``inline-recovery_late_solve``  A solve still running at a start of frame, the  Passed, 2,017 s
+                                256-cycle bound                                 processor, 1,613 s wall
 ==============================  ==============================================  ========================
 
-The generator of ``inline-inline_errors`` stopped on that tree before the
-simulation, because its frame without an end of line was taken as a cut while
-no solved warp was needed, and the list of needed warps was empty. The
-generator now skips the solves in that case and writes every expected file of
-the test. The simulation has not been run since.
+``inline-trunc_resize`` failed on the bound of 4,096 cycles with ``vin_tready``
+low after an early start of frame. Input frame 2, the first 256x144 frame,
+starts early at line 90 pixel 300 of frame 1. Its account shows 18 cycles low
+at its start of frame, but 58,899 cycles in all with a longest run of 14,726,
+and the bound was passed near cycle 2,127,200, between input lines 90 and 135.
+Frame 3, also at 256x144 and started on time, had ``vin_tready`` low for 58,883
+cycles after the end of its line 0 as well. Every output frame, its weight
+sums, ``CNT_TRUNCATED`` and the warp of frame 2 matched the model, so the bound
+was the only error. The test is listed in ``dv/known_failures.txt``.
 
 ``make inline-target`` and ``make inline-target
-TARGET_PLUSARGS=+target_largest_first`` were started on the same tree beside
-the long tests and stopped in the first 1080p frame, at input line 90 and line
-135, and have given no figures. The run simulates about 15 M cycles, and at
-that load the simulator reached about 50 k cycles a minute. Input lines 45 to
-135 of that frame were taken at 7,781 cycles a line.
+TARGET_PLUSARGS=+target_largest_first`` were started on the tree of commit
+04a6ab9 beside the long tests and stopped in the first 1080p frame, at input
+line 90 and line 135, and have given no figures. The run simulates about 15 M
+cycles, and at that load the simulator reached about 50 k cycles a minute.
+Input lines 45 to 135 of that frame were taken at 7,781 cycles a line.
 
 Cover points
 ------------
