@@ -911,8 +911,10 @@ of commit 4f9cb6d with ``make test-long TEST_JOBS=5``, five tests at a time,
 with seed 1, the default of ``SEED``. Every design module of each testbench
 started from a random state drawn from the seed. The top-level testbenches
 bound the unit checkers of ``dv/checkers``, and ``unit-render_stage_inline``
-bound those of its own units. The one checker not bound in these tests is that
-of ``amv_window_queue``, which only the unit test ``window`` binds. The machine
+bound those of its own units. On that tree the checker of
+``amv_window_queue`` was bound only by the unit test ``window``. The
+top-level file lists now bind it, with the new checkers of the window port and
+the reset synchronizers, which the long tests have not run with. The machine
 was shared with other jobs at a load average of 12 to 29 on 8 cores for most
 of the run, falling to between 1 and 8 in the last 15 minutes, when only
 ``inline-recovery_late_solve`` was left. The simulator ran on more than one
