@@ -138,7 +138,15 @@ module amv_window_bank_checker #(
       expect_sweep = '0;
       sums_error = 1'b0;
     end else begin
-      check_stages();
+      // Check only while a stage or an expected clear is in flight, because an idle bank can set
+      // none of the three flags and the check costs simulation time in every bank and cycle
+      if (s1_valid || s2_valid || s3_valid || s4_valid || expect_known[1:0] != '0) begin
+        check_stages();
+      end else begin
+        sums_kept_error = 1'b0;
+        expect_error = 1'b0;
+        ram_error = 1'b0;
+      end
       sums_error = 1'b0;
       if (old_valid && expect_known[LATENCY-1]) begin
         want_weight = expect_weight.pop_front();
