@@ -874,8 +874,10 @@ Test times
 The runner prints the wall time and the processor time of each test and of the
 whole run. The processor time is the user and system time of every process of
 the test: make, the generator with its render workers, and the simulator. The
-figures below are those of the test part of the ``make ci`` run given under
-Continuous integration, where the tests shared 8 cores with the other parts.
+figures below are those of the test part of the ``make ci`` run on commit
+4f9cb6d given under Continuous integration, where the tests shared 8 cores
+with the other parts. The checker counterparts bound since then make the
+top-level tests slower (same section).
 
 ======================================  ===============  ===============
 Tests                                   Processor time   Wall time
@@ -1796,7 +1798,7 @@ Results
 ~~~~~~~
 
 The table gives the result of each proof in the formal part of the ``make ci``
-run given under Continuous integration, where ``dv/formal/run.py`` took its
+run on commit 4f9cb6d given under Continuous integration, where ``dv/formal/run.py`` took its
 proofs from the 8 job slots that it shared with the other parts. It gives the
 wall-clock and processor time that the script printed and the reason for the
 depth of each bounded proof.
@@ -1830,7 +1832,9 @@ Proof                         Kind        Engine           Result     Wall    Pr
 ============================  ==========  ===============  =========  ======  =========  ============================================
 
 That run took 589 s of wall clock and 470 s of processor time, and every
-proof passed. The window's ``order`` task and the L1 ``unique`` task take the
+proof passed. The two arbiter harnesses have since allowed 64 open bursts a
+client instead of 63, and their seven proofs passed again in 48 s of wall
+clock (``python3 dv/formal/run.py amv_axi_rd_arb amv_axi_wr_arb``). The window's ``order`` task and the L1 ``unique`` task take the
 longest. In an earlier ``make formal`` run, three proofs at a time on 8 cores
 shared with other jobs at a load of 19 to 24, they took 394 s and 324 s of
 wall clock, and in a run at a similar load with further proof jobs beside it
@@ -2170,8 +2174,8 @@ Cover property                              Corner case
 Figures
 ~~~~~~~
 
-The figures below are those of the coverage part of the ``make ci`` run
-given under Continuous integration (commit 4f9cb6d, 8 processes shared with
+The figures below are those of the coverage part of the ``make ci`` run on
+commit 4f9cb6d given under Continuous integration (8 processes shared with
 the other parts). It ran 31 runs. ``unit-panel_out`` failed at its first clock
 edge only, as a known failure then, and its coverage is counted. Its
 testbench now holds the assertions off up to that edge (Random initial
