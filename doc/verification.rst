@@ -2180,9 +2180,11 @@ the other parts). It ran 31 runs. ``unit-panel_out`` failed at its first clock
 edge only, as a known failure then, and its coverage is counted. Its
 testbench now holds the assertions off up to that edge (Random initial
 state). ``unit-solve_stage`` simulated for 400 s of the run limit of 600 s
-(``--timeout``) at -O0, and in a later ``make coverage`` on a machine loaded
-to about 20 on 8 cores it ran over the limit, so a loaded machine can fail
-the part on it.
+(``--timeout``) at -O0, and in later runs on a machine loaded to about 20 on
+8 cores it ran over the limit and failed ``make coverage``. It is now built at
+-O1 (``dv/coverage/run_options.txt``), which in an earlier measurement cut its
+simulation to 82 s and cost about 300 s more processor time in its compile,
+under the build limit of 1,800 s.
 
 ==============================  ===========================================
 Figure                          Value
