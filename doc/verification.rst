@@ -2501,3 +2501,35 @@ than 8 job slots.
 
 A 2-core machine has not been tried. Spread over two cores, the 147
 processor-minutes take at least 74 minutes.
+
+The checker counterparts of the proof invariants were bound in every
+top-level test after that run, and ``.ci/run`` was run twice more on clean
+clones in the same way. The top-level tests became two to three times slower.
+``make top-por_traffic`` alone took 92 s of processor time on commit 4f9cb6d,
+about 250 s with the counterparts and 120 s with them but without the window
+bank checker.
+
+=====================  ======================  ======================
+Target                 Commit ef8e6d1          Commit face508
+=====================  ======================  ======================
+``make lint``          129 s, 112 s wall       105 s, 81 s wall
+``make elab``          16 s, 25 s wall         12 s, 16 s wall
+``make test``          8,995 s, 1,693 s wall   10,913 s, 2,025 s wall
+``make coverage``      2,024 s, 689 s wall     2,621 s, 1,928 s wall,
+                                               failed
+``make formal``        516 s, 417 s wall       483 s, 301 s wall
+``make mutants``       515 s, 361 s wall       488 s, 434 s wall
+``make ci`` in all     12,195 s (203           14,622 s (243
+                       minutes), 1,694 s       minutes), 2,025 s
+                       wall, passed            wall, failed
+=====================  ======================  ======================
+
+Each cell gives the processor time first. Commit face508 differs from
+ef8e6d1 only by the documents and by a bank checker that skips its stage
+check in cycles with nothing in flight, yet its tests took up to half as long
+again (``top-e2e_frames`` 1,746 s of processor time against 1,183 s), and no
+cause was found on the machine. Its coverage part failed because the
+simulation of ``unit-solve_stage`` ran over the run limit of 600 s, after
+which that run was built at -O1 (Coverage, Figures). The specification's 30
+minutes and about 180 processor-minutes are missed on the current tree, by
+the best figure of 1,694 s and 203 processor-minutes.
