@@ -2530,6 +2530,7 @@ check in cycles with nothing in flight, yet its tests took up to half as long
 again (``top-e2e_frames`` 1,746 s of processor time against 1,183 s), and no
 cause was found on the machine. Its coverage part failed because the
 simulation of ``unit-solve_stage`` ran over the run limit of 600 s, after
-which that run was built at -O1 (Coverage, Figures). The specification's 30
-minutes and about 180 processor-minutes are missed on the current tree, by
-the best figure of 1,694 s and 203 processor-minutes.
+which that run was built at -O1 (Coverage, Figures). On the current tree the
+best figure, 1,694 s and 203 processor-minutes, keeps the specification's 30
+minutes and misses its about 180 processor-minutes, and the second run missed
+both.
