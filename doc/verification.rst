@@ -2183,8 +2183,11 @@ state). ``unit-solve_stage`` simulated for 400 s of the run limit of 600 s
 (``--timeout``) at -O0, and in later runs on a machine loaded to about 20 on
 8 cores it ran over the limit and failed ``make coverage``. It is now built at
 -O1 (``dv/coverage/run_options.txt``), which in an earlier measurement cut its
-simulation to 82 s and cost about 300 s more processor time in its compile,
-under the build limit of 1,800 s.
+simulation to 82 s and cost about 300 s more processor time in its compile.
+In the ``make ci`` run on commit de4bdf3 it passed in 1,237 s of wall clock
+and 1,208 s of processor time, most of it in the compile, which has a limit
+of 1,800 s, and ``make coverage`` passed with 96.2 % of lines and 96.8 % of
+branches.
 
 ==============================  ===========================================
 Figure                          Value
