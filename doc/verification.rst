@@ -2533,7 +2533,8 @@ check in cycles with nothing in flight, yet its tests took up to half as long
 again (``top-e2e_frames`` 1,746 s of processor time against 1,183 s), and no
 cause was found on the machine. Its coverage part failed because the
 simulation of ``unit-solve_stage`` ran over the run limit of 600 s, after
-which that run was built at -O1 (Coverage, Figures). On the current tree the
-best figure, 1,694 s and 203 processor-minutes, keeps the specification's 30
-minutes and misses its about 180 processor-minutes, and the second run missed
-both.
+which that run was built at -O1 (Coverage, Figures). A third run, on commit de4bdf3 with that change, passed in 2,123 s of wall
+clock and 14,155 s (235 minutes) of processor time, with test at 9,960 s and
+2,122 s wall and coverage at 2,854 s and 1,239 s wall. The best figure,
+1,694 s and 203 processor-minutes, keeps the specification's 30 minutes and
+misses its about 180 processor-minutes, and the later two runs missed both.
