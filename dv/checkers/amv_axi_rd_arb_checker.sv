@@ -315,8 +315,8 @@ module amv_axi_rd_arb_checker #(
   end
 
   // The answer in flight and the held requests, as the proof's invariants tie them to the model.
-  // The proof also bounds the open bursts by the 63 that its clients keep to, which is left out
-  // here, because a burst in the output register behind 63 in the port guard makes 64.
+  // The proof also bounds the open bursts by the 64 that the port guard and the output register
+  // hold, which is left out here, because the bound belongs to the guard, not to the arbiter.
   logic [CLIENTS-1:0] answering;
   logic [CLIENTS-1:0] past_answering;
   always_comb begin
