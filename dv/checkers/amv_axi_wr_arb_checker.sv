@@ -663,8 +663,8 @@ module amv_axi_wr_arb_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !ref_ids_error)
   else $error("%m: a legal burst was queued for no client");
 
-  // The proof also bounds the open bursts by the 63 that its clients keep to, which is left out
-  // here, because a burst in the address register behind 63 in the port guard makes 64
+  // The proof also bounds the open bursts by the 64 that the port guard and the address register
+  // hold, which is left out here, because the bound belongs to the guard, not to the arbiter
   for (genvar c = 0; c < CLIENTS; c++) begin : g_state
     a_open_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
