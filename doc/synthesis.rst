@@ -166,6 +166,38 @@ Wrapper and shape  Macros                     Tiling
 1rw 16 x 256       flops
 =================  =========================  ============
 
+Staged RAM
+~~~~~~~~~~
+
+A two-port array of more than a few dozen macros is built with
+``amv_ram_tree``, which splits the words into groups of ``GROUP_DEPTH`` (rounded
+up to a power of two), each group one ``amv_ram_1r1w`` whose macros are placed
+together. The address, write data and enables pass through ``LEVELS`` register
+levels that fan out to the groups, and the last level decodes the group from
+the upper address bits. Read data return through ``LEVELS`` levels of registered
+AND-OR multiplexers. Each node of both trees has the same number of branches,
+the smallest that reaches every group in ``LEVELS`` steps. The copies of a level
+carry the attribute ``keep``, so that synthesis does not join equal copies back
+into one register with the whole fan-out.
+
+A read and the writes issued before it reach the groups in the same order as
+they were issued, so the stages change the latency and not what a read sees.
+The enables in flight are reset and the data registers are not. ``rd_data``
+holds the last word read until the next read returns.
+
+=================  ===============================  ===================================
+Wrapper            Read data and ``rd_valid``       A read sees
+=================  ===============================  ===================================
+``amv_ram_tree``   1 + 2 x ``LEVELS`` cycles after  every write issued in an earlier
+                   the read                         cycle, none issued in the same one
+=================  ===============================  ===================================
+
+The unit test ``ram_tree`` runs the wrapper at 0 to 3 levels, with last groups
+that are not full and a single group, against a reference array in the
+testbench. It checks ``rd_valid`` in every cycle, the data of every read at the
+latency above, the held word between reads, and a reset with reads and writes
+in flight. The group and branch counts of each shape are checked too.
+
 Synthesis keeps ``amv_ram_1r1w`` as a module and builds each shape once, so
 paths that cross the border of a wrapper are timed against an estimated share
 of the period.

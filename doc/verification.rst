@@ -162,6 +162,9 @@ Test                     Covers
                          clock crossing and the underrun count
 ``pcs_dot``              Scalar product against the format rules
 ``ram_tiling``           RAM wrapper tiling onto macros
+``ram_tree``             Staged RAM at 0 to 3 levels against a reference array:
+                         read latency, visibility of writes, held data, a
+                         reset with reads in flight
 ``regs_header``          Register block against the software header, and the
                          ``ERROR_INFO`` fields of the header against the
                          specification
