@@ -51,7 +51,6 @@ module amv_ram_tree #(
   localparam integer GROUP_W = (bits_for(GROUP_DEPTH) < ADDR_W) ? bits_for(GROUP_DEPTH) : ADDR_W;
   localparam integer GROUP_WORDS = 1 << GROUP_W;
   localparam integer GROUPS = (LEVELS > 0) ? ceil_div(DEPTH, GROUP_WORDS) : 1;
-  localparam integer GROUP_ADDR_W = (GROUPS > 1) ? GROUP_W : ADDR_W;
   localparam integer INDEX_W = (ADDR_W > GROUP_W) ? ADDR_W - GROUP_W : 1;
 
   // Fewest branches a node that reach every group in LEVELS steps
@@ -213,33 +212,30 @@ module amv_ram_tree #(
         localparam integer PARENT = fan_offset(LEVELS - 1) + group / BRANCHES;
         localparam integer WORDS = (group == GROUPS - 1) ? DEPTH - group * GROUP_WORDS : GROUP_WORDS;
         localparam [INDEX_W-1:0] INDEX = group;
+        localparam integer WORD_BITS = bits_for(WORDS);
+        localparam integer WORD_ADDR_W = (GROUPS == 1) ? ADDR_W : (WORD_BITS > 0) ? WORD_BITS : 1;
 
-        wire                    in_wr_en = fan_wr_en[PARENT];
-        wire [      ADDR_W-1:0] in_wr_addr = fan_wr_addr[PARENT*ADDR_W+:ADDR_W];
-        wire [       WIDTH-1:0] in_wr_data = fan_wr_data[PARENT*WIDTH+:WIDTH];
-        wire                    in_rd_en = fan_rd_en[PARENT];
-        wire [      ADDR_W-1:0] in_rd_addr = fan_rd_addr[PARENT*ADDR_W+:ADDR_W];
-        wire                    wr_hit;
-        wire                    rd_hit;
-        wire [       WIDTH-1:0] group_data;
+        wire                   wr_hit;
+        wire                   rd_hit;
+        wire [      WIDTH-1:0] group_data;
 
         // Keep each copy its own register so that synthesis does not join equal copies
         (* keep *)
-        reg                     wr_en_q;
+        reg                    wr_en_q;
         (* keep *)
-        reg  [GROUP_ADDR_W-1:0] wr_addr_q;
+        reg  [WORD_ADDR_W-1:0] wr_addr_q;
         (* keep *)
-        reg  [       WIDTH-1:0] wr_data_q;
+        reg  [      WIDTH-1:0] wr_data_q;
         (* keep *)
-        reg                     rd_en_q;
+        reg                    rd_en_q;
         (* keep *)
-        reg  [GROUP_ADDR_W-1:0] rd_addr_q;
-        reg                     read_q;
+        reg  [WORD_ADDR_W-1:0] rd_addr_q;
+        reg                    read_q;
 
         // Decode the group from the upper address bits
         if (GROUPS > 1) begin : g_decode
-          assign wr_hit = in_wr_addr[ADDR_W-1:GROUP_W] == INDEX;
-          assign rd_hit = in_rd_addr[ADDR_W-1:GROUP_W] == INDEX;
+          assign wr_hit = fan_wr_addr[PARENT*ADDR_W+GROUP_W+:INDEX_W] == INDEX;
+          assign rd_hit = fan_rd_addr[PARENT*ADDR_W+GROUP_W+:INDEX_W] == INDEX;
         end else begin : g_single
           assign wr_hit = 1'b1;
           assign rd_hit = 1'b1;
@@ -251,22 +247,22 @@ module amv_ram_tree #(
             rd_en_q <= 1'b0;
             read_q  <= 1'b0;
           end else begin
-            wr_en_q <= in_wr_en & wr_hit;
-            rd_en_q <= in_rd_en & rd_hit;
+            wr_en_q <= fan_wr_en[PARENT] & wr_hit;
+            rd_en_q <= fan_rd_en[PARENT] & rd_hit;
             read_q  <= rd_en_q;
           end
         end
 
         always @(posedge clk) begin
-          wr_addr_q <= in_wr_addr[GROUP_ADDR_W-1:0];
-          wr_data_q <= in_wr_data;
-          rd_addr_q <= in_rd_addr[GROUP_ADDR_W-1:0];
+          wr_addr_q <= fan_wr_addr[PARENT*ADDR_W+:WORD_ADDR_W];
+          wr_data_q <= fan_wr_data[PARENT*WIDTH+:WIDTH];
+          rd_addr_q <= fan_rd_addr[PARENT*ADDR_W+:WORD_ADDR_W];
         end
 
         amv_ram_1r1w #(
             .WIDTH (WIDTH),
             .DEPTH (WORDS),
-            .ADDR_W(GROUP_ADDR_W)
+            .ADDR_W(WORD_ADDR_W)
         ) u_ram (
             .clk    (clk),
             .wr_en  (wr_en_q),
