@@ -8,8 +8,10 @@ module amv_window #(
     parameter integer ROWS = 48,
     parameter integer QUEUE_DEPTH = 4,
     parameter integer QUEUE_PTR_W = 2,
-    parameter integer RETIRE_DEPTH = 8,
-    parameter integer RETIRE_PTR_W = 3
+    parameter integer RETIRE_DEPTH = 16,
+    parameter integer RETIRE_PTR_W = 4,
+    parameter integer BANK_LEVELS = 2,
+    parameter integer BANK_GROUP_DEPTH = 2048
 ) (
     clk,
     rst_n,
@@ -73,7 +75,11 @@ module amv_window #(
   localparam [BANK_W-1:0] BANK_LAST = BANKS[BANK_W-1:0] - 1'b1;
   localparam integer WRAP_FROM = BANKS - 3;
   localparam [BANK_W-1:0] WRAP_START = WRAP_FROM[BANK_W-1:0];
-  localparam [2:0] DRAIN_LAST = 3'd4;
+  // The bank returns the old sums of a clear BANK_LOOP cycles after it issues
+  localparam integer BANK_LOOP = 2 * BANK_LEVELS + 3;
+  localparam integer DRAIN_W = 4;
+  localparam integer DRAIN_CYCLES = BANK_LOOP + 1;
+  localparam [DRAIN_W-1:0] DRAIN_LAST = DRAIN_CYCLES[DRAIN_W-1:0];
   localparam [2:0] SETTLE_LAST = 3'd4;
   localparam integer DONE_DELAY = 8;
 
@@ -121,7 +127,7 @@ module amv_window #(
   reg     [                      2:0] sweep_settle;
   wire                                sweep_slot_end;
   wire                                sweep_last_slot;
-  reg     [                      2:0] drain_count;
+  reg     [              DRAIN_W-1:0] drain_count;
   reg                                 sweep_done;
   reg     [                ROW_W-1:0] granted_rows;
   wire                                contributions_open;
@@ -525,8 +531,10 @@ module amv_window #(
   generate
     for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin : g_bank
       amv_window_bank #(
-          .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
+          .DEPTH      (DEPTH),
+          .ADDR_W     (ADDR_W),
+          .LEVELS     (BANK_LEVELS),
+          .GROUP_DEPTH(BANK_GROUP_DEPTH)
       ) u_bank (
           .clk       (clk),
           .rst_n     (rst_n),
@@ -582,7 +590,7 @@ module amv_window #(
       sweep_col <= {ADDR_W{1'b0}};
       sweep_slot <= {SLOT_W{1'b0}};
       sweep_settle <= SETTLE_LAST;
-      drain_count <= 3'd0;
+      drain_count <= {DRAIN_W{1'b0}};
       sweep_done <= 1'b0;
     end else begin
       alive <= 1'b1;
@@ -643,7 +651,7 @@ module amv_window #(
             sweep_addr <= sweeping ? sweep_addr + 1'b1 : sweep_addr + COLS_VALUE;
             if (sweep_last_slot) begin
               state <= STATE_HALT;
-              drain_count <= 3'd0;
+              drain_count <= {DRAIN_W{1'b0}};
             end
           end else begin
             sweep_col  <= sweep_col + 1'b1;
@@ -651,7 +659,7 @@ module amv_window #(
           end
         end
         default: begin
-          if (drain_count != 3'd7) begin
+          if (drain_count != {DRAIN_W{1'b1}}) begin
             drain_count <= drain_count + 1'b1;
           end
           if (drain_count == DRAIN_LAST && init_sweep) begin
