@@ -18,10 +18,10 @@ records: smtbmc bitwuzla
 sums: smtbmc bitwuzla
 
 [script]
-ownership: read_slang -D OWNERSHIP -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
-records: read_slang -D RECORDS -D QUEUES -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
-sums: read_slang -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
-order: read_slang -D ORDER -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
+ownership: read_slang -D OWNERSHIP -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_tree.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
+records: read_slang -D RECORDS -D QUEUES -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_tree.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
+sums: read_slang -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_tree.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
+order: read_slang -D ORDER -I . amv_window.v amv_window_port.v amv_window_queue.v amv_window_adder.v amv_window_sum.v amv_window_sums.v amv_window_bank.v amv_reg_slice.v amv_sync_fifo.v amv_ram_tree.v amv_ram_1r1w.v amv_window_formal.sv --top amv_window_formal
 prep -top amv_window_formal
 setundef -undriven -anyseq
 bitlevel: opt -full
@@ -43,6 +43,7 @@ amv_window_sums.v rtl/render/amv_window_sums.v
 amv_window_bank.v rtl/render/amv_window_bank.v
 amv_reg_slice.v rtl/common/amv_reg_slice.v
 amv_sync_fifo.v dv/formal/amv_sync_fifo_model.sv
+amv_ram_tree.v rtl/common/amv_ram_tree.v
 amv_ram_1r1w.v dv/formal/amv_ram_1r1w_free.sv
 amv_window_formal.sv dv/formal/amv_window_formal.sv
 
