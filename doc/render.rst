@@ -336,12 +336,12 @@ Window
 
 The window holds 48 panel rows of weight sums (24 bits) and value sums
 (34 bits) for every subpixel. Row l lives in slot l mod 48. Subpixel column k
-lives in bank k mod 32 at address 360 (l mod 48) + (k >> 5), and each bank is
-one two-port RAM of 48 x 360 words at full size (48 x 3 ``PANEL_W_MAX`` / 32
-in general, so ``PANEL_W_MAX`` must be a multiple of 32). Each bank applies one
-operation a cycle: a contribution as a read-modify-write, or a read-and-clear
-for the retire or the sweep. A later operation on the same address sees the
-new sums through forwarding.
+lives in bank k mod 32 at address 360 (l mod 48) + (k >> 5), and each bank
+holds 48 x 360 words at full size (48 x 3 ``PANEL_W_MAX`` / 32 in general, so
+``PANEL_W_MAX`` must be a multiple of 32). Each bank applies one operation a
+cycle: a contribution as a read-modify-write, or a read-and-clear for the
+retire or the sweep. A later operation on the same address sees the new sums
+through forwarding.
 
 After a reset the window clears every address of every bank before it takes
 the first contribution, because RAM contents are unknown at power-up. This
@@ -382,8 +382,48 @@ and ``done`` (one past the last row whose retire has passed through it):
 * accumulated otherwise.
 
 A dropped record adds its weight to the late or early weight sum and one to the
-late or early count. The operation then enters the bank's read-modify-write,
-which takes three cycles.
+late or early count. Any other operation then issues into the bank's
+read-modify-write, described below. A record counts as applied from that
+issue on: the written flags and the sweep take that point, and every later
+operation on its word sees its sums.
+
+Bank read-modify-write
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank keeps its words in a staged RAM (``amv_ram_tree``, see *Staged RAM*
+in the synthesis description) with ``BANK_LEVELS`` = 2 register levels and
+groups of ``BANK_GROUP_DEPTH`` = 2,048 words. At full size the 17,280 words of
+58 bits make nine groups, eight of 2,048 words and one of 896, and the address
+and write data reach each group through its own registers. A read issued in
+cycle t returns its data in cycle t + 5, so the loop from a read to the write
+of the new sums is 2 x ``BANK_LEVELS`` + 3 = 7 cycles:
+
+========  =========  ==========================================================
+Stage     Cycle      Work
+========  =========  ==========================================================
+Issue     t          Read issued, address compared with the 7 operations ahead
+1         t + 1      Youngest match at a distance of 2 to 7 selected
+2 to 4    t + 2 to   Read in the RAM's stages, the selection carried along
+          t + 4
+5         t + 5      Base word registered: the selected kept word, or the read
+6         t + 6      Operation just ahead applied if it has the same address,
+                     sums added, or zero for a clear
+7         t + 7      Write issued, old sums of a clear leave the bank
+========  =========  ==========================================================
+
+A read misses every write issued less than 8 cycles before it, because that
+write has not yet passed the RAM's stages. The bank therefore keeps the word of
+its write stage and of its last five writes, which together are every write
+that reaches the RAM between an operation's read and its add. At issue the
+address is compared with all seven operations ahead, one comparator a stage.
+The next stage keeps only the youngest match at a distance of 2 to 7, and that
+choice travels with the operation to stage 5, where a one-hot multiplexer of
+seven words picks the base. The operation just ahead (distance 1) forms its
+sums in the same cycle, so its match is applied at the adder in stage 6. A
+retire or sweep clear is a write of zero and is forwarded in the same way. The
+bank still applies one operation a cycle, and each operation on a word, at any
+distance from the one before, adds exactly once. ``BANK_LEVELS`` must be at
+least 1.
 
 Retiring
 ~~~~~~~~
@@ -393,7 +433,10 @@ pixel 0, one pixel a cycle, as three read-and-clear operations on the three
 adjacent banks of its subpixels. The old sums leave through per-bank retire
 queues of 8 entries and are joined again into one record a pixel toward the
 normalizer, with the start-of-frame flag on the first pixel of the frame and
-the end-of-line flag on the last pixel of each row. A pixel is issued only when
+the end-of-line flag on the last pixel of each row. The queues hold 16 entries,
+because a pixel's credit is out for about 11 cycles from its issue through the
+bank to the join, and fewer credits would slow the retire below one pixel a
+cycle. A pixel is issued only when
 its three banks have room in their retire queues, so backpressure from the
 normalizer never drops a sum.
 
@@ -416,12 +459,15 @@ Frame start and early end
 the per-frame sums. When a frame ends early, ``win_discard`` makes the window
 finish the pixel row it is retiring and retire no further row. It keeps
 applying records of the ending frame until the frame-end token of each of the
-four units has been applied. After four more cycles, in which the records
-still in the bank pipelines land, it steps through the 48 row slots. It reads
+four units has been applied. After four more cycles, in which the last records
+issue into the banks and set their written flags, it steps through the 48 row
+slots. It reads
 and clears every address of a slot whose written flag is set, the banks in
 parallel (360 cycles a slot at full size), and passes any other slot in one
-cycle. It adds the weight read to the discarded-weight sum and pulses
-``win_discard_done``. No record is taken until the next ``win_frame_start``.
+cycle. Records still in the bank pipelines reach the sweep's clears by
+forwarding. The sweep adds the weight read to the discarded-weight sum, and
+``win_discard_done`` follows once the old sums of its last clear have left the
+banks and been added. No record is taken until the next ``win_frame_start``.
 
 Each row slot has a written flag. A record applied to a bank sets the flag of
 its row's slot, unless the retire of that row has begun, and the first pixel
@@ -433,7 +479,8 @@ only after every clear of the row in its bank. The sweep after an early end
 therefore costs 360 cycles for each row that holds contributions and 48
 cycles for the rest: at most 17.3 k cycles at full size, and 53 cycles for a
 frame that never rendered, so two early ends in a row cost one clear at most.
-The clear after reset still clears every address.
+The clear after reset still clears every address, and its weight is added to
+no sum, so it is counted in no frame.
 
 Records carry the frame tag of their unit. The bound checker asserts that every
 record taken carries the tag that its unit is expected to send, and that no
@@ -500,17 +547,19 @@ Port                     Dir  Width  Description
 ``win_count_early``      out  32     Records dropped as early
 =======================  ===  =====  ==============================================
 
-==================  ========  ================================================
-Parameter           Default   Use
-==================  ========  ================================================
-``PANEL_W_MAX``     3840      Widest panel, a multiple of 32
-``ADDR_W``          15        Bank address width, enough for
-                              48 x 3 ``PANEL_W_MAX`` / 32 words
-``QUEUE_DEPTH``     4         Entries of each bank queue (at least 4)
-``QUEUE_PTR_W``     2         log2 of ``QUEUE_DEPTH``
-``RETIRE_DEPTH``    8         Entries of each retire queue
-``RETIRE_PTR_W``    3         log2 of ``RETIRE_DEPTH``
-==================  ========  ================================================
+======================  ========  ================================================
+Parameter               Default   Use
+======================  ========  ================================================
+``PANEL_W_MAX``         3840      Widest panel, a multiple of 32
+``ADDR_W``              15        Bank address width, enough for
+                                  48 x 3 ``PANEL_W_MAX`` / 32 words
+``QUEUE_DEPTH``         4         Entries of each bank queue (at least 4)
+``QUEUE_PTR_W``         2         log2 of ``QUEUE_DEPTH``
+``RETIRE_DEPTH``        16        Entries of each retire queue
+``RETIRE_PTR_W``        4         log2 of ``RETIRE_DEPTH``
+``BANK_LEVELS``         2         Register levels of each bank's staged RAM
+``BANK_GROUP_DEPTH``    2048      Words of each group of a bank's staged RAM
+======================  ========  ================================================
 
 Throughput
 ~~~~~~~~~~

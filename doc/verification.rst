@@ -1455,7 +1455,13 @@ Window
 ~~~~~~
 
 The window is proved in parts. The bank harness runs ``amv_window_bank`` with
-4 addresses against reference sums applied in arrival order. The queue harness
+4 addresses against reference sums applied in arrival order. Its staged RAM has
+two register levels (``LEVELS``, as at full size) and two groups of two words,
+so the loop from a read to its write is 7 cycles, as at full size. The
+``reach`` task covers two operations on one word at every distance from 1 to
+7, a record or a clear in either place, the second on a word cleared before,
+and reaches all 28 cases within 14 cycles. Records go only to words that have
+been cleared since reset, as in the window. The queue harness
 runs one bank queue of 4 entries against a reference queue, with up to four
 pushes placed as the port places them and a pop in every cycle.
 
@@ -1536,20 +1542,20 @@ both by PDR ran for several minutes without an answer, and a k-induction proof o
 still found an induction counterexample when it was stopped.
 
 The bank task is a full proof by k-induction of depth 2. Its invariants say
-that, for every address cleared since reset, the stored word, replaced by the
-word of the write in the third stage when it is for that address, gives the
-reference sums once the operations of the second and first stages are applied
-to it (``p_sums_kept``). Each stage's forwarding flags name exactly the older
-writes in flight for its address, the word read from the RAM or taken into the
-second stage is the stored word when no flag is set, and the word written last
-is the stored one (``p_forward_kept``). The harness's expected sums and flags
-follow the first two stages (``p_stages_kept``, ``p_expect_kept``). Yices had
-not finished the first induction step after 20 minutes on a loaded machine,
-and Bitwuzla decides the task. Copies of the bank without the forwarding from
-the third stage, or without that from the write of the cycle before, did not
-pass, with induction counterexamples to ``p_expect_kept`` and
-``p_forward_kept``. The bank harness was earlier bounded at 16 cycles, and PDR
-had proved two of its three properties when it was stopped.
+that, for every address cleared since reset, the stored word gives the
+reference sums once the operations in the stages are applied to it, oldest
+first (``p_sums_kept``). The stored word of an address is that of the write
+stage when it is for that address, else that of the youngest write still in
+the staged RAM's register levels, else the RAM word. Each stage's forwarding
+flags name exactly the older operations in flight for its address, and the
+select stages hold the youngest of them (``p_forward_kept``). The staged RAM's
+write registers hold the bank's last two writes with their kept words, and
+each kept word of a write that has landed is the RAM word unless a younger
+landed write replaced it (``p_writes_kept``). The RAM's read registers follow
+the bank's first stages, and read data in flight with no forwarding selected
+is the RAM word, as is the base taken into the add stage when the operation
+just ahead is for another address (``p_reads_kept``). The harness's expected
+sums and flags follow the stages (``p_stages_kept``, ``p_expect_kept``).
 
 AXI arbiters
 ~~~~~~~~~~~~
@@ -1837,7 +1843,13 @@ Proof                         Kind        Engine           Result     Wall    Pr
 That run took 589 s of wall clock and 470 s of processor time, and every
 proof passed. The two arbiter harnesses have since allowed 64 open bursts a
 client instead of 63, and their seven proofs passed again in 48 s of wall
-clock (``python3 dv/formal/run.py amv_axi_rd_arb amv_axi_wr_arb``). The window's ``order`` task and the L1 ``unique`` task take the
+clock (``python3 dv/formal/run.py amv_axi_rd_arb amv_axi_wr_arb``). The window
+bank has since been built on the staged RAM. Its harness was rewritten for the
+7-cycle loop, and ``python3 dv/formal/run.py amv_window_bank`` then proved
+``amv_window_bank:prove`` in 166 s of wall clock (87 s of processor time) and
+reached every cover of ``amv_window_bank:reach`` in 14 s. With the forwarding
+of the oldest kept word removed from a copy of the bank, a bounded run of the
+same harness without the invariants failed ``p_old_sums`` at step 17. The window's ``order`` task and the L1 ``unique`` task take the
 longest. In an earlier ``make formal`` run, three proofs at a time on 8 cores
 shared with other jobs at a load of 19 to 24, they took 394 s and 324 s of
 wall clock, and in a run at a similar load with further proof jobs beside it
@@ -1862,12 +1874,16 @@ the harness's own model, the checker keeps a model of the same thing, built
 from the unit's ports and from the internal signals that the harness reads,
 and the assertion states the same relation against it.
 
-* The window bank checker keeps every word that the bank writes to its RAM,
-  taken from the RAM's write port, and takes the first word read from an
-  address that has not been written as the RAM's power-up contents. The
-  stored word of an address and its reference sums change only while the
-  address is in one of the four stages, so ``a_sums_kept`` checks those four
-  addresses in every cycle, which covers every address.
+* The window bank checker keeps every word that the bank writes to its staged
+  RAM, taken from the bank's write stage, and takes the first word read from
+  an address that has not been written as the RAM's power-up contents. A reset
+  drops the writes still in the RAM's register levels, so the checker forgets
+  the words of the writes of the last few cycles at a reset and learns them
+  again from the next read. The stored word of an address and its reference
+  sums change only while the address is in one of the stages, so
+  ``a_sums_kept`` checks those addresses in every cycle, which covers every
+  address. The checker does not look at the registers inside the staged RAM,
+  which only the proof checks.
 * The window port checker reads the port's input slice and bank queue levels,
   and the queue checker the queue's pointers.
 * The write arbiter checker keeps the granted bursts as the clients see them,
@@ -1959,6 +1975,10 @@ Property                               Checker assertion
 ``p_forward_kept``                     ``a_forward_kept`` (flags), ``a_forward_ram``
                                        (RAM words)
 ``p_stages_kept``, ``p_expect_kept``   ``a_stages_kept``, ``a_expect_kept``
+``p_writes_kept``, ``p_reads_kept``    ``a_forward_ram`` (kept and read words),
+                                       ``a_read_latency``; the registers inside
+                                       the staged RAM are checked in the proof
+                                       only
 ``p_count``, ``p_space``,              ``amv_window_queue_checker``: ``a_count``,
 ``p_order``                            ``a_space``, ``a_head``
 ``p_queue_kept``                       ``a_queue_kept``
