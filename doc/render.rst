@@ -923,14 +923,16 @@ Records per splat, unit 0  4.93          4.93          4.48          \-
 Records per splat, all     4.60          4.60          4.45          \-
 Passes per splat           2.000         1.000         1.000         1.000
 Bank load                  0.172         0.172         0.435         \-
-Band frame (cycles)        959,205       958,745       305,212       \-
+Band frame (cycles)        959,205       958,745       305,208       \-
 m2m frame estimate         38.7 M        38.7 M        7.40 M        \-
 =========================  ============  ============  ============  ============
 
 With one record a cycle out of each L1 cache, the caches set the rate. With
 four, unit 0 takes 6,720 cycles per input line against the 8,889 of 1080p60
 (0.857 splats a cycle), and the rest of its stalls are L1 evictions that wait
-for room. The window's banks run at 43.5 % of their capacity, below the
+for room. The figures of the third column were measured again once the window
+banks were staged (a 7-cycle read-modify-write loop) and came out the same but
+for the band, which took 305,208 cycles instead of 305,212. The window's banks run at 43.5 % of their capacity, below the
 budget of about 60 %, and no L1 waits for the window. The normalizer and
 the frame writer never held the stage before them (245,760 pixels retired in
 245,760 cycles), so the retire of one pixel a cycle keeps pace. On their own,

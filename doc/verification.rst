@@ -204,6 +204,13 @@ Test                     Covers
                          mid-traffic, the rates and the weight sums
 =======================  ========================================================
 
+The full-size render rate of ``make unit-render_stage-full`` (see the render
+unit's description, *Full-size rate*) was measured again after the window banks
+were built on staged RAMs with a read-modify-write loop of 7 cycles. The unit
+with three views still took 6,720 cycles per input line against 8,889, the
+bank load was still 0.435, and the band took 305,208 cycles against 305,212
+before, with every pixel and the emitted weight matching the model.
+
 Top-level tests
 ---------------
 
