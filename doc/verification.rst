@@ -1374,7 +1374,7 @@ Running the proofs
 ~~~~~~~~~~~~~~~~~~
 
 ``make formal`` runs ``dv/formal/run.py``, which runs every task of every
-property file (23 proofs in nine files, as ``--list`` below prints them),
+property file (24 proofs in nine files, as ``--list`` below prints them),
 three at a time (``FORMAL_JOBS``), in ``build/formal``, starting
 the bounded ones first because they take longest. Each proof has a
 wall-clock limit of 600 s (``--timeout``), after which the prover and all its
