@@ -956,7 +956,7 @@ The second frame ends early in line 98, which follows line 97 at once so
 that the render is inside row 97 while it arrives. The testbench ends the frame
 at the first pixel boundary of line 98 at which the L1 cache of every unit
 holds entries, which it reads through the hierarchy, and fails if none comes
-before the line is complete. In the run below that is after 63 pixels. The
+before the line is complete. In the run below that is after 65 pixels. The
 third frame follows at once. The fourth is reset 300,000 cycles after its start of frame and sent
 again from its first pixel. That pixel is presented in the first cycle after
 the reset and waits one cycle there, because the line buffer's ready comes
@@ -975,6 +975,8 @@ Cycles run from the input start of frame to ``rs_done``. No frame drops a
 contribution as late or early, no granted row waits, the input never stalls
 and the panel sees no underrun. The frame that ends early emits 2,357,071,142
 of weight, of which 2,154,058,508 is retired and 203,012,634 discarded, and
-its stage is done 3,468 cycles after the early end. Note that unit 0 renders
+its stage is done 1,941 cycles after the early end. The run is that of the
+staged window banks. Before them the same frame ended early after 63 pixels
+and its stage was done 3,468 cycles after the early end, with the same weights. Note that unit 0 renders
 960 splats a line here against 5,760 at full size, so these waits say nothing
 about the full-size render rate.
