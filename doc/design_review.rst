@@ -217,9 +217,9 @@ cases failed.
      - A frame ends early just after its render began. The last frame-end token issues one cycle behind the row's first record, the sweep reads the written flag before that record's write lands, finds the row clean and skips it, and the next frame starts from that sum.
      - Data corruption after an error
      - A record counts as applied when it issues into the bank pipeline. The written flag of a row is set by a record as it issues and reset when the row's first retire issues, and the sweep reads the flags only after the frame-end tokens of all four units have been applied and four more cycles have passed, when every record taken has issued. The sweep's clears take the sums still in flight by forwarding. The window already worked this way, and the longer loop changes none of these points. The retire queues grow to 16 entries and the sweep's end waits for the old sums of its last clear.
-     - Unit test ``window``: an early end with 278 to 338 records queued in each unit, the discarded weight against the testbench's sums and the assertions ``a_sweep_skips_empty`` and ``a_discard_empties`` in ``amv_window_checker``, then a second early end and a full frame. Unit test ``render_stage_inline``: an early end with every L1 holding entries, the next frames against the model.
+     - Unit test ``window``: an early end with 278 to 338 records queued in each unit, the discarded weight against the testbench's sums and the assertions ``a_sweep_skips_empty`` and ``a_discard_empties`` in ``amv_window_checker``, then a second early end and a full frame. Unit test ``render_stage_inline``: an early end with every L1 holding entries, the next frames against the model. Top-level test ``inline-early_end``: an early start of frame right after line 19, its weight sums, then a complete frame against the model.
    * - R21
      - After a core reset the window RAMs hold the interrupted frame's sums, or arbitrary data at power-up, while the written flags reset clean, so the first frame adds to stale words.
      - Data corruption after reset
      - Already in the design: after a reset the window sweeps every row before the first frame, and that sweep's weight is added to no sum. The sweep now ends only once the old sums of its last clear have left the banks, 2 x ``BANK_LEVELS`` + 3 cycles after that clear issues.
-     - Unit test ``window``: a reset in mid-traffic, then a full frame whose output and weight sums the testbench checks against its own reference. Unit test ``render_stage``: a reset 150,000 cycles into the third frame, with every design module starting from a random state, then that frame against the model in every pixel.
+     - Unit test ``window``: a reset in mid-traffic, then a full frame whose output and weight sums the testbench checks against its own reference. Unit test ``render_stage``: a reset 150,000 cycles into the third frame, with every design module starting from a random state, then that frame against the model in every pixel. Top-level test ``inline-core_reset_video``: a core reset in mid-frame with video flowing, from a random start state, then a frame against the model.
