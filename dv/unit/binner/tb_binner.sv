@@ -56,6 +56,9 @@ module tb_binner;
   logic [DATA_W-1:0] words0[MAX_WRITES];
   logic [DATA_W-1:0] words1[MAX_WRITES];
   logic [31:0] table_words[256];
+  logic [31:0] hazard_words[64];
+  logic [31:0] gaps0[MAX_RECORDS];
+  logic [31:0] gaps1[MAX_RECORDS];
 
   string build;
   int cycle;
@@ -366,6 +369,77 @@ module tb_binner;
     $display("frame %0d done, %0d mismatches so far", frame, mismatches);
   endtask
 
+  // Send records with the idle cycles that the table gives before each, and check that each is
+  // taken exactly that many cycles after the one before, so that the distances between matches of
+  // one cell are those intended
+  task automatic send_spaced(input int view, input int first, input int count);
+    int taken_before;
+    for (int index = 0; index < count; index++) begin
+      int gap;
+      gap = (view == 0) ? gaps0[first+index] : gaps1[first+index];
+      match_valid[view] = 1'b0;
+      repeat (gap) @(negedge clk);
+      match_valid[view] = 1'b1;
+      match_data[view]  = (view == 0) ? records0[first+index] : records1[first+index];
+      while (!match_ready[view]) @(negedge clk);
+      if (index != 0 && cycle - taken_before != gap + 1) begin
+        mismatches++;
+        $error("view %0d record %0d: taken %0d cycles after the one before, sent %0d after", view, index,
+               cycle - taken_before, gap + 1);
+      end
+      taken_before = cycle;
+      @(negedge clk);
+    end
+    match_valid[view] = 1'b0;
+  endtask
+
+  // Matches into one cell at every distance, on both binners at once, against the model
+  task automatic run_hazard_frame(input int frame);
+    int row;
+    int records[VIEWS];
+    int binned[VIEWS];
+    int dropped[VIEWS];
+    row = 1 + frame * ROW_FIELDS;
+    grid_cols = hazard_words[row][7:0];
+    grid_rows = hazard_words[row][22:16];
+    recip_x = hazard_words[row+1][15:0];
+    recip_y = hazard_words[row+1][31:16];
+    scratch = {hazard_words[row+3][7:0], hazard_words[row+2]};
+    bin_set = hazard_words[row+4][0];
+    for (int view = 0; view < VIEWS; view++) begin
+      records[view] = hazard_words[row+FRAME_FIELDS+view*VIEW_FIELDS+1];
+      write_next[view] = hazard_words[row+FRAME_FIELDS+view*VIEW_FIELDS+2];
+      write_end[view] = write_next[view] + hazard_words[row+FRAME_FIELDS+view*VIEW_FIELDS+3];
+      binned[view] = hazard_words[row+FRAME_FIELDS+view*VIEW_FIELDS+4];
+      dropped[view] = hazard_words[row+FRAME_FIELDS+view*VIEW_FIELDS+5];
+      error_at[view] = -1;
+      done_seen[view] = 0;
+      drop_seen[view] = 0;
+      error_seen[view] = 0;
+      first_aw_cycle[view] = -1;
+    end
+    ready_percent = 100;
+    compare_on = 1'b1;
+    $display("hazard frame %0d: %0d idle-spaced and %0d back-to-back records into single cells", frame, records[0],
+             records[1]);
+    fork
+      send_spaced(0, hazard_words[row+FRAME_FIELDS], records[0]);
+      send_spaced(1, hazard_words[row+FRAME_FIELDS+VIEW_FIELDS], records[1]);
+    join
+    wait (done_seen[0] != 0 && done_seen[1] != 0);
+    repeat (30) @(negedge clk);
+    for (int view = 0; view < VIEWS; view++) begin
+      if (done_seen[view] != 1 || int'(bin_count[view]) != binned[view] || drop_seen[view] != dropped[view] ||
+          error_seen[view] != 0 || write_next[view] != write_end[view]) begin
+        mismatches++;
+        $error("view %0d: %0d done, %0d binned, %0d dropped, %0d errors, %0d of %0d writes, expected 1, %0d, %0d, 0",
+               view, done_seen[view], bin_count[view], drop_seen[view], error_seen[view], write_next[view],
+               write_end[view], binned[view], dropped[view]);
+      end
+    end
+    $display("hazard frame %0d done, %0d mismatches so far", frame, mismatches);
+  endtask
+
   initial begin
     int frames;
     if (!$value$plusargs("build=%s", build)) begin
@@ -378,6 +452,9 @@ module tb_binner;
     $readmemh({build, "/writes0.hex"}, words0);
     $readmemh({build, "/writes1.hex"}, words1);
     $readmemh({build, "/frames.hex"}, table_words);
+    $readmemh({build, "/hazard.hex"}, hazard_words);
+    $readmemh({build, "/gaps0.hex"}, gaps0);
+    $readmemh({build, "/gaps1.hex"}, gaps1);
     frames = table_words[0];
     for (int view = 0; view < VIEWS; view++) begin
       match_valid[view] = 1'b0;
@@ -397,6 +474,9 @@ module tb_binner;
         interrupted_frame(frame);
       end
       run_frame(frame);
+    end
+    for (int frame = 0; frame < hazard_words[0]; frame++) begin
+      run_hazard_frame(frame);
     end
 
     if (mismatches == 0) begin
