@@ -121,7 +121,12 @@ Test                     Covers
 ``back_sub``             Backward substitution at bands 3, 19 and 109 with gaps,
                          stalls, a reset and an abort
 ``bfm``                  The bus-functional models against each other
-``binner``               Bins of four by confidence, row flushes, backpressure
+``binner``               Bins of four by confidence, row flushes, backpressure.
+                         Two matches into one cell at every distance from 1 to
+                         20 cycles, with the stream idle or carrying matches of
+                         other cells between them, and full cells whose fifth
+                         and sixth matches arrive back to back, against the
+                         model
 ``box_filter``           Box filter bit for bit against the saliency model
 ``ctrl_regs``            Register block: access rules, interrupts, error
                          details with the illegal-request fields, shadow commit
@@ -199,6 +204,18 @@ Test                     Covers
                          both builds with the output-wait count, early and late
                          drops, an early end with records in flight, a reset in
                          mid-traffic, the rates and the weight sums
+``window_hazard``        Window read-modify-write order at the ports, one unit
+                         into one bank of an otherwise idle window: two records
+                         into one word at every distance from 0 to 20 cycles, a
+                         record swept across the retire of its word, and the
+                         retire of a word swept across the record of its next
+                         occupant 48 rows on, each with 24 cases or more on both
+                         sides of the change of order. Early ends with records
+                         on 1 to 16 consecutive cycles up to the frame-end
+                         tokens, each cycle's records the first of their row,
+                         then the next frame. Resets in mid-traffic, during a
+                         retire and during an early-end clear, each followed by
+                         a full frame. Every frame's sums against a reference
 =======================  ========================================================
 
 Top-level tests
