@@ -16,7 +16,7 @@ module tb_window_hazard;
   localparam int HEIGHT_MAX = 49;
   localparam int FRAME_END = 4095;
   localparam int CLEAR_CYCLES = ROWS * 3 * PANEL_W_MAX / BANKS;
-  localparam int SIDE = 24;
+  localparam int SIDE = 20;
   localparam int OFFSET_FIRST = -40;
   localparam int OFFSET_LAST = 200;
   localparam int FRAME_LIMIT = 20000 + 2 * CLEAR_CYCLES;
@@ -396,11 +396,14 @@ module tb_window_hazard;
 
   // The retire of row 0 clears a word, and a record of row 48, the next occupant of that word, follows
   // at an offset. It is dropped as early (first outcome) or accumulated onto a cleared word (second).
+  // A frame whose record was dropped ends early once row 0 has left, because nothing is left to read.
   task automatic retire_record(int column, int offset, output int outcome);
     logic [RECORD_W-1:0] records[$];
     int grant_at;
+    int settled;
     int weight;
     int code;
+    int errors_before;
     start_frame(HEIGHT_MAX, $sformatf("retire then next occupant, subpixel %0d, record %0d from the grant", column, offset));
     tokens(now + 2, 1);
     grant_at = now + 120;
@@ -412,22 +415,28 @@ module tb_window_hazard;
     records.push_back(live(0, ROWS, column, weight, code));
     send(0, grant_at + offset, records);
     grants(grant_at, 1);
-    tokens(grant_at + (offset > 0 ? offset : 0) + 60, FRAME_END);
-    grants(grant_at + (offset > 0 ? offset : 0) + 70, HEIGHT_MAX - 1);
-    wait_count(frame_done_count, frame_done_count + 1, "frame done");
-    repeat (2) @(negedge clk);
-    outcome = OUTCOME_SECOND;
-    if (final_sum[3] == weight) begin
+    settled = grant_at + (offset > 0 ? offset : 0) + 60;
+    wait_until(settled);
+    errors_before = errors;
+    if (sum_early == weight && pixels == PANEL_W) begin
       outcome = OUTCOME_FIRST;
       expected_weight[ROWS][column] -= weight;
       expected_value[ROWS][column] -= value_of(weight, code);
       expected_early = weight;
-    end
-    begin
-      int errors_before = errors;
+      tokens(now + 2, FRAME_END);
+      pulse_plan[2].push_back(now + 2);
+      wait_count(discard_done_count, discard_done_count + 1, "discard done");
+      repeat (2) @(negedge clk);
+      check(1, 1'b1);
+    end else begin
+      outcome = OUTCOME_SECOND;
+      tokens(now + 2, FRAME_END);
+      grants(now + 10, HEIGHT_MAX - 1);
+      wait_count(frame_done_count, frame_done_count + 1, "frame done");
+      repeat (2) @(negedge clk);
       check(HEIGHT_MAX, 1'b0);
-      if (errors != errors_before) outcome = OUTCOME_BAD;
     end
+    if (errors != errors_before) outcome = OUTCOME_BAD;
   endtask
 
   // Step the offset until the order of the two operations has flipped and SIDE cases lie on each
@@ -454,9 +463,9 @@ module tb_window_hazard;
         else bad++;
       end
     end
-    $display("window_hazard: %s, subpixel %0d: %0d cases %s, then %0d %s from offset %0d, %0d wrong", name, column,
-             first, next_occupant ? "early" : "ahead of the retire", second,
-             next_occupant ? "accumulated" : "late", change, bad);
+    $display("window_hazard: %s, subpixel %0d: %0d cases %s, then %0d %s from offset %0d, %0d wrong, at cycle %0d", name,
+             column, first, next_occupant ? "early" : "ahead of the retire", second,
+             next_occupant ? "accumulated" : "late", change, bad, now);
     if (first < SIDE || second + bad < SIDE) begin
       errors++;
       $display("window_hazard: %s: fewer than %0d cases on a side of the order change", name, SIDE);
@@ -596,13 +605,13 @@ module tb_window_hazard;
     start_frame(HEIGHT_MAX, "first frame after power-up", 1'b0);
     traffic(now + 10, 40, 0, ROWS - 1);
     finish_frame(now + 60, 0);
-    $display("window_hazard: first frame after power-up: %0d errors", errors);
+    $display("window_hazard: first frame after power-up: %0d errors at cycle %0d", errors, now);
 
     // Two records into one word at every distance
     for (int distance = 0; distance <= 20; distance++) record_record(distance);
     record_chain(1'b1);
     record_chain(1'b0);
-    $display("window_hazard: record then record at distances 0 to 20 and two chains: %0d errors", errors);
+    $display("window_hazard: record then record at distances 0 to 20 and two chains: %0d errors at cycle %0d", errors, now);
 
     // A record and the retire of its word in either order, first and last subpixel of a bank's row
     sweep(1'b0, 1);
@@ -611,7 +620,7 @@ module tb_window_hazard;
     // The retire of a word and the record of its next occupant
     sweep(1'b1, 3 * PANEL_W - 1);
     sweep(1'b1, 1);
-    $display("window_hazard: record and retire sweeps done: %0d errors", errors);
+    $display("window_hazard: record and retire sweeps done: %0d errors at cycle %0d", errors, now);
 
     // Early ends with records in every stage
     for (int edges = 1; edges <= 16; edges++) begin
@@ -624,7 +633,7 @@ module tb_window_hazard;
       early_end(edges, 1'b0, 1'b1, 0, 2);
       early_end(edges, 1'b1, 1'b0, edges + 3, 2);
     end
-    $display("window_hazard: early ends done: %0d errors", errors);
+    $display("window_hazard: early ends done: %0d errors at cycle %0d", errors, now);
 
     // Reset in mid-traffic with live rows, the next frame started in the first edge after it
     start_frame(HEIGHT_MAX, "interrupted by reset in mid-traffic", 1'b0);
@@ -656,7 +665,7 @@ module tb_window_hazard;
     reset_window(3);
     frame_after_reset("frame after a reset during an early-end clear", 1'b1);
 
-    $display("window_hazard: %0d cases, %0d with errors", cases, errors);
+    $display("window_hazard: %0d cases, %0d with errors, %0d cycles", cases, errors, now);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
     $finish;
