@@ -659,9 +659,17 @@ module tb_window_hazard;
     start_frame(HEIGHT_MAX, "interrupted by reset during an early-end clear", 1'b0);
     traffic(now + 10, 60, 0, ROWS - 1);
     tokens(now + 80, FRAME_END);
-    pulse_plan[2].push_back(now + 85);
-    wait_until(now + 85 + 200);
-    $display("window_hazard: reset during the early-end clear, %0d clears finished so far", discard_done_count);
+    begin
+      int clears;
+      clears = discard_done_count;
+      pulse_plan[2].push_back(now + 85);
+      wait_until(now + 85 + 200);
+      $display("window_hazard: reset 200 cycles after the early end");
+      if (discard_done_count != clears) begin
+        errors++;
+        $display("window_hazard: the clear finished before the reset");
+      end
+    end
     reset_window(3);
     frame_after_reset("frame after a reset during an early-end clear", 1'b1);
 
