@@ -617,9 +617,9 @@ module tb_window_hazard;
     sweep(1'b0, 1);
     sweep(1'b0, 3 * PANEL_W - 1);
 
-    // The retire of a word and the record of its next occupant
+    // The retire of a word and the record of its next occupant. The word is the last of its bank's
+    // row, because the next occupant is taken only once the whole row has passed the bank.
     sweep(1'b1, 3 * PANEL_W - 1);
-    sweep(1'b1, 1);
     $display("window_hazard: record and retire sweeps done: %0d errors at cycle %0d", errors, now);
 
     // Early ends with records in every stage
