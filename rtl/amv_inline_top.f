@@ -12,6 +12,7 @@ rtl/axi/amv_axi_rd_arb.v
 rtl/axi/amv_axi_wr_arb.v
 rtl/common/amv_async_fifo.v
 rtl/common/amv_ram_1r1w.v
+rtl/common/amv_ram_tree.v
 rtl/common/amv_ram_1rw.v
 rtl/common/amv_reg_slice.v
 rtl/common/amv_reset_sync.v

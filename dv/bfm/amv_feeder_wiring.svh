@@ -49,6 +49,7 @@ logic [                   15:0] map_wr_edge;
 logic [                    1:0] map_rd_en;
 logic                           map_rd_set;
 logic [                   29:0] map_rd_vertex;
+logic [                    1:0] map_rd_valid;
 logic [                   63:0] map_rd_data;
 
 // Cores
@@ -92,6 +93,7 @@ amv_asm_feeder dut (
     .map_rd_en        (map_rd_en),
     .map_rd_set       (map_rd_set),
     .map_rd_vertex    (map_rd_vertex),
+    .map_rd_valid     (map_rd_valid),
     .map_rd_data      (map_rd_data),
     .asm_start        (asm_start),
     .asm_grid_rows    (asm_grid_rows),
@@ -118,6 +120,7 @@ amv_map_store u_maps (
     .map_rd_en      (map_rd_en),
     .map_rd_set     (map_rd_set),
     .map_rd_vertex  (map_rd_vertex),
+    .map_rd_valid   (map_rd_valid),
     .map_rd_data    (map_rd_data)
 );
 

@@ -24,6 +24,7 @@ module amv_asm_feed_stream (
     warp_data,
     map_rd_en,
     map_rd_vertex,
+    map_rd_valid,
     map_rd_data,
     cfg_room,
     data_room,
@@ -73,6 +74,7 @@ module amv_asm_feed_stream (
   input wire [AMV_AXI_DATA_W-1:0] warp_data;
   output wire map_rd_en;
   output wire [AMV_VERTEX_W-1:0] map_rd_vertex;
+  input wire map_rd_valid;
   input wire [MAP_PAIR_W-1:0] map_rd_data;
   input wire cfg_room;
   input wire data_room;
@@ -111,85 +113,105 @@ module amv_asm_feed_stream (
   localparam [2:0] RECORD_LAST = 3'd4;
   localparam integer NPTS_W = 17;
 
+  // Map reads run ahead of the loader by at least the read latency
+  localparam integer AHEAD_DEPTH = 8;
+  localparam integer AHEAD_PTR_W = 3;
+  localparam integer AHEAD_COUNT_W = 4;
+  localparam integer AHEAD_LEFT_W = AMV_VERTEX_W + 1;
+
   // Configuration words that need no conversion
   localparam [31:0] WORD_TWO = 32'h1980_0000;
   localparam [31:0] WORD_SEED = 32'h0780_0000;
   localparam [31:0] WORD_RING = 32'h1F80_0000;
 
-  reg     [     STATE_W-1:0] state;
-  reg                        problem_y;
-  reg     [             3:0] config_index;
-  reg     [      NPTS_W-1:0] npts;
-  reg     [             2:0] count_add;
+  reg     [      STATE_W-1:0] state;
+  reg                         problem_y;
+  reg     [              3:0] config_index;
+  reg     [       NPTS_W-1:0] npts;
+  reg     [              2:0] count_add;
 
   // Vertex walk of the loader and of the count
-  reg     [AMV_GRID_X_W-1:0] walk_col;
-  reg     [AMV_GRID_Y_W-1:0] walk_row;
-  reg     [AMV_VERTEX_W-1:0] walk_vertex;
-  reg     [AMV_VERTEX_W-1:0] walk_left;
-  wire                       walk_step;
-  wire                       walk_restart;
-  wire    [     ENTRIES-1:0] bin_used;
-  wire                       walk_down;
-  wire                       walk_across;
-  wire                       count_pop;
-  wire                       load_fire;
+  reg     [ AMV_GRID_X_W-1:0] walk_col;
+  reg     [ AMV_GRID_Y_W-1:0] walk_row;
+  reg     [ AMV_VERTEX_W-1:0] walk_vertex;
+  reg     [ AMV_VERTEX_W-1:0] walk_left;
+  wire                        walk_step;
+  wire                        walk_restart;
+  wire    [      ENTRIES-1:0] bin_used;
+  wire                        walk_down;
+  wire                        walk_across;
+  wire                        count_pop;
+  wire                        load_fire;
 
-  // Load stage, waiting for the map samples
-  reg                        load_valid;
-  reg     [   AMV_BIN_W-1:0] load_bin;
-  reg     [  AMV_WARP_W-1:0] load_warp;
-  reg                        load_down;
-  reg                        load_across;
-  reg                        load_last;
-  reg     [AMV_GRID_X_W-1:0] load_col;
-  reg     [AMV_GRID_Y_W-1:0] load_row;
-  wire    [     ENTRIES-1:0] load_mask;
+  // Map samples read ahead, both problems in one walk
+  reg     [ AMV_VERTEX_W-1:0] ahead_vertex;
+  reg     [ AHEAD_LEFT_W-1:0] ahead_left;
+  reg     [AHEAD_COUNT_W-1:0] ahead_used;
+  reg     [AHEAD_COUNT_W-1:0] ahead_flight;
+  reg                         ahead_drain;
+  reg     [   MAP_PAIR_W-1:0] ahead_queue  [0:AHEAD_DEPTH-1];
+  reg     [  AHEAD_PTR_W-1:0] ahead_head;
+  reg     [  AHEAD_PTR_W-1:0] ahead_tail;
+  wire                        ahead_issue;
+  wire                        ahead_push;
+  wire                        ahead_ready;
+
+  // Load stage
+  reg                         load_valid;
+  reg     [    AMV_BIN_W-1:0] load_bin;
+  reg     [   AMV_WARP_W-1:0] load_warp;
+  reg     [   MAP_PAIR_W-1:0] load_map;
+  reg                         load_down;
+  reg                         load_across;
+  reg                         load_last;
+  reg     [ AMV_GRID_X_W-1:0] load_col;
+  reg     [ AMV_GRID_Y_W-1:0] load_row;
+  wire    [      ENTRIES-1:0] load_mask;
 
   // Next vertex
-  reg                        next_valid;
-  reg     [   AMV_BIN_W-1:0] next_bin;
-  reg     [  AMV_WARP_W-1:0] next_warp;
-  reg     [   AMV_MAP_W-1:0] next_sal;
-  reg     [   AMV_MAP_W-1:0] next_edge;
-  reg                        next_down;
-  reg                        next_across;
-  reg                        next_last;
-  reg     [AMV_GRID_X_W-1:0] next_col;
-  reg     [AMV_GRID_Y_W-1:0] next_row;
-  reg     [     ENTRIES-1:0] next_mask;
-  reg     [             2:0] next_tag;
+  reg                         next_valid;
+  reg     [    AMV_BIN_W-1:0] next_bin;
+  reg     [   AMV_WARP_W-1:0] next_warp;
+  reg     [    AMV_MAP_W-1:0] next_sal;
+  reg     [    AMV_MAP_W-1:0] next_edge;
+  reg                         next_down;
+  reg                         next_across;
+  reg                         next_last;
+  reg     [ AMV_GRID_X_W-1:0] next_col;
+  reg     [ AMV_GRID_Y_W-1:0] next_row;
+  reg     [      ENTRIES-1:0] next_mask;
+  reg     [              2:0] next_tag;
 
   // Vertex being sent
-  reg                        cur_valid;
-  reg     [   AMV_BIN_W-1:0] cur_bin;
-  reg     [  AMV_WARP_W-1:0] cur_warp;
-  reg     [   AMV_MAP_W-1:0] cur_sal;
-  reg     [   AMV_MAP_W-1:0] cur_edge;
-  reg                        cur_down;
-  reg                        cur_across;
-  reg                        cur_last;
-  reg     [AMV_GRID_X_W-1:0] cur_col;
-  reg     [AMV_GRID_Y_W-1:0] cur_row;
-  reg     [     ENTRIES-1:0] cur_left;
-  reg     [             2:0] cur_tag;
-  reg                        cur_record;
-  reg     [             1:0] cur_header;
-  reg     [             2:0] cur_word;
+  reg                         cur_valid;
+  reg     [    AMV_BIN_W-1:0] cur_bin;
+  reg     [   AMV_WARP_W-1:0] cur_warp;
+  reg     [    AMV_MAP_W-1:0] cur_sal;
+  reg     [    AMV_MAP_W-1:0] cur_edge;
+  reg                         cur_down;
+  reg                         cur_across;
+  reg                         cur_last;
+  reg     [ AMV_GRID_X_W-1:0] cur_col;
+  reg     [ AMV_GRID_Y_W-1:0] cur_row;
+  reg     [      ENTRIES-1:0] cur_left;
+  reg     [              2:0] cur_tag;
+  reg                         cur_record;
+  reg     [              1:0] cur_header;
+  reg     [              2:0] cur_word;
 
-  reg     [             1:0] entry_index;
-  wire    [ AMV_MATCH_W-1:0] entry;
-  wire    [ AMV_COORD_W-1:0] source;
-  wire    [ AMV_COORD_W-1:0] target;
-  wire    [   AMV_COORD_W:0] difference;
-  wire                       no_match;
-  wire                       record_end;
-  wire                       vertex_end;
-  wire                       take;
-  wire                       cur_move;
-  wire                       edge_on;
+  reg     [              1:0] entry_index;
+  wire    [  AMV_MATCH_W-1:0] entry;
+  wire    [  AMV_COORD_W-1:0] source;
+  wire    [  AMV_COORD_W-1:0] target;
+  wire    [    AMV_COORD_W:0] difference;
+  wire                        no_match;
+  wire                        record_end;
+  wire                        vertex_end;
+  wire                        take;
+  wire                        cur_move;
+  wire                        edge_on;
 
-  integer                    i;
+  integer                     i;
 
   assign take = req_valid & req_ready;
 
@@ -198,7 +220,8 @@ module amv_asm_feed_stream (
   assign walk_across = (walk_col != grid_cols - 8'd1);
   assign count_pop = (state == ST_COUNT) & bin_valid & (walk_left != 15'd0);
   assign load_fire = ((state == ST_CONFIG) | (state == ST_VERTEX)) & (walk_left != 15'd0) &
-                     ~next_valid & ~load_valid & bin_valid & (warp_valid | ~prev_valid);
+                     ~next_valid & ~load_valid & bin_valid & (warp_valid | ~prev_valid) &
+                     ahead_ready;
   assign walk_step = count_pop | load_fire;
   assign walk_restart = stream_start | (count_pop & (walk_left == 15'd1)) |
                         (take & (state == ST_END) & ~problem_y);
@@ -206,8 +229,8 @@ module amv_asm_feed_stream (
   assign bin_ready = walk_step | (state == ST_FLUSH);
   assign warp_ready = (load_fire & prev_valid & ((walk_row[2:0] == 3'd7) | ~walk_down)) |
                       (state == ST_FLUSH);
-  assign map_rd_en = load_fire;
-  assign map_rd_vertex = walk_vertex;
+  assign map_rd_en = ahead_issue;
+  assign map_rd_vertex = ahead_vertex;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,6 +250,67 @@ module amv_asm_feed_stream (
       walk_col    <= walk_down ? walk_col : walk_col + 8'd1;
       walk_vertex <= walk_vertex + 15'd1;
       walk_left   <= walk_left - 15'd1;
+    end
+  end
+
+  // Read the maps of both problems once the configuration words start
+  assign ahead_issue = ((state == ST_CONFIG) | (state == ST_VERTEX) | (state == ST_END)) &
+                       ~stream_flush & ~ahead_drain & (ahead_left != {AHEAD_LEFT_W{1'b0}}) &
+                       (ahead_used != AHEAD_DEPTH[AHEAD_COUNT_W-1:0]);
+  assign ahead_push = map_rd_valid & ~ahead_drain & ~stream_flush;
+  assign ahead_ready = (ahead_used != ahead_flight);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_vertex <= {AMV_VERTEX_W{1'b0}};
+      ahead_left   <= {AHEAD_LEFT_W{1'b0}};
+    end else if (stream_flush) begin
+      ahead_left <= {AHEAD_LEFT_W{1'b0}};
+    end else if (stream_start) begin
+      ahead_vertex <= {AMV_VERTEX_W{1'b0}};
+      ahead_left   <= {grid_vertices, 1'b0};
+    end else if (ahead_issue) begin
+      ahead_vertex <= (ahead_vertex == grid_vertices - 15'd1) ? {AMV_VERTEX_W{1'b0}} :
+                                                                ahead_vertex + 15'd1;
+      ahead_left <= ahead_left - 1'b1;
+    end
+  end
+
+  // Count reads in flight and samples queued; a flush empties the queue and
+  // drops the reads still in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_used   <= {AHEAD_COUNT_W{1'b0}};
+      ahead_flight <= {AHEAD_COUNT_W{1'b0}};
+      ahead_drain  <= 1'b0;
+      ahead_head   <= {AHEAD_PTR_W{1'b0}};
+      ahead_tail   <= {AHEAD_PTR_W{1'b0}};
+    end else begin
+      ahead_flight <= ahead_flight + {{(AHEAD_COUNT_W - 1) {1'b0}}, ahead_issue} -
+                      {{(AHEAD_COUNT_W - 1) {1'b0}}, map_rd_valid};
+      if (stream_flush) begin
+        ahead_used  <= ahead_flight - {{(AHEAD_COUNT_W - 1) {1'b0}}, map_rd_valid};
+        ahead_drain <= 1'b1;
+        ahead_head  <= ahead_tail;
+      end else begin
+        if (ahead_drain && ahead_flight == {{(AHEAD_COUNT_W - 1) {1'b0}}, map_rd_valid}) begin
+          ahead_drain <= 1'b0;
+        end
+        ahead_used <= ahead_used + {{(AHEAD_COUNT_W - 1) {1'b0}}, ahead_issue} -
+                      {{(AHEAD_COUNT_W - 1) {1'b0}}, load_fire | (ahead_drain & map_rd_valid)};
+        if (ahead_push) begin
+          ahead_tail <= ahead_tail + 1'b1;
+        end
+        if (load_fire) begin
+          ahead_head <= ahead_head + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ahead_push) begin
+      ahead_queue[ahead_tail] <= map_rd_data;
     end
   end
 
@@ -320,6 +404,7 @@ module amv_asm_feed_stream (
     if (load_fire) begin
       load_bin    <= bin_data;
       load_warp   <= warp_data[walk_row[2:0]*32+:32];
+      load_map    <= ahead_queue[ahead_head];
       load_down   <= walk_down;
       load_across <= walk_across;
       load_last   <= (walk_left == 15'd1);
@@ -354,8 +439,8 @@ module amv_asm_feed_stream (
     if (load_valid) begin
       next_bin    <= load_bin;
       next_warp   <= load_warp;
-      next_sal    <= map_rd_data[15:0];
-      next_edge   <= map_rd_data[31:16];
+      next_sal    <= load_map[AMV_MAP_W-1:0];
+      next_edge   <= load_map[MAP_PAIR_W-1:AMV_MAP_W];
       next_down   <= load_down;
       next_across <= load_across;
       next_last   <= load_last;

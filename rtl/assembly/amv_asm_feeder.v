@@ -29,6 +29,7 @@ module amv_asm_feeder (
     map_rd_en,
     map_rd_set,
     map_rd_vertex,
+    map_rd_valid,
     map_rd_data,
     asm_start,
     asm_grid_rows,
@@ -88,6 +89,7 @@ module amv_asm_feeder (
   output wire [CORES-1:0] map_rd_en;
   output wire map_rd_set;
   output wire [CORES*AMV_VERTEX_W-1:0] map_rd_vertex;
+  input wire [CORES-1:0] map_rd_valid;
   input wire [CORES*MAP_PAIR_W-1:0] map_rd_data;
 
   // Assembly cores
@@ -377,6 +379,7 @@ module amv_asm_feeder (
           .warp_data    (warp_data[g*256+:256]),
           .map_rd_en    (map_rd_en[g]),
           .map_rd_vertex(map_rd_vertex[g*15+:15]),
+          .map_rd_valid (map_rd_valid[g]),
           .map_rd_data  (map_rd_data[g*32+:32]),
           .cfg_room     (cfg_room[g]),
           .data_room    (data_room[g]),

@@ -37,6 +37,11 @@ localparam integer AMV_PROBLEMS = 4;
 localparam integer AMV_PROBLEM_W = 2;
 localparam integer AMV_WARP_SLOTS = 3;
 localparam integer AMV_BIN_SETS = 2;
+
+// Map store banks, two vertices a word
+localparam integer AMV_MAP_GROUP_DEPTH = 1024;
+localparam integer AMV_MAP_LEVELS = 2;
+localparam integer AMV_MAP_READ_LATENCY = 1 + 2 * AMV_MAP_LEVELS;
 localparam integer AMV_WARP_ROWS_PADDED = 112;
 
 // Solver band

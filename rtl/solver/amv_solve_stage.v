@@ -162,6 +162,7 @@ module amv_solve_stage (
   wire [CORES-1:0] map_rd_en;
   wire map_rd_set;
   wire [CORES*AMV_VERTEX_W-1:0] map_rd_vertex;
+  wire [CORES-1:0] map_rd_valid;
   wire [CORES*MAP_PAIR_W-1:0] map_rd_data;
   wire [CORES-1:0] asm_start;
   wire [AMV_GRID_Y_W-1:0] asm_grid_rows;
@@ -352,6 +353,7 @@ module amv_solve_stage (
       .map_rd_en      (map_rd_en),
       .map_rd_set     (map_rd_set),
       .map_rd_vertex  (map_rd_vertex),
+      .map_rd_valid   (map_rd_valid),
       .map_rd_data    (map_rd_data)
   );
 
@@ -386,6 +388,7 @@ module amv_solve_stage (
       .map_rd_en        (map_rd_en),
       .map_rd_set       (map_rd_set),
       .map_rd_vertex    (map_rd_vertex),
+      .map_rd_valid     (map_rd_valid),
       .map_rd_data      (map_rd_data),
       .asm_start        (asm_start),
       .asm_grid_rows    (asm_grid_rows),

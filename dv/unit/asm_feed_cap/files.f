@@ -1,6 +1,8 @@
 +incdir+rtl/include
 +incdir+dv/bfm
 rtl/common/amv_ram_1r1w.v
+rtl/common/amv_ram_tree.v
+rtl/common/amv_reg_slice.v
 rtl/common/amv_sync_fifo.v
 rtl/solver/amv_mul_24x24.v
 rtl/solver/amv_shift_pipe.v
@@ -28,6 +30,7 @@ dv/checkers/amv_asm_feeder_checker.sv
 dv/checkers/amv_asm_feeder_bind.sv
 dv/checkers/amv_map_store_checker.sv
 dv/checkers/amv_map_store_bind.sv
+dv/checkers/amv_reg_slice_bind.sv
 dv/bfm/amv_axi_dram.sv
 dv/bfm/amv_unit_memory.sv
 dv/unit/asm_feed_cap/tb_asm_feed_cap.sv

@@ -1,5 +1,7 @@
 +incdir+rtl/include
 rtl/common/amv_ram_1r1w.v
+rtl/common/amv_ram_tree.v
+rtl/common/amv_reg_slice.v
 rtl/common/amv_sync_fifo.v
 rtl/common/amv_sync_2ff.v
 rtl/common/amv_reset_sync.v
@@ -56,6 +58,7 @@ dv/checkers/amv_axi_wr_arb_checker.sv
 dv/checkers/amv_axi_wr_arb_bind.sv
 dv/checkers/amv_solve_stage_checker.sv
 dv/checkers/amv_solve_stage_bind.sv
+dv/checkers/amv_reg_slice_bind.sv
 dv/bfm/amv_axi_dram.sv
 dv/bfm/amv_unit_memory.sv
 dv/unit/solve_stage/tb_solve_stage.sv

@@ -340,8 +340,8 @@ module tb_solve_stage;
       map_wr_vertex <= 15'(vertex);
       map_wr_saliency <= 16'(saliency);
       map_wr_edge <= 16'(edge_value);
-      @(posedge clk);
-      while (!map_wr_ready) @(posedge clk);
+      @(posedge clk iff map_wr_ready);
+      map_wr_valid <= 1'b0;
       maps++;
     end
     $fclose(fd);
