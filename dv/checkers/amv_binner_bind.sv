@@ -1,6 +1,9 @@
 // Binner checker bind
 
-bind amv_binner amv_binner_checker u_binner_checker (
+bind amv_binner amv_binner_checker #(
+    .WIN_ADDR_W (WIN_ADDR_W),
+    .WIN_LATENCY(WIN_LATENCY)
+) u_binner_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .bin_start_allowed(bin_start_allowed),
@@ -20,5 +23,12 @@ bind amv_binner amv_binner_checker u_binner_checker (
     .bin_dropped      (bin_dropped),
     .valid_s4         (valid_s4),
     .mark_s4          (mark_s4),
-    .row_offset_s4    (row_offset_s4)
+    .row_offset_s4    (row_offset_s4),
+    .win_rd_en        (valid_s5),
+    .win_rd_addr      (win_addr_s5),
+    .win_rd_valid     (win_rd_valid),
+    .win_rd_data      (win_rd_data),
+    .win_wr_en        (valid_s7 && !flush_s7),
+    .win_wr_addr      (win_addr_s7),
+    .win_wr_data      (word_s7)
 );

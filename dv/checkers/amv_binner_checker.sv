@@ -3,7 +3,9 @@ module amv_binner_checker #(
     parameter int REC_W = 66,
     parameter int ADDR_W = 40,
     parameter int DATA_W = 256,
-    parameter int OFFSET_W = 8
+    parameter int OFFSET_W = 8,
+    parameter int WIN_ADDR_W = 12,
+    parameter int WIN_LATENCY = 5
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -24,8 +26,21 @@ module amv_binner_checker #(
     input logic                bin_dropped,
     input logic                valid_s4,
     input logic                mark_s4,
-    input logic [OFFSET_W-1:0] row_offset_s4
+    input logic [OFFSET_W-1:0] row_offset_s4,
+    input logic                win_rd_en,
+    input logic [WIN_ADDR_W-1:0] win_rd_addr,
+    input logic                win_rd_valid,
+    input logic [  DATA_W-1:0] win_rd_data,
+    input logic                win_wr_en,
+    input logic [WIN_ADDR_W-1:0] win_wr_addr,
+    input logic [  DATA_W-1:0] win_wr_data
 );
+
+  longint unsigned cycle;
+  longint unsigned last_read[logic [WIN_ADDR_W-1:0]];
+  logic [DATA_W-1:0] window[logic [WIN_ADDR_W-1:0]];
+  logic [DATA_W:0] window_expected[$];
+  int unsigned since_reset;
 
   int unsigned addresses;
   int unsigned beats;
@@ -119,6 +134,58 @@ module amv_binner_checker #(
   a_row_open :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s4 && !mark_s4 |-> !row_offset_s4[OFFSET_W-1])
   else $error("%m: match below the last marker's bound");
+
+  // Count cycles; the window's returns are checked from a full loop after a reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      since_reset <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (since_reset < WIN_LATENCY) begin
+        since_reset <= since_reset + 1;
+      end
+    end
+  end
+
+  a_window_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= WIN_LATENCY |-> win_rd_valid == $past(win_rd_en, WIN_LATENCY))
+  else $error("%m: window return off its latency");
+
+  // A cell is read again only after the write of its last read was issued
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      // Writes in flight are lost in a reset, and the binner takes no stored
+      // word written before it
+      last_read.delete();
+      window_expected.delete();
+      window.delete();
+    end else begin
+      if (win_rd_valid && since_reset >= WIN_LATENCY) begin
+        if (window_expected.size() == 0) begin
+          $error("%m: window return without a read");
+        end else begin
+          logic [DATA_W:0] head;
+          head = window_expected.pop_front();
+          if (head[DATA_W] && win_rd_data !== head[DATA_W-1:0]) begin
+            $error("%m: window read returned a word that was not the last one written");
+          end
+        end
+      end
+      if (win_rd_en) begin
+        if (last_read.exists(win_rd_addr) && cycle - last_read[win_rd_addr] < WIN_LATENCY + 2) begin
+          $error("%m: cell %0d read again %0d cycles after its last read, inside the loop",
+                 win_rd_addr, cycle - last_read[win_rd_addr]);
+        end
+        last_read[win_rd_addr] = cycle;
+        window_expected.push_back(window.exists(win_rd_addr) ? {1'b1, window[win_rd_addr]} : '0);
+      end
+      if (win_wr_en) begin
+        window[win_wr_addr] = win_wr_data;
+      end
+    end
+  end
 
   a_drop_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({bin_done, bin_dropped}))

@@ -48,13 +48,16 @@ module amv_binner (
   localparam integer CELL_SHIFT = 18;
   localparam integer CELL_W = PROD_W - CELL_SHIFT;
   localparam integer OFFSET_W = ROW_W + 1;
-  localparam integer OUT_DEPTH = 8;
-  localparam integer OUT_ADDR_W = 3;
+  localparam integer OUT_DEPTH = 16;
+  localparam integer OUT_ADDR_W = 4;
   localparam integer PENDING_W = 7;
   localparam integer PENDING_LIMIT = 96;
-  localparam integer AHEAD_W = 4;
+  localparam integer AHEAD_W = 5;
   localparam integer COUNT_W = 16;
   localparam integer BIN_SHIFT = 5;
+  localparam integer WIN_GROUP_DEPTH = 256;
+  localparam integer WIN_LEVELS = 2;
+  localparam integer WIN_LATENCY = 1 + 2 * WIN_LEVELS;
   localparam [AMV_AXI_ADDR_W-1:0] BLOCK_VIEW = (VIEW != 0) ? AMV_SCR_BIN_BLOCK : {AMV_AXI_ADDR_W{1'b0}};
   localparam [AMV_AXI_ADDR_W-1:0] BLOCK_SET0 = AMV_SCR_BINS + BLOCK_VIEW;
   localparam [AMV_AXI_ADDR_W-1:0] BLOCK_SET1 = AMV_SCR_BINS + AMV_SCR_BIN_BLOCK + AMV_SCR_BIN_BLOCK + BLOCK_VIEW;
@@ -88,6 +91,7 @@ module amv_binner (
 
   integer rank;
   integer row;
+  integer stage;
 
   // Front stages: record, two multiply stages, decision
   reg run;
@@ -140,7 +144,7 @@ module amv_binner (
   wire flush_issue;
   reg [OUT_ADDR_W:0] out_used;
 
-  // Read, merge, write and forward stages
+  // Read issue, cell loop and merge
   reg valid_s5;
   reg flush_s5;
   reg [SLOT_W-1:0] slot_s5;
@@ -148,26 +152,35 @@ module amv_binner (
   reg [WIN_ADDR_W-1:0] win_addr_s5;
   reg [AMV_MATCH_W-1:0] entry_s5;
   reg [VERTEX_W-1:0] vertex_s5;
-  reg valid_s6;
-  reg flush_s6;
-  reg [SLOT_W-1:0] slot_s6;
-  reg [COL_W-1:0] col_s6;
-  reg [WIN_ADDR_W-1:0] win_addr_s6;
-  reg [AMV_MATCH_W-1:0] entry_s6;
-  reg [VERTEX_W-1:0] vertex_s6;
-  reg held_s6;
-  reg forward_s7_s6;
-  reg forward_s8_s6;
+  reg [WIN_LATENCY:1] loop_valid;
+  reg [WIN_LATENCY:1] loop_flush;
+  reg [WIN_LATENCY:1] loop_held;
+  reg [SLOT_W-1:0] loop_slot[1:WIN_LATENCY];
+  reg [COL_W-1:0] loop_col[1:WIN_LATENCY];
+  reg [WIN_ADDR_W-1:0] loop_addr[1:WIN_LATENCY];
+  reg [AMV_MATCH_W-1:0] loop_entry[1:WIN_LATENCY];
+  reg [VERTEX_W-1:0] loop_vertex[1:WIN_LATENCY];
+  wire valid_s6;
+  wire flush_s6;
+  wire held_s6;
+  wire [SLOT_W-1:0] slot_s6;
+  wire [COL_W-1:0] col_s6;
+  wire [WIN_ADDR_W-1:0] win_addr_s6;
+  wire [AMV_MATCH_W-1:0] entry_s6;
+  wire [VERTEX_W-1:0] vertex_s6;
+  wire issue_s4;
+  wire hold_s4;
+  wire hold_flush;
   reg valid_s7;
   reg flush_s7;
   reg [SLOT_W-1:0] slot_s7;
   reg [COL_W-1:0] col_s7;
   reg [WIN_ADDR_W-1:0] win_addr_s7;
   reg [AMV_BIN_W-1:0] word_s7;
-  reg [AMV_BIN_W-1:0] word_s8;
   reg [MAX_COLS-1:0] win_held[0:WINDOW_ROWS-1];
   wire [(1 << COL_W)-1:0] held_row_s5;
   wire [AMV_BIN_W-1:0] win_rd_data;
+  wire win_rd_valid;
   reg [AMV_BIN_W-1:0] old_s6;
   reg [AMV_BIN_W-1:0] merged_s6;
   reg [ENTRIES-1:0] above_s6;
@@ -274,13 +287,15 @@ module amv_binner (
   assign drop_s4 = row_offset_s4[OFFSET_W-1] | (row_offset_s4[OFFSET_W-2:0] >= WINDOW_ROWS[ROW_W-1:0]);
   assign keep_s4 = valid_s4 & ~mark_s4 & ~drop_s4;
 
-  // The last marker stays until the frame is done, so the next frame waits
-  assign go_s4 = ~mark_s4 | (last_s4 ? bin_done : ~flush_active);
+  // The last marker stays until the frame is done, so the next frame waits.
+  // A match waits while its cell is still in the loop.
+  assign go_s4 = mark_s4 ? (last_s4 ? bin_done : ~flush_active) : ~(keep_s4 & hold_s4);
+  assign issue_s4 = keep_s4 & ~hold_s4;
 
   assign flush_row_end = (flush_col == cfg_grid_cols - 1'b1);
   assign flush_win_addr = {1'b0, next_row[SLOT_W-1:0], 7'd0} + {2'b00, next_row[SLOT_W-1:0], 6'd0} +
                           {{(WIN_ADDR_W - COL_W) {1'b0}}, flush_col};
-  assign flush_issue = flush_active & bin_start_allowed & (out_used < OUT_DEPTH[OUT_ADDR_W:0]);
+  assign flush_issue = flush_active & bin_start_allowed & (out_used < OUT_DEPTH[OUT_ADDR_W:0]) & ~hold_flush;
 
   // Walk the rows below the marker, column by column
   assign frame_restart = bin_done & valid_s4 & mark_s4 & last_s4;
@@ -345,13 +360,29 @@ module amv_binner (
     end
   end
 
+  // Hold a cell operation while an earlier one on the same word has not yet
+  // issued its write, because a read sees only writes issued before it
+  function in_loop;
+    input [WIN_ADDR_W-1:0] addr;
+    integer index;
+    begin
+      in_loop = valid_s5 & (win_addr_s5 == addr);
+      for (index = 1; index <= WIN_LATENCY; index = index + 1) begin
+        in_loop = in_loop | (loop_valid[index] & (loop_addr[index] == addr));
+      end
+    end
+  endfunction
+
+  assign hold_s4 = in_loop(win_addr_s4);
+  assign hold_flush = in_loop(flush_win_addr);
+
   // Read the window word
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s5 <= 1'b0;
       flush_s5 <= 1'b0;
     end else begin
-      valid_s5 <= keep_s4 | flush_issue;
+      valid_s5 <= issue_s4 | flush_issue;
       flush_s5 <= flush_issue;
     end
   end
@@ -370,55 +401,66 @@ module amv_binner (
     vertex_s5 <= flush_vertex;
   end
 
-  amv_ram_1r1w #(
-      .WIDTH (AMV_BIN_W),
-      .DEPTH (WIN_DEPTH),
-      .ADDR_W(WIN_ADDR_W)
+  amv_ram_tree #(
+      .WIDTH      (AMV_BIN_W),
+      .DEPTH      (WIN_DEPTH),
+      .ADDR_W     (WIN_ADDR_W),
+      .GROUP_DEPTH(WIN_GROUP_DEPTH),
+      .LEVELS     (WIN_LEVELS)
   ) u_window (
-      .clk    (clk),
-      .wr_en  (valid_s7 & ~flush_s7),
-      .wr_addr(win_addr_s7),
-      .wr_data(word_s7),
-      .rd_en  (valid_s5),
-      .rd_addr(win_addr_s5),
-      .rd_data(win_rd_data)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (valid_s7 & ~flush_s7),
+      .wr_addr (win_addr_s7),
+      .wr_data (word_s7),
+      .rd_en   (valid_s5),
+      .rd_addr (win_addr_s5),
+      .rd_data (win_rd_data),
+      .rd_valid(win_rd_valid)
   );
-
-  // Compare with the two words ahead. The RAM returns old data when the word
-  // is written in the cycle of the read, so the one after that is needed too.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s6 <= 1'b0;
-      flush_s6 <= 1'b0;
-      forward_s7_s6 <= 1'b0;
-      forward_s8_s6 <= 1'b0;
-    end else begin
-      valid_s6 <= valid_s5;
-      flush_s6 <= flush_s5;
-      forward_s7_s6 <= valid_s5 & valid_s6 & (win_addr_s6 == win_addr_s5);
-      forward_s8_s6 <= valid_s5 & valid_s7 & (win_addr_s7 == win_addr_s5);
-    end
-  end
 
   // Pad the held row to every column index so that no read passes its end
   assign held_row_s5 = {{((1 << COL_W) - MAX_COLS) {1'b0}}, win_held[slot_s5]};
 
-  always @(posedge clk) begin
-    slot_s6 <= slot_s5;
-    col_s6 <= col_s5;
-    win_addr_s6 <= win_addr_s5;
-    entry_s6 <= entry_s5;
-    vertex_s6 <= vertex_s5;
-    held_s6 <= held_row_s5[col_s5];
+  // Carry each operation around the loop to its data return
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_valid <= {WIN_LATENCY{1'b0}};
+    end else begin
+      loop_valid <= {loop_valid[WIN_LATENCY-1:1], valid_s5};
+    end
   end
 
-  // Merge: take the newest copy of the bin and insert the match by rank
+  always @(posedge clk) begin
+    loop_flush <= {loop_flush[WIN_LATENCY-1:1], flush_s5};
+    loop_held <= {loop_held[WIN_LATENCY-1:1], held_row_s5[col_s5]};
+    loop_slot[1] <= slot_s5;
+    loop_col[1] <= col_s5;
+    loop_addr[1] <= win_addr_s5;
+    loop_entry[1] <= entry_s5;
+    loop_vertex[1] <= vertex_s5;
+    for (stage = 2; stage <= WIN_LATENCY; stage = stage + 1) begin
+      loop_slot[stage] <= loop_slot[stage-1];
+      loop_col[stage] <= loop_col[stage-1];
+      loop_addr[stage] <= loop_addr[stage-1];
+      loop_entry[stage] <= loop_entry[stage-1];
+      loop_vertex[stage] <= loop_vertex[stage-1];
+    end
+  end
+
+  assign valid_s6 = loop_valid[WIN_LATENCY];
+  assign flush_s6 = loop_flush[WIN_LATENCY];
+  assign held_s6 = loop_held[WIN_LATENCY];
+  assign slot_s6 = loop_slot[WIN_LATENCY];
+  assign col_s6 = loop_col[WIN_LATENCY];
+  assign win_addr_s6 = loop_addr[WIN_LATENCY];
+  assign entry_s6 = loop_entry[WIN_LATENCY];
+  assign vertex_s6 = loop_vertex[WIN_LATENCY];
+
+  // Merge: take the stored bin if it holds matches of this frame and insert
+  // the match by rank
   always @(*) begin
-    if (forward_s7_s6) begin
-      old_s6 = word_s7;
-    end else if (forward_s8_s6) begin
-      old_s6 = word_s8;
-    end else if (held_s6) begin
+    if (held_s6) begin
       old_s6 = win_rd_data;
     end else begin
       old_s6 = {AMV_BIN_W{1'b0}};
@@ -461,8 +503,11 @@ module amv_binner (
     col_s7 <= col_s6;
     win_addr_s7 <= win_addr_s6;
     word_s7 <= flush_s6 ? {AMV_BIN_W{1'b0}} : merged_s6;
-    word_s8 <= word_s7;
   end
+
+  // The checker compares the window returns with the loop
+  wire unused_window_valid;
+  assign unused_window_valid = win_rd_valid;
 
   // Track which window words hold matches of this frame
   always @(posedge clk or negedge rst_n) begin
@@ -591,7 +636,7 @@ module amv_binner (
       if (frame_end) begin
         bin_count   <= match_total;
         match_total <= {COUNT_W{1'b0}};
-      end else if (keep_s4) begin
+      end else if (issue_s4) begin
         match_total <= match_total + 1'b1;
       end
     end
