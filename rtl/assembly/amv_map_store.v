@@ -27,10 +27,6 @@ module amv_map_store (
   localparam integer WORD_W = 2 * SAMPLE_W;
   localparam integer WORDS = AMV_VERTEX_MAX / 2;
   localparam integer WORD_ADDR_W = AMV_VERTEX_W - 1;
-  localparam integer PARTS = 4;
-  localparam integer PART_SELECT_W = 2;
-  localparam integer PART_WORDS = WORDS / PARTS;
-  localparam integer PART_ADDR_W = WORD_ADDR_W - PART_SELECT_W;
   localparam integer LATENCY = AMV_MAP_READ_LATENCY;
   localparam integer TAG_W = 2 + WORD_ADDR_W;
   localparam integer REQUEST_W = 2 + AMV_VERTEX_W + SAMPLE_W;
@@ -185,7 +181,6 @@ module amv_map_store (
   // One bank per set and view, bank index {set, view}, with its read port
   // shared by the solve and the merge loop
   genvar bank;
-  genvar part;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       localparam [1:0] BANK_INDEX = bank;
@@ -193,52 +188,30 @@ module amv_map_store (
 
       wire merge_read;
       wire [WORD_ADDR_W-1:0] read_addr;
-      wire [PARTS-1:0] part_valid;
-      wire [PARTS*WORD_W-1:0] part_data;
-      reg [WORD_W-1:0] part_word;
-      integer read_part;
 
       assign solve_read[bank] = map_rd_en[VIEW] & (map_rd_set == BANK_INDEX[1]);
       assign merge_read = merge_issue & (request_tag[TAG_W-1:TAG_W-2] == BANK_INDEX);
       assign bank_rd_en[bank] = solve_read[bank] | merge_read;
       assign read_addr = solve_read[bank] ? map_rd_vertex[VIEW*AMV_VERTEX_W+1+:WORD_ADDR_W] :
-                                            request_tag[WORD_ADDR_W-1:0];
+          request_tag[WORD_ADDR_W-1:0];
 
-      // Interleave four trees by the low word bits, so that every group
-      // boundary falls on a power of two and no macro word is left over
-      for (part = 0; part < PARTS; part = part + 1) begin : g_part
-        localparam [PART_SELECT_W-1:0] PART_INDEX = part;
-
-        amv_ram_tree #(
-            .WIDTH      (WORD_W),
-            .DEPTH      (PART_WORDS),
-            .ADDR_W     (PART_ADDR_W),
-            .GROUP_DEPTH(AMV_MAP_GROUP_DEPTH),
-            .LEVELS     (AMV_MAP_LEVELS)
-        ) u_tree (
-            .clk(clk),
-            .rst_n(rst_n),
-            .wr_en   (store_valid & (store_bank == BANK_INDEX) &
-                      (store_addr[PART_SELECT_W-1:0] == PART_INDEX)),
-            .wr_addr(store_addr[WORD_ADDR_W-1:PART_SELECT_W]),
-            .wr_data(store_word),
-            .rd_en(bank_rd_en[bank] & (read_addr[PART_SELECT_W-1:0] == PART_INDEX)),
-            .rd_addr(read_addr[WORD_ADDR_W-1:PART_SELECT_W]),
-            .rd_data(part_data[part*WORD_W+:WORD_W]),
-            .rd_valid(part_valid[part])
-        );
-      end
-
-      // Take the word of the tree that returned
-      always @(*) begin
-        part_word = {WORD_W{1'b0}};
-        for (read_part = 0; read_part < PARTS; read_part = read_part + 1) begin
-          part_word = part_word | (part_data[read_part*WORD_W+:WORD_W] & {WORD_W{part_valid[read_part]}});
-        end
-      end
-
-      assign bank_rd_data[bank*WORD_W+:WORD_W] = part_word;
-      assign bank_rd_valid[bank] = |part_valid;
+      amv_ram_tree #(
+          .WIDTH      (WORD_W),
+          .DEPTH      (WORDS),
+          .ADDR_W     (WORD_ADDR_W),
+          .GROUP_DEPTH(AMV_MAP_GROUP_DEPTH),
+          .LEVELS     (AMV_MAP_LEVELS)
+      ) u_tree (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .wr_en   (store_valid & (store_bank == BANK_INDEX)),
+          .wr_addr (store_addr),
+          .wr_data (store_word),
+          .rd_en   (bank_rd_en[bank]),
+          .rd_addr (read_addr),
+          .rd_data (bank_rd_data[bank*WORD_W+:WORD_W]),
+          .rd_valid(bank_rd_valid[bank])
+      );
     end
   endgenerate
 
