@@ -36,8 +36,6 @@ module amv_binner_checker #(
     input logic [  DATA_W-1:0] win_wr_data
 );
 
-  longint unsigned cycle;
-  longint unsigned last_read[logic [WIN_ADDR_W-1:0]];
   logic [DATA_W-1:0] window[logic [WIN_ADDR_W-1:0]];
   logic [DATA_W:0] window_expected[$];
   int unsigned since_reset;
@@ -135,13 +133,11 @@ module amv_binner_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) valid_s4 && !mark_s4 |-> !row_offset_s4[OFFSET_W-1])
   else $error("%m: match below the last marker's bound");
 
-  // Count cycles; the window's returns are checked from a full loop after a reset
+  // Check the window's returns from a full loop after a reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle <= 0;
       since_reset <= 0;
     end else begin
-      cycle <= cycle + 1;
       if (since_reset < WIN_LATENCY) begin
         since_reset <= since_reset + 1;
       end
@@ -153,12 +149,11 @@ module amv_binner_checker #(
       since_reset >= WIN_LATENCY |-> win_rd_valid == $past(win_rd_en, WIN_LATENCY))
   else $error("%m: window return off its latency");
 
-  // A cell is read again only after the write of its last read was issued
+  // Every window read returns the last word written to its cell
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       // Writes in flight are lost in a reset, and the binner takes no stored
       // word written before it
-      last_read.delete();
       window_expected.delete();
       window.delete();
     end else begin
@@ -174,11 +169,6 @@ module amv_binner_checker #(
         end
       end
       if (win_rd_en) begin
-        if (last_read.exists(win_rd_addr) && cycle - last_read[win_rd_addr] < WIN_LATENCY + 2) begin
-          $error("%m: cell %0d read again %0d cycles after its last read, inside the loop",
-                 win_rd_addr, cycle - last_read[win_rd_addr]);
-        end
-        last_read[win_rd_addr] = cycle;
         window_expected.push_back(window.exists(win_rd_addr) ? {1'b1, window[win_rd_addr]} : '0);
       end
       if (win_wr_en) begin

@@ -92,6 +92,8 @@ module amv_binner (
   integer rank;
   integer row;
   integer stage;
+  integer older;
+  integer distance;
 
   // Front stages: record, two multiply stages, decision
   reg run;
@@ -168,9 +170,12 @@ module amv_binner (
   wire [WIN_ADDR_W-1:0] win_addr_s6;
   wire [AMV_MATCH_W-1:0] entry_s6;
   wire [VERTEX_W-1:0] vertex_s6;
-  wire issue_s4;
-  wire hold_s4;
-  wire hold_flush;
+  wire [WIN_LATENCY:0] ahead_s4;
+  wire [WIN_LATENCY:0] ahead_flush;
+  reg [WIN_LATENCY:0] forward_s5;
+  reg [WIN_LATENCY:0] loop_forward[1:WIN_LATENCY];
+  wire [WIN_LATENCY:0] forward_s6;
+  reg [AMV_BIN_W-1:0] word_history[1:WIN_LATENCY];
   reg valid_s7;
   reg flush_s7;
   reg [SLOT_W-1:0] slot_s7;
@@ -287,15 +292,13 @@ module amv_binner (
   assign drop_s4 = row_offset_s4[OFFSET_W-1] | (row_offset_s4[OFFSET_W-2:0] >= WINDOW_ROWS[ROW_W-1:0]);
   assign keep_s4 = valid_s4 & ~mark_s4 & ~drop_s4;
 
-  // The last marker stays until the frame is done, so the next frame waits.
-  // A match waits while its cell is still in the loop.
-  assign go_s4 = mark_s4 ? (last_s4 ? bin_done : ~flush_active) : ~(keep_s4 & hold_s4);
-  assign issue_s4 = keep_s4 & ~hold_s4;
+  // The last marker stays until the frame is done, so the next frame waits
+  assign go_s4 = ~mark_s4 | (last_s4 ? bin_done : ~flush_active);
 
   assign flush_row_end = (flush_col == cfg_grid_cols - 1'b1);
   assign flush_win_addr = {1'b0, next_row[SLOT_W-1:0], 7'd0} + {2'b00, next_row[SLOT_W-1:0], 6'd0} +
                           {{(WIN_ADDR_W - COL_W) {1'b0}}, flush_col};
-  assign flush_issue = flush_active & bin_start_allowed & (out_used < OUT_DEPTH[OUT_ADDR_W:0]) & ~hold_flush;
+  assign flush_issue = flush_active & bin_start_allowed & (out_used < OUT_DEPTH[OUT_ADDR_W:0]);
 
   // Walk the rows below the marker, column by column
   assign frame_restart = bin_done & valid_s4 & mark_s4 & last_s4;
@@ -360,21 +363,24 @@ module amv_binner (
     end
   end
 
-  // Hold a cell operation while an earlier one on the same word has not yet
-  // issued its write, because a read sees only writes issued before it
-  function in_loop;
+  // Find the newest operation on the same word that the read will not see.
+  // Bit d-1 marks the one d places ahead once the new one is in stage 5, and
+  // its merged word is taken at the merge in place of the read data.
+  function [WIN_LATENCY:0] newest_ahead;
     input [WIN_ADDR_W-1:0] addr;
+    reg [WIN_LATENCY:0] match;
     integer index;
     begin
-      in_loop = valid_s5 & (win_addr_s5 == addr);
+      match[0] = valid_s5 & (win_addr_s5 == addr);
       for (index = 1; index <= WIN_LATENCY; index = index + 1) begin
-        in_loop = in_loop | (loop_valid[index] & (loop_addr[index] == addr));
+        match[index] = loop_valid[index] & (loop_addr[index] == addr);
       end
+      newest_ahead = match & ~(match - 1'b1);
     end
   endfunction
 
-  assign hold_s4 = in_loop(win_addr_s4);
-  assign hold_flush = in_loop(flush_win_addr);
+  assign ahead_s4 = newest_ahead(win_addr_s4);
+  assign ahead_flush = newest_ahead(flush_win_addr);
 
   // Read the window word
   always @(posedge clk or negedge rst_n) begin
@@ -382,7 +388,7 @@ module amv_binner (
       valid_s5 <= 1'b0;
       flush_s5 <= 1'b0;
     end else begin
-      valid_s5 <= issue_s4 | flush_issue;
+      valid_s5 <= keep_s4 | flush_issue;
       flush_s5 <= flush_issue;
     end
   end
@@ -397,8 +403,9 @@ module amv_binner (
       col_s5 <= cell_x_s4;
       win_addr_s5 <= win_addr_s4;
     end
-    entry_s5  <= record_s4[AMV_MATCH_W-1:0];
-    vertex_s5 <= flush_vertex;
+    entry_s5   <= record_s4[AMV_MATCH_W-1:0];
+    vertex_s5  <= flush_vertex;
+    forward_s5 <= flush_issue ? ahead_flush : ahead_s4;
   end
 
   amv_ram_tree #(
@@ -439,12 +446,14 @@ module amv_binner (
     loop_addr[1] <= win_addr_s5;
     loop_entry[1] <= entry_s5;
     loop_vertex[1] <= vertex_s5;
+    loop_forward[1] <= forward_s5;
     for (stage = 2; stage <= WIN_LATENCY; stage = stage + 1) begin
       loop_slot[stage] <= loop_slot[stage-1];
       loop_col[stage] <= loop_col[stage-1];
       loop_addr[stage] <= loop_addr[stage-1];
       loop_entry[stage] <= loop_entry[stage-1];
       loop_vertex[stage] <= loop_vertex[stage-1];
+      loop_forward[stage] <= loop_forward[stage-1];
     end
   end
 
@@ -456,14 +465,21 @@ module amv_binner (
   assign win_addr_s6 = loop_addr[WIN_LATENCY];
   assign entry_s6 = loop_entry[WIN_LATENCY];
   assign vertex_s6 = loop_vertex[WIN_LATENCY];
+  assign forward_s6 = loop_forward[WIN_LATENCY];
 
-  // Merge: take the stored bin if it holds matches of this frame and insert
-  // the match by rank
+  // Merge: take the newest copy of the bin and insert the match by rank
   always @(*) begin
-    if (held_s6) begin
+    if (forward_s6[0]) begin
+      old_s6 = word_s7;
+    end else if (held_s6) begin
       old_s6 = win_rd_data;
     end else begin
       old_s6 = {AMV_BIN_W{1'b0}};
+    end
+    for (distance = 1; distance <= WIN_LATENCY; distance = distance + 1) begin
+      if (forward_s6[distance]) begin
+        old_s6 = word_history[distance];
+      end
     end
   end
 
@@ -503,6 +519,10 @@ module amv_binner (
     col_s7 <= col_s6;
     win_addr_s7 <= win_addr_s6;
     word_s7 <= flush_s6 ? {AMV_BIN_W{1'b0}} : merged_s6;
+    word_history[1] <= word_s7;
+    for (older = 2; older <= WIN_LATENCY; older = older + 1) begin
+      word_history[older] <= word_history[older-1];
+    end
   end
 
   // The checker compares the window returns with the loop
@@ -636,7 +656,7 @@ module amv_binner (
       if (frame_end) begin
         bin_count   <= match_total;
         match_total <= {COUNT_W{1'b0}};
-      end else if (issue_s4) begin
+      end else if (keep_s4) begin
         match_total <= match_total + 1'b1;
       end
     end
