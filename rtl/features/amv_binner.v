@@ -48,13 +48,16 @@ module amv_binner (
   localparam integer CELL_SHIFT = 18;
   localparam integer CELL_W = PROD_W - CELL_SHIFT;
   localparam integer OFFSET_W = ROW_W + 1;
-  localparam integer OUT_DEPTH = 8;
-  localparam integer OUT_ADDR_W = 3;
+  localparam integer OUT_DEPTH = 16;
+  localparam integer OUT_ADDR_W = 4;
   localparam integer PENDING_W = 7;
   localparam integer PENDING_LIMIT = 96;
-  localparam integer AHEAD_W = 4;
+  localparam integer AHEAD_W = 5;
   localparam integer COUNT_W = 16;
   localparam integer BIN_SHIFT = 5;
+  localparam integer WIN_GROUP_DEPTH = 256;
+  localparam integer WIN_LEVELS = 2;
+  localparam integer WIN_LATENCY = 1 + 2 * WIN_LEVELS;
   localparam [AMV_AXI_ADDR_W-1:0] BLOCK_VIEW = (VIEW != 0) ? AMV_SCR_BIN_BLOCK : {AMV_AXI_ADDR_W{1'b0}};
   localparam [AMV_AXI_ADDR_W-1:0] BLOCK_SET0 = AMV_SCR_BINS + BLOCK_VIEW;
   localparam [AMV_AXI_ADDR_W-1:0] BLOCK_SET1 = AMV_SCR_BINS + AMV_SCR_BIN_BLOCK + AMV_SCR_BIN_BLOCK + BLOCK_VIEW;
@@ -88,6 +91,9 @@ module amv_binner (
 
   integer rank;
   integer row;
+  integer stage;
+  integer older;
+  integer distance;
 
   // Front stages: record, two multiply stages, decision
   reg run;
@@ -140,7 +146,7 @@ module amv_binner (
   wire flush_issue;
   reg [OUT_ADDR_W:0] out_used;
 
-  // Read, merge, write and forward stages
+  // Read issue, cell loop and merge
   reg valid_s5;
   reg flush_s5;
   reg [SLOT_W-1:0] slot_s5;
@@ -148,26 +154,38 @@ module amv_binner (
   reg [WIN_ADDR_W-1:0] win_addr_s5;
   reg [AMV_MATCH_W-1:0] entry_s5;
   reg [VERTEX_W-1:0] vertex_s5;
-  reg valid_s6;
-  reg flush_s6;
-  reg [SLOT_W-1:0] slot_s6;
-  reg [COL_W-1:0] col_s6;
-  reg [WIN_ADDR_W-1:0] win_addr_s6;
-  reg [AMV_MATCH_W-1:0] entry_s6;
-  reg [VERTEX_W-1:0] vertex_s6;
-  reg held_s6;
-  reg forward_s7_s6;
-  reg forward_s8_s6;
+  reg [WIN_LATENCY:1] loop_valid;
+  reg [WIN_LATENCY:1] loop_flush;
+  reg [WIN_LATENCY:1] loop_held;
+  reg [SLOT_W-1:0] loop_slot[1:WIN_LATENCY];
+  reg [COL_W-1:0] loop_col[1:WIN_LATENCY];
+  reg [WIN_ADDR_W-1:0] loop_addr[1:WIN_LATENCY];
+  reg [AMV_MATCH_W-1:0] loop_entry[1:WIN_LATENCY];
+  reg [VERTEX_W-1:0] loop_vertex[1:WIN_LATENCY];
+  wire valid_s6;
+  wire flush_s6;
+  wire held_s6;
+  wire [SLOT_W-1:0] slot_s6;
+  wire [COL_W-1:0] col_s6;
+  wire [WIN_ADDR_W-1:0] win_addr_s6;
+  wire [AMV_MATCH_W-1:0] entry_s6;
+  wire [VERTEX_W-1:0] vertex_s6;
+  wire [WIN_LATENCY:0] ahead_s4;
+  wire [WIN_LATENCY:0] ahead_flush;
+  reg [WIN_LATENCY:0] forward_s5;
+  reg [WIN_LATENCY:0] loop_forward[1:WIN_LATENCY];
+  wire [WIN_LATENCY:0] forward_s6;
+  reg [AMV_BIN_W-1:0] word_history[1:WIN_LATENCY];
   reg valid_s7;
   reg flush_s7;
   reg [SLOT_W-1:0] slot_s7;
   reg [COL_W-1:0] col_s7;
   reg [WIN_ADDR_W-1:0] win_addr_s7;
   reg [AMV_BIN_W-1:0] word_s7;
-  reg [AMV_BIN_W-1:0] word_s8;
   reg [MAX_COLS-1:0] win_held[0:WINDOW_ROWS-1];
   wire [(1 << COL_W)-1:0] held_row_s5;
   wire [AMV_BIN_W-1:0] win_rd_data;
+  wire win_rd_valid;
   reg [AMV_BIN_W-1:0] old_s6;
   reg [AMV_BIN_W-1:0] merged_s6;
   reg [ENTRIES-1:0] above_s6;
@@ -345,6 +363,25 @@ module amv_binner (
     end
   end
 
+  // Find the newest operation on the same word that the read will not see.
+  // Bit d-1 marks the one d places ahead once the new one is in stage 5, and
+  // its merged word is taken at the merge in place of the read data.
+  function [WIN_LATENCY:0] newest_ahead;
+    input [WIN_ADDR_W-1:0] addr;
+    reg [WIN_LATENCY:0] match;
+    integer index;
+    begin
+      match[0] = valid_s5 & (win_addr_s5 == addr);
+      for (index = 1; index <= WIN_LATENCY; index = index + 1) begin
+        match[index] = loop_valid[index] & (loop_addr[index] == addr);
+      end
+      newest_ahead = match & ~(match - 1'b1);
+    end
+  endfunction
+
+  assign ahead_s4 = newest_ahead(win_addr_s4);
+  assign ahead_flush = newest_ahead(flush_win_addr);
+
   // Read the window word
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,62 +403,83 @@ module amv_binner (
       col_s5 <= cell_x_s4;
       win_addr_s5 <= win_addr_s4;
     end
-    entry_s5  <= record_s4[AMV_MATCH_W-1:0];
-    vertex_s5 <= flush_vertex;
+    entry_s5   <= record_s4[AMV_MATCH_W-1:0];
+    vertex_s5  <= flush_vertex;
+    forward_s5 <= flush_issue ? ahead_flush : ahead_s4;
   end
 
-  amv_ram_1r1w #(
-      .WIDTH (AMV_BIN_W),
-      .DEPTH (WIN_DEPTH),
-      .ADDR_W(WIN_ADDR_W)
+  amv_ram_tree #(
+      .WIDTH      (AMV_BIN_W),
+      .DEPTH      (WIN_DEPTH),
+      .ADDR_W     (WIN_ADDR_W),
+      .GROUP_DEPTH(WIN_GROUP_DEPTH),
+      .LEVELS     (WIN_LEVELS)
   ) u_window (
-      .clk    (clk),
-      .wr_en  (valid_s7 & ~flush_s7),
-      .wr_addr(win_addr_s7),
-      .wr_data(word_s7),
-      .rd_en  (valid_s5),
-      .rd_addr(win_addr_s5),
-      .rd_data(win_rd_data)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (valid_s7 & ~flush_s7),
+      .wr_addr (win_addr_s7),
+      .wr_data (word_s7),
+      .rd_en   (valid_s5),
+      .rd_addr (win_addr_s5),
+      .rd_data (win_rd_data),
+      .rd_valid(win_rd_valid)
   );
-
-  // Compare with the two words ahead. The RAM returns old data when the word
-  // is written in the cycle of the read, so the one after that is needed too.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s6 <= 1'b0;
-      flush_s6 <= 1'b0;
-      forward_s7_s6 <= 1'b0;
-      forward_s8_s6 <= 1'b0;
-    end else begin
-      valid_s6 <= valid_s5;
-      flush_s6 <= flush_s5;
-      forward_s7_s6 <= valid_s5 & valid_s6 & (win_addr_s6 == win_addr_s5);
-      forward_s8_s6 <= valid_s5 & valid_s7 & (win_addr_s7 == win_addr_s5);
-    end
-  end
 
   // Pad the held row to every column index so that no read passes its end
   assign held_row_s5 = {{((1 << COL_W) - MAX_COLS) {1'b0}}, win_held[slot_s5]};
 
-  always @(posedge clk) begin
-    slot_s6 <= slot_s5;
-    col_s6 <= col_s5;
-    win_addr_s6 <= win_addr_s5;
-    entry_s6 <= entry_s5;
-    vertex_s6 <= vertex_s5;
-    held_s6 <= held_row_s5[col_s5];
+  // Carry each operation around the loop to its data return
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_valid <= {WIN_LATENCY{1'b0}};
+    end else begin
+      loop_valid <= {loop_valid[WIN_LATENCY-1:1], valid_s5};
+    end
   end
+
+  always @(posedge clk) begin
+    loop_flush <= {loop_flush[WIN_LATENCY-1:1], flush_s5};
+    loop_held <= {loop_held[WIN_LATENCY-1:1], held_row_s5[col_s5]};
+    loop_slot[1] <= slot_s5;
+    loop_col[1] <= col_s5;
+    loop_addr[1] <= win_addr_s5;
+    loop_entry[1] <= entry_s5;
+    loop_vertex[1] <= vertex_s5;
+    loop_forward[1] <= forward_s5;
+    for (stage = 2; stage <= WIN_LATENCY; stage = stage + 1) begin
+      loop_slot[stage] <= loop_slot[stage-1];
+      loop_col[stage] <= loop_col[stage-1];
+      loop_addr[stage] <= loop_addr[stage-1];
+      loop_entry[stage] <= loop_entry[stage-1];
+      loop_vertex[stage] <= loop_vertex[stage-1];
+      loop_forward[stage] <= loop_forward[stage-1];
+    end
+  end
+
+  assign valid_s6 = loop_valid[WIN_LATENCY];
+  assign flush_s6 = loop_flush[WIN_LATENCY];
+  assign held_s6 = loop_held[WIN_LATENCY];
+  assign slot_s6 = loop_slot[WIN_LATENCY];
+  assign col_s6 = loop_col[WIN_LATENCY];
+  assign win_addr_s6 = loop_addr[WIN_LATENCY];
+  assign entry_s6 = loop_entry[WIN_LATENCY];
+  assign vertex_s6 = loop_vertex[WIN_LATENCY];
+  assign forward_s6 = loop_forward[WIN_LATENCY];
 
   // Merge: take the newest copy of the bin and insert the match by rank
   always @(*) begin
-    if (forward_s7_s6) begin
+    if (forward_s6[0]) begin
       old_s6 = word_s7;
-    end else if (forward_s8_s6) begin
-      old_s6 = word_s8;
     end else if (held_s6) begin
       old_s6 = win_rd_data;
     end else begin
       old_s6 = {AMV_BIN_W{1'b0}};
+    end
+    for (distance = 1; distance <= WIN_LATENCY; distance = distance + 1) begin
+      if (forward_s6[distance]) begin
+        old_s6 = word_history[distance];
+      end
     end
   end
 
@@ -461,8 +519,15 @@ module amv_binner (
     col_s7 <= col_s6;
     win_addr_s7 <= win_addr_s6;
     word_s7 <= flush_s6 ? {AMV_BIN_W{1'b0}} : merged_s6;
-    word_s8 <= word_s7;
+    word_history[1] <= word_s7;
+    for (older = 2; older <= WIN_LATENCY; older = older + 1) begin
+      word_history[older] <= word_history[older-1];
+    end
   end
+
+  // The checker compares the window returns with the loop
+  wire unused_window_valid;
+  assign unused_window_valid = win_rd_valid;
 
   // Track which window words hold matches of this frame
   always @(posedge clk or negedge rst_n) begin
