@@ -501,11 +501,38 @@ takes about (n / 16) (m + 40) cycles, well below the 16 k cycles per tile row
 of the input at 512 x 288.
 
 A binner takes one record per cycle. Each match updates its bin in the window
-by a read, a merge and a write, and the merge takes the two newer copies still
-in the pipeline, so matches of one vertex may follow each other in consecutive
-cycles. A marker holds the stream while its rows are written out, at one word
-per cycle as long as the arbiter takes them. Words leave through an 8-entry
-buffer, and ``bin_done`` follows the last response by one cycle.
+by a read, a merge and a write. The window holds 3,072 words of 256 bits (16
+cell rows of 192 cells, word 192 r + c for cell row r mod 16 and column c) in
+192 fakeregfile_64x64 macros. It is built with the staged wrapper
+``amv_ram_tree`` (see *Synthesis and timing*, *Staged RAM*) in 12 groups of 256 words, each
+group 16 macros (4 deep by 4 wide), with two fan-out and two merge levels, so
+a read returns 5 cycles after it is issued. The merge runs in the cycle the
+word returns and the write is issued one cycle later, so an operation is in its
+loop for 7 cycles and a read does not see the writes of the 6 operations issued
+just before it.
+
+Each operation therefore looks, when it issues, for the newest of those 6 that
+has the same word, and at its merge takes that one's merged word in place of
+the read data. The binner keeps its last 6 merged words for this. Matches of
+one cell are kept at any distance, consecutive cycles included, and nothing is
+held. A word flushed by a marker takes part in the same way, as a write of an
+empty bin, so a match that reuses the window row of a row just written out
+starts from an empty bin.
+
+A marker holds the stream while its rows are written out, at one word per
+cycle as long as the arbiter takes them. Words leave through a 16-entry buffer,
+whose slots are taken when the read issues, so that the 7-cycle loop still
+leaves a word a cycle. ``bin_done`` follows the last response by one cycle.
+
+========================  ================================================
+Window figure             Value
+========================  ================================================
+Words, width              3,072 x 256 bits
+Macros                    192 fakeregfile_64x64, 12 groups of 16
+Read latency              5 cycles (``WIN_LEVELS`` = 2)
+Operations forwarded      the 6 issued just before
+Flush rate, full grid     20,736 words in 20,737 cycles (``make unit-binner``)
+========================  ================================================
 
 Resets
 ------

@@ -188,3 +188,26 @@ The changed plan was reviewed in the same way, and three more cases failed.
      - Wrong behaviour at a source switch
      - The thumbnail keeps the rows of the ended frame that arrived, with the size and sample count of the last complete frame, and the next frame is compared over the whole thumbnail.
      - Unit test ``scene_cut`` (aborted frames between complete ones, against a model of the store) and unit test ``analysis_stage`` (a frame cut in its first line leaves the thumbnail unchanged, and the next frame's scene cut and results match the model). Top-level test ``inline-recovery_cut``: an early start of frame at a cut between two sources, the cut reported for the next complete frame.
+
+Review of the staged RAM wrappers
+---------------------------------
+
+Large two-port arrays were moved behind register stages that fan out to groups
+of macros, which lengthens their read loop. The read-modify-write users of
+such an array were reviewed for operations that meet on one word inside the
+loop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 30 30
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R23
+     - A binner's cell window behind register stages, with two matches into one cell fewer cycles apart than the window's loop. The second insert reads the cell before the first one's write has issued, and the first match is lost.
+     - Data loss
+     - Each cell operation finds, when it issues, the newest of the 6 operations issued just before it on the same word, and at its merge takes that operation's merged word in place of the read data. Words flushed by a marker take part as writes of an empty bin. The map store, the other read-modify-write user, holds a sample in its input slice while its word is in the loop.
+     - Unit test ``binner`` (two matches into one cell at every distance up to the loop length and in consecutive cycles, on both binners at once, with each record taken at its intended distance, and full cells with back-to-back fifth and sixth matches, against the model), with the window-return check and ``a_window_latency`` in ``amv_binner_checker``. Unit tests ``asm_feeder`` and ``solve_stage`` for the map store, with ``a_read_stored``, ``a_read_latency`` and the returned-sample check in ``amv_map_store_checker``.

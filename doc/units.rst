@@ -247,7 +247,9 @@ for the y problem. When the previous warp is valid it reads problems 0 to 3 of
 that slot for the temporal term, ``ceil(h / 8)`` beats per column. When it is
 not valid, ``gk`` is zero and no warp read is made, so a warp of another grid
 or view size is never read. Saliency and edge samples come from the map store
-set that matches the bin set.
+set that matches the bin set. Each core's stream reads them ahead of its
+vertices, both problems in one walk, into an 8-entry queue, which covers the
+store's 5-cycle latency, so the wait costs the assembly nothing.
 
 Both cores share one word datapath that produces one word per cycle, so each
 core can receive a word every second cycle. A vertex at the four-point cap has
@@ -292,13 +294,41 @@ Map store
 ---------
 
 The map store (``amv_map_store``) keeps the saliency and edge samples of both
-views in two sets, each sample pair in one 32-bit word {edge, saliency} of a
-20736-word bank per set and view. The grid sampler writes through a
-valid/ready port with the set, view and vertex index. ``map_wr_ready`` is low
-while ``map_set_busy`` marks the addressed set as read by a running solve, so
-the sampler waits, and it is low during a reset and in the first cycle after
-one. The feeder reads one vertex of each view per cycle from one set, with the
-data in the next cycle.
+views in two sets. A sample pair is 32 bits, {edge, saliency}, and each 64-bit
+word holds the pairs of two consecutive vertices, so every macro bit is used.
+Vertex n lies in word n >> 1 of its bank, in the low half when n is even.
+
+==========  ====================================================
+Bits        Field
+==========  ====================================================
+63:48       Edge sample of vertex 2k + 1, u0.16
+47:32       Saliency sample of vertex 2k + 1, u0.16
+31:16       Edge sample of vertex 2k, u0.16
+15:0        Saliency sample of vertex 2k, u0.16
+==========  ====================================================
+
+There is one bank per set and view, of 10,368 words, built with the staged
+wrapper ``amv_ram_tree`` (see *Synthesis and timing*, *Staged RAM*). A bank
+has 11 groups of 1,024 words, the last one of 128 words, so it takes 162
+fakeregfile_64x64 macros and the store 648. Two fan-out levels and two merge
+levels (``AMV_MAP_LEVELS`` = 2, ``AMV_MAP_GROUP_DEPTH`` = 1,024) give a read
+latency of 5 cycles (``AMV_MAP_READ_LATENCY``).
+
+The grid sampler writes one sample pair at a time through a valid/ready port
+with the set, view and vertex index. The store takes the pair into a register
+slice and merges it into its word: it reads the bank, puts the pair into its
+half in the cycle the word returns and issues the write one cycle later. A
+pair whose word is still in that 7-cycle loop waits in the slice until the
+earlier write has issued. That happens only on grids of 6 columns or fewer,
+where the sampler writes the two vertices of a word fewer than 7 pairs apart.
+``map_wr_ready`` is low while ``map_set_busy`` marks the addressed set as read
+by a running solve, so the sampler waits, and it is low during a reset and in
+the first cycle after one. A merge and a solve read share the bank's read port
+and never meet, because a solve reads only a busy set and the sampler writes
+only a free one. A merge also gives way to a solve read of its own bank.
+
+The feeder reads one vertex of each view per cycle from one set.
+``map_rd_valid`` marks the sample pair 5 cycles after ``map_rd_en``.
 
 ====================  =====  =====  ===========================================
 Port                  Dir    Width  Description
@@ -314,6 +344,8 @@ Port                  Dir    Width  Description
 ``map_rd_en``         in     2      Read, one bit a view
 ``map_rd_set``        in     1      Set read
 ``map_rd_vertex``     in     30     Vertex of each view, view 0 in bits 14:0
-``map_rd_data``       out    64     {edge, saliency} of each view, one cycle
-                                    after ``map_rd_en``
+``map_rd_valid``      out    2      Sample pair returned, one bit a view, 5
+                                    cycles after ``map_rd_en``
+``map_rd_data``       out    64     {edge, saliency} of each view, view 0 in
+                                    bits 31:0
 ====================  =====  =====  ===========================================
