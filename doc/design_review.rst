@@ -60,7 +60,7 @@ First review
      - Both engines back-substitute their last problems together and need 1.75 read beats a cycle on one port.
      - Minor
      - Budget restated (about 5.5 M cycles). Reads in flight are sized for 0.5 beats a cycle per engine.
-     - ``make unit-solve_stage-full``: the four solves at 192x108 take 5,345,959 cycles against DRAM latency and backpressure.
+     - ``make unit-solve_stage-full``: the four solves at 192x108 take 5,345,592 cycles against DRAM latency and backpressure.
    * - R9
      - The reference program takes 130 cycles a vertex at four matches, against the engine's 111.
      - Missed rate

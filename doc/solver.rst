@@ -541,7 +541,7 @@ assembly of the same inputs, and the padding rows are compared exactly.
 ==================================  =======================================
 Result                              Value
 ==================================  =======================================
-Solve start to last warp response   5345959 cycles (target 7.0 M)
+Solve start to last warp response   5345592 cycles (target 7.0 M)
 Vertices within 0.5 pixel           82944 of 82944 (100%)
 AXI traffic                         1296384 read beats, 1171968 written
 ==================================  =======================================

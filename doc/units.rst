@@ -249,7 +249,8 @@ not valid, ``gk`` is zero and no warp read is made, so a warp of another grid
 or view size is never read. Saliency and edge samples come from the map store
 set that matches the bin set. Each core's stream reads them ahead of its
 vertices, both problems in one walk, into an 8-entry queue, which covers the
-store's 5-cycle latency, so the wait costs the assembly nothing.
+store's 5-cycle latency. ``make unit-asm_feed_cap`` gives 96 cycles per vertex
+at the four-point cap with the staged store, as before it.
 
 Both cores share one word datapath that produces one word per cycle, so each
 core can receive a word every second cycle. A vertex at the four-point cap has

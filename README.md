@@ -121,7 +121,7 @@ simulation), and the full-size measurements below have targets of their own.
 
 | Item | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Four solves at 192x108, every cell at the four-point cap, from the solve start to the last warp write response | 7.0 M cycles | 5,345,959 cycles | `make unit-solve_stage-full` |
+| Four solves at 192x108, every cell at the four-point cap, from the solve start to the last warp write response | 7.0 M cycles | 5,345,592 cycles | `make unit-solve_stage-full` |
 | Warp vertices within 0.5 pixel of a float64 solution, 192x108 | 99.9 % | 100 % (82,944 of 82,944) | `make unit-solve_stage-full` |
 | Warp vertices within 0.5 pixel, 32x18 grids (bit-exact warps against the model) | 99.9 % | 100 % | `make unit-solve_stage`, `make top-e2e_warp` |
 | Assembly cycles per vertex at the four-point cap | 111 | 96 | `make unit-asm_feed_cap` |
