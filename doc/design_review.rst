@@ -60,7 +60,7 @@ First review
      - Both engines back-substitute their last problems together and need 1.75 read beats a cycle on one port.
      - Minor
      - Budget restated (about 5.5 M cycles). Reads in flight are sized for 0.5 beats a cycle per engine.
-     - ``make unit-solve_stage-full``: the four solves at 192x108 take 5,345,959 cycles against DRAM latency and backpressure.
+     - ``make unit-solve_stage-full``: the four solves at 192x108 take 5,345,592 cycles against DRAM latency and backpressure.
    * - R9
      - The reference program takes 130 cycles a vertex at four matches, against the engine's 111.
      - Missed rate
@@ -189,15 +189,15 @@ The changed plan was reviewed in the same way, and three more cases failed.
      - The thumbnail keeps the rows of the ended frame that arrived, with the size and sample count of the last complete frame, and the next frame is compared over the whole thumbnail.
      - Unit test ``scene_cut`` (aborted frames between complete ones, against a model of the store) and unit test ``analysis_stage`` (a frame cut in its first line leaves the thumbnail unchanged, and the next frame's scene cut and results match the model). Top-level test ``inline-recovery_cut``: an early start of frame at a cut between two sources, the cut reported for the next complete frame.
 
-Review of the staged window banks
+Review of the staged RAM wrappers
 ---------------------------------
 
 Layout showed the address of each window bank missing the clock on its way to
-every macro of the bank, so each bank's RAM was staged: the address, write
-data and enables reach groups of macros through two register levels, and the
-read data return through two levels of multiplexers. The read-modify-write
-rules of the window were reviewed again for the longer loop, and three more
-cases failed.
+every macro of the bank, so the window banks, the map store and the binners'
+cell windows were moved behind register stages that fan out to groups of
+macros and return read data through a pipelined multiplexer tree. The
+read-modify-write rules of these users were reviewed again for the longer loop,
+and the cases below failed.
 
 .. list-table::
    :header-rows: 1
@@ -223,3 +223,8 @@ cases failed.
      - Data corruption after reset
      - Already in the design: after a reset the window sweeps every row before the first frame, and that sweep's weight is added to no sum. The sweep now ends only once the old sums of its last clear have left the banks, 2 x ``BANK_LEVELS`` + 3 cycles after that clear issues.
      - Unit test ``window``: a reset in mid-traffic, then a full frame whose output and weight sums the testbench checks against its own reference. Unit test ``render_stage``: a reset 150,000 cycles into the third frame, with every design module starting from a random state, then that frame against the model in every pixel. Top-level test ``inline-core_reset_video``: a core reset in mid-frame with video flowing, from a random start state, then a frame against the model.
+   * - R23
+     - A binner's cell window behind register stages, with two matches into one cell fewer cycles apart than the window's loop. The second insert reads the cell before the first one's write has issued, and the first match is lost.
+     - Data loss
+     - Each cell operation finds, when it issues, the newest of the 6 operations issued just before it on the same word, and at its merge takes that operation's merged word in place of the read data. Words flushed by a marker take part as writes of an empty bin. The map store, the other read-modify-write user, holds a sample in its input slice while its word is in the loop.
+     - Unit test ``binner`` (two matches into one cell at every distance up to the loop length and in consecutive cycles, on both binners at once, with each record taken at its intended distance, and full cells with back-to-back fifth and sixth matches, against the model), with the window-return check and ``a_window_latency`` in ``amv_binner_checker``. Unit tests ``asm_feeder`` and ``solve_stage`` for the map store, with ``a_read_stored``, ``a_read_latency`` and the returned-sample check in ``amv_map_store_checker``.
