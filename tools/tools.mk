@@ -40,13 +40,20 @@ ASAP7_SS_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 
 # Memory macros that the RAM wrappers place, one corner only; they go last because their time unit is ns
-ASAP7_MACRO_LIBS = $(foreach macro,fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+ASAP7_MACRO_LIBS = $(foreach macro,fakeregfile_32x46 fakeregfile_64x64 \
 	fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39,$(ASAP7_LIB_DIR)/$(macro).lib)
 
 # Synthesize and time one build at the slow corner: $(1) top, $(2) file list, $(3) build folder
 define SYN_RUN
 $(SYN_EXE) tools/synth.tcl $(1) $(2) $(3) $(SYN_THREADS) $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS) > $(3)/synth.log 2>&1 \
   && grep -E 'FLOW-04[0-6]' $(3)/synth.log && cat $(3)/summary.txt
+endef
+
+# Elaborate one build with its modules kept, for the count of its macros: $(1) top, $(2) file list,
+# $(3) build folder
+define MACRO_ELAB_RUN
+$(SYN_EXE) elab --top $(1) --keep-hier --threads 1 $(foreach lib,$(ASAP7_MACRO_LIBS),--lib $(lib)) \
+  -o $(3)/$(1).v -f $(2) > $(3)/elab.log 2>&1
 endef
 
 comma := ,
