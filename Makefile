@@ -24,7 +24,7 @@ for module in $(call UNIT_DUT,$(1)); do \
 done
 endef
 
-.PHONY: all ci microcode mutants synth synth-module gate-reset gate-reset-probe pnr formal coverage lint lint-verilator lint-slang elab test test-long model-test tools-check list-tests
+.PHONY: all ci microcode mutants synth synth-module macro-count gate-reset gate-reset-probe pnr formal coverage lint lint-verilator lint-slang elab test test-long model-test tools-check list-tests
 
 all: lint elab test
 
@@ -238,6 +238,18 @@ synth-module: tools-check
 	@$(call SYN_RUN,$(TOP),rtl/amv_m2m_top.f,$(BUILD)/synth/$(TOP)) \
 	  || { tail -n 30 $(BUILD)/synth/$(TOP)/synth.log; exit 1; }
 
+# Count the memory macros of every shipped build through its module hierarchy, without synthesis
+macro-count: tools-check
+	@test -n "$(FLOW_HOME)" || { echo "macro-count: set FLOW_HOME to the OpenROAD flow scripts"; exit 1; }
+	@for top in $(BUILDS); do \
+	  echo "macro-count: $$top"; \
+	  mkdir -p $(BUILD)/macros/$$top; \
+	  $(call MACRO_ELAB_RUN,$$top,rtl/$$top.f,$(BUILD)/macros/$$top) || { cat $(BUILD)/macros/$$top/elab.log; exit 1; }; \
+	  $(PYTHON) syn/macro_count.py $(BUILD)/macros/$$top/$$top.v $$top --liberty $(ASAP7_MACRO_LIBS) \
+	    > $(BUILD)/macros/$$top/macros.txt || exit 1; \
+	  cat $(BUILD)/macros/$$top/macros.txt; \
+	done
+
 # Place and route unit by unit at the slow and fast corners, for example make pnr UNITS=amv_regs.
 # FLOW_HOME names the OpenROAD flow scripts. The units are listed from the smallest up. A unit with
 # more than PNR_CELLS_MAX cells after synthesis is laid out as its submodules: the solver memory,
@@ -250,7 +262,7 @@ PNR_UNITS := amv_watchdog amv_unpack amv_sobel amv_stream_in amv_fp_mul amv_axi_
 	amv_solver_warp_write amv_normalize amv_regs amv_scaler amv_grid_sample amv_features amv_binner \
 	amv_asm_core amv_asm_feeder amv_matcher amv_ewa_lattice amv_ewa_mul amv_ewa_lane amv_warp_fetch \
 	amv_warp_axis amv_warp_view amv_map_store amv_window_queue amv_window_sums amv_window_port \
-	amv_window_bank amv_phase_norm amv_sal_mul amv_fft_stage amv_pcs_lane amv_pcs_add amv_fp_pack \
+	amv_window_bank amv_phase_norm amv_sal_mul amv_fft_stage amv_pcs_lane amv_pcs_dot amv_fp_pack \
 	amv_fp_to_fixed amv_ldlt_lanes amv_l1_cache
 UNITS ?= $(PNR_UNITS)
 PNR_FILE_LIST ?= rtl/amv_inline_top.f

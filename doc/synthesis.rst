@@ -55,16 +55,23 @@ Memories
 
 The wrappers ``amv_ram_1r1w`` and ``amv_ram_1rw`` keep their behavioural arrays
 in simulation. When ``SYNTHESIS`` is defined, an array of more than 4,096 bits
-is built from one kind of macro, chosen as the tiling of least macro area, the
-deeper macro winning a tie. The upper address bits select a row of macros and
-the word is split into columns, with the last column padded by zeros.
+is built from one kind of macro, chosen as the tiling of least placed
+footprint (each macro with its 2 um halo), the deeper macro winning a tie. The
+upper address bits select a row of macros and the word is split into columns,
+with the last column padded by zeros.
+
+Two-port arrays use fakeregfile_64x64, or fakeregfile_32x46 where its shape
+leaves less of the footprint unused. The halo makes fakeregfile_32x46 cost
+about 1.5 times as much footprint a bit, so it wins only for shallow or narrow
+arrays, such as 32 words of up to 46 bits. The platform's fakeregfile_128x64
+is never used, because the router cannot reach 52 of its signal pins within
+the spacing rules (see *Macro pin edges*).
 
 ===================== ======= ===== ===========  ================
 Macro                 Words   Bits  Area (um2)   Used by
 ===================== ======= ===== ===========  ================
 fakeregfile_32x46     32      46    82.4         ``amv_ram_1r1w``
 fakeregfile_64x64     64      64    229.3        ``amv_ram_1r1w``
-fakeregfile_128x64    128     64    275.2        ``amv_ram_1r1w``
 fakeram7_64x28        64      28    75.2         ``amv_ram_1rw``
 fakeram7_128x64       128     64    344.0        ``amv_ram_1rw``
 fakeram7_256x32       256     32    344.0        ``amv_ram_1rw``
@@ -95,14 +102,20 @@ arrays of the design into macros:
 ================================  =======  ========  ============================
 Array                             Words    Bits      Macros each
 ================================  =======  ========  ============================
-LDLT lane bank (224)              112      32        1 fakeregfile_128x64
-LDLT record RAM (16)              56       32        2 fakeregfile_32x46
-Grid sampler row table (2)        128      18        1 fakeregfile_128x64
-FFT delay line, span 64           64       45        2 fakeregfile_32x46
+LDLT lane bank (224)              112      32        2 fakeregfile_64x64
+LDLT record RAM (16)              56       32        1 fakeregfile_64x64
+Grid sampler row table (2)        128      18        2 fakeregfile_64x64
+FFT delay line, span 64           64       45        1 fakeregfile_64x64
 FFT delay line, span 32           32       45        1 fakeregfile_32x46
 Assembly data queues (4)          32       35        1 fakeregfile_32x46
 Feeder warp buffers (2)           16       256       6 fakeregfile_32x46
 ================================  =======  ========  ============================
+
+The LDLT lane banks are the engines' L-window banks. Two fakeregfile_64x64
+take 791 um2 of footprint, against 839 um2 for four fakeregfile_32x46, and
+their read latency stays one cycle because the second macro row only widens
+the AND-OR tree behind the registered row select, so the solver's cycle
+targets need no new measurement.
 
 Every address must be below the depth. A flop array ignores a write past its
 last word and reads zero there, so that no read passes the end of the array
@@ -143,19 +156,21 @@ The unit test ``ram_tiling`` runs both wrappers with ``SYNTHESIS`` defined and
 the models in place, with random reads, writes, idle cycles and same-address
 collisions against a scoreboard. It checks the read data of every read and the
 held data after every cycle without a read, and the tiling of each shape below
-(width x depth).
+(width x depth). The expected tilings follow from the footprints of the rule
+above, worked out apart from the wrapper.
 
 =================  =========================  ============
 Wrapper and shape  Macros                     Tiling
 =================  =========================  ============
 1r1w 140 x 32      fakeregfile_32x46          1 x 4
-1r1w 100 x 200     fakeregfile_128x64         2 x 2
-1r1w 13 x 4608     fakeregfile_128x64         36 x 1
-1r1w 58 x 34560    fakeregfile_128x64         270 x 1
+1r1w 100 x 200     fakeregfile_64x64          4 x 2
+1r1w 13 x 4608     fakeregfile_64x64          72 x 1
+1r1w 58 x 34560    fakeregfile_64x64          540 x 1
 1r1w 100 x 64      fakeregfile_64x64          1 x 2
 1r1w 64 x 64       fakeregfile_64x64          1 x 1
-1r1w 32 x 112      fakeregfile_128x64         1 x 1
-1r1w 64 x 256      fakeregfile_128x64         2 x 1, read in every cycle
+1r1w 32 x 112      fakeregfile_64x64          2 x 1
+1r1w 32 x 80       fakeregfile_32x46          3 x 1
+1r1w 64 x 256      fakeregfile_64x64          4 x 1, read in every cycle
 1r1w 256 x 8       flops
 1r1w 36 x 12       flops
 1rw 32 x 1024      fakeram7_256x32            4 x 1
@@ -196,6 +211,33 @@ Processor time            not measured    26 minutes
 The panel clock figure is the slack before repair, which repair can only
 improve. The memory-to-memory run took 12 minutes of wall clock on four
 threads on a quiet machine.
+
+These runs were made before the register files moved from fakeregfile_128x64
+to fakeregfile_64x64, and neither build has been synthesized since, because a full build needs more than 10 GB
+of memory. ``make
+macro-count`` counts the macros of each build through its module hierarchy,
+elaborated without synthesis, and writes ``build/macros/<top>/macros.txt`` with
+the macros of each unit. On the tree of the runs above it gives the same
+6,825 and 6,814 macros as synthesis. After the change it gives:
+
+========================  ==============  ==============
+Macros                    amv_m2m_top     amv_inline_top
+========================  ==============  ==============
+fakeregfile_64x64         13,407          13,407
+fakeregfile_32x46         96              77
+fakeram7_2048x39          0               8
+Total                     13,503          13,492
+Liberty area (um2)        3,082,459       3,107,724
+Before the change         6,825           6,814
+Liberty area before       1,853,097       1,878,362
+========================  ==============  ==============
+
+The sliding window holds 8,640 of the macros (270 fakeregfile_64x64 in each
+of its 32 banks, against 135 fakeregfile_128x64 before), the map store 1,296,
+the saliency unit 1,812 and each LDLT engine 232. Every array that took
+fakeregfile_128x64 now takes about twice as many fakeregfile_64x64, so the
+macro area grows by about 1.2 M um2 in each build, and the total area of the
+table above by the same amount.
 
 At this size synthesis does not time the paths that cross the border of a kept
 RAM wrapper, and says so beside its figure. Each side of such a path is timed
@@ -428,19 +470,20 @@ the group, so a cache of fewer than 24 entries would hang. The compare of 24
 lanes against 32 entries keeps the unit above 40,000 cells. It holds no RAM
 wrapper. The window port keeps its bank queues at full depth and width and
 the slot arithmetic of a 48-row window. The matcher keeps both feature RAMs
-(60 fakeregfile_128x64 macros), the distance pipeline of every lane, the four
+(120 fakeregfile_64x64 macros), the distance pipeline of every lane, the four
 coordinate multipliers and both output FIFOs. Its lane count became a module
 parameter for this. At the shipped size the reference that the equivalence
 check reads is the same text as before that change, and ``make unit-matcher``
 passes.
 
 The LDLT lane banks hold one RAM wrapper per lane, as deep as the lane count.
-The wrapper picks the macro tiling of least area, so a bank of 32 to 96 words
-is built from fakeregfile_32x46 and only 97 words or more from the shipped
-fakeregfile_128x64. No size below 97 lanes therefore keeps the shipped macro,
-and the cell count falls roughly with the lane count from 71,283 at 112 lanes,
-so 97 lanes would stay far above 40,000 cells. The reduced unit keeps the
-wrapper, the read groups and the operand paths, with 32 fakeregfile_32x46.
+The wrapper picks the tiling of least footprint, so a bank of 32 words is one
+fakeregfile_32x46, 33 to 64 words one fakeregfile_64x64, 65 to 96 words three
+fakeregfile_32x46 and 97 to 128 words two fakeregfile_64x64, as at the shipped
+size. No size below 97 lanes therefore keeps the shipped tiling, and the cell
+count falls roughly with the lane count from 71,283 at 112 lanes, so 97 lanes
+would stay far above 40,000 cells. The reduced unit keeps the wrapper, the
+read groups and the operand paths, with 32 fakeregfile_32x46.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
@@ -535,29 +578,17 @@ start 48 nm inside that edge, 24 nm from the pin ends. The technology asks for
 72 nm of space beside metal wider than 25 nm. Of the 210 signal pins, 52 lie
 beside a stripe, among them ``ren_in``, ``raddr_in[3]``, ``raddr_in[6]`` and
 ``waddr_in[2]``, so a wire that reaches such a pin is closer to the stripe
-than the rule allows, whatever the macro's place, orientation or halo. The
-metal 4 obstruction of the abstract starts 100 nm inside the edge, and the
-router also draws wires in the free strip in front of the stripes. The top
-level power grid has no metal 4, so no grid setting moves these shapes.
+than the rule allows, whatever the macro's place, orientation or halo. In the
+abstracts of fakeregfile_64x64 and fakeregfile_32x46 no signal pin on metal 4
+lies closer than 72 nm to the macro's own metal 4 power shapes, so the RAM
+wrappers use only these two (see *Memories*).
 
-A routing blockage on metal 4 from 48 nm to 100 nm inside the pin edge of each
-such macro was tried on ``amv_sobel``, whose four macros leave 378 violations
-without it. With it the router left 1,091, most of them between the pin wires
-and the edge of the blockage or of the macro's obstruction, so it was taken
-out again. Every unit with fakeregfile_128x64 macros therefore fails on the
-router's violations at their pins. A trial outside ``make pnr`` with a copy of
-the abstract whose stripes start at 96 nm, as in fakeregfile_64x64 and
-fakeregfile_32x46, routed ``amv_asm_core`` with no violation. The abstract of
-the macro that replaces it on a chip must be checked for the same spacing.
-
-The router was also allowed to place vias inside pins on metal 4
-(``VIA_IN_PIN_MIN_LAYER`` and ``VIA_IN_PIN_MAX_LAYER`` set to ``M4`` on the
-``make pnr`` command line), so that a pin could be reached from metal 5 above
-without a metal 4 wire in front of it. ``amv_sobel`` then left the same 378
-violations as without it, and the setting is not kept. The 24 nm between a
-pin and a stripe lie inside the macro's abstract, which no floorplan, power
-grid or router setting moves, so the units with fakeregfile_128x64 macros
-stay listed as failing.
+While the wrappers still used fakeregfile_128x64, every unit that held it
+failed on the router's violations at its pins (378 in ``amv_sobel``). A
+routing blockage on metal 4 in front of the stripes left 1,091 violations in
+``amv_sobel``, and vias inside the pins left 378. The abstract of a macro
+that replaces these register files on a chip must be checked for the same
+spacing.
 
 The single-port fakeram7_2048x39 also starts its stripes 48 nm inside its pin
 edge, but its metal 4 obstruction covers the whole macro from the edge, and
@@ -1117,9 +1148,13 @@ change. ``make unit-back_sub`` and ``make unit-solve_stage`` pass.
 Area
 ----
 
-The 224 lane banks of the two LDLT engines (112 x 32 bits each) are now each
-one fakeregfile_128x64 behind the wrapper, with the wrapper's hold register
-and row select. Measured by ``make synth-module TOP=amv_ldlt_engine``:
+The 224 lane banks of the two LDLT engines (112 x 32 bits each) sit in macros
+behind the wrapper, with the wrapper's hold register and row select. They were
+first built as one fakeregfile_128x64 each, and the table below was measured
+then by ``make synth-module TOP=amv_ldlt_engine``. Each bank now takes two
+fakeregfile_64x64 (459 um2 of Liberty area against 275 um2), which adds about
+41,000 um2 of macro area to one engine. The engine has not been synthesized
+with them.
 
 ==============================  ================  ================
 Figure                          Flops             Macro

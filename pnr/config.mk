@@ -8,7 +8,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(abspath $(PNR_DIR)/../syn/constraints.sdc)
 
 # Memory macros that the RAM wrappers place
-PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 \
 	fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -33,8 +33,8 @@ export MACRO_PLACE_HALO = 2 2
 export HOLD_SLACK_MARGIN = 20
 
 # Stop the detailed router after 20 iterations. Units that route clean do so
-# well within that, and the violations left at the pins of the 128 x 64
-# register files would otherwise keep it going for the default 64.
+# well within that, and a unit that does not would otherwise keep it going for
+# the default 64.
 export DETAILED_ROUTE_END_ITERATION = 20
 
 export NUM_CORES ?= 2

@@ -1,7 +1,6 @@
 +incdir+rtl/include
 dv/macros/fakeregfile_32x46.v
 dv/macros/fakeregfile_64x64.v
-dv/macros/fakeregfile_128x64.v
 dv/macros/fakeram7_64x28.v
 dv/macros/fakeram7_128x64.v
 dv/macros/fakeram7_256x32.v

@@ -16,16 +16,15 @@ module amv_ram_1r1w #(
     output wire [ WIDTH-1:0] rd_data
 );
 
-  // Register file macros: 0 fakeregfile_32x46, 1 fakeregfile_64x64, 2 fakeregfile_128x64
-  localparam integer MACRO_KINDS = 3;
+  // Register file macros: 0 fakeregfile_32x46, 1 fakeregfile_64x64
+  localparam integer MACRO_KINDS = 2;
 
   function integer macro_depth;
     input integer kind;
     begin
       case (kind)
         0: macro_depth = 32;
-        1: macro_depth = 64;
-        default: macro_depth = 128;
+        default: macro_depth = 64;
       endcase
     end
   endfunction
@@ -40,26 +39,13 @@ module amv_ram_1r1w #(
     end
   endfunction
 
-  // Liberty area in units of 0.01 um2
-  function integer macro_area;
-    input integer kind;
-    begin
-      case (kind)
-        0: macro_area = 8241;
-        1: macro_area = 22932;
-        default: macro_area = 27519;
-      endcase
-    end
-  endfunction
-
   // Placed footprint with a 2 um halo on every side, in units of 0.01 um2
   function integer macro_footprint;
     input integer kind;
     begin
       case (kind)
         0: macro_footprint = 20966;
-        1: macro_footprint = 39552;
-        default: macro_footprint = 46474;
+        default: macro_footprint = 39552;
       endcase
     end
   endfunction
@@ -74,16 +60,19 @@ module amv_ram_1r1w #(
     end
   endfunction
 
-  function integer tiling_area;
+  function integer tiling_footprint;
     input integer kind;
     input integer width;
     input integer depth;
     begin
-      tiling_area = tiles(kind, width, depth) * macro_area(kind);
+      tiling_footprint = tiles(kind, width, depth) * macro_footprint(kind);
     end
   endfunction
 
-  // Pick the smallest tiling, the deeper macro on a tie
+  // Pick the tiling of least placed footprint, the deeper macro on a tie.
+  // The halo makes the small macro cost more per bit than its Liberty area
+  // suggests, so fakeregfile_32x46 wins only where fakeregfile_64x64 would
+  // leave much of its words or bits unused.
   function integer best_kind;
     input integer width;
     input integer depth;
@@ -91,7 +80,7 @@ module amv_ram_1r1w #(
     begin
       best_kind = 0;
       for (kind = 1; kind < MACRO_KINDS; kind = kind + 1) begin
-        if (tiling_area(kind, width, depth) <= tiling_area(best_kind, width, depth)) begin
+        if (tiling_footprint(kind, width, depth) <= tiling_footprint(best_kind, width, depth)) begin
           best_kind = kind;
         end
       end
@@ -117,11 +106,7 @@ module amv_ram_1r1w #(
   localparam integer MACRO_BITS_MIN = 1024;
   localparam integer FLOP_BIT_AREA = 53;
   localparam integer BITS = WIDTH * DEPTH;
-  localparam integer TILING_FOOTPRINT = tiles(
-      SMALLEST_KIND, WIDTH, DEPTH
-  ) * macro_footprint(
-      SMALLEST_KIND
-  );
+  localparam integer TILING_FOOTPRINT = tiling_footprint(SMALLEST_KIND, WIDTH, DEPTH);
   localparam integer USE_MACROS = ((BITS > FLOP_BITS_MAX) ||
       ((BITS >= MACRO_BITS_MIN) && (TILING_FOOTPRINT < BITS * FLOP_BIT_AREA))) ? 1 : 0;
 `else
@@ -206,20 +191,8 @@ module amv_ram_1r1w #(
                 .wdata_in (wr_row_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wmask_in ({MACRO_WIDTH{1'b1}})
             );
-          end else if (KIND == 1) begin : g_64x64
+          end else begin : g_64x64
             fakeregfile_64x64 u_macro (
-                .rclk     (clk),
-                .ren_in   (rd_enable[row]),
-                .raddr_in (rd_word),
-                .rdata_out(bank_data[DATA_LSB+:MACRO_WIDTH]),
-                .wclk     (clk),
-                .wen_in   (wr_select[row]),
-                .waddr_in (wr_word),
-                .wdata_in (wr_row_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in ({MACRO_WIDTH{1'b1}})
-            );
-          end else begin : g_128x64
-            fakeregfile_128x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (rd_enable[row]),
                 .raddr_in (rd_word),

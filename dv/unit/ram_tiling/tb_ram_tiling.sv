@@ -244,7 +244,7 @@ endmodule
 module tb_ram_tiling;
 
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam int LANES = 16;
+  localparam int LANES = 17;
 
   logic             clk = 1'b0;
   logic             start = 1'b0;
@@ -360,7 +360,8 @@ module tb_ram_tiling;
       .checks       (checks[15])
   );
 
-  // Small arrays: a lane bank in one macro, and two that stay in flops
+  // Small arrays: a lane bank in two macros, a short array in three small
+  // macros with a partial last row, and two that stay in flops
   ram_1r1w_lane #(
       .WIDTH (32),
       .DEPTH (112),
@@ -373,6 +374,20 @@ module tb_ram_tiling;
       .done         (done[12]),
       .errors       (errors[12]),
       .checks       (checks[12])
+  );
+
+  ram_1r1w_lane #(
+      .WIDTH (32),
+      .DEPTH (80),
+      .ADDR_W(7),
+      .SEED  (27)
+  ) u_short32 (
+      .clk          (clk),
+      .start        (start),
+      .random_cycles(random_cycles),
+      .done         (done[16]),
+      .errors       (errors[16]),
+      .checks       (checks[16])
   );
 
   ram_1r1w_lane #(
@@ -510,19 +525,21 @@ module tb_ram_tiling;
     check_shape("1r1w 140x32", u_wide32.u_dut.g_macro.KIND, u_wide32.u_dut.g_macro.ROWS,
                 u_wide32.u_dut.g_macro.COLUMNS, 0, 1, 4);
     check_shape("1r1w 100x200", u_partial.u_dut.g_macro.KIND, u_partial.u_dut.g_macro.ROWS,
-                u_partial.u_dut.g_macro.COLUMNS, 2, 2, 2);
+                u_partial.u_dut.g_macro.COLUMNS, 1, 4, 2);
     check_shape("1r1w 13x4608", u_deep.u_dut.g_macro.KIND, u_deep.u_dut.g_macro.ROWS,
-                u_deep.u_dut.g_macro.COLUMNS, 2, 36, 1);
+                u_deep.u_dut.g_macro.COLUMNS, 1, 72, 1);
     check_shape("1r1w 58x34560", u_window.u_dut.g_macro.KIND, u_window.u_dut.g_macro.ROWS,
-                u_window.u_dut.g_macro.COLUMNS, 2, 270, 1);
+                u_window.u_dut.g_macro.COLUMNS, 1, 540, 1);
     check_shape("1r1w 100x64", u_mid.u_dut.g_macro.KIND, u_mid.u_dut.g_macro.ROWS,
                 u_mid.u_dut.g_macro.COLUMNS, 1, 1, 2);
     check_shape("1r1w 64x64", u_small64.u_dut.g_macro.KIND, u_small64.u_dut.g_macro.ROWS,
                 u_small64.u_dut.g_macro.COLUMNS, 1, 1, 1);
     check_shape("1r1w 32x112", u_lane_bank.u_dut.g_macro.KIND, u_lane_bank.u_dut.g_macro.ROWS,
-                u_lane_bank.u_dut.g_macro.COLUMNS, 2, 1, 1);
+                u_lane_bank.u_dut.g_macro.COLUMNS, 1, 2, 1);
+    check_shape("1r1w 32x80", u_short32.u_dut.g_macro.KIND, u_short32.u_dut.g_macro.ROWS,
+                u_short32.u_dut.g_macro.COLUMNS, 0, 3, 1);
     check_shape("1r1w 64x256 every cycle", u_read_all.u_dut.g_macro.KIND,
-                u_read_all.u_dut.g_macro.ROWS, u_read_all.u_dut.g_macro.COLUMNS, 2, 2, 1);
+                u_read_all.u_dut.g_macro.ROWS, u_read_all.u_dut.g_macro.COLUMNS, 1, 4, 1);
     check_shape("1rw 32x1024", u_stack.u_dut.g_macro.KIND, u_stack.u_dut.g_macro.ROWS,
                 u_stack.u_dut.g_macro.COLUMNS, 2, 4, 1);
     check_shape("1rw 39x3000", u_long.u_dut.g_macro.KIND, u_long.u_dut.g_macro.ROWS,
