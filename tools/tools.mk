@@ -66,10 +66,14 @@ pnr-tools-check:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
+# Clock tree options of the router's own, with the skew of every tree held to 100 ps
+PNR_CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -max_skew 100
+
 # Layout of one unit: $(1) unit, $(2) absolute build folder of the unit
 PNR_RESULTS = $(2)/flow/results/asap7/$(1)/base
 PNR_FLOW = cd $(2)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk DESIGN_NAME=$(1) OPENROAD_EXE=$$(command -v $(PNR_EXE))
+  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk DESIGN_NAME=$(1) OPENROAD_EXE=$$(command -v $(PNR_EXE)) \
+  CTS_ARGS="$(PNR_CTS_ARGS)"
 
 # Synthesize the unit at the slow corner and keep the stages for the equivalence check.
 # $(3) holds the unit's parameter overrides as NAME=VALUE words, empty for the full size.
