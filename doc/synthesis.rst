@@ -462,7 +462,18 @@ Unit                    Shipped size                    Reduced size            
 ``amv_window_port``     32 bank queues                  16 bank queues                  25,656 (49,126)
 ``amv_matcher``         16 bank lanes                   8 bank lanes                    25,999 (40,402)
 ``amv_ldlt_lanes``      112 lanes, 7 read groups        32 lanes, 2 read groups         20,552 (71,283)
+``amv_pcs_dot``         112 lanes, 4 tree stages        8 lanes, 2 tree stages          25,696
 ======================  ==============================  ==============================  =====================
+
+The scalar product ``amv_pcs_dot`` is laid out at 8 lanes so that its
+partial-carry-save adder ``amv_pcs_add``, which is combinational, is timed
+between the registers of the adder tree. The eight lanes and the addend give
+nine leaves and four adder levels in two tree stages of two levels each, the
+most that one stage holds at 112 lanes (seven levels in four stages). Laid
+out alone, the adder ran from an input budget of 667 ps to an output budget
+of 667 ps, a path that no register of the chip drives, and missed setup by
+75.3 ps. The reduced unit also holds every stage of the lanes
+(``amv_pcs_lane``) and the output packing (``amv_fp_pack``).
 
 The L1 cache cannot go below 32 entries. A group of 24 lanes can miss on every
 lane, and the cache waits until that many entries are free before it merges
@@ -493,9 +504,11 @@ OpenROAD flow scripts. The default list of units is ``PNR_UNITS`` in the
 Makefile, from the smallest up, and ``make pnr UNITS=amv_regs`` runs one unit.
 The units of one call run one after another on two threads (``SYN_THREADS``,
 ``NUM_CORES``). Two calls with different units can run side by side, each
-taking up to about 2 GB for the units below 40,000 cells. The reduced L1 cache
+taking up to about 2.5 GB for the units below 40,000 cells. The reduced L1 cache
 took 4.0 GB, 40 minutes of layout on three threads and 22 minutes of
-equivalence check. The units take the inline build's file list, which holds
+equivalence check. Each unit of 40,000 cells or fewer took less than 8 minutes
+of layout on three threads, and ``amv_binner`` the most memory of them
+(2.5 GB). The units take the inline build's file list, which holds
 every module of both builds. The results of a unit go to
 ``build/pnr/<unit>/``:
 
@@ -559,9 +572,11 @@ The earliest register is the safe choice for inputs. At an output it assumes
 that the register that takes the data is clocked no later than the unit's
 earliest register, which a unit run cannot show.
 
-The clock reaches the latest registers of a unit up to about 200 ps after its
-earliest one, and the hold check adds the 60 ps of clock uncertainty, so
-inputs that end at late registers still need delay buffers. The flow's hold
+The clock tree step holds the skew of each tree to 100 ps, with a reserve for
+routing. Without that limit the trees of the units with many macros clocked
+their latest registers up to about 340 ps after the earliest one. The hold
+check adds the 60 ps of clock uncertainty, so inputs that end at late
+registers still need delay buffers. The flow's hold
 repair stops at a buffer limit of its own, so the hook repairs hold again
 without that limit. Hold is repaired to a margin of 20 ps
 (``HOLD_SLACK_MARGIN``), because the routed wires differ from the estimate
@@ -597,74 +612,78 @@ the 8 macros of ``amv_line_buffer`` routed with no violation.
 Results
 ~~~~~~~
 
-Measured by ``make pnr``, one or two units at a time on two or three threads
-each, on a machine shared with other jobs. "Cells (syn)" is the cell count
-after synthesis, "Cells" the standard cells of the routed unit without fill
-and tap cells, and the area includes the macros. Slacks are in ps, at the
-slow (WC) and fast (BC) corners, with the port budgets timed from the routed
-tree. The units of ``pnr/parameters.txt`` are given at their reduced sizes.
-"Current" units were laid out from this tree. "Earlier" units were not laid
-out again and keep the figures of an earlier ``make pnr`` run, whose tree was
-not recorded. Going by the commit history, the RTL of those units has changed
-since that run only by the RAM wrapper's ``READ_EVERY_CYCLE`` parameter, whose
-default leaves the wrapper's logic as it was, and
-``amv_scene_cut`` by the early start of frame. A unit whose router ended
-with open nets, or that was stopped during routing, has no report, and its
-violations are the last count in the router's log.
+Measured by ``make pnr``, one unit at a time on two or three threads, on a
+machine shared with other jobs. Each row names the make target and the commit
+of the tree that was laid out. "Cells (syn)" is the cell count after
+synthesis, "Cells" the standard cells of the routed unit without fill and tap
+cells, and the area includes the macros. Slacks are in ps, at the slow (WC)
+and fast (BC) corners, with the port budgets timed from the routed tree. The
+units of ``pnr/parameters.txt`` are given at their reduced sizes. A row of
+commit df383d0 was laid out from the tree of that commit. A row whose commit
+is not recorded keeps the figures of an earlier ``make pnr`` run. Going by the
+commit history, the RTL of those units has changed since that run only by the
+RAM wrapper's ``READ_EVERY_CYCLE`` parameter, whose default leaves the
+wrapper's logic as it was, and by the change of the register file macros,
+which alters the tilings of ``amv_map_store`` and ``amv_window_bank`` among
+the units not laid out again. Rows of commit c13da67 were laid out without a
+limit on clock skew, and rows of commit a7b92d6 with the skew of the clock
+tree held to 100 ps. A unit whose router ended with open nets, or that was
+stopped during routing, has no report, and its violations are the last count
+in the router's log.
 
-=========================  ===========  =======  ==========  ========  =======  ========  =======  ==========  ===========  =========  =======
-Unit                       Cells (syn)  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Violations  Equivalence  Result     Tree
-=========================  ===========  =======  ==========  ========  =======  ========  =======  ==========  ===========  =========  =======
-``amv_watchdog``           232          362      41          +231.5    +70.5    +601.0    +18.9    0           Proved       Pass       Earlier
-``amv_unpack``             516          1,206    131         +156.7    +45.6    +571.2    +19.8    0           Proved       Pass       Earlier
-``amv_sobel``              846          2,023    1,328       +59.2     +34.5    +171.5    +17.5    378         Proved       Fail       Earlier
-``amv_stream_in``          1,474        2,822    325         +354.8    +48.0    +657.0    +19.3    0           Proved       Pass       Current
-``amv_fp_mul``             1,749        2,483    306         +40.7     +48.0    +509.4    +19.1    0           Proved       Pass       Earlier
-``amv_axi_rd_arb``         1,836        5,390    560         +9.8      +47.6    +144.8    +18.4    0           Proved       Pass       Earlier
-``amv_line_buffer``        2,088        4,891    27,647      +56.3     +51.8    +181.4    +7.4     0           Proved       Pass       Current
-``amv_scene_cut``          2,182        -        -           -         -        -         -        14,059      Not run      Open nets  Earlier
-``amv_box_filter``         2,689        -        -           -         -        -         -        5,731       Not run      Stopped    Earlier
-``amv_panel_out``          2,825        5,291    640         +39.5     +48.5    +159.3    +19.6    0           Proved       Pass       Earlier
-``amv_axi_guard``          3,088        9,427    1,012       +61.8     +56.0    +174.3    +17.9    0           Proved       Pass       Earlier
-``amv_axi_wr_arb``         3,121        8,638    880         +15.9     +56.6    +148.7    +14.9    0           Proved       Pass       Earlier
-``amv_solver_ly_write``    3,877        12,521   1,858       +33.6     +63.1    +168.8    +14.0    0           Proved       Pass       Earlier
-``amv_frame_fetch``        4,578        12,333   1,928       +127.5    +63.8    +572.4    +17.6    0           Proved       Pass       Earlier
-``amv_frame_writer``       6,636        13,845   2,287       +64.6     +63.4    +558.0    +16.0    0           Proved       Pass       Earlier
-``amv_fp_recip``           7,847        13,715   1,703       +61.7     +61.2    +550.7    +18.4    0           Proved       Pass       Earlier
-``amv_ldlt_record``        7,973        16,548   3,509       +325.8    +49.4    +624.9    +16.8    0           Proved       Pass       Earlier
-``amv_solver_ly_read``     8,887        19,832   4,467       +21.4     +86.6    +181.1    +19.0    1,383       Proved       Fail       Earlier
-``amv_frame_sched``        9,148        27,259   2,866       +35.4     +49.9    +157.5    +11.0    0           Proved       Pass       Current
-``amv_solver_warp_write``  9,582        17,637   2,125       +27.1     +44.5    +166.2    +16.6    0           Proved       Pass       Earlier
-``amv_normalize``          11,579       17,144   2,080       +31.7     +56.6    +162.1    +17.8    0           Proved       Pass       Earlier
-``amv_regs``               13,091       24,056   2,999       +67.5     +21.8    +180.7    +14.5    0           Proved       Pass       Earlier
-``amv_scaler``             13,822       26,189   9,787       +16.1     +51.6    +493.6    +14.1    1,759       Proved       Fail       Earlier
-``amv_grid_sample``        13,980       22,373   5,819       +76.9     +83.7    +513.0    +17.3    496         Proved       Fail       Earlier
-``amv_features``           31,403       -        -           -         -        -         -        7,284       Not run      Stopped    Current
-``amv_binner``             35,275       -        -           -         -        -         -        8,610       Not run      Open nets  Current
-``amv_asm_core``           35,951       58,059   10,294      +129.0    +53.7    +593.3    +11.2    503         Proved       Fail       Earlier
-``amv_asm_feeder``         38,161       88,558   12,871      +29.5     +30.3    +479.1    +16.1    0           Proved       Pass       Earlier
-``amv_matcher``            25,999       56,638   23,289      +10.7     +28.2    +167.8    +14.0    7,897       Proved       Fail       Current
-``amv_ewa_lattice``        979          2,129    251         +459.0    +56.1    +709.6    +17.9    0           Proved       Pass       Earlier
-``amv_ewa_mul``            1,020        1,603    185         +20.1     +61.9    +495.9    +17.7    0           Proved       Pass       Earlier
-``amv_ewa_lane``           8,813        12,804   1,547       +4.2      +36.5    +501.4    +16.7    0           Proved       Pass       Earlier
-``amv_warp_fetch``         3,643        9,047    4,340       +33.1     +69.2    +517.7    +11.5    1,738       Proved       Fail       Earlier
-``amv_warp_axis``          10,799       16,805   2,176       +29.5     +55.0    +503.8    +16.6    0           Proved       Pass       Earlier
-``amv_warp_view``          8,811        14,238   1,808       +13.2     +47.5    +500.6    +16.6    0           Proved       Pass       Earlier
-``amv_map_store``          13,187       -        -           -         -        -         -        -           Not run      Stopped    Earlier
-``amv_window_queue``       1,341        2,512    304         +161.7    +39.4    +573.5    +19.7    0           Proved       Pass       Earlier
-``amv_window_sums``        16,321       37,901   4,862       +50.7     +45.2    +677.0    +16.4    0           Proved       Pass       Earlier
-``amv_window_port``        25,656       46,150   5,569       +14.8     +45.2    +156.9    +16.0    0           Proved       Pass       Current
-``amv_window_bank``        9,658        -        -           -         -        -         -        -           Not run      Stopped    Current
-``amv_phase_norm``         15,969       24,652   3,115       +27.3     +36.7    +511.0    +16.9    0           Proved       Pass       Earlier
-``amv_sal_mul``            1,395        1,963    236         +21.9     +67.6    +499.2    +18.9    0           Proved       Pass       Earlier
-``amv_fft_stage``          6,381        8,772    1,624       +47.0     +55.9    +489.1    +17.9    300         Proved       Fail       Earlier
-``amv_pcs_lane``           2,740        4,313    511         +143.2    +48.8    +736.0    +18.8    0           Proved       Pass       Earlier
-``amv_pcs_add``            855          1,324    136         -75.3     +63.8    +104.0    +0.3     0           Proved       Fail       Earlier
-``amv_fp_pack``            954          1,666    203         +23.8     +51.5    +518.6    +18.5    0           Proved       Pass       Earlier
-``amv_fp_to_fixed``        401          753      81          +321.7    +49.5    +738.6    +19.4    0           Proved       Pass       Earlier
-``amv_ldlt_lanes``         20,552       55,468   9,177       +63.6     +44.2    +513.2    +19.3    0           Proved       Pass       Current
-``amv_l1_cache``           182,369      276,753  31,166      +53.8     +32.2    +514.0    +17.0    0           Proved       Pass       Current
-=========================  ===========  =======  ==========  ========  =======  ========  =======  ==========  ===========  =========  =======
+=========================  ===========  =======  ==========  ==========  =======  ==========  =======  ==========  ===========  =========  ============  ========================================
+Unit                       Cells (syn)  Cells    Area (um2)  Setup WC    Hold WC  Setup BC    Hold BC  Violations  Equivalence  Result     Commit        Make target
+=========================  ===========  =======  ==========  ==========  =======  ==========  =======  ==========  ===========  =========  ============  ========================================
+``amv_watchdog``           232          362      41          +231.5      +70.5    +601.0      +18.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_watchdog``
+``amv_unpack``             516          1,206    131         +156.7      +45.6    +571.2      +19.8    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_unpack``
+``amv_sobel``              897          2,637    2,115       +64.6       +49.7    +174.5      +17.0    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_sobel``
+``amv_stream_in``          1,474        2,822    325         +354.8      +48.0    +657.0      +19.3    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_stream_in``
+``amv_fp_mul``             1,749        2,483    306         +40.7       +48.0    +509.4      +19.1    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_fp_mul``
+``amv_axi_rd_arb``         1,836        5,390    560         +9.8        +47.6    +144.8      +18.4    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_axi_rd_arb``
+``amv_line_buffer``        2,088        4,891    27,647      +56.3       +51.8    +181.4      +7.4     0           Proved       Pass       df383d0       ``make pnr UNITS=amv_line_buffer``
+``amv_scene_cut``          3,622        47,309   78,708      -21,515.8   +26.1    -21,016.7   +19.9    0           Proved       Fail       a7b92d6       ``make pnr UNITS=amv_scene_cut``
+``amv_box_filter``         3,794        24,621   35,460      +65.8       +49.4    +174.9      +13.2    0           Proved       Pass       a7b92d6       ``make pnr UNITS=amv_box_filter``
+``amv_panel_out``          2,825        5,291    640         +39.5       +48.5    +159.3      +19.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_panel_out``
+``amv_axi_guard``          3,088        9,427    1,012       +61.8       +56.0    +174.3      +17.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_axi_guard``
+``amv_axi_wr_arb``         3,121        8,638    880         +15.9       +56.6    +148.7      +14.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_axi_wr_arb``
+``amv_solver_ly_write``    3,877        12,521   1,858       +33.6       +63.1    +168.8      +14.0    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_solver_ly_write``
+``amv_frame_fetch``        4,578        12,333   1,928       +127.5      +63.8    +572.4      +17.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_frame_fetch``
+``amv_frame_writer``       6,636        13,845   2,287       +64.6       +63.4    +558.0      +16.0    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_frame_writer``
+``amv_fp_recip``           7,847        13,715   1,703       +61.7       +61.2    +550.7      +18.4    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_fp_recip``
+``amv_ldlt_record``        7,919        15,845   3,685       +334.4      +61.8    +633.5      +17.5    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_ldlt_record``
+``amv_solver_ly_read``     9,258        21,013   6,067       +68.8       +50.8    +181.3      +16.8    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_solver_ly_read``
+``amv_frame_sched``        9,148        27,259   2,866       +35.4       +49.9    +157.5      +11.0    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_frame_sched``
+``amv_solver_warp_write``  9,582        17,637   2,125       +27.1       +44.5    +166.2      +16.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_solver_warp_write``
+``amv_normalize``          11,579       17,144   2,080       +31.7       +56.6    +162.1      +17.8    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_normalize``
+``amv_regs``               13,091       24,056   2,999       +67.5       +21.8    +180.7      +14.5    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_regs``
+``amv_scaler``             14,474       29,408   14,532      +32.8       +60.1    +497.3      +14.2    0           Proved       Pass       a7b92d6       ``make pnr UNITS=amv_scaler``
+``amv_grid_sample``        14,312       25,591   8,122       +54.9       +54.2    +497.6      +15.7    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_grid_sample``
+``amv_features``           34,357       86,672   63,268      +86.3       +43.6    +469.8      +12.7    0           Proved       Pass       a7b92d6       ``make pnr UNITS=amv_features``
+``amv_binner``             39,681       86,072   54,469      +26.2       +60.5    +519.6      +11.2    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_binner``
+``amv_asm_core``           36,621       60,299   12,373      +76.3       +42.9    +554.9      +10.5    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_asm_core``
+``amv_asm_feeder``         38,161       88,558   12,871      +29.5       +30.3    +479.1      +16.1    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_asm_feeder``
+``amv_matcher``            28,066       66,922   35,419      +14.3       +63.3    +186.2      +16.7    0           Proved       Pass       a7b92d6       ``make pnr UNITS=amv_matcher``
+``amv_ewa_lattice``        979          2,129    251         +459.0      +56.1    +709.6      +17.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_ewa_lattice``
+``amv_ewa_mul``            1,020        1,603    185         +20.1       +61.9    +495.9      +17.7    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_ewa_mul``
+``amv_ewa_lane``           8,813        12,804   1,547       +4.2        +36.5    +501.4      +16.7    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_ewa_lane``
+``amv_warp_fetch``         3,913        11,877   6,855       +57.9       +76.4    +534.4      +19.9    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_warp_fetch``
+``amv_warp_axis``          10,799       16,805   2,176       +29.5       +55.0    +503.8      +16.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_warp_axis``
+``amv_warp_view``          8,811        14,238   1,808       +13.2       +47.5    +500.6      +16.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_warp_view``
+``amv_map_store``          13,187       -        -           -           -        -           -        -           Not run      Stopped    not recorded  ``make pnr UNITS=amv_map_store``
+``amv_window_queue``       1,341        2,512    304         +161.7      +39.4    +573.5      +19.7    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_window_queue``
+``amv_window_sums``        16,321       37,901   4,862       +50.7       +45.2    +677.0      +16.4    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_window_sums``
+``amv_window_port``        25,656       46,150   5,569       +14.8       +45.2    +156.9      +16.0    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_window_port``
+``amv_window_bank``        9,658        -        -           -           -        -           -        -           Not run      Stopped    df383d0       ``make pnr UNITS=amv_window_bank``
+``amv_phase_norm``         15,969       24,652   3,115       +27.3       +36.7    +511.0      +16.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_phase_norm``
+``amv_sal_mul``            1,395        1,963    236         +21.9       +67.6    +499.2      +18.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_sal_mul``
+``amv_fft_stage``          6,378        8,810    2,007       +42.5       +51.0    +495.4      +17.4    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_fft_stage``
+``amv_pcs_lane``           2,740        4,313    511         +143.2      +48.8    +736.0      +18.8    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_pcs_lane``
+``amv_pcs_dot``            25,696       36,650   4,696       +111.7      +49.5    +675.6      +16.3    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_pcs_dot``
+``amv_fp_pack``            954          1,666    203         +23.8       +51.5    +518.6      +18.5    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_fp_pack``
+``amv_fp_to_fixed``        401          753      81          +321.7      +49.5    +738.6      +19.4    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_fp_to_fixed``
+``amv_ldlt_lanes``         20,552       55,468   9,177       +63.6       +44.2    +513.2      +19.3    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_ldlt_lanes``
+``amv_l1_cache``           182,369      276,753  31,166      +53.8       +32.2    +514.0      +17.0    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_l1_cache``
+=========================  ===========  =======  ==========  ==========  =======  ==========  =======  ==========  ===========  =========  ============  ========================================
 
 The units above 40,000 cells after synthesis are laid out as follows. A
 submodule takes its default parameters, which are not always the widths that
@@ -676,10 +695,11 @@ Unit                    Cells (syn)          Laid out as
 ======================  ===================  ==================================================
 ``amv_solver_mem``      45,011               ``amv_solver_ly_write``, ``amv_solver_ly_read``,
                                              ``amv_solver_warp_write``
-``amv_back_sub``        342,287              ``amv_pcs_dot`` as ``amv_pcs_lane``, ``amv_pcs_add``
-                                             and ``amv_fp_pack``, and ``amv_fp_to_fixed``
+``amv_back_sub``        342,287              ``amv_pcs_dot`` at 8 lanes, which holds
+                                             ``amv_pcs_lane``, ``amv_pcs_add`` and
+                                             ``amv_fp_pack``, and ``amv_fp_to_fixed``
 ``amv_ldlt_engine``     not synthesized      ``amv_ldlt_lanes`` (71,283 at 112 lanes) at
-                        alone                32 lanes, the parts of ``amv_pcs_dot``,
+                        alone                32 lanes, ``amv_pcs_dot`` at 8 lanes,
                                              ``amv_fp_recip``, ``amv_fp_mul``, ``amv_ldlt_record``
 ``amv_warp_interp``     74,141               ``amv_warp_fetch``, ``amv_warp_axis``,
                                              ``amv_warp_view``, ``amv_ewa_mul``
@@ -696,46 +716,70 @@ Unit                    Cells (syn)          Laid out as
 ``amv_l1_cache``        304,231 (earlier)    ``amv_l1_cache`` at 32 entries
 ======================  ===================  ==================================================
 
-The reduced L1 cache and window port pass every check. The reduced matcher
-meets setup and hold at both corners and is proved equal to its RTL, but its
-60 fakeregfile_128x64 macros leave 7,897 router violations. Its synthesis
-estimate missed the clock by 115 ps (139 ps at full size) on the path from
-the input ``cfg_step_x`` through the 667 ps input budget into the first stage
-of a coordinate multiplier, and the layout's repair closed it (+10.7 ps at the
-slow corner).
+Every unit laid out at a reduced size passes every check. The matcher's
+synthesis estimate missed the clock by 115 ps (139 ps at full size) on the
+path from the input ``cfg_step_x`` through the 667 ps input budget into the
+first stage of a coordinate multiplier, and the layout's repair closed it.
 
-The units with the most fakeregfile_128x64 macros did not finish routing.
-``amv_features`` (104 macros) was stopped after 8 passes of the detailed
-router with 7,284 violations left. ``amv_binner`` (96) ended with open nets
-and 8,610 violations after 14 rounds of the router, which stopped because the
-count no longer fell. ``amv_scene_cut`` (162) ended with open nets and 14,059 violations,
-and ``amv_box_filter`` (72) was stopped at 5,731, both in the earlier run.
-``amv_map_store`` (648) was stopped in macro placement of the earlier run and
-has not been run again. ``amv_scene_cut`` was not laid out again after its
-RTL changed, because the machine was shared with other jobs at a load of
-about 25 and its earlier run took over 15 minutes of routing alone.
+Every unit that held fakeregfile_128x64 now routes with no router violation.
+Laid out from commit c13da67, ``amv_sobel``, ``amv_solver_ly_read``,
+``amv_grid_sample``, ``amv_asm_core``, ``amv_warp_fetch``, ``amv_fft_stage``
+and ``amv_binner`` passed every check, and so did ``amv_ldlt_record``, whose
+record RAMs now take one fakeregfile_64x64 each in place of two
+fakeregfile_32x46, and ``amv_pcs_dot`` at 8 lanes. Four units missed setup at
+the slow corner on paths from an input port. In each, the register at the end
+of the path was clocked about 150 ps to 340 ps after the unit's earliest
+register, from which the minimum input delay is counted, so the hold repair
+put up to about 1.1 ns of buffers into the path (``amv_features``), which then
+missed setup behind the 667 ps input budget. The clock tree step now holds
+the skew of every tree to 100 ps (``tools/README.rst``), and these units were
+laid out again from commit a7b92d6:
 
-``amv_window_bank`` is one RAM wrapper of 270 fakeregfile_128x64 macros.
-After the repair of the clock tree step it still missed setup by 4,937 ps,
-from its write address register ``s3_addr`` to the address pins of all 270
-macros across the die. It was stopped after 31 minutes in the first pass of
-the detailed router, so it has no violation count.
+====================  ==============================================  ===============  ===============
+Unit                  Latest path at the slow corner                  Setup WC         Setup WC
+                                                                      (c13da67)        (a7b92d6)
+====================  ==============================================  ===============  ===============
+``amv_scaler``        ``cfg_step_y`` into the first stage of the      -4.8 ps          +32.8 ps
+                      vertical pass multiplier
+``amv_matcher``       ``cfg_step_x`` into the first stage of a        -4.7 ps          +14.3 ps
+                      coordinate multiplier
+``amv_features``      ``pix_data`` into the row counter ``y_count``   -69.5 ps         +86.3 ps
+``amv_box_filter``    ``box_width`` into the column count             -24.4 ps         +65.8 ps
+                      ``ext_col``
+====================  ==============================================  ===============  ===============
 
-``amv_pcs_add`` is combinational, so its path runs from an input budget of
-667 ps to an output budget of 667 ps and misses setup, which it does not do
-between the registers of its parent.
+``amv_scene_cut`` misses setup by 21,515.8 ps at the slow corner in both
+runs, with no router violation and its routed netlist proved equal to the
+RTL. Its thumbnail RAM is one wrapper of 324 fakeregfile_64x64 (162
+fakeregfile_128x64 before), whose write address register ``addr_s1`` drives
+the address pins of every macro, and the wire to the farthest of them takes
+22.6 ns. The skew limit does not touch this path, and no register at the
+wrapper's ports shortens a wire across the die.
 
-The insertion delays measured on the routed trees lie between 14 ps
-and 155 ps. Taking the earliest register as the other side of a port removed few
-hold buffers, because most input paths end at registers that the tree clocks
-100 ps to 200 ps later and the hold check adds the 60 ps of clock uncertainty.
-The flow inserted 8,404 hold buffers in ``amv_regs``, 6,702 in
-``amv_ldlt_record`` and 18,480 in ``amv_asm_core``, against about 8,700, 7,100
-and 18,800 with the budgets from the ideal edge and no margin.
+``amv_map_store`` (1,296 fakeregfile_64x64, 648 fakeregfile_128x64 before)
+and ``amv_window_bank`` (one RAM wrapper of 270 fakeregfile_64x64) hold
+wrappers of the same kind and were not laid
+out again. In its earlier run ``amv_map_store`` was stopped in macro
+placement, and ``amv_window_bank`` missed setup by 4,937 ps after the repair
+of the clock tree step, from its write address register ``s3_addr`` to the
+address pins of all its macros across the die, and was stopped after 31
+minutes in the first pass of the detailed router. Each wrapper of more than a
+few dozen macros needs the register stages and grouped fan-out that the
+architecture gives it before these units can pass.
 
-``amv_asm_core`` fails on 503 router violations, all at the pins of its
-fakeregfile_128x64 macros. Its slacks are positive and its routed netlist is
-proved equal to the RTL.
+The insertion delays measured on the routed trees lie between 14 ps and
+155 ps in the earlier runs and between 46 ps and 219 ps in the runs of
+commits c13da67 and a7b92d6. Taking the earliest register as the other side
+of a port removed few hold buffers, because most input paths end at
+registers that the tree clocks later and the hold check adds the 60 ps of
+clock uncertainty. The flow inserted 8,404 hold buffers in ``amv_regs``,
+6,702 in ``amv_ldlt_record`` and 18,480 in ``amv_asm_core`` in the earlier
+runs, against about 8,700, 7,100 and 18,800 with the budgets from the ideal
+edge and no margin.
+
+On three threads the layouts of the rows of commits c13da67 and a7b92d6 took
+from 28 s (``amv_sobel``) to 7.4 minutes (``amv_features``) of wall clock each,
+and their equivalence checks less than a minute each.
 
 Open paths
 ----------
