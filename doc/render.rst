@@ -431,13 +431,12 @@ Retiring
 Rows are retired in order from row 0. A row is retired pixel by pixel from
 pixel 0, one pixel a cycle, as three read-and-clear operations on the three
 adjacent banks of its subpixels. The old sums leave through per-bank retire
-queues of 8 entries and are joined again into one record a pixel toward the
+queues of 16 entries and are joined again into one record a pixel toward the
 normalizer, with the start-of-frame flag on the first pixel of the frame and
-the end-of-line flag on the last pixel of each row. The queues hold 16 entries,
-because a pixel's credit is out for about 11 cycles from its issue through the
-bank to the join, and fewer credits would slow the retire below one pixel a
-cycle. A pixel is issued only when
-its three banks have room in their retire queues, so backpressure from the
+the end-of-line flag on the last pixel of each row. A pixel's credit is out for
+about 11 cycles from its issue through the bank to the join, and fewer entries
+would slow the retire below one pixel a cycle. A pixel is issued only when its
+three banks have room in their retire queues, so backpressure from the
 normalizer never drops a sum.
 
 Row R may start its retire when R + margin < T for all four units, margin
