@@ -212,17 +212,17 @@ and the cases below failed.
      - Two records for one subpixel reach a staged bank 3 to 6 cycles apart. The first record's write has left the bank's own stages when the second reaches its add, so forwarding from the stages finds nothing, the second reads the RAM before the first write lands, and the first contribution is overwritten. A record and a retire, or a retire and the next occupant's record, at the same distances lose or double weight.
      - Data corruption
      - Forwarding covers every write that reaches the RAM between an operation's read and its add. The bank keeps the words of its last five writes beside its write stage, for the 7-cycle loop, compares each issued address with all seven operations ahead, and takes the youngest match. A retire or sweep clear is a write of zero and is forwarded the same way.
-     - Proof ``amv_window_bank:prove`` (k-induction, every sequence of records and clears on four words, two register levels and two groups), with the ``reach`` task reaching two operations on one word at every distance from 1 to 7, a record or a clear in either place. Unit test ``window``, whose bound ``amv_window_bank_checker`` on every bank checks the old sums of every clear against sums applied in arrival order, the forwarding selection of every stage and every word read against the words written. Unit test ``ram_tree`` checks the staged RAM's latency and which writes a read sees. Unit test ``render_stage`` compares every pixel and the emitted weight of each frame with the model.
+     - Proof ``amv_window_bank:prove`` (k-induction, every sequence of records and clears on four words, two register levels and two groups), with the ``reach`` task reaching two operations on one word at every distance from 1 to 7, a record or a clear in either place. Unit test ``window``, whose bound ``amv_window_bank_checker`` on every bank checks the old sums of every clear against sums applied in arrival order, the forwarding selection of every stage and every word read against the words written. Unit test ``ram_tree`` checks the staged RAM's latency and which writes a read sees. Unit test ``render_stage`` compares every pixel and the emitted weight of each frame with the model. Unit test ``window_hazard``: two records, a record and a retire, and a retire and the next occupant's record on one word at every distance from 0 to 20 cycles from one unit into one idle bank, each case's retired sums and weight invariant against the testbench's reference.
    * - R20
      - A frame ends early just after its render began. The last frame-end token issues one cycle behind the row's first record, the sweep reads the written flag before that record's write lands, finds the row clean and skips it, and the next frame starts from that sum.
      - Data corruption after an error
      - A record counts as applied when it issues into the bank pipeline. The written flag of a row is set by a record as it issues and reset when the row's first retire issues, and the sweep reads the flags only after the frame-end tokens of all four units have been applied and four more cycles have passed, when every record taken has issued. The sweep's clears take the sums still in flight by forwarding. The window already worked this way, and the longer loop changes none of these points. The retire queues grow to 16 entries and the sweep's end waits for the old sums of its last clear.
-     - Unit test ``window``: an early end with 278 to 338 records queued in each unit, the discarded weight against the testbench's sums and the assertions ``a_sweep_skips_empty`` and ``a_discard_empties`` in ``amv_window_checker``, then a second early end and a full frame. Unit test ``render_stage_inline``: an early end with every L1 holding entries, the next frames against the model. Top-level test ``inline-early_end``: an early start of frame right after line 19, its weight sums, then a complete frame against the model.
+     - Unit test ``window``: an early end with 278 to 338 records queued in each unit, the discarded weight against the testbench's sums and the assertions ``a_sweep_skips_empty`` and ``a_discard_empties`` in ``amv_window_checker``, then a second early end and a full frame. Unit test ``render_stage_inline``: an early end with every L1 holding entries, the next frames against the model. Top-level test ``inline-early_end``: an early start of frame right after line 19, its weight sums, then a complete frame against the model. Unit test ``window_hazard``: 56 early ends with records on 1 to 16 consecutive cycles up to the frame-end tokens, the discarded weight and the next frame against the testbench's reference.
    * - R21
      - After a core reset the window RAMs hold the interrupted frame's sums, or arbitrary data at power-up, while the written flags reset clean, so the first frame adds to stale words.
      - Data corruption after reset
      - Already in the design: after a reset the window sweeps every row before the first frame, and that sweep's weight is added to no sum. The sweep now ends only once the old sums of its last clear have left the banks, 2 x ``BANK_LEVELS`` + 3 cycles after that clear issues.
-     - Unit test ``window``: a reset in mid-traffic, then a full frame whose output and weight sums the testbench checks against its own reference. Unit test ``render_stage``: a reset 150,000 cycles into the third frame, with every design module starting from a random state, then that frame against the model in every pixel. Top-level test ``inline-core_reset_video``: a core reset in mid-frame with video flowing, from a random start state, then a frame against the model.
+     - Unit test ``window``: a reset in mid-traffic, then a full frame whose output and weight sums the testbench checks against its own reference. Unit test ``render_stage``: a reset 150,000 cycles into the third frame, with every design module starting from a random state, then that frame against the model in every pixel. Top-level test ``inline-core_reset_video``: a core reset in mid-frame with video flowing, from a random start state, then a frame against the model. Unit test ``window_hazard``: resets in mid-traffic, during a retire and during an early-end clear, each followed by a full frame checked against the testbench's reference.
    * - R23
      - A binner's cell window behind register stages, with two matches into one cell fewer cycles apart than the window's loop. The second insert reads the cell before the first one's write has issued, and the first match is lost.
      - Data loss
