@@ -228,6 +228,11 @@ with three views still took 6,720 cycles per input line against 8,889, the
 bank load was still 0.435, and the band took 305,208 cycles against 305,212
 before, with every pixel and the emitted weight matching the model.
 
+A copy of the window bank whose forwarding dropped the oldest kept write, run
+without the bank checker, failed ``make unit-window_hazard`` in 44 of its 359
+cases, so the test's own reference catches a forwarding fault of the staged
+bank. The copy is not part of the mutant table.
+
 Top-level tests
 ---------------
 
