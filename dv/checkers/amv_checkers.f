@@ -72,8 +72,10 @@ dv/checkers/amv_warp_interp_checker.sv
 dv/checkers/amv_warp_interp_bind.sv
 dv/checkers/amv_watchdog_checker.sv
 dv/checkers/amv_watchdog_bind.sv
-dv/checkers/amv_window_bank_checker.sv
-dv/checkers/amv_window_bank_bind.sv
+// The window bank checker keeps a copy of every RAM word of the 32 banks and about doubled
+// the time of a top-level test, so it is bound only where the window is tested alone or in
+// its render stage: the unit tests window, render_stage and render_stage_inline. The
+// top-level tests keep the checkers of the window, its port and its queue.
 dv/checkers/amv_window_queue_checker.sv
 dv/checkers/amv_window_queue_bind.sv
 dv/checkers/amv_window_port_checker.sv

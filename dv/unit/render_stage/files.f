@@ -54,6 +54,8 @@ dv/checkers/amv_frame_writer_checker.sv
 dv/checkers/amv_frame_writer_bind.sv
 dv/checkers/amv_render_stage_checker.sv
 dv/checkers/amv_render_stage_bind.sv
+dv/checkers/amv_window_bank_checker.sv
+dv/checkers/amv_window_bank_bind.sv
 dv/bfm/amv_axi_dram.sv
 dv/bfm/amv_unit_memory.sv
 dv/unit/render_stage/tb_render_stage.sv

@@ -58,6 +58,8 @@ dv/checkers/amv_frame_writer_checker.sv
 dv/checkers/amv_frame_writer_bind.sv
 dv/checkers/amv_render_stage_checker.sv
 dv/checkers/amv_render_stage_bind.sv
+dv/checkers/amv_window_bank_checker.sv
+dv/checkers/amv_window_bank_bind.sv
 dv/checkers/amv_line_buffer_checker.sv
 dv/checkers/amv_line_buffer_bind.sv
 dv/checkers/amv_panel_out_checker.sv
