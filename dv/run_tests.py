@@ -14,6 +14,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 from job_slots import Slots  # noqa: E402
+from run_times import longest_first, read_times, record_time  # noqa: E402
 
 TIME_LIMIT_S = 3600
 
@@ -32,16 +33,18 @@ def read_list(path):
     return entries
 
 
-# Tests of a minute or more of processor time, longest first by their last measured times
-LONG_FIRST = (
-    "inline-recovery_midline", "inline-delay_min", "top-e2e_axi_error", "unit-render_stage",
-    "top-e2e_frames", "inline-early_end", "top-e2e_nomatch", "top-e2e_bins", "top-por_traffic",
-    "unit-analysis_stage", "model", "unit-solve_stage", "inline-config_error",
-)
+# Processor seconds of the tests of a minute or more, for the order of a build folder that has no
+# record of its own yet
+LONG_TESTS = {
+    "inline-recovery_midline": 1254, "top-e2e_frames": 986, "inline-delay_min": 791,
+    "unit-render_stage": 704, "inline-early_end": 385, "top-e2e_nomatch": 307,
+    "top-e2e_axi_error": 260, "top-e2e_bins": 155, "inline-config_error": 123,
+    "top-por_traffic": 81, "model": 60,
+}
+TIMES_FILE = "test_times.txt"
 
 
 def collect_tests(long_tests):
-    # Start the longest tests first, so that the short ones fill the gaps at the end
     tests = []
     inline_list = os.path.join(ROOT, "dv", "tb", "tests_inline.txt")
     for name in read_list(inline_list):
@@ -55,9 +58,7 @@ def collect_tests(long_tests):
         for name in sorted(os.listdir(unit_root)):
             if os.path.exists(os.path.join(unit_root, name, "files.f")):
                 tests.append("unit-" + name)
-    tests = [test for test in tests if test not in long_tests]
-    first = [test for test in LONG_FIRST if test in tests]
-    return first + [test for test in tests if test not in first]
+    return [test for test in tests if test not in long_tests]
 
 
 def run_one(test, build):
@@ -109,12 +110,13 @@ def main():
     # Known failures still run; they are reported but do not fail the run
     known = read_list(os.path.join(ROOT, "dv", "known_failures.txt"))
     long_tests = read_list(os.path.join(ROOT, "dv", "tests_long.txt"))
+    times_path = os.path.join(build, TIMES_FILE)
     if args.tests:
         tests = args.tests
-    elif args.long:
-        tests = list(long_tests)
     else:
-        tests = collect_tests(long_tests)
+        # Start the longest tests first, so that the short ones fill the gaps at the end
+        tests = list(long_tests) if args.long else collect_tests(long_tests)
+        tests = longest_first(tests, read_times(times_path), LONG_TESTS)
     if args.list:
         print("\n".join(tests))
         return 0
@@ -131,6 +133,7 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             test, ok, seconds, cpu, output = future.result()
             total_cpu += cpu
+            record_time(times_path, test, seconds, cpu)
             times = "%.0fs wall %.0fs cpu" % (seconds, cpu)
             if ok:
                 passed += 1

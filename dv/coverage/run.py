@@ -17,6 +17,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 from job_slots import Slots  # noqa: E402
+from run_times import longest_first, read_times, record_time  # noqa: E402
 
 HERE = os.path.join("dv", "coverage")
 TARGET_PERCENT = 90.0
@@ -36,9 +37,11 @@ RANDOM_RESET = "+verilator+rand+reset+2"
 # fails the run
 ERROR_LIMIT = "+verilator+error+limit+100"
 
-# Runs of a minute or more of processor time, longest first by their last measured times
-LONG_FIRST = ("builds", "unit-solve_stage", "unit-saliency", "unit-ldlt_engine", "unit-l1_cache",
-              "unit-solver_mem")
+# Processor seconds of the runs of a minute or more, for the order of a build folder that has no
+# record of its own yet; 60 stands for a run measured only as a minute or more
+LONG_RUNS = {"unit-solve_stage": 1208, "builds": 634, "unit-saliency": 217, "unit-ldlt_engine": 94,
+             "unit-l1_cache": 60, "unit-solver_mem": 60}
+TIMES_FILE = "run_times.txt"
 
 # Models whose C++ is large are compiled in parallel; the others as one file, which takes the
 # least processor time
@@ -554,8 +557,9 @@ def main():
         runs = [run for run in runs if run["name"] in args.tests]
     elif not args.all:
         runs = [run for run in runs if run["name"] not in skipped]
-    runs.sort(key=lambda run: LONG_FIRST.index(run["name"]) if run["name"] in LONG_FIRST
-              else len(LONG_FIRST))
+    times_path = os.path.join(ROOT, build, TIMES_FILE)
+    order = longest_first([run["name"] for run in runs], read_times(times_path), LONG_RUNS)
+    runs.sort(key=lambda run: order.index(run["name"]))
     results = {}
 
     # Start the shared models first, then every run on its own model, and each run on a shared
@@ -592,6 +596,8 @@ def main():
                     else:
                         run, status, seconds = future.result()
                         results[run["name"]] = status
+                        record_time(times_path, run["name"], seconds,
+                                    CPU_SECONDS.get(run["dir"], 0.0))
                         log("coverage: %-28s %-20s %6.0f s, cpu %6.0f s" % (
                             run["name"], status, seconds, CPU_SECONDS.get(run["dir"], 0.0)))
 
