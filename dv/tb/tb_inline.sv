@@ -26,23 +26,10 @@ module tb_inline;
   logic por_n = 1'b1;
   logic panel_rst_n = 1'b1;
 
-  // Assert every reset before the first clock edge, and hold the assertions off until the first
-  // edge of both clocks has passed. The design starts from a random state. A reset synchronizer
-  // that starts low gives the flops behind it no falling edge, so they keep their random state up
-  // to the first clock edge, where silicon holds them reset from power-up.
-  initial begin
-    $assertoff;
-    #(EDGE_OFFSET);
-    por_n = 1'b0;
-    rst_n = 1'b0;
-    panel_rst_n = 1'b0;
-    fork
-      @(posedge clk);
-      @(posedge panel_clk);
-    join
-    #(EDGE_OFFSET);
-    $asserton;
-  end
+  // Every reset asserted before the first clock edges, assertions held off up to them
+  `include "dv/amv_first_edge_hold.svh"
+  `AMV_FIRST_EDGE_HOLD(clk, panel_clk,
+                       #(EDGE_OFFSET); por_n = 1'b0; rst_n = 1'b0; panel_rst_n = 1'b0;)
 
   `include "dv/tb/amv_top_nets.svh"
 

@@ -48,19 +48,9 @@ module tb_m2m;
   logic rst_n = 1'b1;
   logic por_n = 1'b1;
 
-  // Assert both resets before the first clock edge, and hold the assertions off until that edge
-  // has passed. The design starts from a random state. A reset synchronizer that starts low gives
-  // the flops behind it no falling edge, so they keep their random state up to the first clock
-  // edge, where silicon holds them reset from power-up.
-  initial begin
-    $assertoff;
-    #(EDGE_OFFSET);
-    por_n = 1'b0;
-    rst_n = 1'b0;
-    @(posedge clk);
-    #(EDGE_OFFSET);
-    $asserton;
-  end
+  // Both resets asserted before the first clock edge, assertions held off up to that edge
+  `include "dv/amv_first_edge_hold.svh"
+  `AMV_FIRST_EDGE_HOLD(clk, clk, #(EDGE_OFFSET); por_n = 1'b0; rst_n = 1'b0;)
 
   `include "dv/tb/amv_top_nets.svh"
 

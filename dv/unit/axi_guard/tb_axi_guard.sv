@@ -499,15 +499,9 @@ module tb_axi_guard;
     $finish;
   end
 
-  // Hold the assertions off until the first clock edge has passed. The core reset synchronizer
-  // starts from a random state, and when it starts low the flops behind it see no falling reset
-  // edge and keep their random state up to that edge. The block stays the last process of the
-  // module, so that the processes above keep their random seeds.
-  initial begin
-    $assertoff;
-    @(posedge clk);
-    #0.4;
-    $asserton;
-  end
+  // Assertions held off up to the first clock edge, as the last process so that the
+  // processes above keep their random seeds
+  `include "dv/amv_first_edge_hold.svh"
+  `AMV_FIRST_EDGE_HOLD(clk, clk, )
 
 endmodule

@@ -683,19 +683,9 @@ module tb_render_stage_inline;
     $finish;
   end
 
-  // Hold the assertions off until the first edge of both clocks has passed. The panel output's
-  // reset synchronizers start from a random state, and when one starts low the flops behind it
-  // see no falling reset edge and keep their random state up to the first edge of their own
-  // clock. The hold ends before the second edge of either clock. The block stays the last process
-  // of the module, so that the processes above keep their random seeds.
-  initial begin
-    $assertoff;
-    fork
-      @(posedge clk);
-      @(posedge panel_clk);
-    join
-    #0.4;
-    $asserton;
-  end
+  // Assertions held off up to the first clock edges, as the last process so that the
+  // processes above keep their random seeds
+  `include "dv/amv_first_edge_hold.svh"
+  `AMV_FIRST_EDGE_HOLD(clk, panel_clk, )
 
 endmodule

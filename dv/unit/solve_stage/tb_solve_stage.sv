@@ -33,15 +33,9 @@ module tb_solve_stage;
 
   always #0.8335 clk = ~clk;
 
-  // Hold the assertions off until the first clock edge has passed. The unit reset synchronizer
-  // starts from a random state, and when it starts low the engines behind it see no falling
-  // reset edge and keep their random state up to that edge.
-  initial begin
-    $assertoff;
-    @(posedge clk);
-    #0.4;
-    $asserton;
-  end
+  // Assertions held off up to the first clock edge
+  `include "dv/amv_first_edge_hold.svh"
+  `AMV_FIRST_EDGE_HOLD(clk, clk, )
 
   // Stage ports
   logic [39:0] scratch_base;
