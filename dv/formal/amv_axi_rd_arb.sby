@@ -18,6 +18,7 @@ progress: read_slang -D PROGRESS -D INVARIANTS -I . amv_axi_rd_arb.v amv_axi_rd_
 prep -top amv_axi_rd_arb_formal
 
 [files]
+amv_formal_reset.svh dv/formal/amv_formal_reset.svh
 amv_axi.vh rtl/include/amv_axi.vh
 amv_axi_rd_arb.v rtl/axi/amv_axi_rd_arb.v
 amv_axi_rd_arb_formal.sv dv/formal/amv_axi_rd_arb_formal.sv

@@ -81,12 +81,8 @@ module amv_axi_rd_arb_formal (
   end
 
   // Start in reset
-  logic started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
+  `include "amv_formal_reset.svh"
+  `AMV_FORMAL_START_IN_RESET
 
   // Keep lengths below 32 and memory data to 8 bits, so that the answer counters and the data
   // path stay small. The upper length bits only widen the same checks and counters, and every

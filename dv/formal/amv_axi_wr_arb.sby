@@ -24,6 +24,7 @@ progress: read_slang -D PROGRESS -D INVARIANTS -I . amv_axi_wr_arb.v amv_sync_fi
 prep -top amv_axi_wr_arb_formal
 
 [files]
+amv_formal_reset.svh dv/formal/amv_formal_reset.svh
 amv_axi.vh rtl/include/amv_axi.vh
 amv_axi_wr_arb.v rtl/axi/amv_axi_wr_arb.v
 amv_sync_fifo.v dv/formal/amv_sync_fifo_model.sv

@@ -97,12 +97,8 @@ module amv_axi_wr_arb_formal (
   end
 
   // Start in reset
-  logic started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
+  `include "amv_formal_reset.svh"
+  `AMV_FORMAL_START_IN_RESET
 
   // Keep lengths to 0 to 3 and 16 to 19, so that the beat counters stay small and a burst over
   // 16 beats can still be asked for. The other length bits only widen the same checks and counters.

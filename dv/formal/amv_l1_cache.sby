@@ -16,6 +16,7 @@ model: read_slang -I . amv_l1_cache.v amv_reg_slice.v amv_l1_cache_formal.sv --t
 prep -top amv_l1_cache_formal
 
 [files]
+amv_formal_reset.svh dv/formal/amv_formal_reset.svh
 amv_sizes.vh rtl/include/amv_sizes.vh
 amv_if.vh rtl/include/amv_if.vh
 amv_render.vh rtl/include/amv_render.vh

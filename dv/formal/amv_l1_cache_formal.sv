@@ -82,14 +82,8 @@ module amv_l1_cache_formal (
   );
 
   // Start in reset, then run
-  logic started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started)
-      assume (!rst_n);
-      else assume (rst_n);
-  end
+  `include "amv_formal_reset.svh"
+  `AMV_FORMAL_RESET_ONCE
 
   // Legal groups: distinct subpixels, nonzero weights, a token without lanes
   logic [1:0] tokens_inside;

@@ -45,13 +45,8 @@ module amv_sync_fifo_formal (
   );
 
   // Start in reset, then run
-  logic started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-    else assume (rst_n);
-  end
+  `include "amv_formal_reset.svh"
+  `AMV_FORMAL_RESET_ONCE
 
   // Reference queue, oldest first, and the cycles its oldest word has waited unshown
   logic [WIDTH-1:0] model[DEPTH];

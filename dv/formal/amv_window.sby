@@ -30,6 +30,7 @@ bitlevel: opt -fast
 bitlevel: setundef -anyseq
 
 [files]
+amv_formal_reset.svh dv/formal/amv_formal_reset.svh
 amv_sizes.vh rtl/include/amv_sizes.vh
 amv_if.vh rtl/include/amv_if.vh
 amv_render.vh rtl/include/amv_render.vh

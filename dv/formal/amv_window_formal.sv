@@ -120,13 +120,8 @@ module amv_window_formal (
   );
 
   // Start in reset, then run
-  logic started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-    else assume (rst_n);
-  end
+  `include "amv_formal_reset.svh"
+  `AMV_FORMAL_RESET_ONCE
 
   // Frames: a start only between frames, a discard only inside one, and a fixed configuration.
   // Units send records inside a frame only, so that every column lies in the frame's panel.

@@ -37,13 +37,8 @@ module amv_window_queue_formal (
   );
 
   // Start in reset, then run
-  logic started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-    else assume (rst_n);
-  end
+  `include "amv_formal_reset.svh"
+  `AMV_FORMAL_RESET_ONCE
 
   // The port places each record behind the earlier records of its group for this queue, pushes
   // only when the space flags allow it, and pops only a queue that is not empty
