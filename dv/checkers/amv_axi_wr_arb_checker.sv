@@ -235,10 +235,7 @@ module amv_axi_wr_arb_checker #(
     else $error("%m: response of client %0d out of order, or local response early or not SLVERR", c);
 
     // The open-burst counter follows the model
-    a_open_count :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(open_q[c*OPEN_W+:OPEN_W]) == open_model[c])
-    else $error("%m: open-burst count of client %0d is %0d, expected %0d", c,
-                open_q[c*OPEN_W+:OPEN_W], open_model[c]);
+    `include "dv/checkers/amv_arb_open_count.svh"
 
     // An illegal request is reported in the next cycle with its client and failed checks
     a_report :
