@@ -969,7 +969,6 @@ module tb_analysis_stage;
   endtask
 
   initial begin
-    rst_n = 1'b0;
     ana_start = 1'b0;
     ana_set = '0;
     ana_frame = '0;
@@ -986,6 +985,10 @@ module tb_analysis_stage;
     inline_dones = 0;
     stream_held_cycles = 0;
     render_held_cycles = 0;
+
+    // Fall behind the design's processes, so that its asynchronous resets act on the random
+    // start state
+    #0 rst_n = 1'b0;
     full = $test$plusargs("full");
     inline_only = $test$plusargs("inline_only");
     watchdog_cycles = full ? FULL_WATCHDOG_CYCLES : WATCHDOG_CYCLES;
