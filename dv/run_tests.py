@@ -36,10 +36,10 @@ def read_list(path):
 # Processor seconds of the tests of a minute or more, for the order of a build folder that has no
 # record of its own yet
 LONG_TESTS = {
-    "inline-recovery_midline": 1254, "top-e2e_frames": 986, "inline-delay_min": 791,
-    "unit-render_stage": 704, "inline-early_end": 385, "top-e2e_nomatch": 307,
+    "inline-delay_min": 791, "inline-recovery_midline": 737, "unit-render_stage": 734,
+    "top-e2e_frames": 658, "inline-early_end": 385, "top-e2e_nomatch": 307,
     "top-e2e_axi_error": 260, "top-e2e_bins": 155, "inline-config_error": 123,
-    "top-por_traffic": 81, "model": 60,
+    "unit-analysis_stage": 106, "top-por_traffic": 85, "unit-solve_stage": 77, "model": 60,
 }
 TIMES_FILE = "test_times.txt"
 
