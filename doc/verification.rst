@@ -901,9 +901,54 @@ unit tests and the model tests)
 
 The tests that share a model render wait for the first of them to make it, so
 the render falls to whichever test starts first (``top-e2e_frames`` before
-``top-e2e_axi_error``, ``inline-delay_min`` before ``inline-early_end``). The runner starts the tests of a minute or more first,
-longest first, so that the short ones fill the gaps, and the longest test,
-``inline-recovery_midline``, sets the end of the part.
+``top-e2e_axi_error``, ``inline-delay_min`` before ``inline-early_end``). The
+runner starts the tests in the order of their recorded processor times, longest
+first (Continuous integration), so that the short ones fill the gaps. In that
+run the longest test, ``inline-recovery_midline``, set the end of the part.
+
+Top-level tests without the bank checker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window bank checker left the top-level file lists with commit 42a947a
+(Checker counterparts). The table gives one run of each make target on the
+tree of commit e89f678, before that change, and on the tree of commit 396dd9d,
+after it. The processor time is that of every process of the target, the
+generator included, and the inline model render came from the cache in both
+runs. The machine was shared with other jobs at a load average of 20 to 40 on
+8 cores for most of the runs, and up to five of these runs went at once under
+``nice``, so the wall times are far from those of an idle machine. The
+simulator runs on several threads, and its processor time also rises with the
+load: ``top-por_traffic`` before the change took 169 s of processor time and
+98 s of wall clock at a load average of 3 to 7, and 223 s and 807 s at a load
+average of 28. The load given in the table is that at the start of the run.
+
+=============================  ========================  ========================
+Make target                    Before, commit e89f678    After, commit 396dd9d
+=============================  ========================  ========================
+``top-e2e_frames``             1,033 s processor,        658 s processor,
+                               4,446 s wall              3,374 s wall
+``inline-recovery_midline``    743 s processor,          737 s processor,
+                               3,696 s wall              3,662 s wall
+``top-por_traffic``            223 s processor, 807 s    159 s processor, 430 s
+                               wall (load 28); 168 s,    wall (load 25); 85 s,
+                               382 s wall (load 24)      248 s wall (load 23)
+``unit-render_stage``          not run                   734 s processor,
+                                                         3,508 s wall
+=============================  ========================  ========================
+
+Every run passed. ``top-e2e_frames`` took about a third less processor time
+without the bank checker, and its simulation reached the end of its first
+slot (922,288 cycles) after 175 s to 190 s of the simulator's processor time
+before the change and 76 s to 85 s after it, read once a minute.
+``inline-recovery_midline`` took the same processor time in both runs.
+``unit-render_stage`` binds the bank checker since the change and was run only
+after it. Its 734 s include the generator's bit-accurate model of the four
+cases. None of these tests has been run on an idle machine since the change,
+so whether each now keeps within a third of the 30 minutes (600 s) is not
+known. ``top-e2e_frames`` and ``inline-recovery_midline`` cannot be split along
+their cases without simulating the frames before the split again, because
+every frame is checked after the frames that set its warp, window and input
+state.
 
 Last run of the long tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1102,10 +1147,13 @@ inside (``analysis_stage``, ``async_fifo``, ``axi_guard``, ``panel_out``,
 ``render_stage_inline`` and ``solve_stage``) therefore hold every assertion off
 (``$assertoff``) until the first edge of each clock has passed, and that edge
 resets those flops. With two clocks the hold ends 0.4 ns after the later of the
-two first edges, before the second edge of either clock. Except in
-``tb_solve_stage``, the hold is the last process of the unit testbench, so
-that the processes above it keep their random seeds. No assertion checks the
-design at the first clock edge, while the testbenches' own checks run there.
+two first edges, before the second edge of either clock. Every one of these
+testbenches takes the hold from the macro ``AMV_FIRST_EDGE_HOLD`` of
+``dv/amv_first_edge_hold.svh``, and the top-level testbenches pass it their
+reset steps. Except in ``tb_solve_stage``, the hold is the last process of the
+unit testbench, so that the processes above it keep their random seeds. No
+assertion checks the design at the first clock edge, while the testbenches' own
+checks run there.
 
 The random start found faults in the testbenches and none in the RTL:
 
@@ -1340,7 +1388,11 @@ immediate assertions, because the proof tool takes no sequences. A reference
 model in the harness supplies the expected order and contents wherever the
 property concerns data. The properties and the strengthening invariants are
 also written as concurrent SVA in the bound checkers in ``dv/checkers`` and run
-in simulation, as listed at the end of this section.
+in simulation, as listed at the end of this section. The harnesses start in
+reset through the macros of ``dv/formal/amv_formal_reset.svh``. Those of the
+arbiters let the reset come again at any later cycle, and the others keep it
+released after the first cycle. The port guard harness, which also powers on,
+and the window bank harness state their own reset.
 
 Three kinds of proof are used:
 
@@ -1864,7 +1916,12 @@ and the assertion states the same relation against it.
   address that has not been written as the RAM's power-up contents. The
   stored word of an address and its reference sums change only while the
   address is in one of the four stages, so ``a_sums_kept`` checks those four
-  addresses in every cycle, which covers every address.
+  addresses in every cycle, which covers every address. This copy of every
+  RAM word made the top-level tests about twice as slow, so the bank checker
+  is bound only in the unit tests ``window``, ``render_stage`` and
+  ``render_stage_inline``, and ``dv/checkers/amv_checkers.f``, which the
+  top-level tests read, leaves it out. The top-level tests still bind the
+  checkers of the window, its port and its queue.
 * The window port checker reads the port's input slice and bank queue levels,
   and the queue checker the queue's pointers.
 * The write arbiter checker keeps the granted bursts as the clients see them,
@@ -2061,7 +2118,9 @@ through ``COVERAGE_FLAGS``, for example ``make coverage COVERAGE_FLAGS="--jobs
 
 At most ``--jobs`` runs (4 by default) go at a time, and each holds one
 process from its stimulus to the end of its simulation. The longest runs start
-first (``LONG_FIRST`` in ``dv/coverage/run.py``). Every model is compiled
+first, by the processor times of the last runs in ``build/coverage/run_times.txt``
+or else those of ``LONG_RUNS`` in ``dv/coverage/run.py`` (Continuous
+integration). Every model is compiled
 without C++ optimization (``-O0``), which costs the least processor time for
 these short runs, and ``dv/coverage/run_options.txt`` can give one run another
 level. The Verilator runtime library is compiled once and copied into every
@@ -2425,9 +2484,15 @@ alone keeps to its own count instead: ``TEST_JOBS`` for ``make test``,
 mutants`` and ``--jobs`` in ``COVERAGE_FLAGS`` (4) for ``make coverage``. Under
 ``make -j`` each of them shares the job server in the same way.
 
-The test and coverage runners start their longest items first, in the order of
-their last measured processor times (``LONG_FIRST`` in ``dv/run_tests.py`` and
-``dv/coverage/run.py``), and the short ones take the slots that come free. A
+The test and coverage runners start their longest items first, and the short
+ones take the slots that come free. Each runner writes the wall and processor
+time of every test or run into its build folder as it ends
+(``build/test_times.txt`` and ``build/coverage/run_times.txt``), and the next
+run starts its items in the order of those processor times. An item without a
+record takes its time from the committed list (``LONG_TESTS`` in
+``dv/run_tests.py`` and ``LONG_RUNS`` in ``dv/coverage/run.py``), and an item
+in neither counts as short. A clean clone therefore runs in the committed
+order, and you keep the committed lists current from the measured times. A
 coverage run holds one slot from its stimulus to the end of its simulation.
 The parallel compile of a large coverage model takes its further compile jobs
 from the job server as they come free. A k-induction proof asks for two slots,

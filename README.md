@@ -101,7 +101,11 @@ runs and proofs start first and the short ones fill the gaps:
 Each line of the output is marked with its target's name. A target that fails
 does not stop the others, and `make ci` fails once all have ended, after a
 table of each target's result, wall time and processor time. Each target
-also runs alone.
+also runs alone. The test and coverage runners record every test's wall and
+processor time in the build folder (`build/test_times.txt`,
+`build/coverage/run_times.txt`) and start the next run's longest tests first
+by those times, or by the committed lists in `dv/run_tests.py` and
+`dv/coverage/run.py` where the build folder has no record.
 
 `make test-long` runs the tests that take too long for CI, listed in
 `dv/tests_long.txt`, and must pass before every release.
@@ -175,7 +179,7 @@ the weaknesses found so far.
 | Inline start of frame after a change of input size | Weakness | In `make inline-trunc_resize` the input size changes from 320x180 to 256x144 after an early start of frame, and every frame is sent at the clip frame rate (a 144-line frame at 6,500 cycles a line with 20 blank lines, 1,066,000 cycles against the 1,048,576 of the analysis). The frame after the early start of frame is held 18 cycles in all, but the start of the next frame (a normal one) is held 170,851 cycles, where a 320x180 frame is held 7. The frame before it had no solve, because the frame before that was truncated, so the wait is not a late solve, and its cause has not been found. A live source would have to hold about 26 of its lines meanwhile. The test checks the 256-cycle bound of doc/interface.rst only at the starts of frame of `inline-deadline_sof` and the recovery tests, so it passes. |
 | Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles. `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) are among the long tests and passed on the tree of commit 4f9cb6d. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
-| Checks in CI | Budget missed | `make ci` runs lint, elab, test, coverage, formal and mutants at once, and they take their processes from one budget of `CI_JOBS` (the number of cores) through make's job server. `.ci/run` on a clean clone of commit 4f9cb6d with an empty home directory, with nothing else running on the 8 cores, passed in 1,418 s of wall clock, packages included, and `make ci` took 1,390 s and 147 processor-minutes against the specification's 30 minutes and about 180 processor-minutes. The checker counterparts of the proof invariants, bound in every top-level test since then, make the top-level tests two to three times slower (`top-por_traffic` 310 s of processor time against 81 s, most of it in the window bank checker). On the tree of commit ef8e6d1 `make ci` passed in 1,694 s and 203 processor-minutes, and on commit face508, which skips the bank checker's idle cycles, it took 2,025 s and 243 processor-minutes on the same idle machine and failed, because the coverage run of `unit-solve_stage` ran over its run limit (Coverage row). The same tests took up to half as long again in the second run, for no cause found. On commit de4bdf3, with that run built at -O1, `make ci` passed in 2,123 s and 235 processor-minutes. The best figure, 1,694 s (28 minutes) and 203 processor-minutes, keeps the 30 minutes and misses the processor budget, and the later two runs missed both. A 2-core machine has not been tried. See doc/verification.rst, Continuous integration. |
+| Checks in CI | Budget missed | `make ci` runs lint, elab, test, coverage, formal and mutants at once, and they take their processes from one budget of `CI_JOBS` (the number of cores) through make's job server. `.ci/run` on a clean clone of commit 4f9cb6d with an empty home directory, with nothing else running on the 8 cores, passed in 1,418 s of wall clock, packages included, and `make ci` took 1,390 s and 147 processor-minutes against the specification's 30 minutes and about 180 processor-minutes. The checker counterparts of the proof invariants, bound in every top-level test since then, make the top-level tests two to three times slower (`top-por_traffic` 310 s of processor time against 81 s, most of it in the window bank checker). On the tree of commit ef8e6d1 `make ci` passed in 1,694 s and 203 processor-minutes, and on commit face508, which skips the bank checker's idle cycles, it took 2,025 s and 243 processor-minutes on the same idle machine and failed, because the coverage run of `unit-solve_stage` ran over its run limit (Coverage row). The same tests took up to half as long again in the second run, for no cause found. On commit de4bdf3, with that run built at -O1, `make ci` passed in 2,123 s and 235 processor-minutes. The best figure, 1,694 s (28 minutes) and 203 processor-minutes, keeps the 30 minutes and misses the processor budget, and the later two runs missed both. A 2-core machine has not been tried. Since commit 42a947a the window bank checker is bound only in the window and render stage unit tests. In one run each on a machine shared at a load average of 20 to 40, `top-e2e_frames` took 658 s of processor time against 1,033 s before, `inline-recovery_midline` 737 s against 743 s, and `unit-render_stage`, which now binds the bank checker, 734 s. At that load `inline-recovery_midline` ran for 3,662 s of wall clock, past the runner's limit of 3,600 s a test, and `top-e2e_frames` for 3,374 s. `make ci` and the single tests have not been run on an idle machine since (doc/verification.rst, Top-level tests without the bank checker). See doc/verification.rst, Continuous integration. |
 | Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, the larger ones as their submodules, and `amv_l1_cache` (32 of 64 entries), `amv_window_port` (16 of 32 bank queues), `amv_matcher` (8 of 16 lanes) and `amv_ldlt_lanes` (32 of 112 lanes) at the reduced sizes of `pnr/parameters.txt`, which doc/synthesis.rst (Layout) gives with their reasons. 34 of its 49 units pass every check, among them the reduced L1 cache, window port and LDLT lanes. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300, `amv_matcher` 7,897), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, a routing blockage at the pin edge gave more violations, and vias inside the pins left `amv_sobel` at 378. The units with the most such macros did not finish routing. `amv_features` (104 macros) was stopped after 8 passes of the detailed router at 7,284 violations, and `amv_binner` (96) ended with open nets at 8,610. In an earlier run `amv_scene_cut` (162) ended with open nets at 14,059, `amv_box_filter` (72) was stopped at 5,731, and `amv_map_store` (648) was stopped in macro placement and has not been run again. `amv_scene_cut` has not been laid out since its RTL changed. `amv_window_bank` (one wrapper of 270 macros) misses setup by 4,937 ps after the repair of the clock tree step, from its write address register `s3_addr` to the address pins of all 270 macros across the die, and was stopped in the router's first pass. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. Units whose RTL has not changed since an earlier run keep that run's figures, as the table in doc/synthesis.rst marks. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level runs of the synthesized netlist have rows of their own. |
 | Gate-level top-level test | Not run to its end | The sign-off requires one top-level test on the synthesized netlist to pass. `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render against the model, runs the whole netlist (4.67 M cells) at 7 to 12 cycles a second on a machine loaded to about 30 on 8 cores, so its 1,193,840 cycles would take 28 to 47 hours, and at the 16 cycles per processor second measured about 21 hours on an idle core. It was stopped at cycle 41,000, in the analysis of frame 0, with no error up to there. The design was not cut down to make the run fit. Shorter tests of `tb_m2m` pass on the netlist with every check at the ports, `make gate-reg_reset` (308 cycles), `make gate-core_reset` (2,877 cycles, a core reset during an APB access and AXI reads), `make gate-reg_rw` (5,760 cycles) and eight other short tests (doc/verification.rst, Gate-level results), but none of them moves a frame. `por_traffic`, the other `e2e_` tests and `illegal_axi`, which has no netlist run, were not run on the netlist. |
 | Formal proofs | Bounded proofs | `make formal` runs the 23 proofs of doc/verification.rst (Running the proofs) with a limit of 600 s each, and fails on any failure, undecided proof or time-out. In the `make ci` run of the row above all 23 passed in 589 s of wall clock and 470 s of processor time. The read arbiter, the write arbiter with its grant and answer bounds, the synchronous FIFO in both pop forms, the clock-crossing FIFO, the window bank and the window's bank queue pass in full, by PDR or k-induction, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. The window's `order` task is the nearest to its limit, at 207 s in that run, and on a machine loaded to about 25 it took 394 s and once ran into the limit at cycle 19 of 20. Details and times are in the verification plan. |
