@@ -232,6 +232,6 @@ module tb_async_fifo;
   // Assertions held off up to the first clock edges, as the last process so that the
   // processes above keep their random seeds
   `include "dv/amv_first_edge_hold.svh"
-  `AMV_FIRST_EDGE_HOLD(wr_clk, rd_clk, )
+  `AMV_FIRST_EDGE_HOLD(wr_clk, rd_clk,)
 
 endmodule

@@ -502,6 +502,6 @@ module tb_axi_guard;
   // Assertions held off up to the first clock edge, as the last process so that the
   // processes above keep their random seeds
   `include "dv/amv_first_edge_hold.svh"
-  `AMV_FIRST_EDGE_HOLD(clk, clk, )
+  `AMV_FIRST_EDGE_HOLD(clk, clk,)
 
 endmodule

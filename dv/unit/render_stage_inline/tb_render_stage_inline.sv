@@ -686,6 +686,6 @@ module tb_render_stage_inline;
   // Assertions held off up to the first clock edges, as the last process so that the
   // processes above keep their random seeds
   `include "dv/amv_first_edge_hold.svh"
-  `AMV_FIRST_EDGE_HOLD(clk, panel_clk, )
+  `AMV_FIRST_EDGE_HOLD(clk, panel_clk,)
 
 endmodule

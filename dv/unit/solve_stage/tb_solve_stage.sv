@@ -35,7 +35,7 @@ module tb_solve_stage;
 
   // Assertions held off up to the first clock edge
   `include "dv/amv_first_edge_hold.svh"
-  `AMV_FIRST_EDGE_HOLD(clk, clk, )
+  `AMV_FIRST_EDGE_HOLD(clk, clk,)
 
   // Stage ports
   logic [39:0] scratch_base;
