@@ -961,7 +961,10 @@ bound the unit checkers of ``dv/checkers``, and ``unit-render_stage_inline``
 bound those of its own units. On that tree the checker of
 ``amv_window_queue`` was bound only by the unit test ``window``. The
 top-level file lists now bind it, with the new checkers of the window port and
-the reset synchronizers, which the long tests have not run with. The machine
+the reset synchronizers, which the long tests have not run with. The top-level
+file lists no longer bind the window bank checker, and
+``unit-render_stage_inline`` binds it since commit 42a947a, which no full run
+of that test has checked yet. The machine
 was shared with other jobs at a load average of 12 to 29 on 8 cores for most
 of the run, falling to between 1 and 8 in the last 15 minutes, when only
 ``inline-recovery_late_solve`` was left. The simulator ran on more than one
