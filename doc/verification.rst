@@ -963,8 +963,9 @@ bound those of its own units. On that tree the checker of
 top-level file lists now bind it, with the new checkers of the window port and
 the reset synchronizers, which the long tests have not run with. The top-level
 file lists no longer bind the window bank checker, and
-``unit-render_stage_inline`` binds it since commit 42a947a, which no full run
-of that test has checked yet. The machine
+``unit-render_stage_inline`` binds it since commit 42a947a. With it, that test
+passed once on the tree of commit bfbbdb0 in 960 s of processor time and
+943 s of wall clock, at a load average falling from 24 to 6. The machine
 was shared with other jobs at a load average of 12 to 29 on 8 cores for most
 of the run, falling to between 1 and 8 in the last 15 minutes, when only
 ``inline-recovery_late_solve`` was left. The simulator ran on more than one
