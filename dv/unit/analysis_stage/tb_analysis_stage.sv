@@ -969,7 +969,6 @@ module tb_analysis_stage;
   endtask
 
   initial begin
-    rst_n = 1'b0;
     ana_start = 1'b0;
     ana_set = '0;
     ana_frame = '0;
@@ -986,6 +985,10 @@ module tb_analysis_stage;
     inline_dones = 0;
     stream_held_cycles = 0;
     render_held_cycles = 0;
+
+    // Fall behind the design's processes, so that its asynchronous resets act on the random
+    // start state
+    #0 rst_n = 1'b0;
     full = $test$plusargs("full");
     inline_only = $test$plusargs("inline_only");
     watchdog_cycles = full ? FULL_WATCHDOG_CYCLES : WATCHDOG_CYCLES;
@@ -1044,15 +1047,9 @@ module tb_analysis_stage;
     $finish;
   end
 
-  // Hold the assertions off until the first clock edge has passed. The unit reset synchronizer
-  // starts from a random state, and when it starts low the units behind it see no falling reset
-  // edge and keep their random state up to that edge. The block stays the last process of the
-  // module, so that the processes above keep their random seeds.
-  initial begin
-    $assertoff;
-    @(posedge clk);
-    #0.4;
-    $asserton;
-  end
+  // Assertions held off up to the first clock edge, as the last process so that the
+  // processes above keep their random seeds
+  `include "dv/amv_first_edge_hold.svh"
+  `AMV_FIRST_EDGE_HOLD(clk, clk,)
 
 endmodule
