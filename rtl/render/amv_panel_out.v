@@ -110,6 +110,9 @@ module amv_panel_out (
   wire delay_reached;
   wire [ALLOW_W-1:0] step_rows;
   wire [ALLOW_W-1:0] granted_rows;
+  wire [ALLOW_W-1:0] all_rows;
+  wire [LINE_W:0] image_end;
+  wire image_done;
   wire grant_next;
 
   // Discard after a panel reset
@@ -164,6 +167,13 @@ module amv_panel_out (
   assign virtual_line = input_done & (line_timer == line_period);
   assign line_step = po_line_end | virtual_line;
 
+  // Release every row once the step reaches the nominal row below the last source row. A panel
+  // taller than the image would otherwise pace its bottom rows at the input line period, so the
+  // frame would end after the next input start of frame and hold it at the port.
+  assign all_rows = {{(ALLOW_W - ROW_W - FRAC_W) {1'b0}}, cfg_panel_h, {FRAC_W{1'b0}}};
+  assign image_end = {1'b0, cfg_view_h} + {{(LINE_W + 1 - DELAY_W) {1'b0}}, cfg_out_delay};
+  assign image_done = (line_count_next >= cfg_view_h) & ({1'b0, line_count_next} + 1'b1 >= image_end);
+
   // Keep one row at a time between the window and the FIFO, so that a row starts its retire
   // only when the output is ready for it and its late contributions still count.
   assign grant_next = ~po_frame_start & ~row_open & (rows_granted < cfg_panel_h) &
@@ -200,7 +210,9 @@ module amv_panel_out (
       end else begin
         if (line_step) begin
           line_count <= line_count_next;
-          if (delay_reached) begin
+          if (image_done) begin
+            rows_allowed <= all_rows;
+          end else if (delay_reached) begin
             rows_allowed <= rows_allowed + step_rows;
           end
         end
