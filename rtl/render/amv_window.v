@@ -115,6 +115,7 @@ module amv_window #(
   reg     [                      1:0] state;
   reg                                 alive;
   reg                                 init_sweep;
+  reg                                 discard_held;
   reg     [               ADDR_W-1:0] sweep_addr;
   reg     [               ADDR_W-1:0] sweep_col;
   reg     [               SLOT_W-1:0] sweep_slot;
@@ -584,9 +585,18 @@ module amv_window #(
       sweep_settle <= SETTLE_LAST;
       drain_count <= 3'd0;
       sweep_done <= 1'b0;
+      discard_held <= 1'b0;
     end else begin
       alive <= 1'b1;
       sweep_done <= 1'b0;
+
+      // Keep a discard that comes during the sweep after a reset, which ignores the frame start,
+      // and take it once the window runs. Dropping it would leave the frame without its end.
+      if (state == STATE_RUN) begin
+        discard_held <= 1'b0;
+      end else if (win_discard) begin
+        discard_held <= 1'b1;
+      end
       if (win_retire_grant) begin
         granted_rows <= granted_rows + 1'b1;
       end
@@ -620,7 +630,7 @@ module amv_window #(
 
       case (state)
         STATE_RUN: begin
-          if (win_discard) begin
+          if (win_discard || discard_held) begin
             state <= STATE_DRAIN;
           end
         end
