@@ -22,11 +22,18 @@ module amv_line_buffer_checker #(
 );
 
   logic settled;
+  logic stopped;
   logic [ADDR_W+1:0] level;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) settled <= 1'b0;
     else settled <= 1'b1;
+  end
+
+  // A stop takes the stream down in the cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stopped <= 1'b0;
+    else stopped <= lb_stop;
   end
 
   // Count the pixels held, in the RAM, the packer and the head pairs
@@ -55,7 +62,7 @@ module amv_line_buffer_checker #(
       .WIDTH(1)
   ) u_out (
       .clk  (clk),
-      .rst_n(rst_n && !lb_stop),
+      .rst_n(rst_n && !lb_stop && !stopped),
       .valid(lb_out_valid),
       .ready(lb_out_ready),
       .data (1'b0)
