@@ -170,6 +170,14 @@ TESTS.update({
     "recovery_late_solve": Case(clips=(0, 1, 2, 3), aborted=(1,), warps=(2,)),
 })
 
+# A frame without a solve, ended in line 2 with a 256x144 view size committed in line 1, then a
+# frame at that size whose output frame has rows below the image, and the start of frame after it
+TESTS["cut_resize"] = Case(clips=(0, 1, 2), cut=(0, 2, 0), sizes={1: RESIZE, 2: RESIZE},
+                           words={1: resized_words(*RESIZE), 2: resized_words(*RESIZE)},
+                           writes=tuple((0, 1, "w", name, value)
+                                        for name, value in resized_words(*RESIZE).items())
+                           + ((0, 1, "w", "COMMIT", 1),))
+
 
 def render_words(words):
     """Register words that the render reads, for the cache key."""

@@ -608,9 +608,13 @@ module tb_inline;
   // vin_tready while a pixel is offered. An account opens in the cycle in which a pixel with
   // vin_tuser is first offered and closes when its frame has all its lines, at the next start of
   // frame or at a reset. An early start of frame that follows one with no complete line since is
-  // two in a row and adds to the same account.
+  // two in a row and adds to the same account. The hold at the start of frame ends once the first
+  // VIN_START_PIXELS pixels of the frame are taken, which fill the port register and the stream
+  // buffer, and is checked at every start of frame whose stimulus keeps the specification's
+  // conditions. The early bound covers the whole account.
   localparam longint VIN_LOW_EARLY_MAX = 4096;
-  localparam longint VIN_LOW_SOF_MAX = 256;
+  localparam longint VIN_LOW_SOF_MAX = 16;
+  localparam int VIN_START_PIXELS = 8;
 
   int vin_offers = 0;
   bit vin_user_waiting = 1'b0;
@@ -628,8 +632,37 @@ module tb_inline;
   longint vin_low[int];
   longint vin_longest[int];
   longint vin_early_worst = -1;
+  bit vin_start_open = 1'b0;
+  int vin_start_pixels = 0;
+  longint vin_start_low = 0;
+  string vin_kind = "";
+  longint vin_start[int];
+  int vin_late_solve_sof = -1;
+
+  // Kind of the start of frame of input frame index, from the stimulus. A sink slower than the
+  // panel or an input without blanking may hold the previous output frame past the next start of
+  // frame, so those starts are reported only.
+  function automatic string vin_sof_kind(input int index, input bit early);
+    if (early) return "early";
+    if (pacing == PACE_FULL || sink.ready_percent < 100) return "unchecked";
+    if (index == vin_late_solve_sof) return "solve running";
+    if (index > 0 && meta_values.size() != 0
+        && (frame_width(index) != frame_width(index - 1) || frame_height(index) != frame_height(index - 1)
+            || flagged(index - 1))) begin
+      return "after a size change or a truncated frame";
+    end
+    return "normal";
+  endfunction
+
+  function automatic void vin_start_close();
+    vin_start[vin_frame] = vin_start_low;
+    $display("vin: input frame %0d (%s start of frame): tready low %0d cycles until %0d pixels were taken",
+             vin_frame, vin_kind, vin_start_low, vin_start_pixels);
+    vin_start_open = 1'b0;
+  endfunction
 
   function automatic void vin_close(input string why);
+    if (vin_start_open) vin_start_close();
     vin_hold[vin_frame] = vin_sof_hold;
     vin_low[vin_frame] = vin_low_total;
     vin_longest[vin_frame] = vin_low_longest;
@@ -663,6 +696,10 @@ module tb_inline;
         vin_line0_done = 1'b0;
         vin_low_run = 0;
         vin_frame = vin_offers;
+        vin_kind = vin_sof_kind(vin_offers, vin_early);
+        vin_start_open = 1'b1;
+        vin_start_pixels = 0;
+        vin_start_low = 0;
         vin_frame_lines = 0;
         vin_frame_height = meta_values.size() != 0 ? frame_height(vin_offers) : 0;
         vin_offers++;
@@ -681,8 +718,19 @@ module tb_inline;
             fail($sformatf("input frame %0d: vin_tready low more than %0d cycles after an early start of frame",
                            vin_frame, VIN_LOW_EARLY_MAX));
           end
+          if (vin_start_open) begin
+            vin_start_low++;
+            if (vin_kind != "early" && vin_kind != "unchecked" && vin_start_low == VIN_LOW_SOF_MAX + 1) begin
+              fail($sformatf("input frame %0d: vin_tready low more than %0d cycles at its %s start of frame",
+                             vin_frame, VIN_LOW_SOF_MAX, vin_kind));
+            end
+          end
         end else begin
           vin_low_run = 0;
+          if (vin_start_open) begin
+            vin_start_pixels++;
+            if (vin_start_pixels == VIN_START_PIXELS) vin_start_close();
+          end
         end
       end
 
@@ -1628,6 +1676,7 @@ module tb_inline;
     longint budget;
     video_setup();
     budget = 2 * frame_cycles();
+    vin_late_solve_sof = SOF_BUSY_FRAME + 1;
     reg_write(AMV_REG_WDOG_BUDGET, 32'(budget));
     reg_write(AMV_REG_IRQ_ENABLE, DEADLINE_BIT);
     reg_read(AMV_REG_DESC_STATUS, desc_status);
@@ -1637,11 +1686,11 @@ module tb_inline;
       watch_deadline_sof(sof_seen, slots_started(desc_status));
     join
     check_warps();
-    if (!vin_hold.exists(SOF_BUSY_FRAME + 1)) begin
+    if (!vin_start.exists(SOF_BUSY_FRAME + 1)) begin
       fail($sformatf("no vin_tready account of input frame %0d", SOF_BUSY_FRAME + 1));
-    end else if (vin_hold[SOF_BUSY_FRAME+1] > VIN_LOW_SOF_MAX) begin
+    end else if (vin_start[SOF_BUSY_FRAME+1] > VIN_LOW_SOF_MAX) begin
       fail($sformatf("vin_tready low %0d cycles at the start of frame %0d, at most %0d",
-                     vin_hold[SOF_BUSY_FRAME+1], SOF_BUSY_FRAME + 1, VIN_LOW_SOF_MAX));
+                     vin_start[SOF_BUSY_FRAME+1], SOF_BUSY_FRAME + 1, VIN_LOW_SOF_MAX));
     end
     check_event("deadline_sof", AMV_REG_CNT_DEADLINE, 1, DEADLINE_BIT);
     reg_expect(AMV_REG_CNT_TRUNCATED, 32'h0);
@@ -2108,6 +2157,7 @@ module tb_inline;
       "recovery_double": test_recovery_double();
       "recovery_cut": test_recovery_cut();
       "recovery_late_solve": test_recovery_late_solve();
+      "cut_resize": test_cut_resize();
       "stream_full": begin
         load_meta();
         test_stream_full();

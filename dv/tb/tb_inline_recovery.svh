@@ -152,18 +152,19 @@
     dram.write_latency_max = saved_write_latency_max;
   endtask
 
-  // Hold at a start of frame, once line 0 of that frame has been taken
+  // Hold at a start of frame, once the first pixels of that frame have been taken
   task automatic check_sof_hold(input string what, input int frame);
     longint start = cycle;
-    while (!vin_hold.exists(frame) && cycle - start < frame_cycles()) @(posedge clk);
-    if (!vin_hold.exists(frame)) begin
-      fail($sformatf("%s: line 0 of input frame %0d not taken within %0d cycles", what, frame, frame_cycles()));
+    while (!vin_start.exists(frame) && cycle - start < frame_cycles()) @(posedge clk);
+    if (!vin_start.exists(frame)) begin
+      fail($sformatf("%s: the first pixels of input frame %0d not taken within %0d cycles", what, frame,
+                     frame_cycles()));
     end else begin
-      $display("%s: vin_tready low %0d cycles at the start of frame %0d, at most %0d", what, vin_hold[frame], frame,
+      $display("%s: vin_tready low %0d cycles at the start of frame %0d, at most %0d", what, vin_start[frame], frame,
                VIN_LOW_SOF_MAX);
-      if (vin_hold[frame] > VIN_LOW_SOF_MAX) begin
-        fail($sformatf("%s: vin_tready low %0d cycles at the start of frame %0d, at most %0d", what, vin_hold[frame],
-                       frame, VIN_LOW_SOF_MAX));
+      if (vin_start[frame] > VIN_LOW_SOF_MAX) begin
+        fail($sformatf("%s: vin_tready low %0d cycles at the start of frame %0d, at most %0d", what,
+                       vin_start[frame], frame, VIN_LOW_SOF_MAX));
       end
     end
   endtask
@@ -241,6 +242,7 @@
     logic [31:0] desc_status;
     video_setup();
     preload_warp_slots();
+    vin_late_solve_sof = LATE_SOLVE_FRAME + 1;
     reg_write(AMV_REG_WDOG_BUDGET, 32'h0);
     reg_write(AMV_REG_IRQ_ENABLE, DEADLINE_BIT);
     reg_read(AMV_REG_DESC_STATUS, desc_status);
@@ -257,6 +259,47 @@
     reg_expect(AMV_REG_CNT_SOLVE_FAIL, 32'h0);
     reg_expect(AMV_REG_CNT_FRAMES_IN, 32'(plans.size()));
     apb.read_expect(AMV_REG_STATUS, WARP_VALID, WARP_VALID, 1'b0);
+  endtask
+
+  //----------------------------------------------------------------------------
+  // Start of frame after a resized frame that follows a frame without a solve
+
+  localparam int CUT_RESIZE_LINES = 2;
+
+  // Frame 0 ends in line 2 with a 256x144 view size committed in line 1, so it is not solved.
+  // Frame 1 takes the new size and is checked against the model, and its output frame has rows
+  // below the image. Frame 2's start of frame is held as a normal one, and a core reset ends the
+  // test after its first lines, because its slot would take another frame period.
+  task automatic test_cut_resize();
+    sums_t previous;
+    sums_t current;
+    bit closed;
+    video_setup();
+    check_line_rate = 1'b1;
+    set_timeout(cycle + 3 * frame_cycles());
+    read_sums(previous);
+    fork
+      begin
+        send_input(0, 0, frame_height(0), plans[0].cut_line, plans[0].cut_pixel);
+        send_input(1, 0, frame_height(1), -1, -1);
+        blank_lines(1);
+        send_input(2, 0, CUT_RESIZE_LINES, -1, -1);
+      end
+      run_frame_accesses(vin_sof_cycle.size());
+      begin
+        wait_output(0, 3 * frame_cycles(), closed);
+        if (closed) begin
+          repeat (200) @(posedge clk);
+          check_frame(0, plans[1], 1'b0);
+          check_sums(0, plans[1], previous, current, 1'b0);
+        end
+      end
+    join
+    if (out_frames != 1) fail($sformatf("%0d output frames started, expected 1", out_frames));
+    check_sof_hold("cut_resize", 2);
+    check_counters(plans.size(), truncated_frames());
+    core_reset(12);
+    $display("cut_resize: core reset at cycle %0d ends input frame 2", cycle);
   endtask
 
   //----------------------------------------------------------------------------
