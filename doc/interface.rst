@@ -412,9 +412,8 @@ the solve of frame n-1, so the solve of one frame runs beside the analysis of
 the next. The start of frame waits at the input until its slot has started and
 taken its register set, which takes a few cycles once the previous slot has
 finished. The previous slot normally finishes in the vertical blanking. It has
-finished when its analysis and its solve have ended and the render has taken
-the last pixel of its input frame. The output rows that the render retires
-after that belong to no slot.
+finished when its analysis and its solve have ended and the last row of its
+output frame has been written into the output FIFO.
 
 A solve that still runs when the next start of frame arrives has reached its
 deadline. It is aborted and the new slot starts at once, while the aborted
@@ -423,9 +422,8 @@ drain: the next solve, and the first write into the bin or map set that the
 aborted solve was reading. The binners and the map sampler keep taking the new
 frame's data meanwhile, so the wait does not reach the input. The aborted
 solve's warp slot is not chosen for a later solve until the drain is over.
-``vin_tready`` is then held low for at most 256 core cycles at the start of
-frame, as at any start of frame whose previous slot has finished.
-``CNT_SOLVE_CYCLES`` is loaded when a solve's last warp write response
+``vin_tready`` is then held low no longer than at a normal start of frame (see
+*Input hold at a start of frame* below). ``CNT_SOLVE_CYCLES`` is loaded when a solve's last warp write response
 returns, whether the solve failed or not, so an aborted solve leaves it
 unchanged.
 
@@ -473,12 +471,64 @@ ended frame that arrived, so the next frame is compared over the whole
 thumbnail and a cut at a source switch is reported for that frame.
 
 The pixel with ``vin_tuser`` that ends a frame early is the first pixel of the
-next frame. From the cycle in which it is first offered, ``vin_tready`` is low
-for at most 4,096 core cycles in all, under half an input line period at
-1080p60. This holds for two early starts of frame in a row as well, because
-the window keeps a written flag per row and clears only the rows that hold
-contributions, so a frame that never rendered needs no clear. The next output
+next frame. The window keeps a written flag per row and clears only the rows
+that hold contributions, so a frame that never rendered needs no clear, and
+two early starts of frame in a row cost one clear at most. The next output
 frame starts ``OUT_DELAY`` lines after that start of frame.
+
+Input hold at a start of frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hold at a start of frame is counted in core cycles in which a pixel is
+offered and ``vin_tready`` is low, from the cycle in which the start-of-frame
+pixel is first offered until the first eight pixels of the frame have been
+taken. Those eight fill the port register (two words) and the stream buffer
+behind it (four words), so every later hold belongs to the frame itself. After
+an early start of frame the hold is counted over the whole frame instead, up to
+its last line, and two early starts of frame in a row count as one.
+
+==================================================  ==================
+Start of frame                                      Longest hold
+==================================================  ==================
+Normal                                              16 cycles
+After a change of input size or a truncated frame   16 cycles
+With a solve still running                          16 cycles
+Early, also two in a row                            4,096 cycles in all
+==================================================  ==================
+
+The bounds follow from the slot start and the line buffer's capacity:
+
+- Normal. The registered wait flag, the slot start, two cycles of
+  configuration check, the issue and the allow take 6 cycles from the
+  start-of-frame pixel reaching the port register to its take, and the
+  analysis opens its gate 3 cycles after the issue while the stream buffer
+  fills, so the input is held 6 + 3 = 9 cycles at most.
+- After a change of input size or a truncated frame. The new size is sampled
+  with the start of frame, and a truncated frame only leaves the next slot
+  without a solve, so the slot starts as after a normal frame.
+- With a solve still running. The solve is given up in the cycle after the
+  wait flag and the slot ends one cycle later, which adds 2 cycles to the 9 of
+  a normal start of frame.
+- Early. The analysis drops the ended frame once the bin writes it has issued
+  have sent their data, which the write arbiter's order queue of 4 bursts of at
+  most 16 beats keeps to 64 cycles with a memory that takes a beat every cycle,
+  then resets its units and waits 6 cycles, and the slot starts 11 cycles
+  later, so one early start of frame holds the input about 82 cycles and two
+  in a row about 164. The window clear adds nothing, because the render waits
+  for it while the 16,384-pixel source-line buffer takes the input: the buffer
+  holds 4.27 lines of 3,840 pixels, 37.9 k cycles at the 1080p60 line period,
+  against at most 17.3 k cycles for a clear of all 48 rows. The rest of the
+  4,096 cycles, under half an input line period at 1080p60, is left for a
+  memory that holds ``axi_wready`` low.
+
+The first three bounds hold only when the previous slot has finished by the
+start of frame. That needs a frame period no shorter than the analysis and a
+vertical blanking of at least ``OUT_DELAY[5:0]`` - 1 line periods plus the time
+in which the sink takes the panel rows below the image, that is the rows past
+``PANEL_STEP[31:16]`` x ``IN_SIZE[26:16]`` / 4096, which are granted once the
+last source row's nominal row is. A sink slower than the panel rate, or an
+input without blanking, can hold a start of frame until the previous output
+frame has left.
 
 Bin and map sets
 ~~~~~~~~~~~~~~~~

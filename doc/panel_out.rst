@@ -24,9 +24,16 @@ Once the last line of the frame (``IN_SIZE[26:16]``) has arrived, the pacing
 goes on as if lines kept arriving, one every L cycles, where L is the length
 of the frame's last line from the end of the line before it (at most 65,535
 cycles). The last rows of the frame therefore leave at the rate of the others,
-and are not granted ahead of the render of the last source rows. Every row up
-to ``PANEL_SIZE[27:16]`` is granted D lines after the last one, so the
-vertical blanking of the input must be at least D lines long.
+and are not granted ahead of the render of the last source rows. At the step
+that counts ``IN_SIZE[26:16]`` + D - 1 lines, which allows the rows up to the
+nominal row below the last source row, every row up to ``PANEL_SIZE[27:16]``
+is allowed. A panel taller than the image (more rows than
+``PANEL_STEP[31:16]`` x ``IN_SIZE[26:16]`` / 4096) thus sends its rows below
+the image as fast as the sink takes them, instead of one step a line period,
+which would end the output frame after the next input start of frame and hold
+that start of frame at the input. The vertical blanking of the input must be
+at least D - 1 line periods long, plus the time in which the sink takes the
+rows below the image.
 
 Only one granted row at a time is kept between the window and the FIFO. The
 next grant waits until the end-of-line pixel of the previous row has been

@@ -345,7 +345,11 @@ new sums through forwarding.
 
 After a reset the window clears every address of every bank before it takes
 the first contribution, because RAM contents are unknown at power-up. This
-takes 48 x 360 cycles at full size.
+takes 48 x 360 cycles at full size. A frame start during that clear is not
+needed, since every counter is still at its reset value, but an early end
+during it is kept and taken once the clear is over, so that the first frame
+still ends with ``win_discard_done`` when its input ends within the first
+17.3 k cycles after the reset.
 
 Input ports and bank queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
