@@ -321,13 +321,22 @@ which a pixel is offered. Its account of a frame opens in the cycle in which
 the pixel with ``vin_tuser`` is first offered and closes when the frame has all
 its lines, at the next start of frame or at a reset. The log gives, per frame,
 the cycles with ``vin_tready`` low in all, the longest run of them, and those
-before the end of line 0 (the hold at the start of frame). A start of frame
-that comes before the frame in progress has all its lines is early, and its
-account must stay within 4,096 cycles. An early start of frame that follows
-another with no complete line in between adds to the same account, so two in
-a row share the bound. ``deadline_sof`` and ``recovery_late_solve`` also
-require a hold of at most 256 cycles at the start of frame that aborts the
-solve.
+before the end of line 0. A start of frame that comes before the frame in
+progress has all its lines is early, and its account must stay within 4,096
+cycles. An early start of frame that follows another with no complete line in
+between adds to the same account, so two in a row share the bound.
+
+The monitor also counts the hold at every start of frame as the interface
+specification defines it (Input hold at a start of frame), up to the take of
+the frame's eighth pixel, and logs it with the kind of the start of frame,
+which it knows from the test's own stimulus: early, with a solve still running
+(``deadline_sof`` and ``recovery_late_solve`` name that frame), after a change
+of view size or a frame flagged truncated, or normal. Every start of frame
+that is not early must be held at most 16 cycles, in every inline test and at
+once when the bound is passed. Starts of frame in ``full_rate``, whose input
+has no blanking, and in ``sink_random``, whose sink is slower than the panel,
+are logged and not checked, because the specification's bound needs the
+previous output frame to have left.
 
 A truncated output frame may deliver any number of complete rows up to the
 bound of ``truncated_rows``, each equal to the model, and its weight sums must
@@ -397,7 +406,7 @@ Test                   Stimulus and checks beyond the above
                        solve of frame 1 therefore still runs at the start of
                        frame 3. The port may take that start of frame and one
                        more pixel before ``vin_tready`` falls, and must hold it
-                       low for at most 256 cycles there, whether or not the
+                       low for at most 16 cycles there, whether or not the
                        solver transactions on the port (read IDs 2 to 5, write
                        IDs 1 to 4) have closed. ``irq``, with only
                        ``DEADLINE`` enabled, must rise after the start of frame
@@ -427,6 +436,16 @@ Test                   Stimulus and checks beyond the above
                        is of the old size. The solve of the first of them, whose
                        temporal term must then pull toward the regular grid, is
                        compared in the DRAM model.
+``cut_resize``         The first frame ended at line 2 pixel 0, within the
+                       window's clear after reset, with a 256x144 view size
+                       written and committed at line 1, so that frame is never
+                       solved. A 256x144 frame follows at the clip frame rate
+                       (6,500 cycles a line, 20 blank lines) into an
+                       always-ready sink, and its output frame, whose 72 rows
+                       below the image lie past every source row, is checked
+                       against the model. The start of frame after it must be
+                       held at most 16 cycles, and a core reset ends the test
+                       after two lines of that frame.
 ``por``                A complete frame, then a power-on reset (all three reset
                        inputs) in the next frame, whose lines after line 32 are
                        sent without gaps, in the first cycle with an AXI
@@ -497,7 +516,7 @@ Test                     Stimulus and checks beyond the above
                          ``deadline_sof`` and write responses after 2,000 to
                          4,000 cycles, so the solve of frame 1 still has
                          transactions open at the start of frame 3 (R16).
-                         ``vin_tready`` may be low for at most 256 cycles at that
+                         ``vin_tready`` may be low for at most 16 cycles at that
                          start of frame, and ``DESC_STATUS`` must count its slot
                          300 cycles after it is taken. At the port, the next
                          solve's first bin read (read ID 4 in the bin set of
@@ -678,7 +697,7 @@ later. Frame 3 matches the model of the warp of frame 0, and the warp of frame
 2 matches the model in memory. Frame 2, rendered while the memory was busy,
 made its output wait 50,035 cycles (``CNT_OUT_WAIT``), which this test allows,
 and matches the model in every pixel. That run checked the hold that the
-specification then required. The test now allows at most 256 cycles at that
+specification then required. The test now allows at most 16 cycles at that
 start of frame, which the hold of 45,906 cycles would fail.
 
 ``make inline-reg_reset``, ``inline-core_reset``, ``inline-panel_reset`` and
@@ -748,6 +767,44 @@ the long tests). ``early_sof`` and ``unit-frame_sched_inline`` (seeds 1 to 8)
 pass as well. Of the other long tests whose frames end early or meet a late
 solve, ``deadline_sof`` and ``inline_errors`` pass on that tree, and
 ``trunc_resize`` passes after the change of its pacing, as described there.
+
+Start of frame after a resized frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``inline-trunc_resize`` held the start of its frame 3, a normal 256x144 frame
+after the first 256x144 frame, for 170,851 cycles. ``cut_resize`` reproduces
+the case with the fewest frames, and a scratch run of it with the earlier panel
+output and the scheduler's state displayed at every change gave the cause. The
+analysis of frame 1 had ended 57,600 cycles before frame 2's start of frame
+arrived, and no solve ran, but the render stage was busy, because a slot ends
+only once the last row of its output frame has left. The panel output had
+granted 264 rows when frame 1's last line arrived. With ``PANEL_STEP[31:16]`` of
+2.0 the 144 lines reach row 288 of the 360-row panel, and the pacing went on
+granting two rows a line period up to step 191, 47 line periods
+after the last line (306 k cycles in the run), against 20 blank lines. The input was held 170,848
+cycles until the eighth pixel of frame 2 was taken (170,851 up to the end of
+its line 0), the figure of ``inline-trunc_resize``. The panel output now allows
+every row at step 155, when the rows down to the last source row's nominal row
+are allowed, and the 72 rows below the image leave as fast as the sink takes
+them.
+
+The first run of ``cut_resize`` found a second hold. Its first frame, ended at
+line 2, ended inside the window's clear after reset, which took the discard
+only while running, so that frame never ended and the next render stayed
+pending. The source-line buffer filled at line 32 of frame 1 and the input was
+held for good. The window now keeps a discard that comes during that clear. The
+same run showed the line buffer's output handshake check firing in the cycle
+after a stop, when the warp interpolation was not ready at the stop, and the
+check now exempts that cycle as well.
+
+With both changes ``make inline-cut_resize`` passes on seed 1 in 1,093,715
+cycles and 349 s of processor time with the model renders cached: frame 1's
+output frame matches the model (360 rows, no output wait, weight sums
+balanced), the early start of frame 1 holds the input 15 cycles up to its
+eighth pixel and 18 in all, and the start of frame 2 is held 5 cycles up to its
+eighth pixel (8 up to the end of its line 0). The test takes about six minutes
+of processor time and its renders about six more in a fresh build folder, so it
+runs with the long tests.
 
 ``make inline-stream-full`` builds and was started before the change. It was
 stopped after 13 minutes, still in the first 45 lines of frame 0, because its

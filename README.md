@@ -143,7 +143,8 @@ simulation), and the full-size measurements below have targets of their own.
 | The frame after an early start of frame at a line end, 320x180, delay of 10 lines: output delay, then late, early and output-wait counts | 10 lines, 0 | 10 lines received, 0, 0 and 0 (3 lines received before the row grants after an early end were dropped) | `make inline-early_end` |
 | Longest `vin_tready` low after an early start of frame in mid-line, 320x180 | 4,096 cycles | 17 cycles | `make inline-recovery_midline` |
 | The same over two early starts of frame a few pixels apart | 4,096 cycles | 32 cycles | `make inline-recovery_double` |
-| `vin_tready` low at a start of frame with a solve still running, 320x180 | 256 cycles | 9 cycles | `make inline-recovery_late_solve` |
+| `vin_tready` low at a start of frame with a solve still running, 320x180 | 16 cycles | 9 cycles, counted up to the end of line 0 | `make inline-recovery_late_solve` |
+| `vin_tready` low at the start of frame after a 256x144 frame on the 360-row panel that follows a frame without a solve | 16 cycles | 5 cycles up to the take of its eighth pixel, 8 up to the end of its line 0 (170,848 and 170,851 before the rows below the image were allowed at once) | `make inline-cut_resize` |
 | Weight sums of the early-ended 1080p frame | balanced | 9,308,402,158 emitted = 8,073,217,793 retired + 1,235,184,365 discarded | `make inline-target` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
 | Core clock worst slack at the slow corner, memory-to-memory build (4.68 M cells, 741,697 registers, 2.53 M um2) | 0 ps | -10 ps, on port buffers in front of macro pins inside RAM wrappers, against the share of the period guessed at the wrapper border. The latest path of the flat logic has +4.0 ps (doc/synthesis.rst, Results) | `make synth` |
@@ -169,11 +170,10 @@ the weaknesses found so far.
 | Core clock, memory-to-memory build | Missed timing | `make synth` gave -10 ps by the layout estimate, best figure after -111 ps, -30 ps and -39 ps in the runs before. The program RAM, L1 cache compare and LDLT record RAM paths of the earlier runs are no longer the latest, every macro pin of the assembly cores is driven from registers (doc/synthesis.rst, Issue decision off the macro pins), and the window's `op_valid` paths of the -39 ps run left the latest once `op_valid` drove only its bank. The ten latest endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers, each timed against the share of the period that synthesis guessed for the wrapper border, and at this size synthesis does not time the paths across those borders as a whole. The flat logic's latest path has +4.0 ps. `make synth-module TOP=amv_window` gives -19 ps on the window's weight sum adders and a retire queue border, which are not among the latest of the whole build. |
 | Core clock, inline build | Missed timing | `make synth` gave -10 ps by the layout estimate, after -30 ps before the registered program RAM address. The ten latest endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers (FFT delay lines, write buffers, assembly data queues), each timed against the share of the period that synthesis guessed for the wrapper border, and at this size synthesis does not time the paths across those borders as a whole. The same buffers gave -6 ps to -10 ps in the runs before, so the estimate will not reach 0 ps while such a buffer misses its guess. The flat logic's latest path has +4.0 ps. The run took 10.6 GB and 26 minutes of processor time, close to the memory-to-memory build, with no memory over 4,096 bits in flops. Earlier inline runs took 4.2 GB in about 5 minutes, and why is not known. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints. In layout, the units that hold these multipliers and were run met setup at the slow corner (`amv_fp_mul` +40.7 ps, `amv_sal_mul` +21.9 ps, `amv_ewa_mul` +20.1 ps, `amv_fft_stage` +47.0 ps, `amv_pcs_lane` +143.2 ps, all `make pnr`), so synthesis keeps the same setup margin as the layout. |
-| Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, so the input needs at least `OUT_DELAY[5:0]` blank lines between frames. |
+| Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, down to the nominal row below the last source row, and the rows of a panel taller than the image (`PANEL_STEP[31:16]` x `IN_SIZE[26:16]` / 4096 rows) after that as fast as the sink takes them. The input therefore needs at least `OUT_DELAY[5:0]` - 1 blank line periods between frames, plus the time in which the sink takes the rows below the image. A sink slower than the panel rate or an input without blanking holds the next start of frame until the output frame has left (doc/interface.rst, Input hold at a start of frame). |
 | Inline frame without render | Restriction | The render stage's line buffer keeps every frame it is given until a render reads it or a later start of frame arrives behind it, and ignores an early end while no render runs. The core never gives it a frame that has neither: the stream input drops at the port every frame that starts no render (for example one refused for its configuration), and the scheduler withholds a render only from a frame that ended early before its render started. `make inline-target` renders a 1080p frame at the programmed delay right after a frame dropped for its configuration. A render stage used outside the core must keep to the same order. |
-| Inline start of frame after a late solve | Partly run | A solve still running at an input start of frame is aborted and the slot starts at once, while the next solve and the first write into the aborted solve's set wait for its drain. `make unit-frame_sched_inline` lets every start of frame in within 8 cycles with drains of up to 300 cycles. `make inline-recovery_late_solve` passes: `vin_tready` is low 9 cycles at that start of frame (specification bound 256), the next solve's warp matches the model and the solver-memory checker is bound. `make inline-deadline_sof`, whose checks follow the same bound, passed on the tree of commit 04a6ab9 and again on 4f9cb6d: the start of frame that aborts the solve holds `vin_tready` low 9 cycles, the input is taken again 7 cycles after the start of frame while the solver drains about 3,300 cycles later, and the next solve's warp matches the model. |
-| Inline start of frame after a change of input size | Weakness | In `make inline-trunc_resize` the input size changes from 320x180 to 256x144 after an early start of frame, and every frame is sent at the clip frame rate (a 144-line frame at 6,500 cycles a line with 20 blank lines, 1,066,000 cycles against the 1,048,576 of the analysis). The frame after the early start of frame is held 18 cycles in all, but the start of the next frame (a normal one) is held 170,851 cycles, where a 320x180 frame is held 7. The frame before it had no solve, because the frame before that was truncated, so the wait is not a late solve, and its cause has not been found. A live source would have to hold about 26 of its lines meanwhile. The test checks the 256-cycle bound of doc/interface.rst only at the starts of frame of `inline-deadline_sof` and the recovery tests, so it passes. |
-| Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles. `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) are among the long tests and passed on the tree of commit 4f9cb6d. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
+| Inline start of frame after a late solve | Partly run | A solve still running at an input start of frame is aborted and the slot starts at once, while the next solve and the first write into the aborted solve's set wait for its drain. `make unit-frame_sched_inline` lets every start of frame in within 8 cycles with drains of up to 300 cycles. `make inline-recovery_late_solve` passes: `vin_tready` is low 9 cycles at that start of frame up to the end of its line 0 (specification bound 16 up to the take of the eighth pixel, 256 when it ran), the next solve's warp matches the model and the solver-memory checker is bound. `make inline-deadline_sof`, whose checks follow the same bound, passed on the tree of commit 04a6ab9 and again on 4f9cb6d: the start of frame that aborts the solve holds `vin_tready` low 9 cycles, the input is taken again 7 cycles after the start of frame while the solver drains about 3,300 cycles later, and the next solve's warp matches the model. |
+| Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles, and every other start of frame against 16 cycles up to the take of the frame's eighth pixel, except in `inline-full_rate` (no blanking) and `inline-sink_random` (a sink slower than the panel). An early start of frame inside the window's clear after a core reset held the input for good, because the window dropped the discard, until the window kept it (`make inline-cut_resize`). `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) are among the long tests and passed on the tree of commit 4f9cb6d. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Checks in CI | Budget missed | `make ci` runs lint, elab, test, coverage, formal and mutants at once, and they take their processes from one budget of `CI_JOBS` (the number of cores) through make's job server. `.ci/run` on a clean clone of commit 4f9cb6d with an empty home directory, with nothing else running on the 8 cores, passed in 1,418 s of wall clock, packages included, and `make ci` took 1,390 s and 147 processor-minutes against the specification's 30 minutes and about 180 processor-minutes. The checker counterparts of the proof invariants, bound in every top-level test since then, make the top-level tests two to three times slower (`top-por_traffic` 310 s of processor time against 81 s, most of it in the window bank checker). On the tree of commit ef8e6d1 `make ci` passed in 1,694 s and 203 processor-minutes, and on commit face508, which skips the bank checker's idle cycles, it took 2,025 s and 243 processor-minutes on the same idle machine and failed, because the coverage run of `unit-solve_stage` ran over its run limit (Coverage row). The same tests took up to half as long again in the second run, for no cause found. On commit de4bdf3, with that run built at -O1, `make ci` passed in 2,123 s and 235 processor-minutes. The best figure, 1,694 s (28 minutes) and 203 processor-minutes, keeps the 30 minutes and misses the processor budget, and the later two runs missed both. A 2-core machine has not been tried. See doc/verification.rst, Continuous integration. |
 | Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, the larger ones as their submodules, and `amv_l1_cache` (32 of 64 entries), `amv_window_port` (16 of 32 bank queues), `amv_matcher` (8 of 16 lanes) and `amv_ldlt_lanes` (32 of 112 lanes) at the reduced sizes of `pnr/parameters.txt`, which doc/synthesis.rst (Layout) gives with their reasons. 34 of its 49 units pass every check, among them the reduced L1 cache, window port and LDLT lanes. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300, `amv_matcher` 7,897), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, a routing blockage at the pin edge gave more violations, and vias inside the pins left `amv_sobel` at 378. The units with the most such macros did not finish routing. `amv_features` (104 macros) was stopped after 8 passes of the detailed router at 7,284 violations, and `amv_binner` (96) ended with open nets at 8,610. In an earlier run `amv_scene_cut` (162) ended with open nets at 14,059, `amv_box_filter` (72) was stopped at 5,731, and `amv_map_store` (648) was stopped in macro placement and has not been run again. `amv_scene_cut` has not been laid out since its RTL changed. `amv_window_bank` (one wrapper of 270 macros) misses setup by 4,937 ps after the repair of the clock tree step, from its write address register `s3_addr` to the address pins of all 270 macros across the die, and was stopped in the router's first pass. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. Units whose RTL has not changed since an earlier run keep that run's figures, as the table in doc/synthesis.rst marks. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level runs of the synthesized netlist have rows of their own. |
@@ -183,7 +183,7 @@ the weaknesses found so far.
 | Random initial state in coverage | Weakness | In `make coverage`, which starts every register and memory at a random value in Verilator, a flop reset through `amv_reset_sync` sees no reset edge when the synchronizer's output or input starts low, so it keeps its random value until its first clock edge, while in hardware the reset level holds it. The top-level testbenches and the unit testbenches of every unit with a reset synchronizer inside (`analysis_stage`, `async_fifo`, `axi_guard`, `panel_out`, `render_stage_inline` and `solve_stage`) therefore hold the assertions off until the first edge of each clock has passed. `unit-panel_out`, whose FIFO checker found a side of the clock-crossing FIFO open in reset at that edge, now passes in `make coverage` and is no longer a known failure. No assertion checks the design at the first clock edge. |
 | Unit checkers at the top level | Run on an earlier tree | Both top-level file lists bind the checker of every unit of their build, the window port, window queue and reset synchronizers included. With them, and from a random start state, `make test` passes, as in the run of the Checks in CI row. The long tests passed on the tree of commit 4f9cb6d (row above), where the window queue's checker was bound only in its unit test and the window port and reset synchronizer checkers did not exist. |
 | Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs it in two states, so an unknown value can no longer reach a check, and only the netlist runs (`make gate-reset`, `make gate-NAME`) run the design in four states. The unit testbenches whose units hold a reset synchronizer hold the assertions off up to the first clock edge, as the top-level testbenches do (see the row above). `unit-render_stage_inline` passes from a random start on seed 1. |
-| Long tests | Outside CI, run on an earlier tree | The 32 top-level and render-stage tests of `dv/tests_long.txt` run only in `make test-long`, before a release, because each takes 9 to 45 minutes of processor time. `make test` keeps three inline tests and four memory-to-memory tests that run clip frames against the model (doc/verification.rst, Long tests). `make test-long TEST_JOBS=5` on the tree of commit 4f9cb6d, from a random start state and with the unit checkers bound, passed 31 of the 32 tests (seed 1) in 8,850 s of wall clock and 725 processor-minutes on a shared machine. `inline-trunc_resize` failed on the 4,096-cycle bound after an early start of frame, because its generator sent 144-line frames faster than the analysis takes them, and it passes since those frames are sent at the clip frame rate (row on the change of input size). The checkers bound at the top level since that tree, the tests' pacing change and the shared testbench includes have not been run in the other long tests. See doc/verification.rst, Last run of the long tests. |
+| Long tests | Outside CI, run on an earlier tree | The 33 top-level and render-stage tests of `dv/tests_long.txt` run only in `make test-long`, before a release, because each takes 9 to 45 minutes of processor time. `make test` keeps three inline tests and four memory-to-memory tests that run clip frames against the model (doc/verification.rst, Long tests). `make test-long TEST_JOBS=5` on the tree of commit 4f9cb6d, from a random start state and with the unit checkers bound, passed 31 of the 32 tests (seed 1) in 8,850 s of wall clock and 725 processor-minutes on a shared machine. `inline-trunc_resize` failed on the 4,096-cycle bound after an early start of frame, because its generator sent 144-line frames faster than the analysis takes them, and it passed once those frames were sent at the clip frame rate, with the start of frame after the first 256x144 frame held 170,851 cycles, which the change of the panel output's row grants removed (`make inline-cut_resize` under Measured results). The checkers bound at the top level since that tree, the tests' pacing change and the shared testbench includes have not been run in the other long tests. See doc/verification.rst, Last run of the long tests. |
 | Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535, within the limit of 1 % (clipped shares under Measured results). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
 | Backward substitution | Below target | 14 cycles a column against the target of about 12, inside the limit of 16 (`make unit-back_sub`). |
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
