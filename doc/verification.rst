@@ -803,8 +803,8 @@ output frame matches the model (360 rows, no output wait, weight sums
 balanced), the early start of frame 1 holds the input 15 cycles up to its
 eighth pixel and 18 in all, and the start of frame 2 is held 5 cycles up to its
 eighth pixel (8 up to the end of its line 0). The test takes about six minutes
-of processor time and its renders about six more in a fresh build folder, so it
-runs with the long tests.
+of processor time, and its model renders about two more in a fresh build
+folder, so it runs with the long tests.
 
 ``make inline-stream-full`` builds and was started before the change. It was
 stopped after 13 minutes, still in the first 45 lines of frame 0, because its
