@@ -1080,7 +1080,11 @@ another height are now sent at the clip frame rate (Inline tests), and
 ``make inline-trunc_resize`` passed after that change in 2,135 s of processor
 time and 2,238 s of wall clock, with ``vin_tready`` low 18 cycles in all after
 the early start of frame. The start of the next frame (frame 3) was still
-held 170,851 cycles, which the README lists under Known issues.
+held 170,851 cycles. After the change of the panel output's row grants (Start
+of frame after a resized frame), ``make inline-trunc_resize`` passes on seed 1
+in 3,663,410 cycles and 939 s of processor time, with its four starts of frame
+held 5, 5, 15 (the early one, 18 in all) and 5 cycles up to the eighth pixel,
+and every output frame, its sums and the warp of frame 2 against the model.
 
 ``make inline-target`` and ``make inline-target
 TARGET_PLUSARGS=+target_largest_first`` were started on the tree of commit

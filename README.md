@@ -145,6 +145,7 @@ simulation), and the full-size measurements below have targets of their own.
 | The same over two early starts of frame a few pixels apart | 4,096 cycles | 32 cycles | `make inline-recovery_double` |
 | `vin_tready` low at a start of frame with a solve still running, 320x180 | 16 cycles | 9 cycles, counted up to the end of line 0 | `make inline-recovery_late_solve` |
 | `vin_tready` low at the start of frame after a 256x144 frame on the 360-row panel that follows a frame without a solve | 16 cycles | 5 cycles up to the take of its eighth pixel, 8 up to the end of its line 0 (170,848 and 170,851 before the rows below the image were allowed at once) | `make inline-cut_resize` |
+| `vin_tready` low at the four starts of frame of `inline-trunc_resize`: two 320x180 frames, an early start of frame with a change to 256x144, and a normal 256x144 frame after it | 16 cycles, and 4,096 in all after the early one | 5, 5, 15 (18 in all) and 5 cycles up to the eighth pixel, where the last was 170,851 up to the end of line 0 before | `make inline-trunc_resize` |
 | Weight sums of the early-ended 1080p frame | balanced | 9,308,402,158 emitted = 8,073,217,793 retired + 1,235,184,365 discarded | `make inline-target` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
 | Core clock worst slack at the slow corner, memory-to-memory build (4.68 M cells, 741,697 registers, 2.53 M um2) | 0 ps | -10 ps, on port buffers in front of macro pins inside RAM wrappers, against the share of the period guessed at the wrapper border. The latest path of the flat logic has +4.0 ps (doc/synthesis.rst, Results) | `make synth` |
@@ -183,7 +184,7 @@ the weaknesses found so far.
 | Random initial state in coverage | Weakness | In `make coverage`, which starts every register and memory at a random value in Verilator, a flop reset through `amv_reset_sync` sees no reset edge when the synchronizer's output or input starts low, so it keeps its random value until its first clock edge, while in hardware the reset level holds it. The top-level testbenches and the unit testbenches of every unit with a reset synchronizer inside (`analysis_stage`, `async_fifo`, `axi_guard`, `panel_out`, `render_stage_inline` and `solve_stage`) therefore hold the assertions off until the first edge of each clock has passed. `unit-panel_out`, whose FIFO checker found a side of the clock-crossing FIFO open in reset at that edge, now passes in `make coverage` and is no longer a known failure. No assertion checks the design at the first clock edge. |
 | Unit checkers at the top level | Run on an earlier tree | Both top-level file lists bind the checker of every unit of their build, the window port, window queue and reset synchronizers included. With them, and from a random start state, `make test` passes, as in the run of the Checks in CI row. The long tests passed on the tree of commit 4f9cb6d (row above), where the window queue's checker was bound only in its unit test and the window port and reset synchronizer checkers did not exist. |
 | Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs it in two states, so an unknown value can no longer reach a check, and only the netlist runs (`make gate-reset`, `make gate-NAME`) run the design in four states. The unit testbenches whose units hold a reset synchronizer hold the assertions off up to the first clock edge, as the top-level testbenches do (see the row above). `unit-render_stage_inline` passes from a random start on seed 1. |
-| Long tests | Outside CI, run on an earlier tree | The 33 top-level and render-stage tests of `dv/tests_long.txt` run only in `make test-long`, before a release, because each takes 9 to 45 minutes of processor time. `make test` keeps three inline tests and four memory-to-memory tests that run clip frames against the model (doc/verification.rst, Long tests). `make test-long TEST_JOBS=5` on the tree of commit 4f9cb6d, from a random start state and with the unit checkers bound, passed 31 of the 32 tests (seed 1) in 8,850 s of wall clock and 725 processor-minutes on a shared machine. `inline-trunc_resize` failed on the 4,096-cycle bound after an early start of frame, because its generator sent 144-line frames faster than the analysis takes them, and it passed once those frames were sent at the clip frame rate, with the start of frame after the first 256x144 frame held 170,851 cycles, which the change of the panel output's row grants removed (`make inline-cut_resize` under Measured results). The checkers bound at the top level since that tree, the tests' pacing change and the shared testbench includes have not been run in the other long tests. See doc/verification.rst, Last run of the long tests. |
+| Long tests | Outside CI, run on an earlier tree | The 33 top-level and render-stage tests of `dv/tests_long.txt` run only in `make test-long`, before a release, because each takes 9 to 45 minutes of processor time. `make test` keeps three inline tests and four memory-to-memory tests that run clip frames against the model (doc/verification.rst, Long tests). `make test-long TEST_JOBS=5` on the tree of commit 4f9cb6d, from a random start state and with the unit checkers bound, passed 31 of the 32 tests (seed 1) in 8,850 s of wall clock and 725 processor-minutes on a shared machine. `inline-trunc_resize` failed on the 4,096-cycle bound after an early start of frame, because its generator sent 144-line frames faster than the analysis takes them, and it passed once those frames were sent at the clip frame rate, with the start of frame after the first 256x144 frame held 170,851 cycles, which the change of the panel output's row grants removed: it passes again with 5 cycles there (Measured results). The checkers bound at the top level since that tree, the tests' pacing change and the shared testbench includes have not been run in the other long tests. See doc/verification.rst, Last run of the long tests. |
 | Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535, within the limit of 1 % (clipped shares under Measured results). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
 | Backward substitution | Below target | 14 cycles a column against the target of about 12, inside the limit of 16 (`make unit-back_sub`). |
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
