@@ -806,6 +806,15 @@ eighth pixel (8 up to the end of its line 0). The test takes about six minutes
 of processor time, and its model renders about two more in a fresh build
 folder, so it runs with the long tests.
 
+The new check of the hold at every start of frame passed, on seed 1 and on the
+tree of the change, in ``make inline-early_end`` (486 s of processor time,
+normal start of frame 5 cycles, early one 15), ``inline-delay_min`` (727 s,
+5 and 5), ``inline-recovery_midline`` (1,107 s, 5 and 5, early one 15 and 17
+in all), ``inline-config_error`` (117 s, refused frames sent without blanking,
+logged at 5 cycles each and not checked) and ``inline-trunc_resize`` (above).
+The times include the model renders of an empty build folder. The other inline
+tests have not been run with it.
+
 ``make inline-stream-full`` builds and was started before the change. It was
 stopped after 13 minutes, still in the first 45 lines of frame 0, because its
 21 M cycles would take more than 11 hours at that rate on the loaded machine.

@@ -175,6 +175,7 @@ the weaknesses found so far.
 | Inline frame without render | Restriction | The render stage's line buffer keeps every frame it is given until a render reads it or a later start of frame arrives behind it, and ignores an early end while no render runs. The core never gives it a frame that has neither: the stream input drops at the port every frame that starts no render (for example one refused for its configuration), and the scheduler withholds a render only from a frame that ended early before its render started. `make inline-target` renders a 1080p frame at the programmed delay right after a frame dropped for its configuration. A render stage used outside the core must keep to the same order. |
 | Inline start of frame after a late solve | Partly run | A solve still running at an input start of frame is aborted and the slot starts at once, while the next solve and the first write into the aborted solve's set wait for its drain. `make unit-frame_sched_inline` lets every start of frame in within 8 cycles with drains of up to 300 cycles. `make inline-recovery_late_solve` passes: `vin_tready` is low 9 cycles at that start of frame up to the end of its line 0 (specification bound 16 up to the take of the eighth pixel, 256 when it ran), the next solve's warp matches the model and the solver-memory checker is bound. `make inline-deadline_sof`, whose checks follow the same bound, passed on the tree of commit 04a6ab9 and again on 4f9cb6d: the start of frame that aborts the solve holds `vin_tready` low 9 cycles, the input is taken again 7 cycles after the start of frame while the solver drains about 3,300 cycles later, and the next solve's warp matches the model. |
 | Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles, and every other start of frame against 16 cycles up to the take of the frame's eighth pixel, except in `inline-full_rate` (no blanking) and `inline-sink_random` (a sink slower than the panel). An early start of frame inside the window's clear after a core reset held the input for good, because the window dropped the discard, until the window kept it (`make inline-cut_resize`). `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) are among the long tests and passed on the tree of commit 4f9cb6d. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
+| Start-of-frame hold check | Partly run | The `vin_tready` monitor now fails any start of frame that is not early past 16 cycles up to the take of the frame's eighth pixel, in every inline test. Of the inline tests it has run in `inline-cut_resize`, `inline-trunc_resize`, `inline-delay_min`, `inline-early_end`, `inline-config_error` (whose refused frames are sent without blanking and so are logged, not checked), `inline-reg_reset`, `inline-panel_reset` and `inline-core_reset` (which offer no start of frame), and `inline-recovery_midline`, each passing on seed 1. The other long inline tests, `inline-target` and `inline-stream-full` have not been run with it, and a start of frame that it fails there makes that test a known failure. The unit test `frame_sched_inline` still lets a start of frame in within its own 256 cycles at the scheduler. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Checks in CI | Budget missed | `make ci` runs lint, elab, test, coverage, formal and mutants at once, and they take their processes from one budget of `CI_JOBS` (the number of cores) through make's job server. `.ci/run` on a clean clone of commit 4f9cb6d with an empty home directory, with nothing else running on the 8 cores, passed in 1,418 s of wall clock, packages included, and `make ci` took 1,390 s and 147 processor-minutes against the specification's 30 minutes and about 180 processor-minutes. The checker counterparts of the proof invariants, bound in every top-level test since then, make the top-level tests two to three times slower (`top-por_traffic` 310 s of processor time against 81 s, most of it in the window bank checker). On the tree of commit ef8e6d1 `make ci` passed in 1,694 s and 203 processor-minutes, and on commit face508, which skips the bank checker's idle cycles, it took 2,025 s and 243 processor-minutes on the same idle machine and failed, because the coverage run of `unit-solve_stage` ran over its run limit (Coverage row). The same tests took up to half as long again in the second run, for no cause found. On commit de4bdf3, with that run built at -O1, `make ci` passed in 2,123 s and 235 processor-minutes. The best figure, 1,694 s (28 minutes) and 203 processor-minutes, keeps the 30 minutes and misses the processor budget, and the later two runs missed both. A 2-core machine has not been tried. See doc/verification.rst, Continuous integration. |
 | Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, the larger ones as their submodules, and `amv_l1_cache` (32 of 64 entries), `amv_window_port` (16 of 32 bank queues), `amv_matcher` (8 of 16 lanes) and `amv_ldlt_lanes` (32 of 112 lanes) at the reduced sizes of `pnr/parameters.txt`, which doc/synthesis.rst (Layout) gives with their reasons. 34 of its 49 units pass every check, among them the reduced L1 cache, window port and LDLT lanes. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300, `amv_matcher` 7,897), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, a routing blockage at the pin edge gave more violations, and vias inside the pins left `amv_sobel` at 378. The units with the most such macros did not finish routing. `amv_features` (104 macros) was stopped after 8 passes of the detailed router at 7,284 violations, and `amv_binner` (96) ended with open nets at 8,610. In an earlier run `amv_scene_cut` (162) ended with open nets at 14,059, `amv_box_filter` (72) was stopped at 5,731, and `amv_map_store` (648) was stopped in macro placement and has not been run again. `amv_scene_cut` has not been laid out since its RTL changed. `amv_window_bank` (one wrapper of 270 macros) misses setup by 4,937 ps after the repair of the clock tree step, from its write address register `s3_addr` to the address pins of all 270 macros across the die, and was stopped in the router's first pass. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. Units whose RTL has not changed since an earlier run keep that run's figures, as the table in doc/synthesis.rst marks. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level runs of the synthesized netlist have rows of their own. |
