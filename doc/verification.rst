@@ -807,10 +807,10 @@ of processor time, and its model renders about two more in a fresh build
 folder, so it runs with the long tests.
 
 The new check of the hold at every start of frame passed, on seed 1 and on the
-tree of the change, in ``make inline-early_end`` (486 s of processor time,
-normal start of frame 5 cycles, early one 15), ``inline-delay_min`` (727 s,
+tree of the change, in ``make inline-early_end`` (494 s of processor time,
+normal start of frame 5 cycles, early one 15), ``inline-delay_min`` (726 s,
 5 and 5), ``inline-recovery_midline`` (1,107 s, 5 and 5, early one 15 and 17
-in all), ``inline-config_error`` (117 s, refused frames sent without blanking,
+in all), ``inline-config_error`` (107 s, refused frames sent without blanking,
 logged at 5 cycles each and not checked) and ``inline-trunc_resize`` (above).
 The times include the model renders of an empty build folder. The other inline
 tests have not been run with it.
