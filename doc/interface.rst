@@ -496,7 +496,9 @@ With a solve still running                          16 cycles
 Early, also two in a row                            4,096 cycles in all
 ==================================================  ==================
 
-The bounds follow from the slot start and the line buffer's capacity:
+The bounds follow from the slot start and the line buffer's capacity. The
+16 cycles of the first three round the largest figure below, 11 cycles, up to
+leave room for the first pixels' way into the analysis front end:
 
 - Normal. The registered wait flag, the slot start, two cycles of
   configuration check, the issue and the allow take 6 cycles from the
