@@ -312,8 +312,8 @@ Every complete output frame is checked as follows:
   early or discarded weight, and no change of ``CNT_LATE`` or ``CNT_EARLY``.
 
 In ``frames``, ``delay_min``, ``delay_max``, ``input_gaps``, ``early_sof``,
-``early_end`` and the ``recovery_`` tests no input line after line 0 of a frame
-may be held past its period, because the input must not stall a stream at the
+``early_end``, ``cut_resize`` and the ``recovery_`` tests no input line after
+line 0 of a frame may be held past its period, because the input must not stall a stream at the
 1080p rate. Line 0 may wait for its slot to start.
 
 A monitor in every inline test samples ``vin_tready`` in each core cycle in
