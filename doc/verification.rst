@@ -159,7 +159,11 @@ Test                     Covers
 ``matcher``              Hamming matcher against the analysis model
 ``normalize``            Normalizer against the render model
 ``panel_out``            Panel output pacing, discard after a panel reset, the
-                         clock crossing and the underrun count
+                         clock crossing and the underrun count, and frames of
+                         2 lines on a 16-row panel, whose last row must be
+                         granted within 12 cycles a row of the sink's pace
+                         after step 3 (682 cycles into the frame against a
+                         bound of 762, and 1,018 with the earlier pacing)
 ``pcs_dot``              Scalar product against the format rules
 ``ram_tiling``           RAM wrapper tiling onto macros
 ``regs_header``          Register block against the software header, and the

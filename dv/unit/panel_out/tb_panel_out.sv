@@ -41,6 +41,8 @@ module tb_panel_out;
 
   // Test controls
   bit driving = 1'b0;
+  int view_h = VIEW_H;
+  bit check_tail = 1'b0;
   int valid_percent = 100;
   int ready_percent = 100;
   int cycle = 0;
@@ -95,7 +97,7 @@ module tb_panel_out;
       .cfg_out_delay  (6'(DELAY)),
       .cfg_step_y     (16'(STEP_Y)),
       .cfg_panel_h    (12'(PANEL_H)),
-      .cfg_view_h     (11'(VIEW_H)),
+      .cfg_view_h     (11'(view_h)),
       .po_frame_start (frame_start),
       .po_line_end    (line_end),
       .po_retire_grant(grant),
@@ -135,10 +137,10 @@ module tb_panel_out;
     end
   end
 
-  // Input frames: start of frame, then VIEW_H line ends and blanking
+  // Input frames: start of frame, then view_h line ends and blanking
   assign frame_start = rst_n && driving && frame_cycle == 0;
   assign line_end = rst_n && driving && frame_cycle % LINE_CYCLES == LINE_CYCLES - 1 &&
-                    frame_cycle / LINE_CYCLES < VIEW_H;
+                    frame_cycle / LINE_CYCLES < view_h;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,12 +168,23 @@ module tb_panel_out;
         lines_seen <= lines_seen + 1;
       end
       if (grant && !frame_start) begin
-        if (!(lines_before == VIEW_H ||
+        if (!(lines_before == view_h ||
               (lines_before >= DELAY && (lines_before - DELAY + 1) * STEP_Y > win_grants * 4096))) begin
           fail($sformatf("row %0d granted after %0d lines", win_grants, lines_before));
         end
         if (win_grants >= PANEL_H) begin
           fail("grant beyond the panel height");
+        end
+
+        // Every row is allowed at step view_h + DELAY - 1, and the rows below the image then
+        // leave at the pace of the sink, a row of PANEL_W pixels and at most 12 cycles more each
+        if (check_tail && win_grants == PANEL_H - 1) begin
+          automatic int below = PANEL_H - STEP_Y * view_h / 4096;
+          $display("phase 9: last row granted %0d cycles into the frame", frame_cycle);
+          if (frame_cycle > (view_h + DELAY - 1) * LINE_CYCLES + below * (PANEL_W + 12)) begin
+            fail($sformatf(
+                 "last row granted %0d cycles into a frame of %0d lines", frame_cycle, view_h));
+          end
         end
       end
     end
@@ -507,6 +520,17 @@ module tb_panel_out;
     run_frames(2);
     drain();
     check("phase 8", 1'b1, 1'b0, 1'b0);
+
+    $display("phase 9: panel taller than the image, always-ready sink");
+    valid_percent = 100;
+    ready_percent = 100;
+    view_h = 2;
+    check_tail = 1'b1;
+    run_frames(3);
+    drain();
+    check_tail = 1'b0;
+    view_h = VIEW_H;
+    check("phase 9", 1'b0, 1'b0, 1'b0);
 
     if (frames_delivered < 20) begin
       fail($sformatf("only %0d frames delivered", frames_delivered));
