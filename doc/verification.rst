@@ -161,9 +161,10 @@ Test                     Covers
 ``panel_out``            Panel output pacing, discard after a panel reset, the
                          clock crossing and the underrun count, and frames of
                          2 lines on a 16-row panel, whose last row must be
-                         granted within 12 cycles a row of the sink's pace
-                         after step 3 (682 cycles into the frame against a
-                         bound of 762, and 1,018 with the earlier pacing)
+                         granted by line step 3 plus 36 cycles (a row of 24
+                         pixels and 12 more) for each row below the image:
+                         682 cycles into the frame against a bound of 762,
+                         where the earlier pacing gave 1,018
 ``pcs_dot``              Scalar product against the format rules
 ``ram_tiling``           RAM wrapper tiling onto macros
 ``regs_header``          Register block against the software header, and the
