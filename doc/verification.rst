@@ -818,7 +818,10 @@ normal start of frame 5 cycles, early one 15), ``inline-delay_min`` (726 s,
 in all), ``inline-config_error`` (107 s, refused frames sent without blanking,
 logged at 5 cycles each and not checked) and ``inline-trunc_resize`` (above).
 The times include the model renders of an empty build folder. The other inline
-tests have not been run with it.
+tests have not been run with it. On the same tree ``make unit-panel_out``,
+``unit-window``, ``unit-render_stage_inline`` (911 s of processor time, every
+case against the model with no late, early or waiting row), the four proofs of
+``amv_window`` in ``make formal`` (186 s) and ``make lint`` pass.
 
 ``make inline-stream-full`` builds and was started before the change. It was
 stopped after 13 minutes, still in the first 45 lines of frame 0, because its
