@@ -285,6 +285,12 @@ module tb_window;
     return 1'b1;
   endfunction
 
+  // Poll the queues at every clock edge instead of waiting on the function. Verilator evaluates a
+  // function call in a wait condition once, so such a wait never ends once it has blocked.
+  task automatic wait_queues_empty();
+    while (!queues_empty()) @(posedge clk);
+  endtask
+
   // Each unit walks its source rows and sends a token per row; the last token ends the frame
   task automatic m2m_rows(int first, int last, int low, int high, bit crowded);
     for (int nominal = first; nominal < last; nominal++) begin
@@ -420,7 +426,7 @@ module tb_window;
       automatic int column = 4 * $urandom_range(0, COLUMNS / 4 - 1);
       for (int record = 0; record < RECORDS; record++) queue[0].push_back(contribution(0, row, column + record));
     end
-    wait (queues_empty());
+    wait_queues_empty();
     repeat (20) @(posedge clk);
     $display("window: one unit on free banks: %0d records in %0d cycles, %.2f a cycle", moved[0],
              last_move[0] - first_move[0] + 1, unit_rate(0));
@@ -432,7 +438,7 @@ module tb_window;
     for (int unit = 0; unit < UNITS; unit++) begin
       repeat (2000) queue[unit].push_back(contribution(unit, $urandom_range(0, PANEL_H - 1), $urandom_range(0, COLUMNS - 1)));
     end
-    wait (queues_empty());
+    wait_queues_empty();
     repeat (20) @(posedge clk);
     for (int unit = 0; unit < UNITS; unit++) begin
       $display("window: four units, random banks: unit %0d moved %0d records at %.2f a cycle", unit, moved[unit],
@@ -451,7 +457,7 @@ module tb_window;
     start_measure();
     repeat (10) @(posedge clk);
     for (int row = 0; row < PANEL_H / 2; row++) pulse(1);
-    wait (queues_empty());
+    wait_queues_empty();
     wait (pixels == PANEL_W * PANEL_H / 2);
     repeat (20) @(posedge clk);
     for (int unit = 0; unit < UNITS; unit++) begin
@@ -461,7 +467,7 @@ module tb_window;
     $display("window: retire beside four units: %0d pixels in %0d cycles, %.2f a cycle", pixels,
              last_pixel - first_pixel + 1, real'(pixels) / real'(last_pixel - first_pixel + 1));
     for (int unit = 0; unit < UNITS; unit++) send_token(unit, FRAME_END);
-    wait (queues_empty());
+    wait_queues_empty();
     repeat (20) @(posedge clk);
     start_measure();
     for (int row = PANEL_H / 2; row < PANEL_H; row++) pulse(1);
@@ -535,7 +541,7 @@ module tb_window;
       end
       send_token(unit, FRAME_END);
     end
-    wait (queues_empty());
+    wait_queues_empty();
     repeat (30) @(posedge clk);
     $display("window: early %0d weight %0d, late %0d weight %0d, expected %0d/%0d and %0d/%0d", count_early,
              sum_early, count_late, sum_late, dropped_early, dropped_early_weight, dropped_late,
