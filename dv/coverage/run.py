@@ -95,21 +95,33 @@ def collect_runs(build):
         "opt": options.get(SHIPPED_RUN, "-O0"),
     })
 
-    # Unit testbenches
+    # Unit testbenches, with the generator options and plusargs of their coverage forms
+    forms = read_table(os.path.join(ROOT, HERE, "forms.txt"))
     for files in sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*", "files.f"))):
         name = os.path.basename(os.path.dirname(files))
         gen = os.path.join("dv", "unit", name, "gen.py")
+        words = forms.get("unit-" + name, "").split()
+        gen_options = [word for word in words if word.startswith("--")]
+        plusargs = [word for word in words if word.startswith("+")]
+        if len(gen_options) + len(plusargs) != len(words):
+            raise SystemExit("coverage: unreadable coverage form of unit-" + name)
+        has_gen = os.path.exists(os.path.join(ROOT, gen))
+        if gen_options and not has_gen:
+            raise SystemExit("coverage: generator options for unit-" + name + ", which has none")
         runs.append({
             "name": "unit-" + name,
             "files": os.path.relpath(files, ROOT),
             "top": "tb_" + name,
-            "gen": [gen, "{dir}"] if os.path.exists(os.path.join(ROOT, gen)) else None,
+            "gen": [gen, "{dir}"] + gen_options if has_gen else None,
             "dir": os.path.join(build, "unit", name),
             "default_dir": os.path.join("build", "unit", name),
-            "plusargs": [],
+            "plusargs": plusargs,
             "model": None,
             "opt": options.get("unit-" + name, "-O0"),
         })
+    for name in forms:
+        if not os.path.exists(os.path.join(ROOT, "dv", "unit", name.partition("-")[2], "files.f")):
+            raise SystemExit("coverage: coverage form of a unit test that does not exist: " + name)
 
     # Top-level tests of both builds, each build sharing one model
     entries = read_list(os.path.join(ROOT, HERE, "top_tests.txt"))

@@ -33,6 +33,11 @@ SET_WORDS = regs.PARAMS["AMV_SET_W"] // 32
 SHADOW_FIRST = regs.PARAMS["AMV_REG_SHADOW_FIRST"]
 TOLERANCE = 0.5
 
+# Grid of the grid and empty cases: 32x18, or 12x16 in the coverage form, whose band of 17 is
+# still longer than the 14-cycle scalar product
+GRID = (32, 18)
+COVER_GRID = (12, 16)
+
 
 def shadow_word(name):
     return (regs.PARAMS["AMV_REG_" + name] - SHADOW_FIRST) // 4
@@ -204,7 +209,10 @@ def main():
     parser.add_argument("folder")
     parser.add_argument("--full", action="store_true",
                         help="192x108 at the four-point cap, float64 reference only")
+    parser.add_argument("--cover", action="store_true",
+                        help="the grid and empty cases on a smaller grid, for the coverage run")
     args = parser.parse_args()
+    columns, rows = COVER_GRID if args.cover else GRID
     os.makedirs(args.folder, exist_ok=True)
     rng = random.Random(11)
 
@@ -218,11 +226,11 @@ def main():
                   bin_set=1, prev_slot=2, warp_slot=0)
     else:
         cases = ["grid", "small", "empty", "pivot", "after"]
-        make_case(args.folder, rng, "grid", 32, 18, [0, 1, 2, 3, 4], True, False,
+        make_case(args.folder, rng, "grid", columns, rows, [0, 1, 2, 3, 4], True, False,
                   bin_set=0, prev_slot=0, warp_slot=1)
         make_case(args.folder, rng, "small", 8, 6, [0, 1, 2, 3, 4], False, False,
                   bin_set=1, prev_slot=1, warp_slot=2)
-        make_case(args.folder, rng, "empty", 32, 18, [0], False, True,
+        make_case(args.folder, rng, "empty", columns, rows, [0], False, True,
                   bin_set=0, prev_slot=1, warp_slot=0)
         make_case(args.folder, rng, "pivot", 8, 6, [0, 1, 2], True, False,
                   weights={"lambda_sal": 0x9BA0_0000}, bin_set=1, prev_slot=2, warp_slot=1)
