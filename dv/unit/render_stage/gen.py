@@ -47,6 +47,25 @@ FULL_MARGIN = 16
 FULL_KEYSTONE = 5.5
 FULL_DISPARITY = 24.0
 
+# Coverage form: the same cases on small views and panel, for a short simulation in the
+# coverage run
+COVER_VIEW_W = 64
+COVER_VIEW_H = 40
+COVER_RESET_AFTER = 8000
+
+# Warp spreads scale with the view width, so that the small views see the same geometry. The
+# vertical shift of the drops case does not, because it must carry rows past the window.
+WARP_SCALE = 1.0
+
+
+def use_cover_size():
+    global VIEW_W, VIEW_H, PANEL_W, PANEL_H, WARP_SCALE
+    WARP_SCALE = COVER_VIEW_W / VIEW_W
+    VIEW_W = COVER_VIEW_W
+    VIEW_H = COVER_VIEW_H
+    PANEL_W = 2 * COVER_VIEW_W
+    PANEL_H = 2 * COVER_VIEW_H
+
 
 def fixed(value, frac):
     return int(round(value * (1 << frac)))
@@ -88,6 +107,8 @@ def register_set(cfg, panel_w, panel_h):
 
 def random_warp(rng, spread_x, spread_y, shift_y=0.0, grid=(GRID_W, GRID_H)):
     """Displacements [problem, column, row] in view pixels: a tilt plus noise."""
+    spread_x *= WARP_SCALE
+    spread_y *= WARP_SCALE
     warp = np.zeros((4, *grid))
     cols = np.linspace(-1.0, 1.0, grid[0])[:, None]
     rows = np.linspace(-1.0, 1.0, grid[1])[None, :]
@@ -128,7 +149,7 @@ def view_pair(source, full=False):
         right = np.roll(left, -8, axis=1)
         packed = clips.pack_frame(left, right).astype(np.int64)
         return packed[:, :FULL_VIEW_W], packed[:, FULL_VIEW_W:], packed
-    left = clips.source_frames(source, 1)[0]
+    left = clips.source_frames(source, 1, VIEW_W, VIEW_H)[0]
     right = clips.right_view(left, clips.Shift())
     packed = clips.pack_frame(left, right).astype(np.int64)
     return packed[:, :VIEW_W], packed[:, VIEW_W:], packed
@@ -219,7 +240,12 @@ def main():
     parser.add_argument("out")
     parser.add_argument("--full", action="store_true",
                         help="one full-size band for the rate measurement")
+    parser.add_argument("--cover", action="store_true",
+                        help="the same cases on small views and panel, for the coverage run")
     args = parser.parse_args()
+    if args.cover:
+        use_cover_size()
+    reset_after = COVER_RESET_AFTER if args.cover else 150000
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(SEED)
@@ -238,7 +264,7 @@ def main():
             dict(name="absent", source="mandelbrot", valid=False, spread=(6.0, 3.0),
                  reset_after=0, cfg=config(nine, sources, 1.0, 0)),
             dict(name="twice_baseline", source="smptehdbars", valid=True, spread=(6.0, 1.5),
-                 reset_after=150000, cfg=config(extrapolated, sources, 2.0, 2)),
+                 reset_after=reset_after, cfg=config(extrapolated, sources, 2.0, 2)),
             dict(name="drops", source="testsrc2", valid=True, spread=(6.0, 2.0), shift_y=8.0,
                  drops=True, reset_after=0, cfg=config(extrapolated, sources, 2.0, 0, margin=0)),
         ]

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Stimulus and expected frames for the inline render stage test."""
 
+import argparse
 import sys
 from pathlib import Path
 
@@ -17,6 +18,29 @@ WORD_OUT_DELAY = 29
 WORD_PANEL_STEP = 26
 STEP_Y = 2 << 12
 MARGIN = 16
+
+# Input line period in core cycles and panel line period in panel cycles at 320x180 views. The
+# coverage form scales both with the view width and then shortens them by COVER_PACE, because
+# the small views leave most of a scaled line idle.
+LINE_CYCLES = 8889
+PANEL_LINE_CYCLES = 4400
+LINE_VIEW_W = 320
+LINE_VIEW_H = 180
+COVER_PACE = 3
+PACE = 1
+
+
+def line_cycles():
+    return round(LINE_CYCLES * m2m.VIEW_W / LINE_VIEW_W / PACE)
+
+
+def panel_line_cycles():
+    return round(PANEL_LINE_CYCLES * m2m.VIEW_W / LINE_VIEW_W / PACE)
+
+
+def same_lines(cycles):
+    """Cycles into the frame at the same number of input lines as at the full line period."""
+    return round(cycles * line_cycles() / LINE_CYCLES)
 
 
 def write_case(out, index, case, rng):
@@ -42,10 +66,12 @@ def write_case(out, index, case, rng):
     prefix = out / f"case{index}"
     context = [cfg.slot, int(valid), m2m.SCRATCH >> 32, m2m.SCRATCH & 0xFFFF_FFFF,
                emitted >> 32, emitted & 0xFFFF_FFFF, case["delay"], case["abort_line"],
-               case["abort_pixel"], case["reset_after"]]
+               case["abort_pixel"], case["reset_after"], m2m.PANEL_W, m2m.PANEL_H, m2m.VIEW_W,
+               m2m.VIEW_H, line_cycles(), panel_line_cycles()]
     m2m.write_hex(Path(f"{prefix}_ctx.hex"), context,
                   "warp slot, valid, scratch hi lo, emitted weight hi lo, delay lines, "
-                  "early end line and latest pixel (0 for a full frame), reset after cycles")
+                  "early end line and latest pixel (0 for a full frame), reset after cycles, "
+                  "panel width, height, view width, height, line cycles, panel line cycles")
     m2m.write_hex(Path(f"{prefix}_set.hex"), regs, "shadow word 0 to 30")
     m2m.write_hex(Path(f"{prefix}_input.hex"), packed.ravel(), "side-by-side frame, row by row")
     for problem in range(4):
@@ -61,8 +87,18 @@ def write_case(out, index, case, rng):
 
 
 def main():
-    out = Path(sys.argv[1])
+    parser = argparse.ArgumentParser(description="Write the inline render stage test cases.")
+    parser.add_argument("out")
+    parser.add_argument("--cover", action="store_true",
+                        help="the same cases on small views and panel, for the coverage run")
+    args = parser.parse_args()
+    global PACE
+    if args.cover:
+        m2m.use_cover_size()
+        PACE = COVER_PACE
+    out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
+    abort_line = round(98 * m2m.VIEW_H / LINE_VIEW_H)
     rng = np.random.default_rng(SEED)
     nine = [i / 8 for i in range(9)]
     sources = [0, 0, 0, 0, 0, 1, 1, 1, 1]
@@ -70,12 +106,12 @@ def main():
         dict(name="smallest delay", source="testsrc2", valid=True, spread=(6.0, 3.0), delay=10,
              abort_line=0, abort_pixel=0, reset_after=0, cfg=m2m.config(nine, sources, 1.0, 1, MARGIN)),
         dict(name="early end", source="mandelbrot", valid=True, spread=(6.0, 3.0), delay=10,
-             abort_line=98, abort_pixel=639, reset_after=0, cfg=m2m.config(nine, sources, 1.0, 2, MARGIN)),
+             abort_line=abort_line, abort_pixel=2 * m2m.VIEW_W - 1, reset_after=0, cfg=m2m.config(nine, sources, 1.0, 2, MARGIN)),
         dict(name="after early end", source="smptehdbars", valid=True, spread=(6.0, 1.5),
              delay=10, abort_line=0, abort_pixel=0, reset_after=0,
              cfg=m2m.config(nine, sources, 1.0, 0, MARGIN)),
         dict(name="largest delay, reset", source="testsrc2", valid=False, spread=(6.0, 3.0),
-             delay=16, abort_line=0, abort_pixel=0, reset_after=300000,
+             delay=16, abort_line=0, abort_pixel=0, reset_after=same_lines(300000),
              cfg=m2m.config(nine, sources, 1.0, 1, MARGIN)),
     ]
     for index, case in enumerate(cases):

@@ -5,18 +5,12 @@ module tb_render_stage_inline;
 
   `include "amv_axi.vh"
 
-  localparam int PANEL_W = 640;
-  localparam int PANEL_H = 360;
-  localparam int VIEW_W = 320;
-  localparam int VIEW_H = 180;
-  localparam int LINE_PIXELS = 2 * VIEW_W;
-  localparam int PIXELS = PANEL_W * PANEL_H;
+  localparam int PANEL_W_MAX = 640;
+  localparam int VIEW_W_MAX = 320;
   localparam int SET_WORDS = 31;
-  localparam int CONTEXT_WORDS = 10;
+  localparam int CONTEXT_WORDS = 16;
   localparam int COLUMN_WORDS = 32 * 112;
-  localparam int LINE_CYCLES = 8889;
   localparam int BLANK_LINES = 20;
-  localparam int PANEL_LINE_CYCLES = 4400;
   localparam int VALID_PERCENT = 85;
   localparam int SCHEDULE_DELAY = 4;
   localparam int WATCHDOG_CYCLES = 4000000;
@@ -97,6 +91,14 @@ module tb_render_stage_inline;
   logic cl_rlast;
 
   // Case data
+  int panel_w = PANEL_W_MAX;
+  int panel_h = 2 * 180;
+  int view_w = VIEW_W_MAX;
+  int view_h = 180;
+  int line_pixels = 2 * VIEW_W_MAX;
+  int pixels = PANEL_W_MAX * 2 * 180;
+  int line_cycles = 8889;
+  int panel_line_cycles = 4400;
   logic [31:0] context_words[CONTEXT_WORDS];
   logic [31:0] frame_pixels[$];
   logic [31:0] expected[int][$];
@@ -139,9 +141,9 @@ module tb_render_stage_inline;
 
   amv_render_stage #(
       .INLINE       (1),
-      .PANEL_W_MAX  (PANEL_W),
+      .PANEL_W_MAX  (PANEL_W_MAX),
       .WINDOW_ADDR_W(12),
-      .LINE_DEPTH   (4 * LINE_PIXELS),
+      .LINE_DEPTH   (4 * 2 * VIEW_W_MAX),
       .LINE_ADDR_W  (12)
   ) dut (
       .clk             (clk),
@@ -208,8 +210,8 @@ module tb_render_stage_inline;
       .panel_rst_n    (panel_rst_n),
       .cfg_out_delay  (set_words[32*WORD_OUT_DELAY+:6]),
       .cfg_step_y     (set_words[32*WORD_PANEL_STEP+16+:16]),
-      .cfg_panel_h    (12'(PANEL_H)),
-      .cfg_view_h     (11'(VIEW_H)),
+      .cfg_panel_h    (12'(panel_h)),
+      .cfg_view_h     (11'(view_h)),
       .po_frame_start (input_sof),
       .po_line_end    (input_eol),
       .po_retire_grant(retire_grant),
@@ -295,16 +297,16 @@ module tb_render_stage_inline;
   int sink_quota = 0;
 
   always @(posedge panel_clk) begin
-    if (sink_timer == PANEL_LINE_CYCLES - 1) begin
+    if (sink_timer >= panel_line_cycles - 1) begin
       sink_timer <= 0;
-      sink_quota <= PANEL_W;
+      sink_quota <= panel_w;
     end else begin
       sink_timer <= sink_timer + 1;
       if (vout_tvalid && vout_tready) sink_quota <= sink_quota - 1;
     end
   end
 
-  assign vout_tready = (sink_quota > 0) && (sink_timer != PANEL_LINE_CYCLES - 1);
+  assign vout_tready = (sink_quota > 0) && (sink_timer < panel_line_cycles - 1);
 
   // Collect output frames; words before the first start of frame after a reset are ignored
   always @(posedge panel_clk) begin
@@ -353,6 +355,17 @@ module tb_render_stage_inline;
     abort_line[index] = int'(context_words[7]);
     abort_pixel[index] = int'(context_words[8]);
     reset_after[index] = int'(context_words[9]);
+    panel_w = int'(context_words[10]);
+    panel_h = int'(context_words[11]);
+    view_w = int'(context_words[12]);
+    view_h = int'(context_words[13]);
+    line_cycles = int'(context_words[14]);
+    panel_line_cycles = int'(context_words[15]);
+    line_pixels = 2 * view_w;
+    pixels = panel_w * panel_h;
+    if (panel_w > PANEL_W_MAX || view_w > VIEW_W_MAX || panel_h != 2 * view_h)
+      $fatal(1, "%s: panel %0dx%0d or view %0dx%0d out of range", prefix, panel_w, panel_h, view_w,
+             view_h);
 
     read_hex({prefix, "_set.hex"}, words);
     if (words.size() != SET_WORDS) $fatal(1, "%s_set.hex holds %0d words", prefix, words.size());
@@ -360,7 +373,7 @@ module tb_render_stage_inline;
     foreach (words[i]) set_words[32*i+:32] = words[i];
 
     read_hex({prefix, "_input.hex"}, frame_pixels);
-    if (frame_pixels.size() != LINE_PIXELS * VIEW_H)
+    if (frame_pixels.size() != line_pixels * view_h)
       $fatal(1, "input frame holds %0d pixels", frame_pixels.size());
 
     for (int problem = 0; problem < 4; problem++) begin
@@ -372,7 +385,7 @@ module tb_render_stage_inline;
     end
 
     read_hex({prefix, "_expected.hex"}, words);
-    if (words.size() != PIXELS) $fatal(1, "expected frame holds %0d pixels", words.size());
+    if (words.size() != pixels) $fatal(1, "expected frame holds %0d pixels", words.size());
     expected[index] = words;
   endtask
 
@@ -419,8 +432,8 @@ module tb_render_stage_inline;
       int period;
       line_start = cycle;
       cut_line = (line == lines - 1 && stop_pixel > 0);
-      pixels_in_line = cut_line ? stop_pixel : LINE_PIXELS;
-      period = LINE_CYCLES;
+      pixels_in_line = cut_line ? stop_pixel : line_pixels;
+      period = line_cycles;
       if (stop_pixel > 0 && line >= lines - 2) period = 0;
       for (int x = (line == 0) ? first_pixel : 0; x < pixels_in_line; x++) begin
         if (cut_line && x > 0 && empty_caches() == 0) begin
@@ -429,9 +442,9 @@ module tb_render_stage_inline;
         end
         while ($urandom_range(0, 99) >= VALID_PERCENT) @(negedge clk);
         vid_valid = 1'b1;
-        vid_data = frame_pixels[line*LINE_PIXELS+x];
+        vid_data = frame_pixels[line*line_pixels+x];
         vid_sof = (line == 0 && x == 0);
-        vid_eol = (x == LINE_PIXELS - 1);
+        vid_eol = (x == line_pixels - 1);
         @(posedge clk);
         while (!vid_ready) @(posedge clk);
         @(negedge clk);
@@ -445,7 +458,7 @@ module tb_render_stage_inline;
   endtask
 
   task automatic blank(input int lines);
-    repeat (lines * LINE_CYCLES) @(negedge clk);
+    repeat (lines * line_cycles) @(negedge clk);
   endtask
 
   // Wait for the frame's done pulse
@@ -467,13 +480,13 @@ module tb_render_stage_inline;
       errors++;
       return;
     end
-    rows = seen_pixels[out_frame].size() / PANEL_W;
+    rows = seen_pixels[out_frame].size() / panel_w;
     miss = 0;
-    for (int i = 0; i < rows * PANEL_W; i++) begin
+    for (int i = 0; i < rows * panel_w; i++) begin
       want = expected[index][i];
       if (seen_pixels[out_frame][i] !== want) begin
         if (miss < LIST_MAX) begin
-          $display("%s: pixel (%0d, %0d) is %08h, model %08h", name, i % PANEL_W, i / PANEL_W,
+          $display("%s: pixel (%0d, %0d) is %08h, model %08h", name, i % panel_w, i / panel_w,
                    seen_pixels[out_frame][i], want);
         end
         miss++;
@@ -485,11 +498,11 @@ module tb_render_stage_inline;
       $error("%s: %0d pixels differ from the bit-accurate model", name, miss);
       errors++;
     end
-    if (complete && seen_pixels[out_frame].size() != PIXELS) begin
+    if (complete && seen_pixels[out_frame].size() != pixels) begin
       $error("%s: output frame holds %0d pixels", name, seen_pixels[out_frame].size());
       errors++;
     end
-    if (!complete && (rows == 0 || rows >= PANEL_H || seen_pixels[out_frame].size() % PANEL_W != 0)) begin
+    if (!complete && (rows == 0 || rows >= panel_h || seen_pixels[out_frame].size() % panel_w != 0)) begin
       $error("%s: a frame that ended early left %0d pixels", name, seen_pixels[out_frame].size());
       errors++;
     end
@@ -566,7 +579,7 @@ module tb_render_stage_inline;
 
     if (reset_after[index] > 0) begin
       fork
-        stream_frame(VIEW_H, 0, 0);
+        stream_frame(view_h, 0, 0);
       join_none
       repeat (reset_after[index]) @(posedge clk);
       disable fork;
@@ -602,7 +615,7 @@ module tb_render_stage_inline;
     end
 
     if (complete) begin
-      stream_frame(VIEW_H, 0, first_taken ? 1 : 0);
+      stream_frame(view_h, 0, first_taken ? 1 : 0);
       blank(BLANK_LINES);
       wait_done(name, done_before);
       check_sums(name, index, 1'b1, late_base, early_base, wait_base, stall_base, sums_at_start);
