@@ -272,8 +272,10 @@ def build_model(file_list, top, model_dir, args, opt, log_name="build.log"):
         parallel = "1"
         server = SLOTS.shared()
         jobs = 1 if server else args.jobs
+    # Keep the code that runs once at start at -O0. At -O1 the compiler spent over 20 minutes on
+    # the largest such file of a render stage model.
     command = ["make", "-C", obj, "-f", prefix + ".mk"] + ([] if server else ["-j", "{slots}"]) + [
-        "VM_PARALLEL_BUILDS=" + parallel, "OPT_FAST=" + opt, "OPT_SLOW=" + opt, prefix]
+        "VM_PARALLEL_BUILDS=" + parallel, "OPT_FAST=" + opt, "OPT_SLOW=-O0", prefix]
     return shell(command, os.path.join(model_dir, log_name), args.build_timeout, extra=jobs - 1,
                  server=server)
 
