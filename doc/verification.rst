@@ -2079,7 +2079,8 @@ Coverage
 ``make coverage`` measures line, branch and cover point coverage of the RTL in
 Verilator. It builds every unit testbench with line coverage, cover properties
 and assertions, writes each unit's stimulus with its ``gen.py`` first and
-passes the plusargs of the test's make target. It also builds both shipped
+passes the plusargs of the test's make target, or those of the test's coverage
+form. It also builds both shipped
 builds into one model (``dv/coverage/amv_builds.sv``), which runs a short
 register test of its own on each build: every register of the register table
 at its reset value, a few written values read back, and the reset values again
@@ -2089,15 +2090,55 @@ unconfigured block. The output goes to ``build/coverage``, with the summary in
 through ``COVERAGE_FLAGS``, for example ``make coverage COVERAGE_FLAGS="--jobs
 2"``.
 
+A coverage form runs every check of its unit test on less stimulus, so that
+the run ends well inside its run limit. ``dv/coverage/forms.txt`` gives each
+form as the options of the unit's ``gen.py`` and its plusargs, and the run
+builds the unit test's own testbench. The forms are:
+
+============================  ==================================================
+Run                           Coverage form (``--cover``)
+============================  ==================================================
+``unit-render_stage``         The four frames of the unit test on 64x40 views
+                              into a 128x80 panel, with the warp spreads scaled
+                              by the view width. The reset comes 8,000 cycles
+                              into the third frame.
+``unit-render_stage_inline``  The four frames on 64x40 views into a 128x80
+                              panel. The testbench reads both sizes and the line
+                              periods from the case files. The input line
+                              period is 593 cycles and the panel line period 293
+                              panel cycles, the full periods scaled by the view
+                              width and shortened three times more. The early
+                              end comes in line 22, and the reset at the same
+                              number of input lines into the frame as in the
+                              unit test, so that 38 rows have been retired in
+                              both.
+``unit-solve_stage``          The ``grid`` and ``empty`` cases on a 12x16 grid
+                              (band 17, longer than the scalar product) instead
+                              of 32x18. The other cases, the error responses,
+                              both aborts and the reset in mid-solve stay.
+============================  ==================================================
+
+``unit-window`` runs its full stimulus. Both render stage forms keep every
+check of their unit tests, among them the 99 % share within 2 codes of the
+float64 model and, for complete inline frames, no late or early drop, output
+wait or input stall. With line periods four times shorter than the scaled ones
+the inline form failed that check with 775 output-wait cycles in its first
+frame, so its periods are three times shorter.
+
 At most ``--jobs`` runs (4 by default) go at a time, and each holds one
 process from its stimulus to the end of its simulation. The longest runs start
 first (``LONG_FIRST`` in ``dv/coverage/run.py``). Every model is compiled
 without C++ optimization (``-O0``), which costs the least processor time for
 these short runs, and ``dv/coverage/run_options.txt`` can give one run another
-level. The Verilator runtime library is compiled once and copied into every
+level (``-O1`` for the analysis stage, saliency and both render stage runs).
+That level applies to the code that runs every cycle, and the start-up code
+stays at ``-O0``, because at ``-O1`` the compiler spent over 20 minutes of
+processor time on the largest start-up file of each render stage model and
+was stopped. The Verilator runtime library is compiled once and copied into every
 model, because all models are verilated with the same options, and a run that
 waits for it gives its process back meanwhile. A model of more than 20 MB of
-C++ (the shipped builds, 238 MB, and ``unit-solve_stage``) is compiled in
+C++ (the shipped builds, 238 MB, the render stage tests, ``unit-solve_stage``
+and ``unit-window``) is compiled in
 parallel on the processes that are free, or under ``make -j`` on those that
 make's job server hands out as they come free, and every other model as one
 file. Compiled as one file, the shipped builds' model had taken more processor
@@ -2138,8 +2179,8 @@ Run                           Finding
 ``unit-asm_core``,            The testbench started with reset low and no edge. It
 ``unit-back_sub``,            now asserts reset by an edge at time 0, and the tests
 ``unit-warp_interp``,         pass in both simulators. ``unit-render_stage`` passes in
-``unit-render_stage``,        the simulator and was not run again in Verilator, as it
-``unit-frame_sched``,         is skipped. The scheduler tests got the same change.
+``unit-render_stage``,        the simulator, and in Verilator in its coverage form.
+``unit-frame_sched``,         The scheduler tests got the same change.
 ``unit-frame_sched_inline``
 ``unit-panel_out``            A reset synchronizer of the clock-crossing FIFO starts
                               low, and the FIFO checker finds a side open in reset at
@@ -2174,7 +2215,7 @@ counted.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line as a path,
 an optional line range and the reason. They are only for code that no input
-can reach. The file holds no exclusion.
+can reach. They are listed with their reasons under Files below 95 %.
 
 
 Cover points
@@ -2204,30 +2245,28 @@ Cover property                              Corner case
 Figures
 ~~~~~~~
 
-The figures below are those of the coverage part of the ``make ci`` run on
-commit 4f9cb6d given under Continuous integration (8 processes shared with
-the other parts). It ran 31 runs. ``unit-panel_out`` failed at its first clock
-edge only, as a known failure then, and its coverage is counted. Its
-testbench now holds the assertions off up to that edge (Random initial
-state). ``unit-solve_stage`` simulated for 400 s of the run limit of 600 s
-(``--timeout``) at -O0, and in later runs on a machine loaded to about 20 on
-8 cores it ran over the limit and failed ``make coverage``. It is now built at
--O1 (``dv/coverage/run_options.txt``), which in an earlier measurement cut its
-simulation to 82 s and cost about 300 s more processor time in its compile.
-In the ``make ci`` run on commit de4bdf3 it passed in 1,237 s of wall clock
-and 1,208 s of processor time, most of it in the compile, which has a limit
-of 1,800 s, and ``make coverage`` passed with 96.2 % of lines and 96.8 % of
-branches.
+``make coverage COVERAGE_FLAGS="--jobs 2"`` was run under ``nice`` on the tree
+of commit aa894da (the coverage forms, the window testbench fix and the staged
+window banks), on the 8-core machine shared with other work at a load of 11
+to 40. It ran 33 of its 35 runs to a pass in 2,508 s of wall clock. The two
+render stage runs were stopped in their ``-O1`` compile after 1,583 s and
+1,589 s of processor time, each inside the start-up file of its model, so
+``make coverage`` failed on them, and the runner took 4,747 s of processor
+time in all, 1,575 s of it outside those two compiles. With the start-up code
+at ``-O0`` (commit 5f2fa81) the two runs were run again alone, one process
+each, into the same build folder, and ``--report-only`` merged all 35 runs on
+commit 1ce2463 with the exclusions below. No single ``make coverage`` has run
+all 35 runs to their end since, so its whole time is not known.
 
 ==============================  ===========================================
 Figure                          Value
 ==============================  ===========================================
-Lines of both shipped builds    9,377 of 9,745 (96.2 %)
-Branches                        7,096 of 7,329 (96.8 %)
+Lines of both shipped builds    9,588 of 9,709 (98.8 %)
+Branches                        7,450 of 7,566 (98.5 %)
 Cover points hit                6 of 6
-Runs                            31 (15 in ``dv/coverage/skip.txt``)
-Processor time                  2,035 s
-Wall clock                      712 s
+Runs                            35 passed (12 in ``dv/coverage/skip.txt``)
+Wall clock, 33 runs             2,508 s
+Processor time, 33 runs         1,575 s
 ==============================  ===========================================
 
 =============================================  ======  ==================================
@@ -2241,33 +2280,86 @@ Cover point                                    Hits    Runs
 ``amv_watchdog_checker.c_abort``               17      ``unit-frame_sched`` (6),
                                                        ``unit-frame_sched_inline`` (11)
 ``amv_frame_sched_checker.c_trunc_resize``     1       ``unit-frame_sched``
-``amv_warp_interp_checker.c_extrapolated``     6       ``unit-warp_interp``
+``amv_warp_interp_checker.c_extrapolated``     9       ``unit-render_stage`` (3),
+                                                       ``unit-warp_interp`` (6)
 =============================================  ======  ==================================
 
-==============================  ==============  ========================================
-Item                            Processor time  Note
-==============================  ==============  ========================================
-Shipped builds (``builds``)     634 s           Verilated once, 238 MB of C++ compiled
-                                                in parallel
-``unit-solve_stage``            561 s           Mostly its compile of 30 MB of C++
-``unit-saliency``               217 s
-``unit-ldlt_engine``            94 s
-27 other unit runs              4 s to 78 s     526 s in all
-==============================  ==============  ========================================
+The longest runs, with their wall clock from the start of their runner and
+their processor time, build and stimulus included:
 
-The remaining 3 s of the part's 2,035 s went to the runner and the merge.
-``unit-window`` was stopped unfinished after 820 s of processor time at -O2
-in an earlier run and is skipped since.
+================================  ========  ==============  ==================================
+Run                               Wall      Processor time  Note
+================================  ========  ==============  ==================================
+Shipped builds (``builds``)       586 s     552 s           238 MB of C++ compiled in parallel
+``unit-render_stage_inline``      417 s     412 s           Run alone at ``-O1``, 67 s of it in
+                                                            the simulation
+``unit-render_stage``             346 s     342 s           Run alone at ``-O1``, 33 s of it in
+                                                            the simulation
+``unit-solve_stage``              329 s     309 s           ``-O0``
+``unit-window``                   106 s     148 s           ``-O0``, full stimulus
+``unit-saliency``                 138 s     131 s           ``-O1``
+29 other unit runs                4 s to    435 s in all
+                                  57 s
+================================  ========  ==============  ==================================
 
-The wall clock of a run shows its time from the start of ``make coverage``
-including the wait for a free process, because every build and run waits its
-turn in one queue. An earlier run with every unit (``--all``, before the
-render stage and the first edge fixes) measured the runs that are now skipped:
-``unit-render_stage_inline`` took 885 s of processor time and did not finish
-within ten minutes, ``unit-render_stage`` took 583 s before it failed at its
-first clock edge, and ``unit-window`` at -O0 did not finish within ten minutes
-after 408 s. ``unit-analysis_stage`` at -O0 ran over five minutes before it was
-stopped.
+Before its coverage form the solve stage's run simulated for 400 s of its run
+limit of 600 s at ``-O0`` and ran over the limit on a loaded machine, and it
+was built at ``-O1`` for that reason. Its form simulated for 176 s of
+processor time at ``-O0`` when it was measured alone. The memory-to-memory
+render form simulated for 312 s of processor time at ``-O0``, above half of
+the limit, which is why both render stage runs take ``-O1``.
+
+Files below 95 %
+~~~~~~~~~~~~~~~~
+
+The merged run above leaves these files of the shipped builds below 95 % of
+their lines or branches. The unit run is the one whose testbench holds the
+file.
+
+======================================  ========  =========  =========================
+File                                    Lines     Branches   Unit run
+======================================  ========  =========  =========================
+``rtl/input/amv_analysis_stage.v``      59.8 %    65.1 %     ``unit-analysis_stage``,
+                                                             skipped
+``rtl/top/amv_core.v``                  61.1 %    69.2 %     none (builds only)
+``rtl/control/amv_config_check.v``      82.0 %    90.9 %     none
+``rtl/features/amv_corner.v``           100 %     81.5 %     ``unit-features``
+``rtl/features/amv_nms.v``              100 %     85.2 %     ``unit-features``
+``rtl/render/amv_ewa_lattice.v``        89.1 %    85.1 %     ``unit-ewa_unit``
+``rtl/features/amv_features.v``         100 %     86.2 %     ``unit-features``
+``rtl/features/amv_wh_desc.v``          100 %     86.8 %     ``unit-features``
+``rtl/control/amv_regs.v``              91.4 %    91.7 %     ``unit-ctrl_regs``
+``rtl/common/amv_ram_1rw.v``            100 %     91.7 %     ``unit-ram_tiling``
+``rtl/saliency/amv_fft.v``              95.8 %    91.7 %     ``unit-fft``
+``rtl/assembly/amv_asm_feed_fetch.v``   98.8 %    94.1 %     ``unit-asm_feeder``
+``rtl/input/amv_stream_in.v``           97.4 %    94.8 %     ``unit-stream_in``
+======================================  ========  =========  =========================
+
+Every window file (``amv_window``, its bank, port, queue, adder and sums) is
+at 100 % of lines and branches. Two files with a unit test of their own stay
+below 90 %, and no stimulus was added for them. ``amv_analysis_stage.v`` is
+reached only by the register test, because ``unit-analysis_stage`` is skipped
+for its run time and has no coverage form yet. ``amv_features.v`` misses 4 of
+its 29 branches in ``unit-features``, and its submodules ``amv_corner``,
+``amv_nms`` and ``amv_wh_desc`` miss ``else`` branches there too. Those
+branches were not read line by line, so it is not known whether stimulus can
+reach them. ``amv_ewa_lattice.v`` (the render unit's lattice tables) has no
+unit test of its own and is below 90 % of its branches in ``unit-ewa_unit``
+and the render stage forms.
+
+``dv/coverage/exclusions.txt`` holds these exclusions, each of code that
+runs only at elaboration:
+
+=====================================  ===================================================
+Excluded lines                         Reason
+=====================================  ===================================================
+``rtl/common/amv_ram_1r1w.v:22-109``   Constant functions that choose the macro tiling,
+                                       called only in localparams
+``rtl/common/amv_ram_1rw.v:19-92``     The same in the single-port wrapper
+``rtl/common/amv_ram_tree.v:20-109``   Constant functions that shape the read tree,
+                                       called only in localparams and generate loops
+``rtl/solver/amv_pcs_dot.v:47-66``     Constant functions that size the adder tree
+=====================================  ===================================================
 
 Write arbiter test in Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2292,6 +2384,22 @@ whose data is incomplete, as the port guard does. The test passes in Verilator
 on seeds 1 to 4 and 6 and in the simulator on seeds 1 to 4. On seed 5 in
 Verilator it fails its own stimulus check, because no unaligned illegal
 request was taken behind an open burst.
+
+Window test in Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``unit-window`` passed in the simulator in about 8 s but never ended in
+Verilator, where it was stopped after 820 s of processor time. The fault was
+in the testbench, and the design behaves the same in both simulators. The
+testbench waited for its four unit queues to drain with ``wait
+(queues_empty())``. Verilator 5.052 evaluates a function call in a wait
+condition once, when the wait starts, and does not evaluate it again when the
+queues change, so the wait blocked for good behind the first queue that held
+records (the rate part, after the two memory-to-memory frames), with the
+queues empty and the window idle. The simulator evaluates the call again on
+every change. The testbench now polls the queues at every rising clock edge,
+and the test passes in both simulators with its full stimulus, in 7 s of
+simulation at -O1 in Verilator.
 
 Mutants
 -------

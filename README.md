@@ -179,7 +179,7 @@ the weaknesses found so far.
 | Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, the larger ones as their submodules, and `amv_l1_cache` (32 of 64 entries), `amv_window_port` (16 of 32 bank queues), `amv_matcher` (8 of 16 lanes) and `amv_ldlt_lanes` (32 of 112 lanes) at the reduced sizes of `pnr/parameters.txt`, which doc/synthesis.rst (Layout) gives with their reasons. 34 of its 49 units pass every check, among them the reduced L1 cache, window port and LDLT lanes. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300, `amv_matcher` 7,897), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, a routing blockage at the pin edge gave more violations, and vias inside the pins left `amv_sobel` at 378. The units with the most such macros did not finish routing. `amv_features` (104 macros) was stopped after 8 passes of the detailed router at 7,284 violations, and `amv_binner` (96) ended with open nets at 8,610. In an earlier run `amv_scene_cut` (162) ended with open nets at 14,059, `amv_box_filter` (72) was stopped at 5,731, and `amv_map_store` (648) was stopped in macro placement and has not been run again. `amv_scene_cut` has not been laid out since its RTL changed. `amv_window_bank` (one wrapper of 270 macros) misses setup by 4,937 ps after the repair of the clock tree step, from its write address register `s3_addr` to the address pins of all 270 macros across the die, and was stopped in the router's first pass. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. Units whose RTL has not changed since an earlier run keep that run's figures, as the table in doc/synthesis.rst marks. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level runs of the synthesized netlist have rows of their own. |
 | Gate-level top-level test | Not run to its end | The sign-off requires one top-level test on the synthesized netlist to pass. `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render against the model, runs the whole netlist (4.67 M cells) at 7 to 12 cycles a second on a machine loaded to about 30 on 8 cores, so its 1,193,840 cycles would take 28 to 47 hours, and at the 16 cycles per processor second measured about 21 hours on an idle core. It was stopped at cycle 41,000, in the analysis of frame 0, with no error up to there. The design was not cut down to make the run fit. Shorter tests of `tb_m2m` pass on the netlist with every check at the ports, `make gate-reg_reset` (308 cycles), `make gate-core_reset` (2,877 cycles, a core reset during an APB access and AXI reads), `make gate-reg_rw` (5,760 cycles) and eight other short tests (doc/verification.rst, Gate-level results), but none of them moves a frame. `por_traffic`, the other `e2e_` tests and `illegal_axi`, which has no netlist run, were not run on the netlist. |
 | Formal proofs | Bounded proofs | `make formal` runs the 24 proofs of doc/verification.rst (Running the proofs) with a limit of 600 s each, and fails on any failure, undecided proof or time-out. In the `make ci` run of the row above all 23 of that time passed in 589 s of wall clock and 470 s of processor time. The window bank's harness has since been rewritten for the staged bank. Run alone on that change, its proof passed in 166 s, its cover task reached all 28 of its covers, and the four window tasks passed (`python3 dv/formal/run.py amv_window_bank`, then `python3 dv/formal/run.py amv_window`). The read arbiter, the write arbiter with its grant and answer bounds, the synchronous FIFO in both pop forms, the clock-crossing FIFO, the window bank and the window's bank queue pass in full, by PDR or k-induction, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. The window's `order` task is the nearest to its limit, at 207 s in that run, and on a machine loaded to about 25 it took 394 s and once ran into the limit at cycle 19 of 20. Details and times are in the verification plan. |
-| Coverage | Met, runs left out | `make coverage` runs in `make ci`. In the run of the Checks in CI row it reached 96.2 % of lines and 96.8 % of branches of both shipped builds and hit all six cover points, in 712 s of wall clock and 2,035 s of processor time. It runs the unit tests and a register test of both shipped builds from random initial state, and leaves out the analysis stage, the window and both render stage unit runs, whose stimulus or simulation costs minutes each, and the top-level tests, whose models take about ten minutes each to compile (listed with reasons in `dv/coverage/skip.txt` and `top_tests.txt`), so the window files are reached only by the register test, with no traffic. The longest run, `unit-solve_stage`, simulated for 400 s of its run limit of 600 s at -O0 in that run and ran over the limit on a machine loaded to about 20 on 8 cores, failing `make ci` once, so it is now built at -O1, and passed in 1,237 s with its compile in the next `make ci` (doc/verification.rst, Figures). See doc/verification.rst, Coverage. |
+| Coverage | Met, not run whole in one pass | `make coverage` runs in `make ci`. It runs the unit tests, the coverage forms of the two render stage tests and the solve stage test (the same checks on less stimulus, `dv/coverage/forms.txt`) and a register test of both shipped builds, from random initial state. It leaves out the analysis stage unit run, whose stimulus takes minutes, and the top-level tests, whose models take about ten minutes each to compile (`dv/coverage/skip.txt`, `top_tests.txt`). `unit-window` had never ended in Verilator because of a testbench wait that Verilator does not evaluate again, and now runs with its full stimulus (doc/verification.rst, Window test in Verilator). The solve stage's coverage run simulated for 176 s of processor time in its coverage form and is built at -O0 again. On the tree of commit aa894da, `make coverage COVERAGE_FLAGS="--jobs 2"` ran 33 of its 35 runs to a pass in 2,508 s of wall clock and 1,575 s of processor time. The two render stage runs were stopped after 26 minutes each in their -O1 compile, which now keeps its start-up code at -O0, and passed when run again on their own. All 35 runs merged reach 98.8 % of lines and 98.5 % of branches and hit all six cover points, with the elaboration-time functions of `dv/coverage/exclusions.txt` left out. No single `make coverage` has run all 35 runs since, so its whole time is not known. Every window file is at 100 %, and `amv_analysis_stage.v` (its unit run skipped) and `amv_features.v` (86.2 % of branches) are the files with a unit test of their own below 90 % (doc/verification.rst, Coverage, Figures and Files below 95 %). |
 | Random initial state in coverage | Weakness | In `make coverage`, which starts every register and memory at a random value in Verilator, a flop reset through `amv_reset_sync` sees no reset edge when the synchronizer's output or input starts low, so it keeps its random value until its first clock edge, while in hardware the reset level holds it. The top-level testbenches and the unit testbenches of every unit with a reset synchronizer inside (`analysis_stage`, `async_fifo`, `axi_guard`, `panel_out`, `render_stage_inline` and `solve_stage`) therefore hold the assertions off until the first edge of each clock has passed. `unit-panel_out`, whose FIFO checker found a side of the clock-crossing FIFO open in reset at that edge, now passes in `make coverage` and is no longer a known failure. No assertion checks the design at the first clock edge. |
 | Unit checkers at the top level | Run on an earlier tree | Both top-level file lists bind the checker of every unit of their build, the window port, window queue and reset synchronizers included. With them, and from a random start state, `make test` passes, as in the run of the Checks in CI row. The long tests passed on the tree of commit 4f9cb6d (row above), where the window queue's checker was bound only in its unit test and the window port and reset synchronizer checkers did not exist. |
 | Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs it in two states, so an unknown value can no longer reach a check, and only the netlist runs (`make gate-reset`, `make gate-NAME`) run the design in four states. The unit testbenches whose units hold a reset synchronizer hold the assertions off up to the first clock edge, as the top-level testbenches do (see the row above). `unit-render_stage_inline` passes from a random start on seed 1. |
