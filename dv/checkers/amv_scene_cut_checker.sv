@@ -63,10 +63,10 @@ module amv_scene_cut_checker (
       thumb_valid && thumb_ready && started |-> position > last_position)
   else $error("%m: vertex (%0d, %0d) out of order", column, row);
 
-  // One answer for every end that no abort meets, five cycles later
+  // One answer for every end that no abort meets, nine cycles later
   a_done_follows_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      thumb_end && !cut_abort ##1 !cut_abort [* 4] |=> cut_done)
+      thumb_end && !cut_abort ##1 !cut_abort [* 8] |=> cut_done)
   else $error("%m: no answer to the end of a thumbnail");
 
   // An aborted frame gets no answer
@@ -75,7 +75,7 @@ module amv_scene_cut_checker (
   else $error("%m: answer to an aborted frame");
 
   a_done_has_end :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_done |-> $past(thumb_end, 5))
+  assert property (@(posedge clk) disable iff (!rst_n) cut_done |-> $past(thumb_end, 9))
   else $error("%m: answer without an end");
 
   a_flag_with_done :

@@ -33,7 +33,12 @@ module amv_scene_cut (
   localparam integer SUM_W = 32;
   localparam integer COUNT_W = 15;
   localparam integer KEY_W = 2 * VIEW_W + COL_W + ROW_W;
-  localparam integer END_DELAY = 4;
+  localparam integer GROUP_DEPTH = 2048;
+  localparam integer LEVELS = 2;
+  localparam integer READ = 1 + 2 * LEVELS;
+  localparam integer COMPARE = 1 + READ;
+  localparam integer SUM = COMPARE + 1;
+  localparam integer END_DELAY = SUM + 1;
 
   input wire clk;
   input wire rst_n;
@@ -56,21 +61,26 @@ module amv_scene_cut (
   wire [ROW_W-1:0] in_row;
   wire [ADDR_W-1:0] in_addr;
 
-  reg valid_s1;
-  reg [LUMA_W-1:0] luma_s1;
+  reg [SUM:1] stage_valid;
+  reg [LUMA_W-1:0] stage_luma[1:COMPARE];
   reg [ADDR_W-1:0] addr_s1;
-  reg valid_s2;
-  reg [LUMA_W-1:0] luma_s2;
-  wire [LUMA_W-1:0] previous_s2;
-  wire [LUMA_W-1:0] difference_s2;
-  reg valid_s3;
-  reg signed [TERM_W-1:0] term_s3;
+  wire [LUMA_W-1:0] previous_compare;
+  wire [LUMA_W-1:0] luma_compare;
+  wire [LUMA_W-1:0] difference_compare;
+  reg signed [TERM_W-1:0] term_sum;
+  wire valid_sum;
   reg [END_DELAY-1:0] end_delay;
-  wire end_s4;
+  wire end_last;
+  integer stage;
+
+  // The read valid of the RAM is read by no logic here
+  // verilator lint_off UNUSEDSIGNAL
+  wire thumbnail_valid;
+  // verilator lint_on UNUSEDSIGNAL
 
   reg signed [SUM_W-1:0] excess;
   reg [COUNT_W-1:0] samples;
-  wire signed [SUM_W-1:0] term_wide_s3;
+  wire signed [SUM_W-1:0] term_wide;
   wire [KEY_W-1:0] key;
   reg [KEY_W-1:0] stored_key;
   reg [COUNT_W-1:0] stored_samples;
@@ -92,48 +102,60 @@ module amv_scene_cut (
   assign in_row = thumb_data[THUMB_ROW_LSB+:ROW_W];
   assign in_addr = {1'b0, in_row, 7'd0} + {2'b00, in_row, 6'd0} + {{(ADDR_W - COL_W) {1'b0}}, in_col};
 
+  // Step the samples through the RAM's read latency
+  // An abort drops every sample in flight from the sum, however short the abort, because the
+  // loop is longer than the abort pulse may be. Their writes have already issued and stay.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
+      stage_valid <= {SUM{1'b0}};
+    end else if (cut_abort) begin
+      stage_valid <= {{(SUM - 1) {1'b0}}, take};
     end else begin
-      valid_s1 <= take;
-      valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
+      stage_valid <= {stage_valid[SUM-1:1], take};
     end
   end
 
   always @(posedge clk) begin
-    luma_s1 <= thumb_data[THUMB_LUMA_LSB+:LUMA_W];
     addr_s1 <= in_addr;
-    luma_s2 <= luma_s1;
+    stage_luma[1] <= thumb_data[THUMB_LUMA_LSB+:LUMA_W];
+    for (stage = 2; stage <= COMPARE; stage = stage + 1) begin
+      stage_luma[stage] <= stage_luma[stage-1];
+    end
   end
 
   // Swap the new sample for the previous frame's in one access
-  amv_ram_1r1w #(
-      .WIDTH (LUMA_W),
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
+  // The write data is the incoming sample and never the word read, so no forwarding is needed.
+  // The read and write of a sample reach the macro in the same cycle, as with a flat RAM.
+  amv_ram_tree #(
+      .WIDTH      (LUMA_W),
+      .DEPTH      (DEPTH),
+      .ADDR_W     (ADDR_W),
+      .GROUP_DEPTH(GROUP_DEPTH),
+      .LEVELS     (LEVELS)
   ) u_thumbnail (
-      .clk    (clk),
-      .wr_en  (valid_s1),
-      .wr_addr(addr_s1),
-      .wr_data(luma_s1),
-      .rd_en  (valid_s1),
-      .rd_addr(addr_s1),
-      .rd_data(previous_s2)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (stage_valid[1]),
+      .wr_addr (addr_s1),
+      .wr_data (stage_luma[1]),
+      .rd_en   (stage_valid[1]),
+      .rd_addr (addr_s1),
+      .rd_data (previous_compare),
+      .rd_valid(thumbnail_valid)
   );
 
   // Compare 256 |difference| with the threshold sample by sample, so that the
   // sign of the sum says whether the mean exceeds it
-  assign difference_s2 = (luma_s2 > previous_s2) ? luma_s2 - previous_s2 : previous_s2 - luma_s2;
+  assign luma_compare = stage_luma[COMPARE];
+  assign difference_compare = (luma_compare > previous_compare) ? luma_compare - previous_compare :
+      previous_compare - luma_compare;
 
   always @(posedge clk) begin
-    term_s3 <= $signed({2'b00, difference_s2, 8'd0}) - $signed({2'b00, cfg_threshold});
+    term_sum <= $signed({2'b00, difference_compare, 8'd0}) - $signed({2'b00, cfg_threshold});
   end
 
-  assign term_wide_s3 = {{(SUM_W - TERM_W) {term_s3[TERM_W-1]}}, term_s3};
+  assign valid_sum = stage_valid[SUM];
+  assign term_wide = {{(SUM_W - TERM_W) {term_sum[TERM_W-1]}}, term_sum};
 
   // Delay the end of the thumbnail past the last sample's sum
   always @(posedge clk or negedge rst_n) begin
@@ -146,7 +168,7 @@ module amv_scene_cut (
     end
   end
 
-  assign end_s4 = end_delay[END_DELAY-1];
+  assign end_last = end_delay[END_DELAY-1];
 
   // Sum the frame; a sample of the next frame may arrive with the end. An aborted frame's samples
   // stay in the thumbnail but are not counted, and the stored key and count are kept, so the next
@@ -158,11 +180,11 @@ module amv_scene_cut (
     end else if (cut_abort) begin
       excess  <= {SUM_W{1'b0}};
       samples <= {COUNT_W{1'b0}};
-    end else if (end_s4) begin
-      excess  <= valid_s3 ? term_wide_s3 : {SUM_W{1'b0}};
-      samples <= {{(COUNT_W - 1) {1'b0}}, valid_s3};
-    end else if (valid_s3) begin
-      excess  <= excess + term_wide_s3;
+    end else if (end_last) begin
+      excess  <= valid_sum ? term_wide : {SUM_W{1'b0}};
+      samples <= {{(COUNT_W - 1) {1'b0}}, valid_sum};
+    end else if (valid_sum) begin
+      excess  <= excess + term_wide;
       samples <= samples + 1'b1;
     end
   end
@@ -179,9 +201,9 @@ module amv_scene_cut (
       cut_done <= 1'b0;
       cut_flag <= 1'b0;
     end else begin
-      cut_done <= end_s4;
-      cut_flag <= end_s4 & comparable & (excess > 0);
-      if (end_s4) begin
+      cut_done <= end_last;
+      cut_flag <= end_last & comparable & (excess > 0);
+      if (end_last) begin
         stored_valid <= (samples != {COUNT_W{1'b0}});
         stored_key <= key;
         stored_samples <= samples;
