@@ -1,5 +1,7 @@
 // Saliency and edge map store
-module amv_map_store (
+module amv_map_store #(
+    parameter integer WORDS = 10368
+) (
     clk,
     rst_n,
     map_set_busy,
@@ -25,7 +27,6 @@ module amv_map_store (
   localparam integer BANKS = SETS * VIEWS;
   localparam integer SAMPLE_W = 2 * AMV_MAP_W;
   localparam integer WORD_W = 2 * SAMPLE_W;
-  localparam integer WORDS = AMV_VERTEX_MAX / 2;
   localparam integer WORD_ADDR_W = AMV_VERTEX_W - 1;
   localparam integer LATENCY = AMV_MAP_READ_LATENCY;
   localparam integer TAG_W = 2 + WORD_ADDR_W;
