@@ -341,7 +341,7 @@ grid size the next frame is compared with the first frame of the new size. A
 core reset empties the store, and the first frame after it gives no cut.
 
 A frame that ends early is aborted with ``cut_abort``, held high for at least
-four cycles after its last sample. The samples that it delivered stay in the
+one cycle after its last sample. The samples that it delivered stay in the
 store, in place of the previous frame's samples at those vertices, but its
 partial sum is dropped, it gets no answer, and the store keeps the size and
 sample count of the last complete frame. The next complete frame is therefore
@@ -354,11 +354,19 @@ The detector takes one sample per cycle and is always ready, except during a
 reset and in the first cycle after it. Vertex (c, r) is kept at address
 192 r + c. You pulse ``thumb_end`` (the scaler's done pulse) in or after the
 cycle in which the frame's last sample is taken, and samples taken after that
-cycle belong to the next frame. Five cycles after ``thumb_end`` the detector
+cycle belong to the next frame. Nine cycles after ``thumb_end`` the detector
 pulses ``cut_done`` for one cycle, with ``cut_flag`` set for a cut. The
 configuration inputs must stay stable from the first sample of a frame until
 its ``cut_done``, so the next frame's samples may follow the end pulse at once
 only when its configuration is the same.
+
+The thumbnail is a staged RAM (``amv_ram_tree``) of eleven groups of 2,048
+words behind two register levels, so the stored luma of a sample returns five
+cycles after the sample is taken. A sample writes its new luma in the same
+access that reads the old one, and the word written never depends on the word
+read, so the detector needs no forwarding. A later sample's read sees every
+earlier write, as with a single RAM. An abort drops every sample still in the
+pipeline from the sum, while their writes have already been issued and stay.
 
 Ports
 -----

@@ -495,6 +495,8 @@ Unit                    Shipped size                    Reduced size            
 ``amv_matcher``         16 bank lanes                   8 bank lanes                    25,999 (40,402)
 ``amv_ldlt_lanes``      112 lanes, 7 read groups        32 lanes, 2 read groups         20,552 (71,283)
 ``amv_pcs_dot``         112 lanes, 4 tree stages        8 lanes, 2 tree stages          25,696
+``amv_map_store``       4 banks of 10,368 words,        4 banks of 3,072 words,         16,793 (47,927)
+                        11 groups each                  3 groups each
 ======================  ==============================  ==============================  =====================
 
 The scalar product ``amv_pcs_dot`` is laid out at 8 lanes so that its
@@ -518,6 +520,12 @@ coordinate multipliers and both output FIFOs. Its lane count became a module
 parameter for this. At the shipped size the reference that the equivalence
 check reads is the same text as before that change, and ``make unit-matcher``
 passes.
+
+The map store keeps its four banks, each a staged RAM with two register
+levels and groups of 1,024 words, and its merge loop, at three groups a bank
+in place of eleven. At full size it has 47,927 cells after synthesis, more
+than the flow takes whole. Its bank depth became a module parameter
+(``WORDS``) for this, with the shipped depth as its default.
 
 The LDLT lane banks hold one RAM wrapper per lane, as deep as the lane count.
 The wrapper picks the tiling of least footprint, so a bank of 32 words is one
@@ -655,13 +663,12 @@ commit df383d0 was laid out from the tree of that commit. A row whose commit
 is not recorded keeps the figures of an earlier ``make pnr`` run. Going by the
 commit history, the RTL of those units has changed since that run only by the
 RAM wrapper's ``READ_EVERY_CYCLE`` parameter, whose default leaves the
-wrapper's logic as it was, and by the change of the register file macros,
-which alters the tilings of ``amv_map_store`` and ``amv_window_bank`` among
-the units not laid out again. Rows of commit c13da67 were laid out without a
+wrapper's logic as it was, and by the change of the register file macros. Rows of commit c13da67 were laid out without a
 limit on clock skew, and rows of commit a7b92d6 with the skew of the clock
-tree held to 100 ps. A unit whose router ended with open nets, or that was
-stopped during routing, has no report, and its violations are the last count
-in the router's log.
+tree held to 100 ps. Rows of commits fe1d24f, 13cb7a9 and 6791c84 were laid
+out with the same limit and with their large RAMs staged (see *Staged RAM*). A unit
+whose router ended with open nets, or that was stopped during routing, has no
+report, and its violations are the last count in the router's log.
 
 =========================  ===========  =======  ==========  ==========  =======  ==========  =======  ==========  ===========  =========  ============  ========================================
 Unit                       Cells (syn)  Cells    Area (um2)  Setup WC    Hold WC  Setup BC    Hold BC  Violations  Equivalence  Result     Commit        Make target
@@ -673,7 +680,7 @@ Unit                       Cells (syn)  Cells    Area (um2)  Setup WC    Hold WC
 ``amv_fp_mul``             1,749        2,483    306         +40.7       +48.0    +509.4      +19.1    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_fp_mul``
 ``amv_axi_rd_arb``         1,836        5,390    560         +9.8        +47.6    +144.8      +18.4    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_axi_rd_arb``
 ``amv_line_buffer``        2,088        4,891    27,647      +56.3       +51.8    +181.4      +7.4     0           Proved       Pass       df383d0       ``make pnr UNITS=amv_line_buffer``
-``amv_scene_cut``          3,622        47,309   78,708      -21,515.8   +26.1    -21,016.7   +19.9    0           Proved       Fail       a7b92d6       ``make pnr UNITS=amv_scene_cut``
+``amv_scene_cut``          12,940       67,121   80,092      +177.4      +60.5    +565.1      +10.7    0           Proved       Pass       13cb7a9       ``make pnr UNITS=amv_scene_cut``
 ``amv_box_filter``         3,794        24,621   35,460      +65.8       +49.4    +174.9      +13.2    0           Proved       Pass       a7b92d6       ``make pnr UNITS=amv_box_filter``
 ``amv_panel_out``          2,825        5,291    640         +39.5       +48.5    +159.3      +19.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_panel_out``
 ``amv_axi_guard``          3,088        9,427    1,012       +61.8       +56.0    +174.3      +17.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_axi_guard``
@@ -701,11 +708,11 @@ Unit                       Cells (syn)  Cells    Area (um2)  Setup WC    Hold WC
 ``amv_warp_fetch``         3,913        11,877   6,855       +57.9       +76.4    +534.4      +19.9    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_warp_fetch``
 ``amv_warp_axis``          10,799       16,805   2,176       +29.5       +55.0    +503.8      +16.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_warp_axis``
 ``amv_warp_view``          8,811        14,238   1,808       +13.2       +47.5    +500.6      +16.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_warp_view``
-``amv_map_store``          13,187       -        -           -           -        -           -        -           Not run      Stopped    not recorded  ``make pnr UNITS=amv_map_store``
+``amv_map_store``          16,793       49,109   49,950      +47.2       +69.2    +174.5      +6.7     0           Proved       Pass       6791c84       ``make pnr UNITS=amv_map_store``
 ``amv_window_queue``       1,341        2,512    304         +161.7      +39.4    +573.5      +19.7    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_window_queue``
 ``amv_window_sums``        16,321       37,901   4,862       +50.7       +45.2    +677.0      +16.4    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_window_sums``
 ``amv_window_port``        25,656       46,150   5,569       +14.8       +45.2    +156.9      +16.0    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_window_port``
-``amv_window_bank``        9,658        -        -           -           -        -           -        -           Not run      Stopped    df383d0       ``make pnr UNITS=amv_window_bank``
+``amv_window_bank``        26,958       97,062   135,405     +109.9      +86.9    +458.3      +3.0     0           Proved       Pass       fe1d24f       ``make pnr UNITS=amv_window_bank``
 ``amv_phase_norm``         15,969       24,652   3,115       +27.3       +36.7    +511.0      +16.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_phase_norm``
 ``amv_sal_mul``            1,395        1,963    236         +21.9       +67.6    +499.2      +18.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_sal_mul``
 ``amv_fft_stage``          6,378        8,810    2,007       +42.5       +51.0    +495.4      +17.4    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_fft_stage``
@@ -780,24 +787,28 @@ Unit                  Latest path at the slow corner                  Setup WC  
                       ``ext_col``
 ====================  ==============================================  ===============  ===============
 
-``amv_scene_cut`` misses setup by 21,515.8 ps at the slow corner in both
-runs, with no router violation and its routed netlist proved equal to the
-RTL. Its thumbnail RAM is one wrapper of 324 fakeregfile_64x64 (162
-fakeregfile_128x64 before), whose write address register ``addr_s1`` drives
-the address pins of every macro, and the wire to the farthest of them takes
-22.6 ns. The skew limit does not touch this path, and no register at the
-wrapper's ports shortens a wire across the die.
+The three units whose RAM wrappers held hundreds of macros behind one
+address register now pass every check with their RAMs staged, each laid out
+in about five minutes of layout on two or three threads:
 
-``amv_map_store`` (1,296 fakeregfile_64x64, 648 fakeregfile_128x64 before)
-and ``amv_window_bank`` (one RAM wrapper of 270 fakeregfile_64x64) hold
-wrappers of the same kind and were not laid
-out again. In its earlier run ``amv_map_store`` was stopped in macro
-placement, and ``amv_window_bank`` missed setup by 4,937 ps after the repair
-of the clock tree step, from its write address register ``s3_addr`` to the
-address pins of all its macros across the die, and was stopped after 31
-minutes in the first pass of the detailed router. Each wrapper of more than a
-few dozen macros needs the register stages and grouped fan-out that the
-architecture gives it before these units can pass.
+=====================  ===================================  ======================  ===================
+Unit                   Staged RAM                           Before staging          After staging
+=====================  ===================================  ======================  ===================
+``amv_window_bank``    540 fakeregfile_64x64 at the         Setup WC -4,937 ps,     Setup WC +109.9 ps,
+                       default depth of 34,560 words,       stopped in the router   hold BC +3.0 ps
+                       17 groups of 2,048, 2 levels
+``amv_map_store``      4 banks of 3,072 words (reduced),    Stopped in macro        Setup WC +47.2 ps,
+                       3 groups of 1,024 each, 2 levels     placement (full size)   hold BC +6.7 ps
+``amv_scene_cut``      320 fakeregfile_64x64, 11 groups     Setup WC -21,515.8 ps   Setup WC +177.4 ps,
+                       of 2,048 words, 2 levels                                     hold BC +10.7 ps
+=====================  ===================================  ======================  ===================
+
+The window bank is laid out whole, at 26,958 cells after synthesis. In the
+scene-cut detector the write address register ``addr_s1`` drove the address
+pins of all 324 macros, and the wire to the farthest took 22.6 ns. Its last
+group of 256 words is now built from flops, so the unit holds 320 macros.
+The hold slack of the window bank at the fast corner, +3.0 ps, is the smallest
+of every unit that passes.
 
 The insertion delays measured on the routed trees lie between 14 ps and
 155 ps in the earlier runs and between 46 ps and 219 ps in the runs of
