@@ -213,6 +213,30 @@ def throttle_slack(delay_lines, margin, step_y, view_h, panel_h):
     return min(gaps)
 
 
+def rules_progress(margin, step_y, view_h, panel_h):
+    """Source rows started and rows retired when the token rule and the throttle stop.
+
+    Every row is taken as granted and every started source row as finished at
+    once, so only the two rules of the window hold the frame back. A unit
+    starts source row y while nominal(y) + margin < retire row + 48, and row R
+    retires once R + margin lies above the nominal row of every unit's next
+    source row. The frame can finish when the result is (view_h, panel_h).
+    """
+    line = 0
+    retired = 0
+    while True:
+        moved = False
+        while line < view_h and nominal_row(step_y, line) + margin < retired + WINDOW_ROWS:
+            line += 1
+            moved = True
+        token = nominal_row(step_y, line) if line < view_h else TOKEN_MAX
+        while retired < panel_h and retired + margin < token:
+            retired += 1
+            moved = True
+        if not moved:
+            return line, retired
+
+
 def truncated_rows(cut_line, delay_lines, margin, step_y, view_h, panel_h):
     """Most rows that a frame cut in input line cut_line can deliver.
 

@@ -113,6 +113,16 @@ def test_render_slack_of_the_supported_range():
     assert inline.throttle_slack(16, 20, STEP, 1080, 2160) < 0
 
 
+def test_rules_progress_of_the_margin():
+    # Up to a margin of 23 rows at two rows a line the token rule and the throttle let a frame
+    # finish, and from 24 rows the units stop before the first row can retire
+    assert inline.rules_progress(16, STEP, 1080, 2160) == (1080, 2160)
+    assert inline.rules_progress(23, STEP, 1080, 2160) == (1080, 2160)
+    assert inline.rules_progress(24, STEP, 1080, 2160) == (12, 0)
+    assert inline.rules_progress(30, STEP, 1080, 2160) == (9, 0)
+    assert inline.rules_progress(inline.MARGIN_MAX, STEP, 1080, 2160) == (8, 0)
+
+
 def test_truncated_rows():
     rows = inline.truncated_rows(90, 10, 8, STEP, 180, 360)
 
