@@ -605,13 +605,24 @@ TARGET_H = 1080
 TARGET_PANEL_W = 3840
 TARGET_PANEL_H = 2160
 TARGET_GRID = (192, 108)
-TARGET_LINES = 64
+TARGET_LINES = 96
 TARGET_DROPPED_LINES = 1
+TARGET_END_LINES = 1
 TARGET_LINE_PERIOD = 8889
+TARGET_BLANK_LINES = 45
 TARGET_PANEL_PERIOD = 4400
 TARGET_KEYSTONE = 11.0
 
-def target_words(views):
+# The band renders at the largest SIGMA2_DISP, which fills the 15-row, 47-column box of every
+# splat, and at the widest baseline scale, in steps of 1/8, whose reach keeps the margin within
+# 23 rows. From a margin of 24 rows at two rows a line the token rule and the throttle stop the
+# units before the first row can retire (inline.rules_progress).
+TARGET_SIGMA2_DISP = 0xFFFF
+TARGET_BASELINE = 1.375
+TARGET_BAND_WORDS = ["VIEW_CFG", "SIGMA2_DISP"] + [f"VIEW_K{view}" for view in range(9)]
+
+
+def target_words(views, baseline=1.0, sigma2_disp=None):
     words = e2e.register_words()
     cols, rows = TARGET_GRID
     words.update({
@@ -622,9 +633,11 @@ def target_words(views):
         "GRID_STEP": e2e.fixed(TARGET_W / (cols - 1), 8) | e2e.fixed(TARGET_H / (rows - 1), 8) << 16,
         "GRID_RECIP": e2e.fixed((cols - 1) / TARGET_W, 16) | e2e.fixed((rows - 1) / TARGET_H, 16) << 16,
         "MATCH_CFG": 64 | 4 << 16 | 2 << 24,
-        "VIEW_CFG": views | 4096 << 16,
+        "VIEW_CFG": views | e2e.fixed(baseline, 12) << 16,
         "PANEL_SIZE": TARGET_PANEL_W | TARGET_PANEL_H << 16,
     })
+    if sigma2_disp is not None:
+        words["SIGMA2_DISP"] = sigma2_disp
     return words
 
 
@@ -636,11 +649,24 @@ def target_right(left, shift):
     return np.clip(np.floor(sampled + 0.5), 0, 255).astype(np.uint8)
 
 
-def target_reach(words):
-    """Reach and splat passes of the first rows under the warp that the known shift implies.
+def most_passes(ctx):
+    """Passes of a splat whose box is at its row and column limits."""
+    per_row = 1 + sum(1 for j in range(1, render.COLUMN_REACH + 1)
+                      if ctx.lattice.n * j <= 2 * render.COLUMN_REACH)
+    rows_per_pass = render.LANES // per_row
+    return -(-(2 * render.ROW_REACH + 1) // rows_per_pass)
 
-    The solved warp takes each view halfway toward the other, so half the known
-    disparity and vertical shift stand in for it here.
+
+def line_passes(chunk, ctx):
+    return np.bincount(inline.splat_passes(chunk, ctx), minlength=most_passes(ctx) + 1)
+
+
+def target_band(words, jobs):
+    """Reach of the band lines under the warp that the known shift implies, and the EWA passes
+    of every splat of unit 0 in each line.
+
+    The solved warp takes each view halfway toward the other, so half the known disparity and
+    vertical shift stand in for it here.
     """
     cols, rows = TARGET_GRID
     cfg = warp_interp.WarpConfig.from_registers(dict(words, IN_SIZE=TARGET_W | TARGET_LINES << 16))
@@ -652,36 +678,57 @@ def target_reach(words):
     displacement = np.stack([-disparity / 2, vertical / 2, disparity / 2, -vertical / 2])
     problems = warp_interp.warp_words(displacement)
     texture = np.zeros((TARGET_LINES, TARGET_W), dtype=np.int64)
-    jobs = warp_interp.interpolate(cfg, problems, texture, texture)
-    reach = inline.row_reach(jobs, STEP_Y, words["SIGMA2_DISP"], TARGET_PANEL_H)
+    units = warp_interp.interpolate(cfg, problems, texture, texture)
+    reach = inline.row_reach(units, STEP_Y, words["SIGMA2_DISP"], TARGET_PANEL_H)
     ctx = render.RenderContext(TARGET_PANEL_W, TARGET_PANEL_H,
                                render.Lattice.from_word(words["LATTICE"]), words["SIGMA2_DISP"])
-    passes = {}
-    for line in (0, TARGET_LINES // 2, TARGET_LINES - 1):
-        start = line * (3 * TARGET_W + 1)
-        passes[line] = np.bincount(inline.splat_passes(jobs[0][start:start + 3 * TARGET_W], ctx))
-    return reach, passes
+    chunks = []
+    start = 0
+    stream = units[0] + [render.SplatJob(eor=True)]
+    for index, job in enumerate(stream):
+        if job.eor:
+            chunks.append(stream[start:index])
+            start = index + 1
+    with ProcessPoolExecutor(max_workers=jobs) as pool:
+        passes = list(pool.map(line_passes, chunks[:TARGET_LINES], [ctx] * TARGET_LINES))
+    return reach, passes, most_passes(ctx)
 
 
-def generate_target(folder):
+def generate_target(folder, jobs):
     start = time.time()
-    lefts = clips.source_frames(e2e.SOURCE, 4, TARGET_W, TARGET_H, "1920x1080")
+    lefts = clips.source_frames(e2e.SOURCE, 5, TARGET_W, TARGET_H, "1920x1080")
     shift = clips.Shift(near=36.0, far=12.0, keystone=TARGET_KEYSTONE)
-    # Frame 0 is solved, frame 1 is dropped at the port, and frames 2 and 3 are measured
+    # Frame 0 is solved, frame 1 is dropped at the port, frames 2 and 3 are measured and frame 4
+    # ends frame 3
+    lines_sent = (TARGET_H, TARGET_DROPPED_LINES, TARGET_LINES, TARGET_LINES, TARGET_END_LINES)
     for index, left in enumerate(lefts):
         packed = clips.pack_frame(left, target_right(left, shift)).astype(np.int64)
-        lines = (TARGET_H, TARGET_DROPPED_LINES, TARGET_LINES, TARGET_LINES)[index]
+        lines = lines_sent[index]
         hexfile.write_words(os.path.join(folder, f"in_{index}.hex"), packed[:lines].ravel(),
                             f"target input frame {index}, {2 * TARGET_W}x{lines}")
         print(f"gen: target frame {index} written, {lines} lines", flush=True)
 
+    # Reach and EWA passes of the band
     words = target_words(9)
-    reach, passes = target_reach(words)
+    band = target_words(9, TARGET_BASELINE, TARGET_SIGMA2_DISP)
+    reach, passes, most = target_band(band, jobs)
     margin = max(reach.above, reach.below + 1)
-    print(f"gen: target rows reached above {reach.above}, below {reach.below}, margin {margin}",
-          flush=True)
-    for line, counts in passes.items():
-        print(f"gen: target line {line}: splats of unit 0 by passes {counts.tolist()}", flush=True)
+    print(f"gen: band at baseline scale {TARGET_BASELINE} and SIGMA2_DISP 0x{TARGET_SIGMA2_DISP:04x}: "
+          f"rows reached above {reach.above}, below {reach.below}, margin {margin}", flush=True)
+    total = np.sum(passes, axis=0)
+    for line in range(0, TARGET_LINES, 16):
+        print(f"gen: band line {line}: splats of unit 0 by passes {passes[line].tolist()}", flush=True)
+    # Splats that fall outside the panel take no pass
+    print(f"gen: band of {TARGET_LINES} lines: splats of unit 0 by passes {total.tolist()}, "
+          f"{int(total[most])} of {int(total.sum())} at the most passes, {most}", flush=True)
+    if total[most] == 0 or total[1:most].sum() != 0:
+        raise SystemExit(f"gen: not every splat of the band inside the panel takes {most} passes")
+    if margin > inline.MARGIN_MAX:
+        raise SystemExit(f"gen: margin {margin} is above {inline.MARGIN_MAX} rows")
+    progress = inline.rules_progress(margin, STEP_Y, TARGET_H, TARGET_PANEL_H)
+    if progress != (TARGET_H, TARGET_PANEL_H):
+        raise SystemExit(f"gen: at a margin of {margin} rows the window rules stop at source row "
+                         f"{progress[0]} with {progress[1]} rows retired")
     for delay in (DELAY_MIN, DELAY_MAX):
         slack = inline.render_slack(delay, margin, STEP_Y, TARGET_H, TARGET_PANEL_H, paced=True)
         throttle = inline.throttle_slack(delay, margin, STEP_Y, TARGET_H, TARGET_PANEL_H)
@@ -694,13 +741,18 @@ def generate_target(folder):
         handle.write("// shadow register offset and value\n")
         for name, value in dict(words, OUT_DELAY=DELAY_MIN | margin << 16).items():
             handle.write(f"{e2e.register_offset(name):04x} {value:08x}\n")
+    with open(os.path.join(folder, "registers_band.txt"), "w") as handle:
+        handle.write("// shadow register offset and value of the measured frames\n")
+        for name in TARGET_BAND_WORDS:
+            handle.write(f"{e2e.register_offset(name):04x} {band[name]:08x}\n")
     meta = dict(view_w=TARGET_W, view_h=TARGET_H, panel_w=TARGET_PANEL_W,
                 panel_h=TARGET_PANEL_H, scratch=e2e.SCRATCH, delay=DELAY_MIN,
                 delay_second=DELAY_MAX, margin=margin, step_y=STEP_Y,
-                line_period=TARGET_LINE_PERIOD, panel_period=TARGET_PANEL_PERIOD, blank_lines=45,
-                target_lines=TARGET_LINES, dropped_lines=TARGET_DROPPED_LINES,
-                delay_dropped=DELAY_MAX + 1,
-                view_cfg_first=target_words(1)["VIEW_CFG"], view_cfg=words["VIEW_CFG"])
+                line_period=TARGET_LINE_PERIOD, panel_period=TARGET_PANEL_PERIOD,
+                blank_lines=TARGET_BLANK_LINES, target_lines=TARGET_LINES,
+                dropped_lines=TARGET_DROPPED_LINES, end_lines=TARGET_END_LINES,
+                delay_dropped=DELAY_MAX + 1, view_cfg_first=target_words(1)["VIEW_CFG"],
+                band_passes=most, band_splats=int(total[most]))
     with open(os.path.join(folder, "meta.txt"), "w") as handle:
         for key, value in meta.items():
             handle.write(f"{key} {int(value)}\n")
@@ -817,7 +869,7 @@ def main():
         os.makedirs(args.cache, exist_ok=True)
     start = time.time()
     if args.test == "target":
-        generate_target(args.folder)
+        generate_target(args.folder, args.jobs)
         return
     if args.test == "stream_full":
         generate_stream_full(args.folder)

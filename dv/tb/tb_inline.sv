@@ -1947,12 +1947,13 @@ module tb_inline;
     end
   endtask
 
-  // Send the first lines of a target frame at the 1080p line rate, then read the counters
+  // Send the band lines of a target frame at the 1080p60 line period, then read the counters
   task automatic target_frame(input int index, input int delay, input int output_frame);
     sums_t previous;
     sums_t current;
     int lines = int'(meta("target_lines"));
     read_sums(previous);
+    $display("target: frame %0d, %0d lines at a delay of %0d lines", index, lines, delay);
     send_input(index, 0, lines, -1, -1);
     read_sums(current);
     $display("target: delay %0d lines: output frame %0d, late %0d, early %0d, CNT_OUT_WAIT %0d over the first %0d input lines",
@@ -1978,16 +1979,48 @@ module tb_inline;
     if (sums.late != 0 || sums.early != 0) fail($sformatf("output frame %0d: late or early weight", output_frame));
   endtask
 
+  // Wait until the weight sums hold a frame other than the one whose emitted weight is given
+  task automatic target_sums_change(input longint emitted, input int output_frame);
+    longint value;
+    longint start = cycle;
+    forever begin
+      read_sum(AMV_REG_SUM_EMITTED_LO, value);
+      if (value != emitted) return;
+      if (cycle - start > 400_000) begin
+        fail($sformatf("weight sums of output frame %0d not latched %0d cycles after its early end",
+                       output_frame, cycle - start));
+        return;
+      end
+      repeat (2000) @(posedge clk);
+    end
+  endtask
+
+  // Shadow registers of the measured frames
+  task automatic target_band_registers();
+    int fd;
+    string line;
+    logic [15:0] offset;
+    logic [31:0] value;
+    fd = open_file("registers_band.txt");
+    if (fd == 0) return;
+    while (next_line(fd, line)) begin
+      if ($sscanf(line, "%h %h", offset, value) == 2) reg_write(offset, value);
+    end
+    $fclose(fd);
+  endtask
+
   // Frame 0 is analysed and solved at 1080p. Frame 1 is dropped for a delay out of range, so that
   // its slot solves frame 0 without analysing or rendering a frame. Frames 2 and 3 are measured
-  // with the warp of frame 0. Frame 3's start of frame ends frame 2 early, and a core reset ends
-  // frame 3, to avoid simulating the rest of either frame.
+  // with the warp of frame 0 over their first band lines, at the largest anti-aliasing, where
+  // every splat takes the most EWA passes. The start of frame of each next frame ends the one
+  // before it early, and a core reset ends frame 4. Every line keeps the 1080p60 line period.
   task automatic test_target();
     int height = int'(meta("view_h"));
     int margin;
     int delay_first = int'(meta("delay"));
     int delay_second = int'(meta("delay_second"));
     logic [31:0] info;
+    sums_t first_sums;
     // Measure the largest delay first when asked, so that it follows no early-ended frame
     if ($test$plusargs("target_largest_first")) begin
       delay_first  = int'(meta("delay_second"));
@@ -1998,13 +2031,16 @@ module tb_inline;
     margin = int'(meta("margin"));
     set_timeout(60_000_000);
     video_configure();
+    pacing = PACE_LINES;
+    check_line_rate = 1'b1;
 
-    // Render one view in frame 0 at full input rate
+    // Render one view in frame 0, then blank lines as a live source sends them
     reg_write(AMV_REG_VIEW_CFG, 32'(meta("view_cfg_first")));
     reg_write(AMV_REG_COMMIT, PENDING);
-    pacing = PACE_FULL;
-    $display("target: frame 0, %0d lines at one pixel a cycle", height);
+    $display("target: frame 0, %0d lines at %0d cycles a line, margin %0d rows", height,
+             meta("line_period"), margin);
     send_input(0, 0, height, -1, -1);
+    blank_lines(0);
 
     // Drop frame 1 at the port while its slot solves frame 0
     reg_write(AMV_REG_OUT_DELAY, 32'(meta("delay_dropped")) | 32'(margin) << 16);
@@ -2013,27 +2049,32 @@ module tb_inline;
     send_input(1, 0, int'(meta("dropped_lines")), -1, -1);
     reg_read(AMV_REG_ERROR_INFO, info);
     if (info[15:8] != 8'(AMV_CFG_DELAY)) fail($sformatf("frame 1 gave ERROR_INFO code %0d, expected %0d", info[15:8], AMV_CFG_DELAY));
-    reg_write(AMV_REG_VIEW_CFG, 32'(meta("view_cfg")));
+    target_band_registers();
     reg_write(AMV_REG_OUT_DELAY, 32'(delay_first) | 32'(margin) << 16);
     reg_write(AMV_REG_COMMIT, PENDING);
     poll_status(WARP_VALID, 20_000_000, "a complete warp of frame 0");
     $display("target: warp of frame 0 complete at cycle %0d", cycle);
     repeat (20_000) @(posedge clk);
 
-    // Send frames 2 and 3 at the line rate into a sink paced at the panel rate
-    pacing = PACE_LINES;
+    // Send frames 2 and 3 into a sink paced at the panel rate
     sink.pace_period = int'(meta("panel_period"));
     sink.pace_pixels = int'(meta("panel_w"));
+    $display("target: frames 2 and 3, %0d splats of unit 0 in their first %0d lines take %0d EWA passes each",
+             meta("band_splats"), meta("target_lines"), meta("band_passes"));
     target_frame(2, delay_first, 1);
     reg_write(AMV_REG_OUT_DELAY, 32'(delay_second) | 32'(margin) << 16);
     reg_write(AMV_REG_COMMIT, PENDING);
     target_frame(3, delay_second, 2);
     target_weights(1);
-    reg_expect(AMV_REG_CNT_DEADLINE, 32'h0);
+    read_sums(first_sums);
 
-    // End frame 3 with a core reset
+    // End frame 3 with the start of frame 4, then frame 4 with a core reset
+    send_input(4, 0, int'(meta("end_lines")), -1, -1);
+    target_sums_change(first_sums.emitted, 2);
+    target_weights(2);
+    reg_expect(AMV_REG_CNT_DEADLINE, 32'h0);
     core_reset(12);
-    $display("target: core reset at cycle %0d ends frame 3", cycle);
+    $display("target: core reset at cycle %0d ends frame 4", cycle);
   endtask
 
   `include "tb_inline_recovery.svh"
