@@ -133,7 +133,7 @@ reviewed again in the same way. Five more cases failed, and each was fixed.
      - Retiring a row only when every unit has passed it makes late splats impossible, so zero late splats holds by construction. At a delay of 10 lines, rows of wide splats put unit 0 behind, and the output waits inside an active line, seen only as an underrun.
      - Hidden missed target
      - The retire rule is kept, the cycles in which a granted row waits for the render units are counted in ``CNT_OUT_WAIT``, and the inline target is zero late splats and zero waits with a sink paced at the panel rate.
-     - Unit test ``window`` compares the wait cycles with its own model in both retire modes. Top-level tests ``delay_min`` and ``delay_max`` read the late, early and wait counters with a panel-rate sink, and ``make inline-target`` does the same at 1080p geometry. Its input has no rows of wide splats, so the case of this finding is not reached at full size.
+     - Unit test ``window`` compares the wait cycles with its own model in both retire modes. Top-level tests ``delay_min`` and ``delay_max`` read the late, early and wait counters with a panel-rate sink, and ``make inline-target`` does the same at 1080p geometry and the 1080p60 line period over a band of 96 input lines at the largest ``SIGMA2_DISP``, where every splat inside the panel takes 4 EWA passes.
    * - R12
      - An early start of frame arrives while unit 0 is mid-row and its L1 still holds entries, which leave after the window clear and land in the next frame.
      - Data corruption

@@ -531,36 +531,64 @@ the panel rate takes those rows one at a time, which leaves at least 1.5 lines
 of slack at a delay of 10 lines and a margin of 15 rows (``make model-test``,
 ``test_inline.py``). The tests that require no output wait use that sink.
 
-``make inline-target`` runs outside the regular suite. It streams one
-complete 1080p side-by-side frame (1920-pixel views, keystone of 11 pixels) at
-one pixel a cycle with one view, so that its solve gives a 192x108 warp with
-vertical displacements of up to 5.5 source pixels. The next frame is refused
-for a delay of 17 lines (code 5 in ``ERROR_INFO`` is checked), so that its slot
-runs the solve with no analysis or render and the frame is dropped at the
-port after one line. This replaces a second complete frame, which only served
-to start the solve and took about as long to simulate as the first. Once
-``STATUS.WARP_VALID`` is set, the test sends the first 64 lines of two more
-frames at the 1080p line rate (8,889 cycles) with nine views into a 3840x2160
-panel and a sink paced at the panel rate (3,840 pixels in every 4,400 panel
-cycles), at delays of 10 and 16 lines. Both take the newest complete warp,
-which is the solved one, although the test does not read which warp the
-render took. For
-each it reports the output delay, the late and early splats and
-``CNT_OUT_WAIT`` over those lines, and requires the delay to equal the
-programmed one and the three counts to stay at zero. The start of frame of the
-fourth frame ends the third early, so the counts of the second figure also
-cover the early end of the third frame. The weight sums of that truncated
-output frame must balance, with no late or early weight, and a core reset ends
-the fourth frame. The test does not compare pixels. The ``vin_tready`` monitor
-checks the bound of 4,096 cycles after the fourth frame's early start of frame.
+``make inline-target`` runs outside the regular suite. Every line is sent at
+the 1080p60 line period of 8,889 core cycles (1,125 lines a frame at 60 Hz and
+600 MHz), at one pixel a cycle inside the line, as a live source sends it, and
+the test fails if the input holds any line past its period. The first frame is
+a complete 1080p side-by-side frame (1920-pixel views, keystone of 11 pixels)
+with one view and 45 blank lines, so that its solve gives a 192x108 warp with
+vertical displacements of up to 5.5 source pixels. It also shows whether the
+analysis takes 1080p input at that line period. The next frame is refused for a
+delay of 17 lines (code 5 in ``ERROR_INFO`` is checked), so that its slot runs
+the solve with no analysis or render and the frame is dropped at the port after
+one line. Once ``STATUS.WARP_VALID`` is set, the test sends the first 96 lines
+of two more frames with nine views into a 3840x2160 panel and a sink paced at
+the panel rate (3,840 pixels in every 4,400 panel cycles), at delays of 10 and
+16 lines, or 16 and 10 with ``TARGET_PLUSARGS=+target_largest_first``. The
+first of them starts 20,000 cycles after the warp is complete, sooner than a
+frame period after the dropped frame, because nothing is analysed or rendered
+in that gap. Both take the newest complete warp, which is the solved one,
+although the test does not read which warp the render took.
 
-The margin is taken from the reach of the footprints under the warp that the
-known shift implies, because the solve at this size is too slow for the model.
-It comes to 15 rows above and below the nominal row, so the margin is 16 rows.
-The generator counts the EWA passes of unit 0's splats in three of the
-measured lines: at nine views and the default anti-aliasing all but a few
-splats take one pass, so this input has no rows of the wide splats of review
-finding R11.
+The two measured frames form the band of wide splats of review finding R11.
+They take the largest ``SIGMA2_DISP`` (0xFFFF), and a baseline scale of 1.375
+with the nine views from 0 to 1, each rendered from its nearer source. At that
+anti-aliasing the box of every splat reaches its limits of 7 rows and 23
+subpixel columns on each side, so at N = 9 a box row holds 6 candidates, 4 rows
+go into a pass, and a splat takes 4 passes, the most that any register setting
+gives at N = 9. The generator counts the passes of every splat of unit 0 in the
+96 lines with the model. Of its 552,960 splats, 551,657 take 4 passes and 1,303
+fall outside the panel and take none, and the generator stops if any splat
+inside the panel takes fewer. Unit 0 therefore needs 23,040 cycles of EWA passes
+for each line of 8,889 cycles. The baseline scale is the widest, in steps of
+1/8, at which the margin stays within 23 rows. The reach under the warp that
+the known shift implies is 22 rows above and below the nominal row, so the
+margin is 23 rows, and the model's render slack at the panel rate is -2.5 lines
+at a delay of 10 lines and 3.5 lines at 16. At the smallest delay the output
+therefore waits even behind a render at full rate. From a margin of 24 rows, at
+two panel rows an input line, the token rule and the window throttle stop the
+render units before the first row can retire (``inline.rules_progress`` in the
+model), so twice the baseline, which needs a margin of 30 rows at this
+anti-aliasing and 27 at the default one, cannot be run (README, Known issues).
+
+For each of the two frames the test reports the output delay and the late,
+early and output-wait counts over its 96 lines, and requires the delay to equal
+the programmed one and the three counts to stay at zero. The start of frame of
+each next frame ends the one before it early, so the counts of the second frame
+also cover the early end of the first. The weight sums of each measured frame,
+read once it has ended, are reported and must balance with no late or early
+weight. A fifth frame of one line ends the fourth, and a core reset ends the
+fifth. The test does not compare pixels. The ``vin_tready`` monitor checks the
+bound of 4,096 cycles after each early start of frame.
+
+A band replaces whole measured frames because of the simulation time. The run
+simulates the first frame, its blanking and the solve (about 15.4 M cycles)
+before the band. In its first minutes the earlier form of the test reached
+about 350 k cycles a minute at a load of about 8 on the 8 cores of the machine,
+and the current form averaged 147 k and 167 k cycles a minute over its first
+frame at loads of 15 to 40. Two whole measured frames behind the solve (about
+35 M cycles in all) would take 3.5 to 4 hours of one core at those averages,
+and 1.7 hours at the best rate seen.
 
 ``make inline-stream-full`` also runs outside the regular suite, and streams
 at the 1080p60 line timing throughout: 1,920 pixels a line (half-resolution
@@ -576,11 +604,14 @@ four frames the test reports the output delay, the late and early splats and
 programmed one and the three counts to stay at zero. The ``vin_tready``
 monitor reports the cycles low and the longest run per frame, and checks the
 bound after frame 3's early start of frame. Frame 2's weight sums must balance,
-and a core reset ends frame 3. The run simulates about 21 M core cycles.
+and a core reset ends frame 3. The run simulates about 21 M core cycles,
+which at the 147 k to 167 k cycles a minute that ``make inline-target``
+averaged over its first frame on the same machine projects to 2.1 to 2.4 hours
+of one core.
 
 As in ``make inline-target``, the margin comes from the reach under the warp
-that the known shift implies: 15 rows above and below the nominal row, so 16
-rows. At four panel pixels per view pixel across, the generator finds every
+that the known shift implies. Here it is 15 rows above and below the nominal
+row, so the margin is 16 rows. At four panel pixels per view pixel across, the generator finds every
 splat of unit 0 in the counted lines taking two EWA passes (2,876 of them in
 each line, 5,752 cycles of the 8,889 of a line), so these lines are rows of
 wide splats throughout, the case of review finding R11, and the generator
@@ -599,7 +630,10 @@ frame matches the bit-accurate model in every pixel, with at least 99.95 % of
 subpixels within 2 codes of float64 and zero late, early and output-wait
 counts, and the weight sums balance in every frame.
 
-Before the change below, ``make inline-target`` gave the following figures and
+The figures of this part up to the results of the current test come from its
+earlier form, which sent the first frame at one pixel a cycle and measured the
+first 64 lines of each frame at the default anti-aliasing, baseline scale 1 and
+a margin of 16 rows. Before the change below, it gave the following figures and
 failed. The first run measured a delay of 10 lines and then 16. The second,
 ``make inline-target TARGET_PLUSARGS=+target_largest_first``, measured 16 and
 then 10, so that the largest delay follows no early-ended frame. The solve of its first frame made the warp complete about 5.4 M cycles
@@ -647,6 +681,35 @@ because the port takes the early start of frame into its register slice
 before the padding. The third frame's weight sums balance: 9,308,402,158
 emitted, 8,073,217,793 retired and 1,235,184,365 discarded, with no late or
 early weight.
+
+The current form of the test was run in both orders on commit 5be565d and
+stopped at the end of the working time, about 17 minutes into the first measured
+frame. The table gives how far each run came.
+
+======================================  ======================  =========================
+Step                                    ``make inline-target``  ``+target_largest_first``
+======================================  ======================  =========================
+First frame, 1,080 lines, none held     passed                  passed
+``vin_tready`` low in the first frame   7 cycles, at its start  7 cycles, at its start
+Second frame's first line sent          cycle 10,006,192        cycle 10,006,192
+Warp of the first frame complete        cycle 15,380,013        cycle 15,380,013
+First measured frame's first line sent  cycle 15,403,912        cycle 15,403,912
+Input held over 4,096 cycles            about cycle 15,451,000  about cycle 15,451,000
+Input line 45 of that frame             not reached             not reached
+======================================  ======================  =========================
+
+Both runs fail on the input hold. The ``vin_tready`` monitor applies the
+bound of 4,096 cycles in all after a start of frame that ends a frame early,
+and the first measured frame ends the dropped frame after its one line. A live
+source at the 1080p60 rate cannot be held in either case. The hold most likely
+comes from the render of the wide splats, which needs 23,040 cycles of EWA
+passes a line and fills the source-line buffer within a few lines, but the runs
+stopped before the late, early and output-wait counters or the weight sums of
+the band were read. The simulator averaged 147 k cycles a minute (default
+order) and 167 k cycles a minute (other order) over the first frame, 100 k to
+240 k in two-minute spans, so a whole run of 17 M to 20 M cycles projects to
+about 2 to 2.5 hours of one core on that machine.
+
 
 ``make inline-inline_errors`` passes. The frames with a long and a short line
 and the frame after the late start of frame are complete and match the model
@@ -750,9 +813,9 @@ solve, ``deadline_sof`` and ``inline_errors`` pass on that tree, and
 ``trunc_resize`` passes after the change of its pacing, as described there.
 
 ``make inline-stream-full`` builds and was started before the change. It was
-stopped after 13 minutes, still in the first 45 lines of frame 0, because its
-21 M cycles would take more than 11 hours at that rate on the loaded machine.
-It has given no figures.
+stopped after 13 minutes, still in the first 45 lines of frame 0, and has given
+no figures. It is kept as a long run outside every suite, with the projected
+time given above.
 
 Illegal AXI requests
 ~~~~~~~~~~~~~~~~~~~~
@@ -1025,8 +1088,8 @@ time and 2,238 s of wall clock, with ``vin_tready`` low 18 cycles in all after
 the early start of frame. The start of the next frame (frame 3) was still
 held 170,851 cycles, which the README lists under Known issues.
 
-``make inline-target`` and ``make inline-target
-TARGET_PLUSARGS=+target_largest_first`` were started on the tree of commit
+The earlier form of ``make inline-target`` and ``make inline-target
+TARGET_PLUSARGS=+target_largest_first`` was started on the tree of commit
 04a6ab9 beside the long tests and stopped in the first 1080p frame, at input
 line 90 and line 135, and have given no figures. The run simulates about 15 M
 cycles, and at that load the simulator reached about 50 k cycles a minute.

@@ -136,15 +136,12 @@ simulation), and the full-size measurements below have targets of their own.
 | Memory-to-memory frame time at full size, estimated from the measured band | 10.0 M cycles | 7.40 M cycles | `make unit-render_stage-full` |
 | Inline render stage at 320x180, delays of 10 and 16 lines, panel-rate sink: late, early and output-wait counts | 0 | 0, 0 and 0 | `make unit-render_stage_inline` |
 | The same for the warp interpolation and render units alone | 8,889 cycles | 5,763 cycles (0.999 splats a cycle) | `make unit-render_stage-full FULL_PLUSARGS=+frontend` |
-| Inline build at 1080p geometry (3840x2160 panel, nine views, solved 192x108 warp), delay of 10 lines, panel-rate sink, first 64 input lines: output delay, then late, early and output-wait counts | 10 lines, 0 | 10 lines received (9.44 line periods), 0, 0 and 0 | `make inline-target` |
-| The same at a delay of 16 lines | 16 lines, 0 | 16 lines received (15.44 line periods), 0, 0 and 0 | `make inline-target TARGET_PLUSARGS=+target_largest_first` |
-| The frame after an early-ended 1080p frame, delay of 16 lines | 16 lines, 0 | 16 lines received, 0, 0 and 0 | `make inline-target` |
-| The same at a delay of 10 lines | 10 lines, 0 | 9 lines received, late and early 0, output waits 122,165, measured before the row grants after an early end were dropped and not rerun since (see Known issues) | `make inline-target TARGET_PLUSARGS=+target_largest_first` |
+| Inline build at 1080p geometry and the 1080p60 line period (3840x2160 panel, nine views, solved 192x108 warp, panel-rate sink), band of 96 input lines at the largest `SIGMA2_DISP`, where every splat inside the panel takes 4 EWA passes, delays of 10 and then 16 lines: output delay, late, early and output-wait counts and weight sums of each frame | 10 and 16 lines, 0, balanced | Not run to its end: the input was held more than 4,096 cycles about 48,000 cycles into the first measured frame (fails), and the run was stopped before line 45 of that frame, so the counters and sums were not read (Known issues) | `make inline-target` on commit 5be565d |
+| The same with the delay of 16 lines first | 16 and 10 lines, 0, balanced | Not run to its end: the input was held more than 4,096 cycles about 48,000 cycles into the first measured frame (fails), and the run was stopped before line 45 of that frame, so the counters and sums were not read (Known issues) | `make inline-target TARGET_PLUSARGS=+target_largest_first` on commit 5be565d |
 | The frame after an early start of frame at a line end, 320x180, delay of 10 lines: output delay, then late, early and output-wait counts | 10 lines, 0 | 10 lines received, 0, 0 and 0 (3 lines received before the row grants after an early end were dropped) | `make inline-early_end` |
 | Longest `vin_tready` low after an early start of frame in mid-line, 320x180 | 4,096 cycles | 17 cycles | `make inline-recovery_midline` |
 | The same over two early starts of frame a few pixels apart | 4,096 cycles | 32 cycles | `make inline-recovery_double` |
 | `vin_tready` low at a start of frame with a solve still running, 320x180 | 256 cycles | 9 cycles | `make inline-recovery_late_solve` |
-| Weight sums of the early-ended 1080p frame | balanced | 9,308,402,158 emitted = 8,073,217,793 retired + 1,235,184,365 discarded | `make inline-target` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
 | Core clock worst slack at the slow corner, memory-to-memory build (4.68 M cells, 741,697 registers, 2.53 M um2) | 0 ps | -10 ps, on port buffers in front of macro pins inside RAM wrappers, against the share of the period guessed at the wrapper border. The latest path of the flat logic has +4.0 ps (doc/synthesis.rst, Results) | `make synth` |
 | Core clock worst slack at the slow corner, inline build (4.66 M cells, 738,139 registers, 2.55 M um2) | 0 ps | -10 ps, on port buffers in front of macro pins inside RAM wrappers, against the share of the period guessed at the wrapper border. The latest path of the flat logic has +4.0 ps (doc/synthesis.rst, Results) | `make synth` |
@@ -165,7 +162,8 @@ the weaknesses found so far.
 
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
-| Inline target after an early end | Partly rerun | The frame after an early end used to start its output after 9 input lines at delays of 16 and 10, with `CNT_OUT_WAIT` rising by 76,789 and 122,165 in `make inline-target`. The cause was a row grant that the panel output gave while the stream input padded the ended frame. The render stage passed it to the next frame's window, which runs a few cycles before that frame's start of frame reaches the stage, so row 0 left as soon as the render had passed it with the margin, and every later row was granted one row ahead of the pacing. The stage now drops the grants from an early end up to the next input start of frame. `make inline-early_end` reproduces the case at 320x180 and passes (3 input lines received at a delay of 10 before the change). `make inline-target` passes again in its default order, with the frame after the early end at a delay of 16 (16 lines received, zero late, early and wait counts). The other order (`TARGET_PLUSARGS=+target_largest_first`, delay 10 after the early end) has not been rerun to its end since the change. Both orders were started again on the tree of the latest long-test runs and stopped in the first 1080p frame without figures, because the run simulates about 15 M cycles and the loaded machine gave about 50 k cycles a minute. The input has no rows of wide splats (all but a few splats of the counted lines take one EWA pass), so the run does not exercise review finding R11 (doc/design_review.rst). |
+| Inline target with wide splats | Not run to its end | `make inline-target` sends every line at the 1080p60 line period and measures a band of 96 input lines in each of two frames at the largest `SIGMA2_DISP` (0xFFFF) and a baseline scale of 1.375, where by the model every splat inside the panel takes 4 EWA passes (551,657 of unit 0's 552,960 splats in the band, the rest outside the panel), the case of review finding R11 (doc/verification.rst, Inline tests). Both orders were run on commit 5be565d and stopped at the end of the working time, about 17 minutes into the first measured frame. In each, the first frame passed its line-rate check (Inline analysis rate), the warp of the solve became complete at cycle 15,380,013, and the first measured frame started at cycle 15,403,912 (delay of 10 lines in the default order, 16 in the other). About 48,000 cycles later, near its sixth line, the `vin_tready` monitor failed the test in both orders because the input had been held more than the 4,096 cycles that doc/interface.rst allows after a start of frame that ends a frame early (here the one-line dropped frame), and line 45 was not reached before the stop. A live source at the 1080p60 rate cannot be held, so this is a miss of the target either way. The likely cause is the render of the wide splats, which falls behind and fills the source-line buffer, but the run stopped before the counters were read. The simulator averaged 147 k and 167 k cycles a minute over the first frame, so a whole run (17 M to 20 M cycles, the more the longer the input is held) projects to about 2 to 2.5 hours of one core on that machine. By the model the target will be missed: unit 0 needs 23,040 cycles of EWA passes for each input line of 8,889 cycles, and at the margin of 23 rows that the band's reach needs, the render slack at the panel rate is -2.5 lines at a delay of 10 lines, so the output waits at that delay even behind a render at full rate. The earlier form of the test (first frame at one pixel a cycle, first 64 lines of each frame at the default anti-aliasing and a margin of 16 rows) passed in its default order after the row grants from an early end were dropped, and its other order (delay of 10 lines after an early end) was not rerun before it was replaced. |
+| Inline margin above 23 rows | Weakness | The configuration check accepts a margin (`OUT_DELAY[21:16]`) of up to 32 rows, but at two panel rows an input line the token rule and the window throttle (doc/render.rst, Retiring) retire no row from a margin of 24 rows. A unit starts a source row only while its nominal row plus the margin lies below the retire row plus 48, and row 0 retires only once it lies more than the margin above every unit's next nominal row, so at 24 rows every unit stops after source row 11, and at 32 rows after source row 7, with no row retired. The render stage's statement that the two rules cannot deadlock holds up to 23 rows. The model gives these figures (`inline.rules_progress`, `make model-test`), and no simulation has run such a margin. Views at twice the baseline (baseline scale 2, views from -0.5 to 1.5) at 1080p with a keystone of 11 pixels reach 26 rows below their nominal row at the default `SIGMA2_DISP` and 29 at the largest, so they need a margin of 27 or 30 rows and cannot be rendered inline. |
 | Core clock, memory-to-memory build | Missed timing | `make synth` gave -10 ps by the layout estimate, best figure after -111 ps, -30 ps and -39 ps in the runs before. The program RAM, L1 cache compare and LDLT record RAM paths of the earlier runs are no longer the latest, every macro pin of the assembly cores is driven from registers (doc/synthesis.rst, Issue decision off the macro pins), and the window's `op_valid` paths of the -39 ps run left the latest once `op_valid` drove only its bank. The ten latest endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers, each timed against the share of the period that synthesis guessed for the wrapper border, and at this size synthesis does not time the paths across those borders as a whole. The flat logic's latest path has +4.0 ps. `make synth-module TOP=amv_window` gives -19 ps on the window's weight sum adders and a retire queue border, which are not among the latest of the whole build. |
 | Core clock, inline build | Missed timing | `make synth` gave -10 ps by the layout estimate, after -30 ps before the registered program RAM address. The ten latest endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers (FFT delay lines, write buffers, assembly data queues), each timed against the share of the period that synthesis guessed for the wrapper border, and at this size synthesis does not time the paths across those borders as a whole. The same buffers gave -6 ps to -10 ps in the runs before, so the estimate will not reach 0 ps while such a buffer misses its guess. The flat logic's latest path has +4.0 ps. The run took 10.6 GB and 26 minutes of processor time, close to the memory-to-memory build, with no memory over 4,096 bits in flops. Earlier inline runs took 4.2 GB in about 5 minutes, and why is not known. |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints. In layout, the units that hold these multipliers and were run met setup at the slow corner (`amv_fp_mul` +40.7 ps, `amv_sal_mul` +21.9 ps, `amv_ewa_mul` +20.1 ps, `amv_fft_stage` +47.0 ps, `amv_pcs_lane` +143.2 ps, all `make pnr`), so synthesis keeps the same setup margin as the layout. |
@@ -173,8 +171,8 @@ the weaknesses found so far.
 | Inline frame without render | Restriction | The render stage's line buffer keeps every frame it is given until a render reads it or a later start of frame arrives behind it, and ignores an early end while no render runs. The core never gives it a frame that has neither: the stream input drops at the port every frame that starts no render (for example one refused for its configuration), and the scheduler withholds a render only from a frame that ended early before its render started. `make inline-target` renders a 1080p frame at the programmed delay right after a frame dropped for its configuration. A render stage used outside the core must keep to the same order. |
 | Inline start of frame after a late solve | Partly run | A solve still running at an input start of frame is aborted and the slot starts at once, while the next solve and the first write into the aborted solve's set wait for its drain. `make unit-frame_sched_inline` lets every start of frame in within 8 cycles with drains of up to 300 cycles. `make inline-recovery_late_solve` passes: `vin_tready` is low 9 cycles at that start of frame (specification bound 256), the next solve's warp matches the model and the solver-memory checker is bound. `make inline-deadline_sof`, whose checks follow the same bound, passed on the tree of commit 04a6ab9 and again on 4f9cb6d: the start of frame that aborts the solve holds `vin_tready` low 9 cycles, the input is taken again 7 cycles after the start of frame while the solver drains about 3,300 cycles later, and the next solve's warp matches the model. |
 | Inline start of frame after a change of input size | Weakness | In `make inline-trunc_resize` the input size changes from 320x180 to 256x144 after an early start of frame, and every frame is sent at the clip frame rate (a 144-line frame at 6,500 cycles a line with 20 blank lines, 1,066,000 cycles against the 1,048,576 of the analysis). The frame after the early start of frame is held 18 cycles in all, but the start of the next frame (a normal one) is held 170,851 cycles, where a 320x180 frame is held 7. The frame before it had no solve, because the frame before that was truncated, so the wait is not a late solve, and its cause has not been found. A live source would have to hold about 26 of its lines meanwhile. The test checks the 256-cycle bound of doc/interface.rst only at the starts of frame of `inline-deadline_sof` and the recovery tests, so it passes. |
-| Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles. `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) are among the long tests and passed on the tree of commit 4f9cb6d. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
-| Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
+| Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles. `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) are among the long tests and passed on the tree of commit 4f9cb6d. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`, half-resolution input whose splats take two EWA passes) is a long run outside every suite. It simulates about 21 M cycles, which at the 147 k to 167 k cycles a minute that `make inline-target` averaged over its first frame on the same loaded machine projects to 2.1 to 2.4 hours of one core. It builds, was stopped once after 13 minutes before input line 45 of its first frame, and has given no figures. |
+| Inline analysis rate | Partly measured | `make inline-target` now sends its first frame (1080p side by side, 512x288 analysis, one view rendered) at the 1080p60 line period of 8,889 cycles with 45 blank lines, and fails if any line is held past its period. In both orders, run on commit 5be565d and stopped later in the first measured frame (Inline target with wide splats), all 1,080 lines were taken within their period, with `vin_tready` low 7 cycles in all, each of them at its start of frame and at most 5 in a row, and the next frame's first line was sent at cycle 10,006,192, one frame period after the first. With input offered at one pixel a cycle, the earlier form of the test took the same frame at 7,684 cycles a line on average. No run has yet streamed several whole frames at that rate through the analysis. |
 | Checks in CI | Budget missed | `make ci` runs lint, elab, test, coverage, formal and mutants at once, and they take their processes from one budget of `CI_JOBS` (the number of cores) through make's job server. `.ci/run` on a clean clone of commit 4f9cb6d with an empty home directory, with nothing else running on the 8 cores, passed in 1,418 s of wall clock, packages included, and `make ci` took 1,390 s and 147 processor-minutes against the specification's 30 minutes and about 180 processor-minutes. The checker counterparts of the proof invariants, bound in every top-level test since then, make the top-level tests two to three times slower (`top-por_traffic` 310 s of processor time against 81 s, most of it in the window bank checker). On the tree of commit ef8e6d1 `make ci` passed in 1,694 s and 203 processor-minutes, and on commit face508, which skips the bank checker's idle cycles, it took 2,025 s and 243 processor-minutes on the same idle machine and failed, because the coverage run of `unit-solve_stage` ran over its run limit (Coverage row). The same tests took up to half as long again in the second run, for no cause found. On commit de4bdf3, with that run built at -O1, `make ci` passed in 2,123 s and 235 processor-minutes. The best figure, 1,694 s (28 minutes) and 203 processor-minutes, keeps the 30 minutes and misses the processor budget, and the later two runs missed both. A 2-core machine has not been tried. See doc/verification.rst, Continuous integration. |
 | Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, the larger ones as their submodules, and `amv_l1_cache` (32 of 64 entries), `amv_window_port` (16 of 32 bank queues), `amv_matcher` (8 of 16 lanes) and `amv_ldlt_lanes` (32 of 112 lanes) at the reduced sizes of `pnr/parameters.txt`, which doc/synthesis.rst (Layout) gives with their reasons. 34 of its 49 units pass every check, among them the reduced L1 cache, window port and LDLT lanes. Every unit with fakeregfile_128x64 macros fails on router violations at the macro pins (`amv_sobel` 378, `amv_solver_ly_read` 1,383, `amv_scaler` 1,759, `amv_grid_sample` 496, `amv_asm_core` 503, `amv_warp_fetch` 1,738, `amv_fft_stage` 300, `amv_matcher` 7,897), because the platform's abstract puts its metal 4 power stripes 24 nm from the ends of 52 of its 210 signal pins, where the technology asks for 72 nm beside wide metal. No floorplan or power grid setting moves these shapes, a routing blockage at the pin edge gave more violations, and vias inside the pins left `amv_sobel` at 378. The units with the most such macros did not finish routing. `amv_features` (104 macros) was stopped after 8 passes of the detailed router at 7,284 violations, and `amv_binner` (96) ended with open nets at 8,610. In an earlier run `amv_scene_cut` (162) ended with open nets at 14,059, `amv_box_filter` (72) was stopped at 5,731, and `amv_map_store` (648) was stopped in macro placement and has not been run again. `amv_scene_cut` has not been laid out since its RTL changed. `amv_window_bank` (one wrapper of 270 macros) misses setup by 4,937 ps after the repair of the clock tree step, from its write address register `s3_addr` to the address pins of all 270 macros across the die, and was stopped in the router's first pass. `amv_pcs_add` is combinational and misses setup by 75.3 ps between its two port budgets. Units whose RTL has not changed since an earlier run keep that run's figures, as the table in doc/synthesis.rst marks. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked 100 ps to 200 ps later. The gate-level runs of the synthesized netlist have rows of their own. |
 | Gate-level top-level test | Not run to its end | The sign-off requires one top-level test on the synthesized netlist to pass. `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render against the model, runs the whole netlist (4.67 M cells) at 7 to 12 cycles a second on a machine loaded to about 30 on 8 cores, so its 1,193,840 cycles would take 28 to 47 hours, and at the 16 cycles per processor second measured about 21 hours on an idle core. It was stopped at cycle 41,000, in the analysis of frame 0, with no error up to there. The design was not cut down to make the run fit. Shorter tests of `tb_m2m` pass on the netlist with every check at the ports, `make gate-reg_reset` (308 cycles), `make gate-core_reset` (2,877 cycles, a core reset during an APB access and AXI reads), `make gate-reg_rw` (5,760 cycles) and eight other short tests (doc/verification.rst, Gate-level results), but none of them moves a frame. `por_traffic`, the other `e2e_` tests and `illegal_axi`, which has no netlist run, were not run on the netlist. |
