@@ -9,11 +9,9 @@ differ in their video ports: the inline build takes an AXI4-Stream input and
 drives the panel stream on its own clock, and the memory-to-memory (m2m) build
 reads stereo frames from DRAM and writes the interleaved frame back.
 
-This page specifies what is seen at the ports and registers. The solver number
-format is given in *Solver number format* (``solver_format.rst``), the AXI
-rules and the behaviour across a core reset in *AXI master and clock crossing*
-(``axi.rst``), and the internal unit interfaces in *Unit interfaces*
-(``units.rst``).
+The solver's number format, the AXI rules with the behaviour across a core
+reset, and the internal unit interfaces have documents of their own (*Solver
+number format*, *AXI master and clock crossing* and *Unit interfaces*).
 
 Ports
 -----
@@ -336,7 +334,7 @@ The microcode program RAM holds 256 instructions of 64 bits. Instruction i is
 written as two words: the low word at ``0x1000 + 8 i`` and the high word at
 ``0x1004 + 8 i``. The write of the high word stores the whole instruction into
 the program RAM of both assembly cores. The instruction format is given in
-*Constraint assembly microcode* (``microcode.rst``).
+*Constraint assembly microcode*.
 
 Shadow registers and commit
 ---------------------------
@@ -679,5 +677,6 @@ the same cycle                               ``ERROR_INFO`` bits 23:16 describe
                                              the write
 Warp-slot choice with two free slots         Lower-numbered slot
 AXI clients of equal readiness               Lower client number first (fixed
-                                             priority, see ``axi.rst``)
+                                             priority, see *AXI master and
+                                             clock crossing*)
 ===========================================  ==========================================

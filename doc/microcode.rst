@@ -9,7 +9,7 @@ program emits one column record per vertex, in column-major order, to the
 factorization engine. The energy terms follow the reference paper *Hybrid
 ASIC/FPGA System for Fully Automatic Stereo-to-Multiview Conversion using IDW*,
 Section III-C, and the core follows its Section IV-D1. Every arithmetic result
-is exact as *Solver number format* (``solver_format.rst``) defines it.
+is exact as *Solver number format* defines it.
 
 Energy
 ------

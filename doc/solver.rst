@@ -2,7 +2,7 @@ Solver datapath and LDLT engine
 ===============================
 
 The solver arithmetic lives in ``rtl/solver``. Every operator follows the
-rules of *Solver number format* (``solver_format.rst``) bit for bit and is a
+rules of *Solver number format* bit for bit and is a
 fixed-latency pipeline with a valid bit and a tag that travels with the data.
 None of them can stall, so a caller that needs backpressure reserves room for
 its results before it issues.
