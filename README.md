@@ -49,6 +49,11 @@ What works today, each covered by the tests named in `doc/verification.rst`:
   banks behind a four-record crossbar with late, early and discard accounting,
   normalization and the frame writer, with the per-frame weight invariant
   checked.
+- Memories: two-port arrays in the platform's fakeregfile_64x64 and
+  fakeregfile_32x46 macros, and the largest of them (the window banks, the map
+  store, the binners' cell windows and the scene-cut thumbnail) behind a staged
+  RAM tree that reaches groups of macros through two register levels, with
+  read-modify-write forwarding over the longer loop.
 - Control: APB registers with shadow set and commit, frame descriptors and
   slots, warp-slot and bin-set bookkeeping, the deadline watchdog, interrupts
   and counters, AXI arbiters and a port guard that keeps the AXI port legal
@@ -115,7 +120,7 @@ suites and their times are described in
 Python packages are NumPy, SciPy and pytest, and the clip generator needs
 Debian's `ffmpeg`. `.ci/run` installs them. Outside CI, `make synth`
 synthesizes and times each build at the slow corner, `make pnr` places and
-routes the design unit by unit, with four units that have no submodule of
+routes the design unit by unit, with six units that have no submodule of
 their size at reduced sizes (see [doc/synthesis.rst](doc/synthesis.rst),
 Layout), `make gate-NAME` and `make gate-reset` simulate the synthesized
 netlist of the memory-to-memory build (doc/verification.rst, Gate-level
