@@ -134,7 +134,9 @@ Test                     Covers
 ``ewa_unit``             EWA render unit against the render model, multi-pass
                          splats, backpressure, a reset in mid-stream
 ``features``             Corner features and descriptors against the analysis
-                         model
+                         model, with the records of the first frame held off
+                         until the tile-row buffers fill and the pipeline
+                         stalls its pixel input
 ``fft``                  FFT core bit for bit against the model and within bounds
                          of NumPy
 ``fp_fixed``             Solver number conversions to and from fixed point

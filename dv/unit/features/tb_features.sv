@@ -9,6 +9,7 @@ module tb_features;
   localparam int MAX_RECORDS = 20000;
   localparam int MAX_FRAMES = 16;
   localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int READY_HOLD_CYCLES = 100000;
 
   logic              clk = 1'b0;
   logic              rst_n = 1'b1;
@@ -34,6 +35,8 @@ module tb_features;
   int last_record;
   bit compare_on;
   int ready_percent;
+  int ready_hold_end;
+  int input_held_cycles;
 
   always #0.833 clk = ~clk;
 
@@ -61,7 +64,10 @@ module tb_features;
 
   // Take records with random backpressure and compare them in order
   always @(posedge clk) begin
-    feat_ready <= ($urandom_range(99) < ready_percent);
+    feat_ready <= (cycle >= ready_hold_end) && ($urandom_range(99) < ready_percent);
+    if (pix_valid && !pix_ready) begin
+      input_held_cycles <= input_held_cycles + 1;
+    end
     if (rst_n && feat_valid && feat_ready && compare_on) begin
       if (next_record >= last_record) begin
         mismatches++;
@@ -122,6 +128,8 @@ module tb_features;
     pix_valid = 1'b0;
     pix_data = '0;
     ready_percent = 70;
+    ready_hold_end = 0;
+    input_held_cycles = 0;
     compare_on = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -140,9 +148,21 @@ module tb_features;
       next_record = first_record;
       last_record = first_record + records;
       compare_on = (reset_at < 0);
-      $display("frame %0d: %0d pixels, %0d records expected, ready %0d%%", frame, pixel_count,
-               records, ready_percent);
+
+      // Hold the records of the first frame off long enough that both tile-row buffers of a view
+      // fill and the features pipeline stalls its input
+      ready_hold_end = (frame == 0) ? cycle + READY_HOLD_CYCLES : 0;
+      $display("frame %0d: %0d pixels, %0d records expected, ready %0d%%, held for %0d cycles",
+               frame, pixel_count, records, ready_percent, (frame == 0) ? READY_HOLD_CYCLES : 0);
+      input_held_cycles = 0;
       send_frame(first_pixel, pixel_count, reset_at);
+      if (frame == 0) begin
+        $display("frame %0d: input held for %0d cycles", frame, input_held_cycles);
+        if (input_held_cycles == 0) begin
+          mismatches++;
+          $error("the held records never stalled the pixel input");
+        end
+      end
       if (reset_at < 0) begin
         wait (next_record == last_record);
         repeat (50) @(posedge clk);
