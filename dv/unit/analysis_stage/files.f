@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/amv_ram_1r1w.v
 rtl/common/amv_ram_1rw.v
+rtl/common/amv_ram_tree.v
 rtl/common/amv_sync_fifo.v
 rtl/common/amv_reg_slice.v
 rtl/common/amv_sync_2ff.v
