@@ -41,6 +41,14 @@ EITHER = 2
 INLINE_FRAMES = ((0, None, 0, 0x0400), (1, 213, 1, 0), (2, None, 1, 0x0400),
                  (1, 97 * 2 * 320 + 213, 0, 0), (0, None, 0, 0x0400))
 
+# Coverage form: two clip frames, the first with the binner writes held and the second reset
+# part-way and run again. Inline, the early start of frame in the first line, the whole frame
+# after it in the same sets, a cut in line 40 and the whole frame that cuts it.
+COVER_FRAMES = 2
+COVER_SCENE_THRESHOLDS = (0x0400, 0xFF00)
+COVER_INLINE_FRAMES = ((1, 213, 1, 0), (0, None, 1, 0x0400), (1, 40 * 2 * 320 + 213, 0, 0),
+                       (0, None, 0, 0x0400))
+
 WORDS = {"IN_SIZE": 0, "IN_FORMAT": 1, "ANA_STEP": 2, "GRID_SIZE": 3, "GRID_STEP": 4,
          "GRID_RECIP": 5, "FEAT_CFG": 6, "MATCH_CFG": 7, "MATCH_RANGE": 8, "SCENE_CUT": 14}
 
@@ -130,11 +138,17 @@ def main():
     parser.add_argument("folder")
     parser.add_argument("--full", action="store_true",
                         help="one 1080p frame at 512x288 analysis on a 192x108 grid")
+    parser.add_argument("--cover", action="store_true",
+                        help="two clip frames and four inline frames, for the coverage run")
     args = parser.parse_args()
     out = args.folder
     os.makedirs(out, exist_ok=True)
+    if args.full and args.cover:
+        raise SystemExit("--full and --cover exclude each other")
     setup = SETUPS["full" if args.full else "small"]
-    frames = setup["frames"]
+    frames = COVER_FRAMES if args.cover else setup["frames"]
+    thresholds = COVER_SCENE_THRESHOLDS if args.cover else SCENE_THRESHOLDS
+    inline_frames = COVER_INLINE_FRAMES if args.cover else INLINE_FRAMES
     width, height = setup["width"], setup["height"]
     step = setup["step"]
     started = time.time()
@@ -158,7 +172,7 @@ def main():
         packed.append(words)
         write_plain(os.path.join(out, "frame%d.hex" % index), words.ravel(), 8)
         row, previous_thumbs = expect_frame(out, "", index, words, in_cfg, setup, index % 2,
-                                            SCENE_THRESHOLDS[index], previous_thumbs)
+                                            thresholds[index], previous_thumbs)
         table += row[:31] + [FRAME_ADDRESS + index * FRAME_SPACING, 8 * width, index % 2] + row[31:]
     write_plain(os.path.join(out, "table.hex"), [frames, SCRATCH, analysis.BIN_BLOCK] + table, 8)
 
@@ -169,7 +183,7 @@ def main():
     if not args.full:
         inline_table = []
         stores = None
-        for index, (source, cut_at, bin_set, threshold) in enumerate(INLINE_FRAMES):
+        for index, (source, cut_at, bin_set, threshold) in enumerate(inline_frames):
             words = packed[source].ravel().copy()
             if cut_at is not None:
                 words[cut_at:] = 0
@@ -183,7 +197,11 @@ def main():
             else:
                 cut_line = cut_at // (2 * width)
                 rows = -(-cut_line * setup["grid_rows"] // height)
-                stores = [mixed(thumbs, store, count) for store in stores for count in range(rows + 1)]
+                if stores is None and rows:
+                    raise SystemExit("a cut after the first line needs a whole frame before it")
+                if stores is not None:
+                    stores = [mixed(thumbs, store, count) for store in stores
+                              for count in range(rows + 1)]
                 row[31] = 0
                 row[32] = 0
             print("inline_frame %d: %s, scene cut %s" % (
@@ -191,7 +209,7 @@ def main():
                 {0: "no", 1: "yes", EITHER: "either"}[row[32]]), flush=True)
             inline_table += row[:31] + [NO_CUT if cut_at is None else cut_at, 0, bin_set] + row[31:]
         write_plain(os.path.join(out, "inline_table.hex"),
-                    [len(INLINE_FRAMES), SCRATCH, analysis.BIN_BLOCK] + inline_table, 8)
+                    [len(inline_frames), SCRATCH, analysis.BIN_BLOCK] + inline_table, 8)
 
     print("%d frames of %dx%d per view written in %.1f s" % (frames, width, height,
                                                               time.time() - started))

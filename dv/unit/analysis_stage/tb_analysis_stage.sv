@@ -1009,14 +1009,16 @@ module tb_analysis_stage;
       run_frame(frame, 1'b0);
     end
 
+    // Hold the binner writes in the last frame but one, and reset the last part-way and run it
+    // again
     for (int frame = 0; !full && !inline_only && frame < table_words[0]; frame++) begin
-      hold_cycles = (frame == 1) ? 600000 : 0;
+      hold_cycles = (frame == table_words[0] - 2) ? 600000 : 0;
       map_stall_percent = (frame == 0) ? 0 : 40;
-      if (frame == 2) begin
+      if (frame == table_words[0] - 1) begin
         abort_frame(frame, 150000);
         map_hold_cycles = 300000;
       end
-      run_frame(frame, frame == 2);
+      run_frame(frame, frame == table_words[0] - 1);
     end
 
     if (!full) begin
