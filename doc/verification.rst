@@ -2262,6 +2262,18 @@ builds the unit test's own testbench. The forms are:
 ============================  ==================================================
 Run                           Coverage form (``--cover``)
 ============================  ==================================================
+``unit-analysis_stage``       Two clip frames instead of three. The first has
+                              its binner writes held for 600,000 cycles, and
+                              the second is reset 150,000 cycles in and run
+                              again with its map writes held. The inline part
+                              sends the dropped frame, the early start of frame
+                              in the first line, the whole frame after it in
+                              the same sets, a cut in line 40 and the whole
+                              frame that cuts it. Every frame's bins, map
+                              writes, match count and scene cut are still
+                              compared with the model. The testbench holds the
+                              binner in the last clip frame but one and resets
+                              the last, so the unit test runs as before.
 ``unit-render_stage``         The four frames of the unit test on 64x40 views
                               into a 128x80 panel, with the warp spreads scaled
                               by the view width. The reset comes 8,000 cycles
@@ -2462,11 +2474,19 @@ Shipped builds (``builds``)       586 s     552 s           238 MB of C++ compil
 ``unit-render_stage``             346 s     342 s           Run alone at ``-O1``, 33 s of it in
                                                             the simulation
 ``unit-solve_stage``              329 s     309 s           ``-O0``
+``unit-analysis_stage``           268 s     268 s           Coverage form, run alone at ``-O1``,
+                                                            206 s of it in the simulation
 ``unit-window``                   106 s     148 s           ``-O0``, full stimulus
 ``unit-saliency``                 138 s     131 s           ``-O1``
 29 other unit runs                4 s to    435 s in all
                                   57 s
 ================================  ========  ==============  ==================================
+
+The analysis stage form was run alone with ``python3 dv/coverage/run.py --jobs 1
+unit-analysis_stage`` on the tree of commit a2d4d18, under ``nice`` on the
+shared machine. It simulated 4.2 M cycles in 206 s, inside half of the run
+limit, where the unit test's 6.3 M cycles had not finished within ten minutes
+at ``-O0``. The form also passes in the simulator (32 s).
 
 Before its coverage form the solve stage's run simulated for 400 s of its run
 limit of 600 s at ``-O0`` and ran over the limit on a loaded machine, and it
@@ -2485,15 +2505,9 @@ file.
 ======================================  ========  =========  =========================
 File                                    Lines     Branches   Unit run
 ======================================  ========  =========  =========================
-``rtl/input/amv_analysis_stage.v``      59.8 %    65.1 %     ``unit-analysis_stage``,
-                                                             skipped
 ``rtl/top/amv_core.v``                  61.1 %    69.2 %     none (builds only)
 ``rtl/control/amv_config_check.v``      82.0 %    90.9 %     none
-``rtl/features/amv_corner.v``           100 %     81.5 %     ``unit-features``
-``rtl/features/amv_nms.v``              100 %     85.2 %     ``unit-features``
 ``rtl/render/amv_ewa_lattice.v``        89.1 %    85.1 %     ``unit-ewa_unit``
-``rtl/features/amv_features.v``         100 %     86.2 %     ``unit-features``
-``rtl/features/amv_wh_desc.v``          100 %     86.8 %     ``unit-features``
 ``rtl/control/amv_regs.v``              91.4 %    91.7 %     ``unit-ctrl_regs``
 ``rtl/common/amv_ram_1rw.v``            100 %     91.7 %     ``unit-ram_tiling``
 ``rtl/saliency/amv_fft.v``              95.8 %    91.7 %     ``unit-fft``
@@ -2502,16 +2516,41 @@ File                                    Lines     Branches   Unit run
 ======================================  ========  =========  =========================
 
 Every window file (``amv_window``, its bank, port, queue, adder and sums) is
-at 100 % of lines and branches. Two files with a unit test of their own stay
-below 90 %, and no stimulus was added for them. ``amv_analysis_stage.v`` is
-reached only by the register test, because ``unit-analysis_stage`` is skipped
-for its run time and has no coverage form yet. ``amv_features.v`` misses 4 of
-its 29 branches in ``unit-features``, and its submodules ``amv_corner``,
-``amv_nms`` and ``amv_wh_desc`` miss ``else`` branches there too. Those
-branches were not read line by line, so it is not known whether stimulus can
-reach them. ``amv_ewa_lattice.v`` (the render unit's lattice tables) has no
-unit test of its own and is below 90 % of its branches in ``unit-ewa_unit``
-and the render stage forms.
+at 100 % of lines and branches. ``amv_ewa_lattice.v`` (the render unit's
+lattice tables) has no unit test of its own and is below 90 % of its branches
+in ``unit-ewa_unit`` and the render stage forms.
+
+The analysis stage and the features files were measured again after the
+analysis stage form was added and the features test was given a stretch of
+held records. Their figures come from the two unit runs alone, not from a
+merge with the other runs:
+
+====================================  ========  =========  ===========================
+File                                  Lines     Branches   Run
+====================================  ========  =========  ===========================
+``rtl/input/amv_analysis_stage.v``    100 %     96.8 %     ``unit-analysis_stage``
+``rtl/features/amv_features.v``       100 %     100 %      ``unit-features``
+``rtl/features/amv_corner.v``         100 %     100 %      ``unit-features``
+``rtl/features/amv_nms.v``            100 %     100 %      ``unit-features``
+``rtl/features/amv_wh_desc.v``        100 %     100 %      ``unit-features``
+``rtl/features/amv_tile_cap.v``       100 %     100 %      ``unit-features``
+====================================  ========  =========  ===========================
+
+The branches that the features files missed were all the idle arm of a
+pipeline enable (``if (en)``). The enable falls only when a tile-row buffer
+of the tile cap is still waiting for emission as its next tile row starts, and
+the records of the features test had always drained in time. The test now
+holds its record output off for the first 100,000 cycles of the first frame,
+checks that the pixel input stalls, and compares every record as before.
+``amv_analysis_stage.v`` misses two ``else`` branches of its abort sequence.
+No abort had to wait in its quiet state for a bin or map write, and no pixel
+was waiting at the input as the post-abort wait ended.
+
+These figures were taken on the tree of commit a2d4d18 with
+``python3 dv/coverage/run.py --jobs 1 unit-features`` and
+``python3 dv/coverage/run.py --jobs 1 unit-analysis_stage``, and the files'
+lines and branches were counted from each run's ``coverage.dat`` with the
+runner's own parser and exclusions.
 
 ``dv/coverage/exclusions.txt`` holds these exclusions, each of code that
 runs only at elaboration:
