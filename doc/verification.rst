@@ -2522,19 +2522,22 @@ in ``unit-ewa_unit`` and the render stage forms.
 
 The analysis stage and the features files were measured again after the
 analysis stage form was added and the features test was given a stretch of
-held records. Their figures come from the two unit runs alone, not from a
-merge with the other runs:
+held records. The runner merged three runs for these figures, the shipped
+builds, ``unit-features`` and ``unit-analysis_stage``, and none of the other
+runs:
 
-====================================  ========  =========  ===========================
-File                                  Lines     Branches   Run
-====================================  ========  =========  ===========================
-``rtl/input/amv_analysis_stage.v``    100 %     96.8 %     ``unit-analysis_stage``
-``rtl/features/amv_features.v``       100 %     100 %      ``unit-features``
-``rtl/features/amv_corner.v``         100 %     100 %      ``unit-features``
-``rtl/features/amv_nms.v``            100 %     100 %      ``unit-features``
-``rtl/features/amv_wh_desc.v``        100 %     100 %      ``unit-features``
-``rtl/features/amv_tile_cap.v``       100 %     100 %      ``unit-features``
-====================================  ========  =========  ===========================
+====================================  ===============  =================  ===========================
+File                                  Lines            Branches           Run
+====================================  ===============  =================  ===========================
+``rtl/input/amv_analysis_stage.v``    117 of 117       102 of 104         ``unit-analysis_stage``
+                                      (100 %)          (98.1 %)
+``rtl/features/amv_features.v``       38 of 38         29 of 29 (100 %)   ``unit-features``
+``rtl/features/amv_corner.v``         72 of 72         54 of 54 (100 %)   ``unit-features``
+``rtl/features/amv_nms.v``            31 of 31         27 of 27 (100 %)   ``unit-features``
+``rtl/features/amv_wh_desc.v``        66 of 66         38 of 38 (100 %)   ``unit-features``
+``rtl/features/amv_tile_cap.v``       125 of 125       106 of 106         ``unit-features``
+                                                       (100 %)
+====================================  ===============  =================  ===========================
 
 The branches that the features files missed were all the idle arm of a
 pipeline enable (``if (en)``). The enable falls only when a tile-row buffer
@@ -2546,11 +2549,10 @@ checks that the pixel input stalls, and compares every record as before.
 No abort had to wait in its quiet state for a bin or map write, and no pixel
 was waiting at the input as the post-abort wait ended.
 
-These figures were taken on the tree of commit a2d4d18 with
-``python3 dv/coverage/run.py --jobs 1 unit-features`` and
-``python3 dv/coverage/run.py --jobs 1 unit-analysis_stage``, and the files'
-lines and branches were counted from each run's ``coverage.dat`` with the
-runner's own parser and exclusions.
+These figures were taken on the tree of commit a2d4d18. ``python3
+dv/coverage/run.py --jobs 1 unit-analysis_stage`` ran the analysis stage form,
+and ``python3 dv/coverage/run.py --jobs 2 builds unit-features`` then ran the
+other two into the same build folder and wrote the merged report.
 
 ``dv/coverage/exclusions.txt`` holds these exclusions, each of code that
 runs only at elaboration:

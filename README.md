@@ -185,7 +185,7 @@ the weaknesses found so far.
 | Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, the larger ones as their submodules, and `amv_l1_cache` (32 of 64 entries), `amv_window_port` (16 of 32 bank queues), `amv_matcher` (8 of 16 lanes), `amv_ldlt_lanes` (32 of 112 lanes) and `amv_pcs_dot` (8 of 112 lanes, so that its combinational adder `amv_pcs_add` is timed between registers) at the reduced sizes of `pnr/parameters.txt`, which doc/synthesis.rst (Layout) gives with their reasons. 46 of its 49 units pass every check. The RAM wrappers no longer use fakeregfile_128x64, whose abstract put 52 signal pins too close to its own power stripes for the router, and every unit that held it now routes with no violation. `amv_scene_cut` misses setup by 21,515.8 ps at the slow corner in two runs, one without and one with the clock skew limit: its thumbnail RAM is one wrapper of 324 fakeregfile_64x64 whose write address register drives every macro, and the wire to the farthest takes 22.6 ns. `amv_map_store` (1,296 macros) and `amv_window_bank` (one wrapper of 270) hold wrappers of the same kind and have not been laid out since the macro change. In their earlier runs `amv_map_store` was stopped in macro placement, and `amv_window_bank` missed setup by 4,937 ps from its write address register to the address pins of its macros and was stopped in the router's first pass. These three need the register stages and grouped fan-out that the architecture gives a wrapper of more than a few dozen macros. Units not laid out again keep the figures of an earlier run, and the table in doc/synthesis.rst gives the commit of each row. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked later. The gate-level runs of the synthesized netlist have rows of their own. |
 | Gate-level top-level test | Not run to its end | The sign-off requires one top-level test on the synthesized netlist to pass. `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render against the model, runs the whole netlist (4.67 M cells) at 7 to 12 cycles a second on a machine loaded to about 30 on 8 cores, so its 1,193,840 cycles would take 28 to 47 hours, and at the 16 cycles per processor second measured about 21 hours on an idle core. It was stopped at cycle 41,000, in the analysis of frame 0, with no error up to there. The design was not cut down to make the run fit. Shorter tests of `tb_m2m` pass on the netlist with every check at the ports, `make gate-reg_reset` (308 cycles), `make gate-core_reset` (2,877 cycles, a core reset during an APB access and AXI reads), `make gate-reg_rw` (5,760 cycles) and eight other short tests (doc/verification.rst, Gate-level results), but none of them moves a frame. `por_traffic`, the other `e2e_` tests and `illegal_axi`, which has no netlist run, were not run on the netlist. |
 | Formal proofs | Bounded proofs | `make formal` runs the 24 proofs of doc/verification.rst (Running the proofs) with a limit of 600 s each, and fails on any failure, undecided proof or time-out. In the `make ci` run of the row above all 23 of that time passed in 589 s of wall clock and 470 s of processor time. The window bank's harness has since been rewritten for the staged bank. Run alone on that change, its proof passed in 166 s, its cover task reached all 28 of its covers, and the four window tasks passed (`python3 dv/formal/run.py amv_window_bank`, then `python3 dv/formal/run.py amv_window`). The read arbiter, the write arbiter with its grant and answer bounds, the synchronous FIFO in both pop forms, the clock-crossing FIFO, the window bank and the window's bank queue pass in full, by PDR or k-induction, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. The window's `order` task is the nearest to its limit, at 207 s in that run, and on a machine loaded to about 25 it took 394 s and once ran into the limit at cycle 19 of 20. Details and times are in the verification plan. |
-| Coverage | Met, not run whole in one pass | `make coverage` runs in `make ci`. It runs the unit tests, the coverage forms of the analysis stage test, the two render stage tests and the solve stage test (the same checks on less stimulus, `dv/coverage/forms.txt`) and a register test of both shipped builds, from random initial state. It leaves out the top-level tests, whose models take about ten minutes each to compile (`dv/coverage/skip.txt`, `top_tests.txt`). `unit-window` had never ended in Verilator because of a testbench wait that Verilator does not evaluate again, and now runs with its full stimulus (doc/verification.rst, Window test in Verilator). The solve stage's coverage run simulated for 176 s of processor time in its coverage form and is built at -O0 again. On the tree of commit aa894da, `make coverage COVERAGE_FLAGS="--jobs 2"` ran 33 of its 35 runs to a pass in 2,508 s of wall clock and 1,575 s of processor time. The two render stage runs were stopped after 26 minutes each in their -O1 compile, which now keeps its start-up code at -O0, and passed when run again on their own. All 35 runs merged reach 98.8 % of lines and 98.5 % of branches and hit all six cover points, with the elaboration-time functions of `dv/coverage/exclusions.txt` left out. No single `make coverage` has run all 35 runs since, so its whole time is not known. Every window file is at 100 %. The analysis stage's coverage form (two clip frames and four inline frames) passes in 268 s with its -O1 build, 206 s of it in the simulation, and passes in the simulator. Run alone on the tree of commit a2d4d18 (`python3 dv/coverage/run.py --jobs 1 unit-analysis_stage`, `unit-features`), it reaches 100 % of the lines and 96.8 % of the branches of `amv_analysis_stage.v`, and the features test, now with its records held off until the pipeline stalls, reaches 100 % of both in `amv_features.v`, `amv_corner.v`, `amv_nms.v`, `amv_wh_desc.v` and `amv_tile_cap.v` (doc/verification.rst, Coverage, Figures and Files below 95 %). A whole `make coverage` has not been run with these changes. |
+| Coverage | Met, not run whole in one pass | `make coverage` runs in `make ci`. It runs the unit tests, the coverage forms of the analysis stage test, the two render stage tests and the solve stage test (the same checks on less stimulus, `dv/coverage/forms.txt`) and a register test of both shipped builds, from random initial state. It leaves out the top-level tests, whose models take about ten minutes each to compile (`dv/coverage/skip.txt`, `top_tests.txt`). `unit-window` had never ended in Verilator because of a testbench wait that Verilator does not evaluate again, and now runs with its full stimulus (doc/verification.rst, Window test in Verilator). The solve stage's coverage run simulated for 176 s of processor time in its coverage form and is built at -O0 again. On the tree of commit aa894da, `make coverage COVERAGE_FLAGS="--jobs 2"` ran 33 of its 35 runs to a pass in 2,508 s of wall clock and 1,575 s of processor time. The two render stage runs were stopped after 26 minutes each in their -O1 compile, which now keeps its start-up code at -O0, and passed when run again on their own. All 35 runs merged reach 98.8 % of lines and 98.5 % of branches and hit all six cover points, with the elaboration-time functions of `dv/coverage/exclusions.txt` left out. No single `make coverage` has run all 35 runs since, so its whole time is not known. Every window file is at 100 %. The analysis stage's coverage form (two clip frames and four inline frames) passes in 268 s with its -O1 build, 206 s of it in the simulation, and passes in the simulator. Merged by the runner with only the shipped builds and `unit-features` on the tree of commit a2d4d18 (`python3 dv/coverage/run.py --jobs 1 unit-analysis_stage`, then `--jobs 2 builds unit-features` into the same build folder), it reaches 100 % of the lines and 98.1 % of the branches (102 of 104) of `amv_analysis_stage.v`, and the features test, now with its records held off until the pipeline stalls, reaches 100 % of both in `amv_features.v`, `amv_corner.v`, `amv_nms.v`, `amv_wh_desc.v` and `amv_tile_cap.v` (doc/verification.rst, Coverage, Figures and Files below 95 %). A whole `make coverage` has not been run with these changes. |
 | Random initial state in coverage | Weakness | In `make coverage`, which starts every register and memory at a random value in Verilator, a flop reset through `amv_reset_sync` sees no reset edge when the synchronizer's output or input starts low, so it keeps its random value until its first clock edge, while in hardware the reset level holds it. The top-level testbenches and the unit testbenches of every unit with a reset synchronizer inside (`analysis_stage`, `async_fifo`, `axi_guard`, `panel_out`, `render_stage_inline` and `solve_stage`) therefore hold the assertions off until the first edge of each clock has passed. `unit-panel_out`, whose FIFO checker found a side of the clock-crossing FIFO open in reset at that edge, now passes in `make coverage` and is no longer a known failure. No assertion checks the design at the first clock edge. |
 | Unit checkers at the top level | Run on an earlier tree | Both top-level file lists bind the checker of every unit of their build, the window port, window queue and reset synchronizers included. With them, and from a random start state, `make test` passes, as in the run of the Checks in CI row. The long tests passed on the tree of commit 4f9cb6d (row above), where the window queue's checker was bound only in its unit test and the window port and reset synchronizer checkers did not exist. |
 | Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs it in two states, so an unknown value can no longer reach a check, and only the netlist runs (`make gate-reset`, `make gate-NAME`) run the design in four states. The unit testbenches whose units hold a reset synchronizer hold the assertions off up to the first clock edge, as the top-level testbenches do (see the row above). `unit-render_stage_inline` passes from a random start on seed 1. |
