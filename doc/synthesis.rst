@@ -220,37 +220,37 @@ of the period.
 Results
 -------
 
-Measured by ``make synth`` at the slow corner, one build at a time
-(``make synth BUILDS=<top>``), with the layout estimate after repair. The
-macro area is included in the total area. The memory-to-memory figures come
-from the design with the window change described below, on four threads. The
-inline figures come from the run before that change, on two threads, and the
-inline build has not been synthesized with it.
+Measured by ``make synth SYN_THREADS=6`` at the slow corner on commit
+bc1bc26, with the layout estimate after repair, after the register files moved
+from fakeregfile_128x64 to fakeregfile_64x64 and the largest RAMs were staged.
+The macro area is included in the total area.
 
 ========================  ==============  ==============
 Figure                    amv_m2m_top     amv_inline_top
 ========================  ==============  ==============
-Cells                     4,678,922       4,662,381
-Registers                 741,697         738,139
-Macros                    6,825           6,814
-Total area (um2)          2,525,330       2,549,247
+Cells                     5,174,233       5,148,756
+Registers                 867,869         864,312
+Macros                    12,863          12,852
+Total area (um2)          3,683,643       3,706,010
 Core clock worst slack    -10 ps          -10 ps
-Panel clock worst slack                   +400 ps or more
-Peak memory               not measured    10.6 GB
-Processor time            not measured    26 minutes
+Panel clock worst slack                   +433 ps
+Wall clock                7 minutes       11 minutes
 ========================  ==============  ==============
 
 The panel clock figure is the slack before repair, which repair can only
-improve. The memory-to-memory run took 12 minutes of wall clock on four
-threads on a quiet machine.
+improve. Both builds took their latest path from a read enable to the enable
+pin of a fakeregfile_32x46 inside a RAM wrapper, timed against the share of
+the period that synthesis guessed for the wrapper border, as in the runs
+before the change (-10 ps in each build). Every unit that holds such a wrapper
+meets setup in layout (Layout, Results). The runs before the change gave
+4,678,922 and 4,662,381 cells, 741,697 and 738,139 registers, 6,825 and 6,814
+macros and 2,525,330 and 2,549,247 um2, with the same -10 ps.
 
-These runs were made before the register files moved from fakeregfile_128x64
-to fakeregfile_64x64, and neither build has been synthesized since, because a full build needs more than 10 GB
-of memory. ``make
-macro-count`` counts the macros of each build through its module hierarchy,
-elaborated without synthesis, and writes ``build/macros/<top>/macros.txt`` with
-the macros of each unit. On the tree of the runs above it gives the same
-6,825 and 6,814 macros as synthesis. After the change it gives:
+``make macro-count`` counts the macros of each build through its module
+hierarchy, elaborated without synthesis, and writes
+``build/macros/<top>/macros.txt`` with the macros of each unit. On the tree of
+the earlier runs it gave the same 6,825 and 6,814 macros as synthesis. After
+the register-file change, and before the map store was packed, it gave:
 
 ========================  ==============  ==============
 Macros                    amv_m2m_top     amv_inline_top
@@ -266,7 +266,9 @@ Liberty area before       1,853,097       1,878,362
 
 The sliding window holds 8,640 of the macros (270 fakeregfile_64x64 in each
 of its 32 banks, against 135 fakeregfile_128x64 before), the map store 1,296,
-the saliency unit 1,812 and each LDLT engine 232. Every array that took
+the saliency unit 1,812 and each LDLT engine 232. Packing two map samples
+into each word then halved the map store to 648 macros, which the synthesis
+figures above include. Every array that took
 fakeregfile_128x64 now takes about twice as many fakeregfile_64x64, so the
 macro area grows by about 1.2 M um2 in each build, and the total area of the
 table above by the same amount.
