@@ -154,9 +154,9 @@ simulation), and the full-size measurements below have targets of their own.
 | `vin_tready` low at the start of frame after a 256x144 frame on the 360-row panel that follows a frame without a solve | 16 cycles | 5 cycles up to the take of its eighth pixel, 8 up to the end of its line 0 (170,848 and 170,851 before the rows below the image were allowed at once) | `make inline-cut_resize` |
 | `vin_tready` low at the four starts of frame of `inline-trunc_resize`: two 320x180 frames, an early start of frame with a change to 256x144, and a normal 256x144 frame after it | 16 cycles, and 4,096 in all after the early one | 5, 5, 15 (18 in all) and 5 cycles up to the eighth pixel, where the last was 170,851 up to the end of line 0 before | `make inline-trunc_resize` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
-| Core clock worst slack at the slow corner, memory-to-memory build (4.68 M cells, 741,697 registers, 2.53 M um2) | 0 ps | -10 ps, on port buffers in front of macro pins inside RAM wrappers, against the share of the period guessed at the wrapper border. The latest path of the flat logic has +4.0 ps (doc/synthesis.rst, Results), measured before the register files moved from fakeregfile_128x64 to fakeregfile_64x64 and not rerun since | `make synth` |
-| Core clock worst slack at the slow corner, inline build (4.66 M cells, 738,139 registers, 2.55 M um2) | 0 ps | -10 ps, on port buffers in front of macro pins inside RAM wrappers, against the share of the period guessed at the wrapper border. The latest path of the flat logic has +4.0 ps (doc/synthesis.rst, Results), measured before the register files moved from fakeregfile_128x64 to fakeregfile_64x64 and not rerun since | `make synth` |
-| Panel clock worst slack at the slow corner, inline build | 0 ps | +400 ps or more, before repair | `make synth` |
+| Core clock worst slack at the slow corner, memory-to-memory build (5.17 M cells, 867,869 registers, 12,863 macros, 3.68 M um2) | 0 ps | -10 ps by the layout estimate, on the enable pin of a register-file macro inside a RAM wrapper timed against the share of the period guessed at the wrapper border (doc/synthesis.rst, Results) | `make synth` on commit bc1bc26 |
+| Core clock worst slack at the slow corner, inline build (5.15 M cells, 864,312 registers, 12,852 macros, 3.71 M um2) | 0 ps | -10 ps, on the same kind of path | `make synth` on commit bc1bc26 |
+| Panel clock worst slack at the slow corner, inline build | 0 ps | +433 ps before repair | `make synth` on commit bc1bc26 |
 | Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL | every unit | 49 of 49 listed units, six of them at reduced sizes. 16 of the 49 were laid out from commits c13da67, a7b92d6, fe1d24f, 13cb7a9 and 6791c84, and the rest keep the figures of earlier runs (doc/synthesis.rst, Layout) | `make pnr` |
 | Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup +4.2 ps (`amv_ewa_lane`, slow, from an earlier run), hold +3.0 ps (`amv_window_bank`, fast, commit fe1d24f). Of the units laid out again, setup +14.3 ps (`amv_matcher`, slow) | `make pnr` |
 | Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | every one | `make gate-reset` |
