@@ -1506,6 +1506,17 @@ come from a flop behind one inverter.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
+On the netlist of ``make synth`` on commit bc1bc26 (5,174,233 cells, 867,869
+registers, 12,863 macros, with the fakeregfile_64x64 register files and the
+staged RAMs), on seed 1 and a quiet machine: ``make gate-reset`` passed, with
+408 cycles checked in and after reset and no error (46 s), ``make
+gate-reset-probe`` failed the reset test on an unknown ``axi_arvalid`` as it
+must (64 s), ``make gate-reg_reset`` passed with 72 APB accesses in 308 cycles
+(43 s) and ``make gate-core_reset`` passed with 275 APB accesses in 2,877
+cycles (130 s). The other short tests and ``make gate-reg_rw`` were not run on
+this netlist. The table below gives the runs on the netlists before the
+change.
+
 The reset runs used the netlist of the last ``make synth`` run of this tree
 (4,678,922 cells, 741,697 registers, 6,825 macros), on a quiet machine. The
 other runs used the netlist of an earlier run (4,672,721 cells), made before
