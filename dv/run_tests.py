@@ -33,13 +33,13 @@ def read_list(path):
     return entries
 
 
-# Processor seconds of the tests of a minute or more, for the order of a build folder that has no
+# Processor seconds of the tests of 40 s or more, for the order of a build folder that has no
 # record of its own yet
 LONG_TESTS = {
-    "inline-delay_min": 791, "inline-recovery_midline": 737, "unit-render_stage": 734,
-    "top-e2e_frames": 658, "inline-early_end": 385, "top-e2e_nomatch": 307,
-    "top-e2e_axi_error": 260, "top-e2e_bins": 155, "inline-config_error": 123,
-    "unit-analysis_stage": 106, "top-por_traffic": 85, "unit-solve_stage": 77, "model": 60,
+    "inline-delay_min": 604, "unit-render_stage": 408, "top-e2e_frames": 351,
+    "inline-recovery_midline": 299, "inline-early_end": 220, "top-e2e_nomatch": 140,
+    "top-e2e_axi_error": 102, "unit-analysis_stage": 77, "top-e2e_bins": 75, "top-por_traffic": 49,
+    "model": 48, "unit-solve_stage": 43,
 }
 TIMES_FILE = "test_times.txt"
 

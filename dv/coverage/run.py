@@ -38,10 +38,10 @@ RANDOM_RESET = "+verilator+rand+reset+2"
 ERROR_LIMIT = "+verilator+error+limit+100"
 
 # Processor seconds of the runs of a minute or more, for the order of a build folder that has no
-# record of its own yet; 60 stands for a run measured only as a minute or more
-LONG_RUNS = {"unit-solve_stage": 1208, "builds": 634, "unit-render_stage_inline": 412,
-             "unit-render_stage": 342, "unit-analysis_stage": 268, "unit-saliency": 217,
-             "unit-ldlt_engine": 94, "unit-l1_cache": 60, "unit-solver_mem": 60}
+# record of its own yet
+LONG_RUNS = {"builds": 388, "unit-render_stage_inline": 357, "unit-render_stage": 302,
+             "unit-analysis_stage": 277, "unit-solve_stage": 250, "unit-window_hazard": 200,
+             "unit-window": 89, "unit-saliency": 76}
 TIMES_FILE = "run_times.txt"
 
 # Models whose C++ is large are compiled in parallel; the others as one file, which takes the
