@@ -2497,29 +2497,28 @@ Cover property                              Corner case
 Figures
 ~~~~~~~
 
-``make coverage COVERAGE_FLAGS="--jobs 2"`` was run under ``nice`` on the tree
-of commit aa894da (the coverage forms, the window testbench fix and the staged
-window banks), on the 8-core machine shared with other work at a load of 11
-to 40. It ran 33 of its 35 runs to a pass in 2,508 s of wall clock. The two
-render stage runs were stopped in their ``-O1`` compile after 1,583 s and
-1,589 s of processor time, each inside the start-up file of its model, so
-``make coverage`` failed on them, and the runner took 4,747 s of processor
-time in all, 1,575 s of it outside those two compiles. With the start-up code
-at ``-O0`` (commit 5f2fa81) the two runs were run again alone, one process
-each, into the same build folder, and ``--report-only`` merged all 35 runs on
-commit 1ce2463 with the exclusions below. No single ``make coverage`` has run
-all 35 runs to their end since, so its whole time is not known.
+In the ``make ci`` run of a clean clone of commit 599c67f on 8 idle cores
+(Continuous integration, Figures), ``make coverage`` passed all 37 of its runs
+with the exclusions below, in 799 s of wall clock and 2,256 s of processor
+time:
 
 ==============================  ===========================================
 Figure                          Value
 ==============================  ===========================================
-Lines of both shipped builds    9,588 of 9,709 (98.8 %)
-Branches                        7,450 of 7,566 (98.5 %)
+Lines of both shipped builds    9,733 of 9,808 (99.2 %)
+Branches                        7,582 of 7,653 (99.1 %)
 Cover points hit                6 of 6
-Runs                            35 passed (12 in ``dv/coverage/skip.txt``)
-Wall clock, 33 runs             2,508 s
-Processor time, 33 runs         1,575 s
+Runs                            37 passed (11 in ``dv/coverage/skip.txt``)
+Wall clock                      799 s
+Processor time                  2,256 s
 ==============================  ===========================================
+
+Before that run, ``make coverage COVERAGE_FLAGS="--jobs 2"`` was run under
+``nice`` on the tree of commit aa894da on a machine shared with other work. It
+ran 33 of its 35 runs to a pass, and the two render stage runs were stopped in
+their ``-O1`` compile after about 1,585 s of processor time each, inside the
+start-up file of their models. That file is now compiled at ``-O0`` (commit
+5f2fa81), and the two runs took 412 s and 342 s when run again alone.
 
 =============================================  ======  ==================================
 Cover point                                    Hits    Runs
