@@ -1114,12 +1114,12 @@ before the change and 76 s to 85 s after it, read once a minute.
 ``inline-recovery_midline`` took the same processor time in both runs.
 ``unit-render_stage`` binds the bank checker since the change and was run only
 after it. Its 734 s include the generator's bit-accurate model of the four
-cases. None of these tests has been run on an idle machine since the change,
-so whether each now keeps within a third of the 30 minutes (600 s) is not
-known. ``top-e2e_frames`` and ``inline-recovery_midline`` cannot be split along
-their cases without simulating the frames before the split again, because
-every frame is checked after the frames that set its warp, window and input
-state.
+cases. In the two ``make ci`` runs on the idle machine (Continuous
+integration, Measured times) every test of ``make test`` kept within a third
+of the 30 minutes: ``inline-delay_min`` took 467 s of wall clock,
+``unit-render_stage`` 409 s, ``top-e2e_frames`` 345 s and
+``inline-recovery_midline`` 290 s in the first run, so none of them was
+split.
 
 Last run of the long tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2898,67 +2898,39 @@ budget. The following was measured or read to find time spent twice:
 Measured times
 ~~~~~~~~~~~~~~
 
-``.ci/run`` was run on a clean clone of commit 4f9cb6d with an empty home
-directory, on 8 cores with no other simulation, proof or synthesis on the
-machine. It installed its packages and ran ``make ci`` at the default
+``.ci/run`` was run twice in a row on clean clones with an empty home
+directory, on 8 cores with nothing else running on the machine, first on
+commit 599c67f and then on commit d2543a4, which differs from it by the
+documents and by the committed run times of the two runners (taken from the
+first run). Each installed its packages and ran ``make ci`` at the default
 ``CI_JOBS`` of 8, which passed. The table gives the figures that ``make ci``
-printed.
+printed, processor time first.
 
-=====================  ==============  ==========  ======================
-Target                 Processor time  Wall clock  Specification
-=====================  ==============  ==========  ======================
-``make lint``          107 s           58 s
-``make elab``          14 s            17 s
-``make test``          5,737 s         1,389 s
-``make coverage``      2,035 s         712 s
-``make formal``        470 s           589 s
-``make mutants``       467 s           454 s
-``make ci`` in all     8,830 s (147    1,390 s     180 minutes, 30
-                       minutes)        (23 min)    minutes wall on 8
-                                                   cores
-=====================  ==============  ==========  ======================
+=====================  ======================  ======================  ======================
+Target                 Commit 599c67f          Commit d2543a4          Specification
+=====================  ======================  ======================  ======================
+``make lint``          72 s, 46 s wall         71 s, 49 s wall
+``make elab``          9 s, 10 s wall          8 s, 10 s wall
+``make test``          2,695 s, 656 s wall     2,542 s, 718 s wall
+``make coverage``      2,256 s, 799 s wall     2,317 s, 536 s wall
+``make formal``        228 s, 232 s wall       227 s, 266 s wall
+``make mutants``       247 s, 173 s wall       248 s, 172 s wall
+``make ci`` in all     5,507 s (91 minutes),   5,413 s (90 minutes),   about 180 minutes,
+                       798 s wall              719 s wall              30 minutes wall on
+                                                                       8 cores
+=====================  ======================  ======================  ======================
 
-The whole of ``.ci/run``, package installation included, took 1,418 s of wall
-clock. ``make test`` sets the end of ``make ci``, and its longest test,
-``inline-recovery_midline`` (1,054 s wall, 1,254 s of processor time), starts
-first and ends near the end of the part. Its processor time is above its wall
-time because the simulator ran at up to about 1.3 cores, so the
-load average rose to about 21 at times although the parts never held more
-than 8 job slots.
+The whole of ``.ci/run``, package installation included, took 800 s and
+720 s of wall clock. ``make test`` or ``make coverage`` sets the end of
+``make ci``, and the longest test, ``inline-delay_min`` (467 s wall, 604 s of processor time),
+takes less than a third of the budget. Spread over two cores, 91
+processor-minutes take at least 46 minutes. A 2-core machine has not been
+tried.
 
-A 2-core machine has not been tried. Spread over two cores, the 147
-processor-minutes take at least 74 minutes.
-
-The checker counterparts of the proof invariants were bound in every
-top-level test after that run, and ``.ci/run`` was run twice more on clean
-clones in the same way. The top-level tests became two to three times slower.
-``make top-por_traffic`` alone took 92 s of processor time on commit 4f9cb6d,
-about 250 s with the counterparts and 120 s with them but without the window
-bank checker.
-
-=====================  ======================  ======================
-Target                 Commit ef8e6d1          Commit face508
-=====================  ======================  ======================
-``make lint``          129 s, 112 s wall       105 s, 81 s wall
-``make elab``          16 s, 25 s wall         12 s, 16 s wall
-``make test``          8,995 s, 1,693 s wall   10,913 s, 2,025 s wall
-``make coverage``      2,024 s, 689 s wall     2,621 s, 1,928 s wall,
-                                               failed
-``make formal``        516 s, 417 s wall       483 s, 301 s wall
-``make mutants``       515 s, 361 s wall       488 s, 434 s wall
-``make ci`` in all     12,195 s (203           14,622 s (243
-                       minutes), 1,694 s       minutes), 2,025 s
-                       wall, passed            wall, failed
-=====================  ======================  ======================
-
-Each cell gives the processor time first. Commit face508 differs from
-ef8e6d1 only by the documents and by a bank checker that skips its stage
-check in cycles with nothing in flight, yet its tests took up to half as long
-again (``top-e2e_frames`` 1,746 s of processor time against 1,183 s), and no
-cause was found on the machine. Its coverage part failed because the
-simulation of ``unit-solve_stage`` ran over the run limit of 600 s, after
-which that run was built at -O1 (Coverage, Figures). A third run, on commit de4bdf3 with that change, passed in 2,123 s of wall
-clock and 14,155 s (235 minutes) of processor time, with test at 9,960 s and
-2,122 s wall and coverage at 2,854 s and 1,239 s wall. The best figure,
-1,694 s and 203 processor-minutes, keeps the specification's 30 minutes and
-misses its about 180 processor-minutes, and the later two runs missed both.
+Most of the time saved against the earlier runs came from binding the window
+bank checker's copy of every RAM word only in the unit tests of the window and
+the render stages (``top-e2e_frames`` took 351 s of processor time against
+1,183 s on commit ef8e6d1). Earlier runs on commits 4f9cb6d, ef8e6d1,
+face508 and de4bdf3 took 147, 203, 243 and 235 processor-minutes and 1,390 s
+to 2,123 s of wall clock, with every top-level test binding that checker from
+ef8e6d1 on.

@@ -159,6 +159,8 @@ simulation), and the full-size measurements below have targets of their own.
 | Panel clock worst slack at the slow corner, inline build | 0 ps | +433 ps before repair | `make synth` on commit bc1bc26 |
 | Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL | every unit | 49 of 49 listed units, six of them at reduced sizes. 16 of the 49 were laid out from commits c13da67, a7b92d6, fe1d24f, 13cb7a9 and 6791c84, and the rest keep the figures of earlier runs (doc/synthesis.rst, Layout) | `make pnr` |
 | Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup +4.2 ps (`amv_ewa_lane`, slow, from an earlier run), hold +3.0 ps (`amv_window_bank`, fast, commit fe1d24f). Of the units laid out again, setup +14.3 ps (`amv_matcher`, slow) | `make pnr` |
+| `make ci` on a clean clone with an empty home directory, 8 idle cores, two runs in a row | 30 minutes, about 180 processor-minutes | 798 s and 91 processor-minutes, then 719 s and 90 | `make ci` on commits 599c67f and d2543a4 |
+| Line and branch coverage of both shipped builds, cover points of the test plan | 90 %, every point | 99.2 % of lines, 99.1 % of branches, 6 of 6 | `make coverage` in the same runs |
 | Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | every one | `make gate-reset` |
 | The same test on a copy of the netlist whose `axi_arvalid` flop has no reset | fails on `axi_arvalid` | fails on `axi_arvalid` | `make gate-reset-probe` |
 | Synthesized netlist through `e2e_short_band` (one frame through analysis, solve and render against the model) | passes | not run to its end: stopped at cycle 41,000 of 1,193,840 with no error, at 7 to 12 cycles a second, so about 28 to 47 hours for the whole test (see Known issues) | `make gate-e2e_short_band` |
@@ -168,35 +170,33 @@ simulation), and the full-size measurements below have targets of their own.
 
 Tests that fail on the design as it stands are listed in
 `dv/known_failures.txt`, run by `make test` and reported without failing it.
-The list below also holds the missed targets, the features not built yet and
-the weaknesses found so far.
+The table below also holds the missed targets, the checks not run on the
+current tree and the weaknesses found so far. The verification plan
+(doc/verification.rst) gives the history and the full figures of each run.
 
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
-| Inline target with wide splats | Not run to its end | `make inline-target` sends every line at the 1080p60 line period and measures a band of 96 input lines in each of two frames at the largest `SIGMA2_DISP` (0xFFFF) and a baseline scale of 1.375, where by the model every splat inside the panel takes 4 EWA passes (551,657 of unit 0's 552,960 splats in the band, the rest outside the panel), the case of review finding R11 (doc/verification.rst, Inline tests). Both orders were run on commit 5be565d and stopped at the end of the working time, about 17 minutes into the first measured frame. In each, the first frame passed its line-rate check (Inline analysis rate), the warp of the solve became complete at cycle 15,380,013, and the first measured frame started at cycle 15,403,912 (delay of 10 lines in the default order, 16 in the other). About 48,000 cycles later, near its sixth line, the `vin_tready` monitor failed the test in both orders because the input had been held more than the 4,096 cycles that doc/interface.rst allows after a start of frame that ends a frame early (here the one-line dropped frame), and line 45 was not reached before the stop. A live source at the 1080p60 rate cannot be held, so this is a miss of the target either way. The likely cause is the render of the wide splats, which falls behind and fills the source-line buffer, but the run stopped before the counters were read. The simulator averaged 147 k and 167 k cycles a minute over the first frame, so a whole run (17 M to 20 M cycles, the more the longer the input is held) projects to about 2 to 2.5 hours of one core on that machine. By the model the target will be missed: unit 0 needs 23,040 cycles of EWA passes for each input line of 8,889 cycles, and at the margin of 23 rows that the band's reach needs, the render slack at the panel rate is -2.5 lines at a delay of 10 lines, so the output waits at that delay even behind a render at full rate. The earlier form of the test (first frame at one pixel a cycle, first 64 lines of each frame at the default anti-aliasing and a margin of 16 rows) passed in its default order after the row grants from an early end were dropped, and its other order (delay of 10 lines after an early end) was not rerun before it was replaced. |
-| Inline margin above 23 rows | Weakness | The configuration check accepts a margin (`OUT_DELAY[21:16]`) of up to 32 rows, but at two panel rows an input line the token rule and the window throttle (doc/render.rst, Retiring) retire no row from a margin of 24 rows. A unit starts a source row only while its nominal row plus the margin lies below the retire row plus 48, and row 0 retires only once it lies more than the margin above every unit's next nominal row, so at 24 rows every unit stops after source row 11, and at 32 rows after source row 7, with no row retired. The render stage's statement that the two rules cannot deadlock holds up to 23 rows. The model gives these figures (`inline.rules_progress`, `make model-test`), and no simulation has run such a margin. Views at twice the baseline (baseline scale 2, views from -0.5 to 1.5) at 1080p with a keystone of 11 pixels reach 26 rows below their nominal row at the default `SIGMA2_DISP` and 29 at the largest, so they need a margin of 27 or 30 rows and cannot be rendered inline. |
-| Core clock, memory-to-memory build | Missed timing | `make synth` gave -10 ps by the layout estimate, best figure after -111 ps, -30 ps and -39 ps in the runs before. The program RAM, L1 cache compare and LDLT record RAM paths of the earlier runs are no longer the latest, every macro pin of the assembly cores is driven from registers (doc/synthesis.rst, Issue decision off the macro pins), and the window's `op_valid` paths of the -39 ps run left the latest once `op_valid` drove only its bank. The ten latest endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers, each timed against the share of the period that synthesis guessed for the wrapper border, and at this size synthesis does not time the paths across those borders as a whole. The flat logic's latest path has +4.0 ps. `make synth-module TOP=amv_window` gives -19 ps on the window's weight sum adders and a retire queue border, which are not among the latest of the whole build. |
-| Core clock, inline build | Missed timing | `make synth` gave -10 ps by the layout estimate, after -30 ps before the registered program RAM address. The ten latest endpoints, -9.6 ps to -6.4 ps, are port buffers in front of macro pins inside RAM wrappers (FFT delay lines, write buffers, assembly data queues), each timed against the share of the period that synthesis guessed for the wrapper border, and at this size synthesis does not time the paths across those borders as a whole. The same buffers gave -6 ps to -10 ps in the runs before, so the estimate will not reach 0 ps while such a buffer misses its guess. The flat logic's latest path has +4.0 ps. The run took 10.6 GB and 26 minutes of processor time, close to the memory-to-memory build, with no memory over 4,096 bits in flops. Earlier inline runs took 4.2 GB in about 5 minutes, and why is not known. |
-| Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. A margin of 50 ps was reached only with a clock uncertainty raised by 50 ps in a scratch copy of the constraints. In layout, the units that hold these multipliers and were run met setup at the slow corner (`amv_fp_mul` +40.7 ps, `amv_sal_mul` +21.9 ps, `amv_ewa_mul` +20.1 ps, `amv_fft_stage` +47.0 ps, `amv_pcs_lane` +143.2 ps, all `make pnr`), so synthesis keeps the same setup margin as the layout. |
-| Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, down to the nominal row below the last source row, and the rows of a panel taller than the image (`PANEL_STEP[31:16]` x `IN_SIZE[26:16]` / 4096 rows) after that as fast as the sink takes them. The input therefore needs at least `OUT_DELAY[5:0]` - 1 blank line periods between frames, plus the time in which the sink takes the rows below the image. A sink slower than the panel rate or an input without blanking holds the next start of frame until the output frame has left (doc/interface.rst, Input hold at a start of frame). |
-| Inline frame without render | Restriction | The render stage's line buffer keeps every frame it is given until a render reads it or a later start of frame arrives behind it, and ignores an early end while no render runs. The core never gives it a frame that has neither: the stream input drops at the port every frame that starts no render (for example one refused for its configuration), and the scheduler withholds a render only from a frame that ended early before its render started. `make inline-target` renders a 1080p frame at the programmed delay right after a frame dropped for its configuration. A render stage used outside the core must keep to the same order. |
-| Inline start of frame after a late solve | Partly run | A solve still running at an input start of frame is aborted and the slot starts at once, while the next solve and the first write into the aborted solve's set wait for its drain. `make unit-frame_sched_inline` lets every start of frame in within 8 cycles with drains of up to 300 cycles. `make inline-recovery_late_solve` passes: `vin_tready` is low 9 cycles at that start of frame up to the end of its line 0 (specification bound 16 up to the take of the eighth pixel, 256 when it ran), the next solve's warp matches the model and the solver-memory checker is bound. `make inline-deadline_sof`, whose checks follow the same bound, passed on the tree of commit 04a6ab9 and again on 4f9cb6d: the start of frame that aborts the solve holds `vin_tready` low 9 cycles, the input is taken again 7 cycles after the start of frame while the solver drains about 3,300 cycles later, and the next solve's warp matches the model. |
-| Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles, and every other start of frame against 16 cycles up to the take of the frame's eighth pixel, except in `inline-full_rate` (no blanking) and `inline-sink_random` (a sink slower than the panel). An early start of frame inside the window's clear after a core reset held the input for good, because the window dropped the discard, until the window kept it (`make inline-cut_resize`). `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) are among the long tests and passed on the tree of commit 4f9cb6d. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
-| Start-of-frame hold check | Partly run | The `vin_tready` monitor now fails any start of frame that is not early past 16 cycles up to the take of the frame's eighth pixel, in every inline test. Of the inline tests it has run in `inline-cut_resize`, `inline-trunc_resize`, `inline-delay_min`, `inline-early_end`, `inline-config_error` (whose refused frames are sent without blanking and so are logged, not checked), `inline-reg_reset`, `inline-panel_reset` and `inline-core_reset` (which offer no start of frame), and `inline-recovery_midline`, each passing on seed 1. The other long inline tests, `inline-target` and `inline-stream-full` have not been run with it, and a start of frame that it fails there makes that test a known failure. The unit test `frame_sched_inline` still lets a start of frame in within its own 256 cycles at the scheduler. |
-| Inline analysis rate | Partly measured | `make inline-target` now sends its first frame (1080p side by side, 512x288 analysis, one view rendered) at the 1080p60 line period of 8,889 cycles with 45 blank lines, and fails if any line is held past its period. In both orders, run on commit 5be565d and stopped later in the first measured frame (Inline target with wide splats), all 1,080 lines were taken within their period, with `vin_tready` low 7 cycles in all, each of them at its start of frame and at most 5 in a row, and the next frame's first line was sent at cycle 10,006,192, one frame period after the first. With input offered at one pixel a cycle, the earlier form of the test took the same frame at 7,684 cycles a line on average. No run has yet streamed several whole frames at that rate through the analysis. |
-| Checks in CI | Budget missed | `make ci` runs lint, elab, test, coverage, formal and mutants at once, and they take their processes from one budget of `CI_JOBS` (the number of cores) through make's job server. `.ci/run` on a clean clone of commit 4f9cb6d with an empty home directory, with nothing else running on the 8 cores, passed in 1,418 s of wall clock, packages included, and `make ci` took 1,390 s and 147 processor-minutes against the specification's 30 minutes and about 180 processor-minutes. The checker counterparts of the proof invariants, bound in every top-level test since then, make the top-level tests two to three times slower (`top-por_traffic` 310 s of processor time against 81 s, most of it in the window bank checker). On the tree of commit ef8e6d1 `make ci` passed in 1,694 s and 203 processor-minutes, and on commit face508, which skips the bank checker's idle cycles, it took 2,025 s and 243 processor-minutes on the same idle machine and failed, because the coverage run of `unit-solve_stage` ran over its run limit (Coverage row). The same tests took up to half as long again in the second run, for no cause found. On commit de4bdf3, with that run built at -O1, `make ci` passed in 2,123 s and 235 processor-minutes. The best figure, 1,694 s (28 minutes) and 203 processor-minutes, keeps the 30 minutes and misses the processor budget, and the later two runs missed both. A 2-core machine has not been tried. Since commit 42a947a the window bank checker is bound only in the window and render stage unit tests. In one run each on a machine shared at a load average of 20 to 40, `top-e2e_frames` took 658 s of processor time against 1,033 s before, `inline-recovery_midline` 737 s against 743 s, and `unit-render_stage`, which now binds the bank checker, 734 s. At that load `inline-recovery_midline` ran for 3,662 s of wall clock, past the runner's limit of 3,600 s a test, and `top-e2e_frames` for 3,374 s. `make ci` and the single tests have not been run on an idle machine since (doc/verification.rst, Top-level tests without the bank checker). See doc/verification.rst, Continuous integration. |
-| Place and route | Partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, the larger ones as their submodules, and `amv_l1_cache` (32 of 64 entries), `amv_window_port` (16 of 32 bank queues), `amv_matcher` (8 of 16 lanes), `amv_ldlt_lanes` (32 of 112 lanes), `amv_pcs_dot` (8 of 112 lanes, so that its combinational adder `amv_pcs_add` is timed between registers) and `amv_map_store` (3,072 of 10,368 words a bank, 47,927 cells at full size) at the reduced sizes of `pnr/parameters.txt`, which doc/synthesis.rst (Layout) gives with their reasons. All 49 units pass every check. The RAM wrappers no longer use fakeregfile_128x64, whose abstract put 52 signal pins too close to its own power stripes for the router. `amv_window_bank` (whole), `amv_map_store` (reduced) and `amv_scene_cut`, whose wrappers of hundreds of macros hung on one address register (the scene-cut detector missed setup by 21,515.8 ps), now pass with their RAMs staged in two register levels. Units not laid out again keep the figures of an earlier run, and the table in doc/synthesis.rst gives the commit of each row. The full-size map store and the glue logic of the units laid out as their submodules are not laid out. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked later. The gate-level runs of the synthesized netlist have rows of their own. |
-| Gate-level top-level test | Not run to its end | The sign-off requires one top-level test on the synthesized netlist to pass. `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render against the model, runs the whole netlist (4.67 M cells) at 7 to 12 cycles a second on a machine loaded to about 30 on 8 cores, so its 1,193,840 cycles would take 28 to 47 hours, and at the 16 cycles per processor second measured about 21 hours on an idle core. It was stopped at cycle 41,000, in the analysis of frame 0, with no error up to there. The design was not cut down to make the run fit. Shorter tests of `tb_m2m` pass on the netlist with every check at the ports, `make gate-reg_reset` (308 cycles), `make gate-core_reset` (2,877 cycles, a core reset during an APB access and AXI reads), `make gate-reg_rw` (5,760 cycles) and eight other short tests (doc/verification.rst, Gate-level results), but none of them moves a frame. `por_traffic`, the other `e2e_` tests and `illegal_axi`, which has no netlist run, were not run on the netlist. |
-| Formal proofs | Bounded proofs | `make formal` runs the 24 proofs of doc/verification.rst (Running the proofs) with a limit of 600 s each, and fails on any failure, undecided proof or time-out. In the `make ci` run of the row above all 23 of that time passed in 589 s of wall clock and 470 s of processor time. The window bank's harness has since been rewritten for the staged bank. Run alone on that change, its proof passed in 166 s, its cover task reached all 28 of its covers, and the four window tasks passed (`python3 dv/formal/run.py amv_window_bank`, then `python3 dv/formal/run.py amv_window`). The read arbiter, the write arbiter with its grant and answer bounds, the synchronous FIFO in both pop forms, the clock-crossing FIFO, the window bank and the window's bank queue pass in full, by PDR or k-induction, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. The window's `order` task is the nearest to its limit, at 207 s in that run, and on a machine loaded to about 25 it took 394 s and once ran into the limit at cycle 19 of 20. Details and times are in the verification plan. |
-| Coverage | Met, not run whole in one pass | `make coverage` runs in `make ci`. It runs the unit tests, the coverage forms of the analysis stage test, the two render stage tests and the solve stage test (the same checks on less stimulus, `dv/coverage/forms.txt`) and a register test of both shipped builds, from random initial state. It leaves out the top-level tests, whose models take about ten minutes each to compile (`dv/coverage/skip.txt`, `top_tests.txt`). `unit-window` had never ended in Verilator because of a testbench wait that Verilator does not evaluate again, and now runs with its full stimulus (doc/verification.rst, Window test in Verilator). The solve stage's coverage run simulated for 176 s of processor time in its coverage form and is built at -O0 again. On the tree of commit aa894da, `make coverage COVERAGE_FLAGS="--jobs 2"` ran 33 of its 35 runs to a pass in 2,508 s of wall clock and 1,575 s of processor time. The two render stage runs were stopped after 26 minutes each in their -O1 compile, which now keeps its start-up code at -O0, and passed when run again on their own. All 35 runs merged reach 98.8 % of lines and 98.5 % of branches and hit all six cover points, with the elaboration-time functions of `dv/coverage/exclusions.txt` left out. No single `make coverage` has run all 35 runs since, so its whole time is not known. Every window file is at 100 %. The analysis stage's coverage form (two clip frames and four inline frames) passes in 268 s with its -O1 build, 206 s of it in the simulation, and passes in the simulator. Merged by the runner with only the shipped builds and `unit-features` on the tree of commit a2d4d18 (`python3 dv/coverage/run.py --jobs 1 unit-analysis_stage`, then `--jobs 2 builds unit-features` into the same build folder), it reaches 100 % of the lines and 98.1 % of the branches (102 of 104) of `amv_analysis_stage.v`, and the features test, now with its records held off until the pipeline stalls, reaches 100 % of both in `amv_features.v`, `amv_corner.v`, `amv_nms.v`, `amv_wh_desc.v` and `amv_tile_cap.v` (doc/verification.rst, Coverage, Figures and Files below 95 %). A whole `make coverage` has not been run with these changes. |
-| Random initial state in coverage | Weakness | In `make coverage`, which starts every register and memory at a random value in Verilator, a flop reset through `amv_reset_sync` sees no reset edge when the synchronizer's output or input starts low, so it keeps its random value until its first clock edge, while in hardware the reset level holds it. The top-level testbenches and the unit testbenches of every unit with a reset synchronizer inside (`analysis_stage`, `async_fifo`, `axi_guard`, `panel_out`, `render_stage_inline` and `solve_stage`) therefore hold the assertions off until the first edge of each clock has passed. `unit-panel_out`, whose FIFO checker found a side of the clock-crossing FIFO open in reset at that edge, now passes in `make coverage` and is no longer a known failure. No assertion checks the design at the first clock edge. |
-| Unit checkers at the top level | Run on an earlier tree | Both top-level file lists bind the checker of every unit of their build, the window port, window queue and reset synchronizers included. With them, and from a random start state, `make test` passes, as in the run of the Checks in CI row. The long tests passed on the tree of commit 4f9cb6d (row above), where the window queue's checker was bound only in its unit test and the window port and reset synchronizer checkers did not exist. |
-| Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs it in two states, so an unknown value can no longer reach a check, and only the netlist runs (`make gate-reset`, `make gate-NAME`) run the design in four states. The unit testbenches whose units hold a reset synchronizer hold the assertions off up to the first clock edge, as the top-level testbenches do (see the row above). `unit-render_stage_inline` passes from a random start on seed 1. |
-| Long tests | Outside CI, run on an earlier tree | The 33 top-level and render-stage tests of `dv/tests_long.txt` run only in `make test-long`, before a release, because each takes 9 to 45 minutes of processor time. `make test` keeps three inline tests and four memory-to-memory tests that run clip frames against the model (doc/verification.rst, Long tests). `make test-long TEST_JOBS=5` on the tree of commit 4f9cb6d, from a random start state and with the unit checkers bound, passed 31 of the 32 tests (seed 1) in 8,850 s of wall clock and 725 processor-minutes on a shared machine. `inline-trunc_resize` failed on the 4,096-cycle bound after an early start of frame, because its generator sent 144-line frames faster than the analysis takes them, and it passed once those frames were sent at the clip frame rate, with the start of frame after the first 256x144 frame held 170,851 cycles, which the change of the panel output's row grants removed: it passes again with 5 cycles there (Measured results). The checkers bound at the top level since that tree, the tests' pacing change and the shared testbench includes have not been run in the other long tests. See doc/verification.rst, Last run of the long tests. |
-| Saliency peaks | Restriction | The saliency map scale is the same at both analysis sizes, so that the mean sample and the solver's weights stay alike, and the largest samples at 512x288 clip at 65535, within the limit of 1 % (clipped shares under Measured results). In the 1080p frame of `make unit-analysis_stage-full`, 7 and 4 of the 20,736 saliency samples of the two views clip, in the RTL and the model alike. |
+| Inline target with wide splats | Missed target, not run to its end | `make inline-target` sends every line at the 1080p60 line period and measures a band of 96 input lines at the largest `SIGMA2_DISP`, where every splat inside the panel takes 4 EWA passes (review finding R11). Both delay orders fail about six lines into the first measured frame, because the input is held past the 4,096 cycles allowed after the dropped frame before it. By the model, unit 0 needs 23,040 cycles of EWA passes for each input line of 8,889 cycles, so the render falls behind and fills the source-line buffer. The runs were stopped near cycle 15.45 M, before the late, early and output-wait counts were read. Listed in `dv/known_failures.txt`. At the default anti-aliasing no run at the 1080p60 line period has been made. |
+| Inline analysis rate | Partly measured | `make inline-target` takes its first 1080p frame at the 1080p60 line period with every line inside its period (`vin_tready` low 7 cycles in all, at the start of frame). No run has streamed several whole frames at that rate. |
+| Full-size inline stream | Not run to its end | `make inline-stream-full` streams whole 1080p frames at the 1080p60 line timing. It is kept outside every suite, its projected time is 2.1 to 2.4 hours of one core, and it has not been run to its end. |
+| Inline margin above 23 rows | Hang in an accepted configuration | The configuration check accepts a margin (`OUT_DELAY[21:16]`) of up to 32 rows, but at two panel rows an input line the token rule and the window throttle retire no row from a margin of 24 rows, and every unit stops after source row 11 (row 7 at 32 rows). The statement in doc/render.rst (Retiring) that the two rules cannot deadlock holds up to 23 rows. Found with the model (`inline.rules_progress`, `make model-test`), not simulated. Views at twice the baseline at 1080p with a keystone of 11 pixels need 27 to 30 rows, so they cannot be rendered inline. |
+| Core clock | Missed timing | `make synth` on commit bc1bc26 gives -10 ps in both builds by the layout estimate (best figure after -111 ps, -30 ps and -39 ps in earlier runs). The latest path runs from a read enable to the enable pin of a fakeregfile_32x46 inside a RAM wrapper, timed against the share of the period that synthesis guesses for the wrapper border, and every unit that holds such a wrapper meets setup in layout (doc/synthesis.rst, Results). |
+| Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. In layout the units that hold them meet setup at the slow corner with 20 ps to 143 ps (`make pnr`). |
+| LDLT lanes at full size | Missed timing in layout | `amv_ldlt_lanes` at 112 lanes routes with no violation and is proved equal to its RTL, but misses setup by 163.1 ps from the lane bank's read register to the `operand_a` output behind its 667 ps output budget. `make pnr` lays out the 32-lane form, which passes. |
+| Place and route | Partly run | All 49 units of `make pnr` pass every check, six of them at the reduced sizes of `pnr/parameters.txt` (doc/synthesis.rst, Layout). 16 were laid out on this tree and 33 keep the figures of earlier runs, as the layout table marks. The full-size map store (47,927 cells) and the glue logic of the units laid out as their submodules are not laid out. |
+| Gate-level top-level test | Not run | `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render, runs the whole netlist at about 16 cycles per processor second, about 21 hours for its 1.19 M cycles, and has not been run to its end. On the netlist of commit bc1bc26, `make gate-reset`, `make gate-reg_reset` and `make gate-core_reset` pass and `make gate-reset-probe` fails as it must. The other short gate-level tests passed on the netlist of an earlier tree and have not been run on this one. |
+| Long tests | Not run on this tree | The 33 tests of `dv/tests_long.txt` run only in `make test-long`. Its last whole run, on commit 4f9cb6d, passed 31 of 32. Since then the large RAMs were staged, the window bank checker left the top-level tests, the `vin_tready` monitor checks every start of frame, and the panel output and window were fixed. Of the long tests, `inline-trunc_resize`, `inline-cut_resize`, `inline-core_reset_video`, `inline-recovery_double`, `inline-early_sof` and `unit-render_stage_inline` passed on the new RTL, and the others have not been run on it. A start of frame that the monitor fails there would make that test a known failure. |
+| Coverage of files without a unit test | Weakness | `amv_core.v` (61 % of lines), `amv_config_check.v` (82 % of lines) and `amv_ewa_lattice.v` (85 % of branches) have no unit test of their own and stay below 90 % in `make coverage`. Every file with a unit test of its own reaches 90 % of its lines and branches (doc/verification.rst, Files below 95 %). |
+| Formal proofs | Bounded proofs | `make formal` runs 24 proofs with a limit of 600 s each and fails on a failure, an undecided proof or a time-out. Bounded only: the window's ownership and bank order at 20 cycles (no discard or second frame), the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. The window's `order` task comes nearest to its limit on a loaded machine. |
+| Staged RAM internals | Weakness | The window bank checker does not see the registers inside `amv_ram_tree`. The bank proof and `make unit-ram_tree` check them. |
+| Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs in two states. Only the netlist runs are four-state. In Verilator a flop reset through `amv_reset_sync` keeps its random value up to its first clock edge, so the testbenches of units with a reset synchronizer hold the assertions off until then, and no assertion checks the first edge. |
+| Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, and the rows of a panel taller than the image after that as fast as the sink takes them. The input needs at least `OUT_DELAY[5:0]` - 1 blank line periods between frames plus that time, or the next start of frame is held (doc/interface.rst, Input hold at a start of frame). |
+| Inline frame without render | Restriction | The render stage keeps a frame until a render reads it or a later start of frame arrives. The core drops at the port every frame that starts no render, so it never gives the stage a frame that has neither. A render stage used outside the core must keep the same order. |
+| Saliency peaks | Restriction | The saliency scale is the same at both analysis sizes, and at 512x288 the largest samples clip at 65535, within the limit of 1 % (Measured results). |
 | Backward substitution | Below target | 14 cycles a column against the target of about 12, inside the limit of 16 (`make unit-back_sub`). |
 | Feeder bin reads | Weakness | The feeder reads each view's bins three times per solve (match count, x problem, y problem). |
-| Memory macros | To confirm | The RAM wrappers assume that a register file returns the old word on a read and a write of one address and that enables and mask bits are active high, which the platform does not document. The models of fakeregfile_64x64 and fakeregfile_32x46 in `dv/macros` have the pins of the platform's Liberty files and this behaviour. |
-| Illegal AXI requests | Weakness | The arbiters' local SLVERR answers are checked in simulation by the unit tests (`make unit-axi_rd_arb`, `unit-axi_wr_arb`) and by one top-level test of each build (`make top-illegal_axi`, `make inline-illegal_axi`), which force an unaligned or page-crossing address onto one request of a read client and of a write client. Both pass. A request over 16 beats is tested in the unit tests only, because a forced length would hand a read client more beats than it asked for or wait for write beats that the client does not hold. `make formal` proves the read arbiter's local answer and report in full. `make formal` proves the write arbiter's order, answers and grant and answer bounds in full with illegal requests at two clients, with lengths of 1 to 4 and 17 to 20 beats. An illegal write also keeps its place in the order queue until its data has drained, one beat a cycle, so at full size an illegal burst of more than about 60 beats at the head of a full order queue keeps every other client waiting past the 64-cycle grant bound, and `a_grant_bound` would fail in such a run. This follows from the design and has not been run. An illegal write keeps its place in the data order, so a client that cannot present all `len` + 1 data beats of it stops the write data of every client until a core reset, and an illegal read answered with more beats than the client's buffer holds overruns that buffer. |
+| Memory macros | To confirm | The RAM wrappers assume that a register file returns the old word on a read and a write of one address and that enables are active high, which the platform does not document. The models in `dv/macros` follow the platform's Liberty pins and this behaviour. |
+| Illegal AXI requests | Weakness | An illegal write keeps its place in the write order until its data has drained, so an illegal burst of more than about 60 beats at the head of a full order queue holds other clients past the 64-cycle grant bound (by reasoning, not run). A client that cannot present every beat of an illegal write stops every client's write data until a core reset, and an illegal read answered with more beats than the client's buffer holds overruns it. A request over 16 beats is tested only in the arbiters' unit tests. |
+| Test build folder | Weakness | `unit-regs_header` reads its generated include from `build/unit/regs_header`, so it fails when `BUILD` names another folder. |
 | EWA frame start | Restriction | An EWA unit's frame start must come while it is idle, because its lattice tables are rebuilt at once. |
-| Literal port widths | Open | Ports, records and registers carry named widths across the render, assembly, feature, solver and control units. Some ports still have literal widths: the 22-bit signed samples and lengths of `amv_fft`, `amv_fft_stage` and `amv_phase_norm` (the formatter fails on signed non-ANSI declarations), the ring ports of `amv_qft_stripe`, `amv_scaler_hpass` and `amv_scaler_vpass`, the reciprocals of `amv_asm_feed_words`, the stall count and read kind of the LDLT engine, the AXI error fields of `amv_regs`, the generated tables and the top-level ports. |
+| Literal port widths | Open | Some ports still have literal widths: the 22-bit signed samples of `amv_fft`, `amv_fft_stage` and `amv_phase_norm`, the ring ports of `amv_qft_stripe` and the scaler passes, the reciprocals of `amv_asm_feed_words`, two LDLT engine fields, the AXI error fields of `amv_regs`, the generated tables and the top-level ports. |
