@@ -1508,14 +1508,31 @@ Gate-level results
 
 On the netlist of ``make synth`` on commit bc1bc26 (5,174,233 cells, 867,869
 registers, 12,863 macros, with the fakeregfile_64x64 register files and the
-staged RAMs), on seed 1 and a quiet machine: ``make gate-reset`` passed, with
-408 cycles checked in and after reset and no error (46 s), ``make
-gate-reset-probe`` failed the reset test on an unknown ``axi_arvalid`` as it
-must (64 s), ``make gate-reg_reset`` passed with 72 APB accesses in 308 cycles
-(43 s) and ``make gate-core_reset`` passed with 275 APB accesses in 2,877
-cycles (130 s). The other short tests and ``make gate-reg_rw`` were not run on
-this netlist. The table below gives the runs on the netlists before the
-change.
+staged RAMs), on seed 1 and a quiet machine, two or three runs at a time:
+
+=================================  ============================================
+Run                                Result
+=================================  ============================================
+``make gate-reset``                Passes, 408 cycles checked in and after
+                                   reset, no error. 46 s
+``make gate-reset-probe``          Fails the reset test on an unknown
+                                   ``axi_arvalid``, as it must. 64 s
+``make gate-reg_reset``            Passes, 72 APB accesses in 308 cycles. 43 s
+``make gate-core_reset``           Passes, 275 APB accesses and the AXI reads
+                                   in 2,877 cycles. 130 s
+``make gate-<test>``               Passes for ``por`` (333 cycles), ``irq``
+                                   (312), ``desc_queue`` (403), ``commit``
+                                   (772), ``core_reset_desc`` (1,455),
+                                   ``prog_window`` (2,320), ``config_error``
+                                   (2,996) and ``scratch_lock`` (288). 35 s
+                                   to 173 s each
+``make gate-reg_rw``               Passes, 1,435 APB accesses in 5,760 cycles.
+                                   284 s
+=================================  ============================================
+
+A netlist run takes about 7 GB, and three at once ran out of the machine's
+24 GB, so ``por``, ``desc_queue`` and ``prog_window`` were run again. The
+table after this one gives the runs on the netlists before the change.
 
 The reset runs used the netlist of the last ``make synth`` run of this tree
 (4,678,922 cells, 741,697 registers, 6,825 macros), on a quiet machine. The

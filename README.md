@@ -161,7 +161,7 @@ simulation), and the full-size measurements below have targets of their own.
 | Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup +4.2 ps (`amv_ewa_lane`, slow, from an earlier run), hold +3.0 ps (`amv_window_bank`, fast, commit fe1d24f). Of the units laid out again, setup +14.3 ps (`amv_matcher`, slow) | `make pnr` |
 | `make ci` on a clean clone with an empty home directory, 8 idle cores, two runs in a row | 30 minutes, about 180 processor-minutes | 798 s and 91 processor-minutes, then 719 s and 90 | `make ci` on commits 599c67f and d2543a4 |
 | Line and branch coverage of both shipped builds, cover points of the test plan | 90 %, every point | 99.2 % of lines, 99.1 % of branches, 6 of 6 | `make coverage` in the same runs |
-| Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | every one | `make gate-reset` |
+| Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | every one | `make gate-reset` on the netlist of commit bc1bc26 |
 | The same test on a copy of the netlist whose `axi_arvalid` flop has no reset | fails on `axi_arvalid` | fails on `axi_arvalid` | `make gate-reset-probe` |
 | Synthesized netlist through `e2e_short_band` (one frame through analysis, solve and render against the model) | passes | not run to its end: stopped at cycle 41,000 of 1,193,840 with no error, at 7 to 12 cycles a second, so about 28 to 47 hours for the whole test (see Known issues) | `make gate-e2e_short_band` |
 | Inline source-line buffer of 16,384 pixels, synthesized alone | below the 35,678 um2 of one pixel a word in register files | 27,141 um2 with 8 single-port macros, two pixels a word | `make pnr UNITS=amv_line_buffer` |
@@ -184,7 +184,7 @@ current tree and the weaknesses found so far. The verification plan
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. In layout the units that hold them meet setup at the slow corner with 20 ps to 143 ps (`make pnr`). |
 | LDLT lanes at full size | Missed timing in layout | `amv_ldlt_lanes` at 112 lanes routes with no violation and is proved equal to its RTL, but misses setup by 163.1 ps from the lane bank's read register to the `operand_a` output behind its 667 ps output budget. `make pnr` lays out the 32-lane form, which passes. |
 | Place and route | Partly run | All 49 units of `make pnr` pass every check, six of them at the reduced sizes of `pnr/parameters.txt` (doc/synthesis.rst, Layout). 16 were laid out on this tree and 33 keep the figures of earlier runs, as the layout table marks. The full-size map store (47,927 cells) and the glue logic of the units laid out as their submodules are not laid out. |
-| Gate-level top-level test | Not run | `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render, runs the whole netlist at about 16 cycles per processor second, about 21 hours for its 1.19 M cycles, and has not been run to its end. On the netlist of commit bc1bc26, `make gate-reset`, `make gate-reg_reset` and `make gate-core_reset` pass and `make gate-reset-probe` fails as it must. The other short gate-level tests passed on the netlist of an earlier tree and have not been run on this one. |
+| Gate-level top-level test | Not run | `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render, runs the whole netlist at about 16 cycles per processor second, about 21 hours for its 1.19 M cycles, and has not been run to its end. On the netlist of commit bc1bc26 every short gate-level test passes (`make gate-reset`, `make gate-reg_reset`, `make gate-core_reset`, `make gate-reg_rw` and eight more) and `make gate-reset-probe` fails as it must (doc/verification.rst, Gate-level results). |
 | Long tests | Not run on this tree | The 33 tests of `dv/tests_long.txt` run only in `make test-long`. Its last whole run, on commit 4f9cb6d, passed 31 of 32. Since then the large RAMs were staged, the window bank checker left the top-level tests, the `vin_tready` monitor checks every start of frame, and the panel output and window were fixed. Of the long tests, `inline-trunc_resize`, `inline-cut_resize`, `inline-core_reset_video`, `inline-recovery_double`, `inline-early_sof` and `unit-render_stage_inline` passed on the new RTL, and the others have not been run on it. A start of frame that the monitor fails there would make that test a known failure. |
 | Coverage of files without a unit test | Weakness | `amv_core.v` (61 % of lines), `amv_config_check.v` (82 % of lines) and `amv_ewa_lattice.v` (85 % of branches) have no unit test of their own and stay below 90 % in `make coverage`. Every file with a unit test of its own reaches 90 % of its lines and branches (doc/verification.rst, Files below 95 %). |
 | Formal proofs | Bounded proofs | `make formal` runs 24 proofs with a limit of 600 s each and fails on a failure, an undecided proof or a time-out. Bounded only: the window's ownership and bank order at 20 cycles (no discard or second frame), the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. The window's `order` task comes nearest to its limit on a loaded machine. |
