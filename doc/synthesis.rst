@@ -496,6 +496,17 @@ count falls roughly with the lane count from 71,283 at 112 lanes, so 97 lanes
 would stay far above 40,000 cells. The reduced unit keeps the wrapper, the
 read groups and the operand paths, with 32 fakeregfile_32x46.
 
+At the shipped size, with two fakeregfile_64x64 in each of its 112 lane banks,
+the unit was laid out once from commit a7b92d6 by ``make pnr
+UNITS=amv_ldlt_lanes PNR_PARAMETERS=/dev/null PNR_CELLS_MAX=100000``. It had
+72,322 cells after synthesis and 216,300 after layout, which took 11 minutes
+on three threads. It routes with no violation and is proved equal to its RTL,
+with +0.8 ps of hold slack at the fast corner, but misses setup by 163.1 ps at
+the slow corner. The latest path runs from the read select register of a lane
+bank (``rd_fresh_q``) through the wrapper's read multiplexer to the output
+``operand_a``, launched about 440 ps late by the unit's clock tree and held
+to the 667 ps output budget.
+
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 

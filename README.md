@@ -176,7 +176,7 @@ the weaknesses found so far.
 | Inline input after an early start of frame | Partly run | The ended frame is aborted, not padded: the analysis drops it 8 cycles after the abort pulse once its issued bin writes have sent their data (`make unit-analysis_stage`), the slot starts at once, and the render of the next frame waits for the window clear while the input fills the source-line buffer. The sweep costs 360 cycles per written row at full size, so the buffer of about four lines holds one full clear (17.3 k cycles). Every inline test checks the longest `vin_tready` low after an early start of frame against the specification's 4,096 cycles. `make inline-recovery_midline` passes with 17 cycles, `make inline-early_sof` passes. The recovery tests in mid-frame (`make inline-recovery_midframe`), with two early starts of frame in a row (`inline-recovery_double`, 32 cycles in all) and at a cut between two sources (`inline-recovery_cut`, cut reported for the next complete frame) are among the long tests and passed on the tree of commit 4f9cb6d. The full-size stream run at the 1080p60 line timing (`make inline-stream-full`) builds, but was stopped after 13 minutes before input line 45 of its first frame on a loaded machine, a rate that puts its 21 M cycles above 11 hours, and has given no figures. |
 | Inline analysis rate | Partly measured | With input offered at one pixel a cycle, the first frame of `make inline-target` (1080p side by side, 512x288 analysis, one view rendered) was taken at 7,684 cycles a line on average over lines 0 to 1035, below the 8,889 cycles of a 1080p60 line, and the next start of frame was let in about 0.23 M cycles after the last line. The test does not check this figure, and no full-size run has streamed frames at the 1080p60 line rate through the analysis. |
 | Checks in CI | Budget missed | `make ci` runs lint, elab, test, coverage, formal and mutants at once, and they take their processes from one budget of `CI_JOBS` (the number of cores) through make's job server. `.ci/run` on a clean clone of commit 4f9cb6d with an empty home directory, with nothing else running on the 8 cores, passed in 1,418 s of wall clock, packages included, and `make ci` took 1,390 s and 147 processor-minutes against the specification's 30 minutes and about 180 processor-minutes. The checker counterparts of the proof invariants, bound in every top-level test since then, make the top-level tests two to three times slower (`top-por_traffic` 310 s of processor time against 81 s, most of it in the window bank checker). On the tree of commit ef8e6d1 `make ci` passed in 1,694 s and 203 processor-minutes, and on commit face508, which skips the bank checker's idle cycles, it took 2,025 s and 243 processor-minutes on the same idle machine and failed, because the coverage run of `unit-solve_stage` ran over its run limit (Coverage row). The same tests took up to half as long again in the second run, for no cause found. On commit de4bdf3, with that run built at -O1, `make ci` passed in 2,123 s and 235 processor-minutes. The best figure, 1,694 s (28 minutes) and 203 processor-minutes, keeps the 30 minutes and misses the processor budget, and the later two runs missed both. A 2-core machine has not been tried. See doc/verification.rst, Continuous integration. |
-| Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, the larger ones as their submodules, and `amv_l1_cache` (32 of 64 entries), `amv_window_port` (16 of 32 bank queues), `amv_matcher` (8 of 16 lanes), `amv_ldlt_lanes` (32 of 112 lanes) and `amv_pcs_dot` (8 of 112 lanes, so that its combinational adder `amv_pcs_add` is timed between registers) at the reduced sizes of `pnr/parameters.txt`, which doc/synthesis.rst (Layout) gives with their reasons. 46 of its 49 units pass every check. The RAM wrappers no longer use fakeregfile_128x64, whose abstract put 52 signal pins too close to its own power stripes for the router, and every unit that held it now routes with no violation. `amv_scene_cut` misses setup by 21,515.8 ps at the slow corner in two runs, one without and one with the clock skew limit: its thumbnail RAM is one wrapper of 324 fakeregfile_64x64 whose write address register drives every macro, and the wire to the farthest takes 22.6 ns. `amv_map_store` (1,296 macros) and `amv_window_bank` (one wrapper of 270) hold wrappers of the same kind and have not been laid out since the macro change. In their earlier runs `amv_map_store` was stopped in macro placement, and `amv_window_bank` missed setup by 4,937 ps from its write address register to the address pins of its macros and was stopped in the router's first pass. These three need the register stages and grouped fan-out that the architecture gives a wrapper of more than a few dozen macros. Units not laid out again keep the figures of an earlier run, and the table in doc/synthesis.rst gives the commit of each row. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked later. The gate-level runs of the synthesized netlist have rows of their own. |
+| Place and route | Failing and partly run | `make pnr` lays out every unit of both builds that has at most 40,000 cells after synthesis, the larger ones as their submodules, and `amv_l1_cache` (32 of 64 entries), `amv_window_port` (16 of 32 bank queues), `amv_matcher` (8 of 16 lanes), `amv_ldlt_lanes` (32 of 112 lanes) and `amv_pcs_dot` (8 of 112 lanes, so that its combinational adder `amv_pcs_add` is timed between registers) at the reduced sizes of `pnr/parameters.txt`, which doc/synthesis.rst (Layout) gives with their reasons. 46 of its 49 units pass every check. The RAM wrappers no longer use fakeregfile_128x64, whose abstract put 52 signal pins too close to its own power stripes for the router, and every unit that held it now routes with no violation. `amv_scene_cut` misses setup by 21,515.8 ps at the slow corner in two runs, one without and one with the clock skew limit: its thumbnail RAM is one wrapper of 324 fakeregfile_64x64 whose write address register drives every macro, and the wire to the farthest takes 22.6 ns. `amv_map_store` (1,296 macros) and `amv_window_bank` (one wrapper of 270) hold wrappers of the same kind and have not been laid out since the macro change. In their earlier runs `amv_map_store` was stopped in macro placement, and `amv_window_bank` missed setup by 4,937 ps from its write address register to the address pins of its macros and was stopped in the router's first pass. These three need the register stages and grouped fan-out that the architecture gives a wrapper of more than a few dozen macros. `amv_ldlt_lanes` at its shipped size of 112 lanes (two fakeregfile_64x64 a lane bank), laid out once outside the default list, routes with no violation and is proved equal to its RTL, but misses setup by 163.1 ps at the slow corner from a lane bank's read select register through the read multiplexer to the output `operand_a`, behind the 667 ps output budget (doc/synthesis.rst, Reduced sizes). Units not laid out again keep the figures of an earlier run, and the table in doc/synthesis.rst gives the commit of each row. Timing the minimum port delays from the earliest register of a unit's own tree removed few hold buffers (8,404 inserted in `amv_regs` against about 8,700 before), because most input paths end at registers clocked later. The gate-level runs of the synthesized netlist have rows of their own. |
 | Gate-level top-level test | Not run to its end | The sign-off requires one top-level test on the synthesized netlist to pass. `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render against the model, runs the whole netlist (4.67 M cells) at 7 to 12 cycles a second on a machine loaded to about 30 on 8 cores, so its 1,193,840 cycles would take 28 to 47 hours, and at the 16 cycles per processor second measured about 21 hours on an idle core. It was stopped at cycle 41,000, in the analysis of frame 0, with no error up to there. The design was not cut down to make the run fit. Shorter tests of `tb_m2m` pass on the netlist with every check at the ports, `make gate-reg_reset` (308 cycles), `make gate-core_reset` (2,877 cycles, a core reset during an APB access and AXI reads), `make gate-reg_rw` (5,760 cycles) and eight other short tests (doc/verification.rst, Gate-level results), but none of them moves a frame. `por_traffic`, the other `e2e_` tests and `illegal_axi`, which has no netlist run, were not run on the netlist. |
 | Formal proofs | Bounded proofs | `make formal` runs the 23 proofs of doc/verification.rst (Running the proofs) with a limit of 600 s each, and fails on any failure, undecided proof or time-out. In the `make ci` run of the row above all 23 passed in 589 s of wall clock and 470 s of processor time. The read arbiter, the write arbiter with its grant and answer bounds, the synchronous FIFO in both pop forms, the clock-crossing FIFO, the window bank and the window's bank queue pass in full, by PDR or k-induction, and the window's records, token order and weight sums pass by k-induction at two units, four banks and two rows. Bounded only: the window's ownership and bank order at 20 cycles, which reach the first reuse of an address and the first two records of a group for one bank but no discard or second frame, the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. The window's `order` task is the nearest to its limit, at 207 s in that run, and on a machine loaded to about 25 it took 394 s and once ran into the limit at cycle 19 of 20. Details and times are in the verification plan. |
 | Coverage | Met, runs left out | `make coverage` runs in `make ci`. In the run of the Checks in CI row it reached 96.2 % of lines and 96.8 % of branches of both shipped builds and hit all six cover points, in 712 s of wall clock and 2,035 s of processor time. It runs the unit tests and a register test of both shipped builds from random initial state, and leaves out the analysis stage, the window and both render stage unit runs, whose stimulus or simulation costs minutes each, and the top-level tests, whose models take about ten minutes each to compile (listed with reasons in `dv/coverage/skip.txt` and `top_tests.txt`), so the window files are reached only by the register test, with no traffic. The longest run, `unit-solve_stage`, simulated for 400 s of its run limit of 600 s at -O0 in that run and ran over the limit on a machine loaded to about 20 on 8 cores, failing `make ci` once, so it is now built at -O1, and passed in 1,237 s with its compile in the next `make ci` (doc/verification.rst, Figures). See doc/verification.rst, Coverage. |
