@@ -1207,9 +1207,9 @@ The 224 lane banks of the two LDLT engines (112 x 32 bits each) sit in macros
 behind the wrapper, with the wrapper's hold register and row select. They were
 first built as one fakeregfile_128x64 each, and the table below was measured
 then by ``make synth-module TOP=amv_ldlt_engine``. Each bank now takes two
-fakeregfile_64x64 (459 um2 of Liberty area against 275 um2), which adds about
-41,000 um2 of macro area to one engine. The engine has not been synthesized
-with them.
+fakeregfile_64x64 (459 um2 of Liberty area against 275 um2), which with the
+record RAMs adds about 21,000 um2 of macro area to one engine (``make
+macro-count``). The engine has not been synthesized with them.
 
 ==============================  ================  ================
 Figure                          Flops             Macro
