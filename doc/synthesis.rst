@@ -538,6 +538,17 @@ count falls roughly with the lane count from 71,283 at 112 lanes, so 97 lanes
 would stay far above 40,000 cells. The reduced unit keeps the wrapper, the
 read groups and the operand paths, with 32 fakeregfile_32x46.
 
+At the shipped size, with two fakeregfile_64x64 in each of its 112 lane banks,
+the unit was laid out once from commit a7b92d6 by ``make pnr
+UNITS=amv_ldlt_lanes PNR_PARAMETERS=/dev/null PNR_CELLS_MAX=100000``. It had
+72,322 cells after synthesis and 216,300 after layout, which took 11 minutes
+on three threads. It routes with no violation and is proved equal to its RTL,
+with +0.8 ps of hold slack at the fast corner, but misses setup by 163.1 ps at
+the slow corner. The latest path runs from the read select register of a lane
+bank (``rd_fresh_q``) through the wrapper's read multiplexer to the output
+``operand_a``, launched about 440 ps late by the unit's clock tree and held
+to the 667 ps output budget.
+
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 
@@ -1241,9 +1252,9 @@ The 224 lane banks of the two LDLT engines (112 x 32 bits each) sit in macros
 behind the wrapper, with the wrapper's hold register and row select. They were
 first built as one fakeregfile_128x64 each, and the table below was measured
 then by ``make synth-module TOP=amv_ldlt_engine``. Each bank now takes two
-fakeregfile_64x64 (459 um2 of Liberty area against 275 um2), which adds about
-41,000 um2 of macro area to one engine. The engine has not been synthesized
-with them.
+fakeregfile_64x64 (459 um2 of Liberty area against 275 um2), which with the
+record RAMs adds about 21,000 um2 of macro area to one engine (``make
+macro-count``). The engine has not been synthesized with them.
 
 ==============================  ================  ================
 Figure                          Flops             Macro
