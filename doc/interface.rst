@@ -92,16 +92,18 @@ Clocks and resets
 -----------------
 
 Each clock has its own reset, asserted asynchronously and released through a
-synchronizer inside the block, so the first cycle after a reset ends is the
-second rising edge of the clock after the reset input rises. No port accepts a
-transfer while the logic behind it is in reset.
+synchronizer inside the block, so the first cycle after a reset is the clock
+cycle that begins at the second rising edge after the reset input rises. No
+port accepts a transfer while the logic behind it is in reset.
 
 Core reset alone
   The block returns to its reset state: registers at their reset values,
   descriptor queue empty, no warp valid. ``apb_pready`` is low during the reset
   and an APB access that was in progress when it was asserted ends with
   ``apb_pready`` high in the first cycle after the reset ends, with read data
-  zero and ``apb_pslverr`` high. ``vin_tready`` is low during the reset and in
+  zero and ``apb_pslverr`` high. An access set up before the first cycle after
+  the reset is completed in the same way as one in progress at the assertion.
+  ``vin_tready`` is low during the reset and in
   the first cycle after it, so a pixel offered in that cycle is taken in the
   second. The AXI port guard
   finishes the transactions already presented on the AXI port, as *AXI master
@@ -343,7 +345,8 @@ A frame uses exactly one register set. You write the shadow registers, then
 write 1 to ``COMMIT.PENDING``. At the next slot start the block copies the
 whole shadow set into that frame's context and clears ``PENDING`` in the same
 cycle. A slot that starts while ``PENDING`` is clear keeps the set of the
-previous frame.
+previous frame. After a reset, that set holds the reset value of every shadow
+register.
 
 A write to any shadow register while ``PENDING`` is set clears ``PENDING``, so a
 set that is being changed is never taken half-written. You therefore write a
