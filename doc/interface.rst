@@ -237,6 +237,21 @@ Register          Bits     Field
 ``DESC_PUSH``     0        ``FLUSH``: the descriptor carries no input frame
 ================  =======  ===========================================================
 
+The client numbers in ``ERROR_INFO`` are the AXI IDs that the port gives each
+client (``arid`` for a read, ``awid`` for a write):
+
+======  ================  ================
+Number  Read client       Write client
+======  ================  ================
+0       Warp fetch        Frame writer
+1       Texture           Solver 0
+2       Solver 0          Solver 1
+3       Solver 1          Warp writer 0
+4       Feeder bins       Warp writer 1
+5       Feeder warp       Left binner
+6       Analysis          Right binner
+======  ================  ================
+
 Shadow register fields
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -86,6 +86,22 @@
 #define AMV_CFG_VIEW_COUNT          7u
 #define AMV_CFG_ANTIALIAS           8u
 
+/* AXI clients, the ARID or AWID reported in ERROR_INFO */
+#define AMV_RD_CLIENT_WARP_FETCH    0u
+#define AMV_RD_CLIENT_TEXTURE       1u
+#define AMV_RD_CLIENT_SOLVER0       2u
+#define AMV_RD_CLIENT_SOLVER1       3u
+#define AMV_RD_CLIENT_FEEDER_BINS   4u
+#define AMV_RD_CLIENT_FEEDER_WARP   5u
+#define AMV_RD_CLIENT_ANALYSIS      6u
+#define AMV_WR_CLIENT_FRAME_WRITER  0u
+#define AMV_WR_CLIENT_SOLVER0       1u
+#define AMV_WR_CLIENT_SOLVER1       2u
+#define AMV_WR_CLIENT_WARP_WRITER0  3u
+#define AMV_WR_CLIENT_WARP_WRITER1  4u
+#define AMV_WR_CLIENT_LEFT_BINNER   5u
+#define AMV_WR_CLIENT_RIGHT_BINNER  6u
+
 /* Scratch base and watchdog, writable only while disabled and idle except WDOG_BUDGET */
 #define AMV_REG_SCRATCH_LO          0x0020u
 #define AMV_SCRATCH_LO_BASE_SHIFT   12
