@@ -246,8 +246,8 @@ Test                     Covers
                          read latency, visibility of writes, held data, a
                          reset with reads in flight
 ``regs_header``          Register block against the software header, and the
-                         ``ERROR_INFO`` fields of the header against the
-                         specification
+                         ``ERROR_INFO`` fields and AXI client numbers of the
+                         header against the RTL includes and the specification
 ``render_stage``         Three frames into a nine-view panel with random, absent
                          and twice-baseline warps, a reset in mid-frame, and a
                          fourth frame at a margin of zero with late and early

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Register header check: compares sw/amv_regs.h with the RTL include and the
+"""Register header check: compares sw/amv_regs.h with the RTL includes and the
 register map of doc/interface.rst, then writes the register table for the
 testbench."""
 
@@ -10,6 +10,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 HEADER = ROOT / "sw" / "amv_regs.h"
 INCLUDE = ROOT / "rtl" / "include" / "amv_regs.vh"
+AXI_INCLUDE = ROOT / "rtl" / "include" / "amv_axi.vh"
 SPEC = ROOT / "doc" / "interface.rst"
 
 errors = []
@@ -29,9 +30,9 @@ def parse_header():
     return defines
 
 
-def parse_include():
+def parse_include(path=INCLUDE):
     params = {}
-    for line in INCLUDE.read_text().splitlines():
+    for line in path.read_text().splitlines():
         match = re.match(r"localparam\s+(?:\[[^\]]*\]\s*|integer\s+)?(AMV_\w+)\s*=\s*([^;]+);", line)
         if not match:
             continue
@@ -96,6 +97,29 @@ def parse_spec():
     return rows
 
 
+def parse_clients():
+    """Rows of the AXI client table: (number, read client, write client)."""
+    rows = []
+    lines = SPEC.read_text().splitlines()
+    for index, line in enumerate(lines):
+        if re.match(r"Number\s+Read client\s+Write client\s*$", line):
+            for row in lines[index + 2:]:
+                if row.startswith("="):
+                    break
+                match = re.match(r"(\d+)\s+(\S.*?)\s{2,}(\S.*?)\s*$", row)
+                if not match:
+                    fail(f"client table row not understood: {row!r}")
+                    continue
+                rows.append((int(match.group(1)), match.group(2), match.group(3)))
+            break
+    return rows
+
+
+def client_constant(prefix, text):
+    """Header name of a client in the table, 'Warp writer 0' -> AMV_WR_CLIENT_WARP_WRITER0."""
+    return prefix + re.sub(r" (\d+)$", r"\1", text).upper().replace(" ", "_")
+
+
 def reset_value(text):
     if text in ("\\-", "-"):
         return None
@@ -140,6 +164,7 @@ def main():
 
     defines = parse_header()
     params = parse_include()
+    axi_params = parse_include(AXI_INCLUDE)
     spec = parse_spec()
     print(f"regs_header: {len(defines)} header defines, {len(params)} include values, "
           f"{len(spec)} registers in the specification")
@@ -206,6 +231,57 @@ def main():
         elif params[rtl_name] != defines[header_name]:
             fail(f"{rtl_name} is {params[rtl_name]} in the RTL include, {defines[header_name]} in the header")
     print(f"regs_header: compared {compared} values between the RTL include and the header")
+
+    # AXI client numbers: RTL include, header and the specification's client table
+    client_pairs = {
+        "AMV_RID_WARP_FETCH": "AMV_RD_CLIENT_WARP_FETCH",
+        "AMV_RID_TEXTURE": "AMV_RD_CLIENT_TEXTURE",
+        "AMV_RID_SOLVER0": "AMV_RD_CLIENT_SOLVER0",
+        "AMV_RID_SOLVER1": "AMV_RD_CLIENT_SOLVER1",
+        "AMV_RID_FEED_BINS": "AMV_RD_CLIENT_FEEDER_BINS",
+        "AMV_RID_FEED_WARP": "AMV_RD_CLIENT_FEEDER_WARP",
+        "AMV_RID_ANALYSIS": "AMV_RD_CLIENT_ANALYSIS",
+        "AMV_WID_FRAME_WRITER": "AMV_WR_CLIENT_FRAME_WRITER",
+        "AMV_WID_SOLVER0": "AMV_WR_CLIENT_SOLVER0",
+        "AMV_WID_SOLVER1": "AMV_WR_CLIENT_SOLVER1",
+        "AMV_WID_WARP0": "AMV_WR_CLIENT_WARP_WRITER0",
+        "AMV_WID_WARP1": "AMV_WR_CLIENT_WARP_WRITER1",
+        "AMV_WID_BINNER_L": "AMV_WR_CLIENT_LEFT_BINNER",
+        "AMV_WID_BINNER_R": "AMV_WR_CLIENT_RIGHT_BINNER",
+    }
+    rtl_clients = [key for key in axi_params if re.match(r"AMV_[RW]ID_", key)]
+    header_clients = [key for key in defines if re.match(r"AMV_(RD|WR)_CLIENT_", key)]
+    for key in rtl_clients:
+        if key not in client_pairs:
+            fail(f"{key} is in the RTL include but has no header constant")
+    for key in header_clients:
+        if key not in client_pairs.values():
+            fail(f"{key} is in the header but has no RTL client")
+    for rtl_name, header_name in client_pairs.items():
+        if rtl_name not in axi_params or header_name not in defines:
+            fail(f"{rtl_name} or {header_name} is missing")
+        elif axi_params[rtl_name] != defines[header_name]:
+            fail(f"{rtl_name} is {axi_params[rtl_name]} in the RTL include, {defines[header_name]} in the header")
+    for count_name, prefix in (("AMV_RD_CLIENTS", "AMV_RD_CLIENT_"), ("AMV_WR_CLIENTS", "AMV_WR_CLIENT_")):
+        named = sum(1 for key in header_clients if key.startswith(prefix))
+        if axi_params.get(count_name) != named:
+            fail(f"{count_name} is {axi_params.get(count_name)} in the RTL include, the header names {named}")
+    spec_clients = {}
+    for number, read_client, write_client in parse_clients():
+        for key in (client_constant("AMV_RD_CLIENT_", read_client),
+                    client_constant("AMV_WR_CLIENT_", write_client)):
+            if key in spec_clients:
+                fail(f"{key} is given twice in the specification's client table")
+            spec_clients[key] = number
+    for key in sorted(set(spec_clients) | set(header_clients)):
+        if key not in spec_clients:
+            fail(f"{key} is in the header but not in the specification's client table")
+        elif key not in defines:
+            fail(f"{key} is in the specification's client table but not in the header")
+        elif spec_clients[key] != defines[key]:
+            fail(f"{key} is {spec_clients[key]} in the specification, {defines[key]} in the header")
+    print(f"regs_header: compared {len(rtl_clients)} AXI client numbers between the RTL include, "
+          f"the header and the specification's {len(spec_clients)} table entries")
 
     # Illegal-request fields of ERROR_INFO: header masks, RTL widths and the specification's field rows
     client_mask = defines.get("AMV_ERROR_INFO_ILLEGAL_CLIENT_MASK", 0)
