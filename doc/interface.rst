@@ -342,6 +342,9 @@ Offset     Name                    Counts
 0x26C      ``CNT_EARLY``           Contributions dropped as early
 =========  ======================  ===============================================
 
+In the inline build ``CNT_FRAMES_OUT`` and ``DESC_STATUS[15:8]`` count a frame
+when its slot ends if its render started, also when it ended early.
+
 For every frame, ``SUM_EMITTED`` equals the sum of the other four weight sums.
 
 Program window
@@ -413,8 +416,8 @@ pixel, at the programmed output stride.
 Setting ``CTRL.STOP`` lets the running slot finish and starts no further slot.
 ``STATUS.IDLE`` is set when no slot runs and no AXI transaction is outstanding.
 ``IRQ_STATUS.STOPPED`` is set once for each request to stop, that is for each
-write that sets ``STOP`` or clears ``ENABLE``, as soon as the block is idle
-after it. A reset does not set it. Clearing ``CTRL.STOP``
+write that changes ``STOP`` from 0 to 1 or ``ENABLE`` from 1 to 0, as soon as
+the block is idle after it. A reset does not set it. Clearing ``CTRL.STOP``
 resumes with the queued descriptors. Clearing ``CTRL.ENABLE`` has the same
 effect as ``STOP`` and in addition allows the RW* registers and the program
 window to be written once the block is idle.
@@ -423,9 +426,10 @@ Inline build
 ~~~~~~~~~~~~
 
 A slot starts at every input start of frame while ``CTRL.ENABLE`` is set and
-``CTRL.STOP`` is clear. Slot n runs the analysis and the render of frame n and
-the solve of frame n-1, so the solve of one frame runs beside the analysis of
-the next. The start of frame waits at the input until its slot has started and
+``CTRL.STOP`` is clear. The inline build takes no descriptors, and you must not
+write ``DESC_PUSH`` in it. Slot n runs the analysis and the render of frame n
+and the solve of frame n-1, so the solve of one frame runs beside the analysis
+of the next. The start of frame waits at the input until its slot has started and
 taken its register set, which takes a few cycles once the previous slot has
 finished. The previous slot normally finishes in the vertical blanking. It has
 finished when its analysis and its solve have ended and the last row of its
