@@ -757,7 +757,7 @@ Reset
 ~~~~~
 
 A core reset in mid-frame drops the frame. After it the window clears every
-bank address, which takes 48 x 3 ``PANEL_W_MAX`` / 16 cycles, and takes no
+bank address, which takes 48 x 3 ``PANEL_W_MAX`` / 32 cycles, and takes no
 contribution until it has finished. A start in the first cycle after the reset
 is taken, and the frame waits for the window.
 
