@@ -384,6 +384,14 @@ Synthesis keeps ``amv_ram_1r1w`` as a module and builds each shape once, so
 paths that cross the border of a wrapper are timed against an estimated share
 of the period.
 
+Clock gate
+----------
+
+``amv_clock_gate`` (``rtl/common``) wraps the platform's integrated clock gate,
+``ICGx1_ASAP7_75t_R`` when ``SYNTHESIS`` is defined. ``clk_gated`` follows
+``clk`` while ``enable`` or ``test_enable`` is high, the enable is latched while
+``clk`` is low, and ``clk_gated`` stays low otherwise. No unit instantiates it.
+
 Results
 -------
 
