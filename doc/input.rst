@@ -94,7 +94,9 @@ engine raises ``tex_error`` with its done pulse instead, and the frame is
 rendered with the zero pixels.
 
 Each engine pulses its done output when the last pixel of its frame has been
-taken at its output. A start pulse while the engine is busy is ignored.
+taken at its output. A start pulse while the engine is busy is ignored. An
+engine is busy from its start pulse until its last pixel has entered its output
+register, so a start in the cycle of its done pulse is taken.
 
 Stream input
 ------------

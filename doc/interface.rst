@@ -415,9 +415,9 @@ pixel, at the programmed output stride.
 
 Setting ``CTRL.STOP`` lets the running slot finish and starts no further slot.
 ``STATUS.IDLE`` is set when no slot runs and no AXI transaction is outstanding.
-``IRQ_STATUS.STOPPED`` is set once for each request to stop, that is for each
-write that changes ``STOP`` from 0 to 1 or ``ENABLE`` from 1 to 0, as soon as
-the block is idle after it. A reset does not set it. Clearing ``CTRL.STOP``
+``IRQ_STATUS.STOPPED`` is set when the block is idle after a request to stop,
+that is a write that changes ``STOP`` from 0 to 1 or ``ENABLE`` from 1 to 0.
+Several requests before the block is idle set it once. A reset does not set it. Clearing ``CTRL.STOP``
 resumes with the queued descriptors. Clearing ``CTRL.ENABLE`` has the same
 effect as ``STOP`` and in addition allows the RW* registers and the program
 window to be written once the block is idle.
@@ -691,7 +691,12 @@ Line longer or shorter than programmed,     Line cropped or padded, frame
 early or late start of frame                flagged truncated and not solved,
                                             ``TRUNCATED`` and its counter. An
                                             early start of frame is taken at
-                                            once (inline build)
+                                            once (inline build).
+                                            ``TRUNCATED`` and ``CNT_TRUNCATED``
+                                            are set when the frame's analysis
+                                            ends, which after an early start
+                                            of frame is once the analysis has
+                                            dropped the ended frame
 Configuration out of range                  Frame not started, ``CONFIG_ERROR``
                                             with its code in ``ERROR_INFO``
 Pivot not positive or exponent overflow     Solve failed, warp slot not made

@@ -813,8 +813,8 @@ The memory clients are idle in the inline build, and the ``vid_*`` and
 Parameter          Default   Use
 =================  ========  ================================================
 ``PANEL_W_MAX``    3840      Widest panel, sets the depth of the window banks
-``WINDOW_ADDR_W``  16        Window bank address width, enough for
-                             48 x 3 ``PANEL_W_MAX`` / 16 words
+``WINDOW_ADDR_W``  15        Window bank address width, enough for
+                             48 x 3 ``PANEL_W_MAX`` / 32 words
 ``INLINE``         0         1 selects the inline build
 ``LINE_DEPTH``     16384     Line buffer size in pixels (inline)
 ``LINE_ADDR_W``    14        Line buffer address width
