@@ -417,8 +417,8 @@ Setting ``CTRL.STOP`` lets the running slot finish and starts no further slot.
 ``STATUS.IDLE`` is set when no slot runs and no AXI transaction is outstanding.
 ``IRQ_STATUS.STOPPED`` is set when the block is idle after a request to stop,
 that is a write that changes ``STOP`` from 0 to 1 or ``ENABLE`` from 1 to 0.
-Several requests before the block is idle set it once. A reset does not set it. Clearing ``CTRL.STOP``
-resumes with the queued descriptors. Clearing ``CTRL.ENABLE`` has the same
+Several requests before the block is idle set it once. A reset does not set
+it. Clearing ``CTRL.STOP`` resumes with the queued descriptors. Clearing ``CTRL.ENABLE`` has the same
 effect as ``STOP`` and in addition allows the RW* registers and the program
 window to be written once the block is idle.
 
