@@ -92,16 +92,18 @@ Clocks and resets
 -----------------
 
 Each clock has its own reset, asserted asynchronously and released through a
-synchronizer inside the block, so the first cycle after a reset ends is the
-second rising edge of the clock after the reset input rises. No port accepts a
-transfer while the logic behind it is in reset.
+synchronizer inside the block, so the first cycle after a reset is the clock
+cycle that begins at the second rising edge after the reset input rises. No
+port accepts a transfer while the logic behind it is in reset.
 
 Core reset alone
   The block returns to its reset state: registers at their reset values,
   descriptor queue empty, no warp valid. ``apb_pready`` is low during the reset
   and an APB access that was in progress when it was asserted ends with
   ``apb_pready`` high in the first cycle after the reset ends, with read data
-  zero and ``apb_pslverr`` high. ``vin_tready`` is low during the reset and in
+  zero and ``apb_pslverr`` high. An access set up before the first cycle after
+  the reset is completed in the same way as one in progress at the assertion.
+  ``vin_tready`` is low during the reset and in
   the first cycle after it, so a pixel offered in that cycle is taken in the
   second. The AXI port guard
   finishes the transactions already presented on the AXI port, as *AXI master
@@ -235,6 +237,21 @@ Register          Bits     Field
 ``DESC_PUSH``     0        ``FLUSH``: the descriptor carries no input frame
 ================  =======  ===========================================================
 
+The client numbers in ``ERROR_INFO`` are the AXI IDs that the port gives each
+client (``arid`` for a read, ``awid`` for a write):
+
+======  ================  ================
+Number  Read client       Write client
+======  ================  ================
+0       Warp fetch        Frame writer
+1       Texture           Solver 0
+2       Solver 0          Solver 1
+3       Solver 1          Warp writer 0
+4       Feeder bins       Warp writer 1
+5       Feeder warp       Left binner
+6       Analysis          Right binner
+======  ================  ================
+
 Shadow register fields
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -325,6 +342,9 @@ Offset     Name                    Counts
 0x26C      ``CNT_EARLY``           Contributions dropped as early
 =========  ======================  ===============================================
 
+In the inline build ``CNT_FRAMES_OUT`` and ``DESC_STATUS[15:8]`` count a frame
+when its slot ends if its render started, also when it ended early.
+
 For every frame, ``SUM_EMITTED`` equals the sum of the other four weight sums.
 
 Program window
@@ -343,7 +363,8 @@ A frame uses exactly one register set. You write the shadow registers, then
 write 1 to ``COMMIT.PENDING``. At the next slot start the block copies the
 whole shadow set into that frame's context and clears ``PENDING`` in the same
 cycle. A slot that starts while ``PENDING`` is clear keeps the set of the
-previous frame.
+previous frame. After a reset, that set holds the reset value of every shadow
+register.
 
 A write to any shadow register while ``PENDING`` is set clears ``PENDING``, so a
 set that is being changed is never taken half-written. You therefore write a
@@ -394,10 +415,10 @@ pixel, at the programmed output stride.
 
 Setting ``CTRL.STOP`` lets the running slot finish and starts no further slot.
 ``STATUS.IDLE`` is set when no slot runs and no AXI transaction is outstanding.
-``IRQ_STATUS.STOPPED`` is set once for each request to stop, that is for each
-write that sets ``STOP`` or clears ``ENABLE``, as soon as the block is idle
-after it. A reset does not set it. Clearing ``CTRL.STOP``
-resumes with the queued descriptors. Clearing ``CTRL.ENABLE`` has the same
+``IRQ_STATUS.STOPPED`` is set when the block is idle after a request to stop,
+that is a write that changes ``STOP`` from 0 to 1 or ``ENABLE`` from 1 to 0.
+Several requests before the block is idle set it once. A reset does not set
+it. Clearing ``CTRL.STOP`` resumes with the queued descriptors. Clearing ``CTRL.ENABLE`` has the same
 effect as ``STOP`` and in addition allows the RW* registers and the program
 window to be written once the block is idle.
 
@@ -405,9 +426,10 @@ Inline build
 ~~~~~~~~~~~~
 
 A slot starts at every input start of frame while ``CTRL.ENABLE`` is set and
-``CTRL.STOP`` is clear. Slot n runs the analysis and the render of frame n and
-the solve of frame n-1, so the solve of one frame runs beside the analysis of
-the next. The start of frame waits at the input until its slot has started and
+``CTRL.STOP`` is clear. The inline build takes no descriptors, and you must not
+write ``DESC_PUSH`` in it. Slot n runs the analysis and the render of frame n
+and the solve of frame n-1, so the solve of one frame runs beside the analysis
+of the next. The start of frame waits at the input until its slot has started and
 taken its register set, which takes a few cycles once the previous slot has
 finished. The previous slot normally finishes in the vertical blanking. It has
 finished when its analysis and its solve have ended and the last row of its
@@ -669,7 +691,12 @@ Line longer or shorter than programmed,     Line cropped or padded, frame
 early or late start of frame                flagged truncated and not solved,
                                             ``TRUNCATED`` and its counter. An
                                             early start of frame is taken at
-                                            once (inline build)
+                                            once (inline build).
+                                            ``TRUNCATED`` and ``CNT_TRUNCATED``
+                                            are set when the frame's analysis
+                                            ends, which after an early start
+                                            of frame is once the analysis has
+                                            dropped the ended frame
 Configuration out of range                  Frame not started, ``CONFIG_ERROR``
                                             with its code in ``ERROR_INFO``
 Pivot not positive or exponent overflow     Solve failed, warp slot not made
