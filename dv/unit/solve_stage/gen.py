@@ -121,18 +121,19 @@ def make_case(folder, rng, name, columns, rows, counts, prev, scene_cut, weights
                 dram[base + column * WARP_ROWS * 4 + beat * BEAT_BYTES] = sum(
                     lanes[beat * 8 + lane] << (32 * lane) for lane in range(8))
 
-    # Assembly, exact solve and float64 reference of each problem
+    # Bit-accurate assembly and float64 reference of each problem, and the exact solve
     image = microcode.load_program(IMAGE)
-    expected, reference, failed_any = [], [], False
+    expected, reference, records, failed_any = [], [], [], False
     for problem in range(4):
         bins, saliency, edge = views[problem // 2]
         frame = assembly.AssemblyInput(
             grid_w=columns, grid_h=rows, grid_recip=recip, bins=bins, saliency=saliency,
             edge=edge, previous_words=np.array(previous[problem]) if prev else None,
             scene_cut=scene_cut)
+        result = microcode.run_problem(frame, frame_regs, problem, program=image)
+        system = ldlt.from_grid(result.records, rows)
+        records.append(result.records)
         if exact:
-            result = microcode.run_problem(frame, frame_regs, problem, program=image)
-            system = ldlt.from_grid(result.records, rows)
             x, _, failed = ldlt.solve(system)
             failed = failed or result.overflow
             warp = [fp.to_fixed(word, 12, 32)[0] for word in x]
@@ -141,12 +142,18 @@ def make_case(folder, rng, name, columns, rows, counts, prev, scene_cut, weights
             except Exception:
                 ref = np.zeros(vertices)
         else:
-            weights_float = assembly.Weights.from_registers(frame_regs)
-            ref = assembly.solve(assembly.assemble(frame, weights_float, problem), rows)
+            # Skip the bit-accurate solve, which adds about 12 minutes at full size, and stop on
+            # a reference that can't be formed, since the share is then all that is checked
+            if result.overflow:
+                raise SystemExit(f"case {name}: problem {problem} overflows in the assembly")
+            ref = ldlt.reference_solve(system)
+            if not np.all(np.isfinite(ref)):
+                raise SystemExit(f"case {name}: problem {problem} has no finite float64 solution")
             warp, failed = None, False
         failed_any |= failed
         expected.append(warp)
         reference.append(ref)
+        print(f"case {name}: problem {problem} assembled, {time.time() - start:.1f} s", flush=True)
 
     # Register set and frame record bits
     shadow = [0] * SET_WORDS
@@ -184,6 +191,10 @@ def make_case(folder, rng, name, columns, rows, counts, prev, scene_cut, weights
                 fixed = int(round(float(value) * 4096.0))
                 fixed = max(min(fixed, (1 << 31) - 1), -(1 << 31))
                 handle.write(f"{fixed & 0xFFFF_FFFF:08x}\n")
+    with open(prefix + ".asm", "w") as handle:
+        for problem in range(4):
+            handle.writelines(f"{microcode.record_words(record):048x}\n"
+                              for record in records[problem])
     with open(prefix + ".meta", "w") as handle:
         fields = [columns, rows, bin_set, int(prev), prev_slot, warp_slot, int(scene_cut),
                   scratch >> 12, int(failed_any), int(exact), len(dram), len(maps)]
@@ -208,7 +219,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder")
     parser.add_argument("--full", action="store_true",
-                        help="192x108 at the four-point cap, float64 reference only")
+                        help="192x108 at the four-point cap, without the bit-accurate solve")
     parser.add_argument("--cover", action="store_true",
                         help="the grid and empty cases on a smaller grid, for the coverage run")
     args = parser.parse_args()

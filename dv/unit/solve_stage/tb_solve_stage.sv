@@ -7,6 +7,7 @@ module tb_solve_stage;
   `include "amv_sizes.vh"
   `include "amv_axi.vh"
   `include "amv_regs.vh"
+  `include "amv_if.vh"
 
   localparam int ADDR_W = 40;
   localparam int DATA_W = 256;
@@ -23,6 +24,7 @@ module tb_solve_stage;
   localparam logic [39:0] WARP_SLOT = 40'h5_4000;
   localparam logic [39:0] WARP_PROBLEM = 40'h1_5000;
   localparam int HALF_PIXEL = 2048;
+  localparam int CORES = 2;
 
   // Arbiter slots of the stage's clients
   localparam int RD_FIRST = AMV_RID_SOLVER0;
@@ -118,8 +120,14 @@ module tb_solve_stage;
   int end_cycle = 0;
   int map_percent = 70;
   logic [63:0] first_map;
-  logic [31:0] expect_words[4*AMV_GRID_W_MAX*WARP_ROWS];
-  logic [31:0] reference[4*AMV_VERTEX_MAX];
+  logic [31:0] expect_words[$];
+  logic [31:0] reference[$];
+
+  // Assembly records of the full-size case against the model's, core by core
+  bit check_records = 1'b0;
+  logic [AMV_ASM_COL_W-1:0] model_records[4*AMV_VERTEX_MAX];
+  int records_seen[CORES];
+  int record_mismatches = 0;
 
   amv_solve_stage u_dut (
       .clk              (clk),
@@ -376,7 +384,44 @@ module tb_solve_stage;
     bin_set_busy <= 2'b00;
   endtask
 
-  // Compare the slot with the model and the float64 solve of the same words
+  // Read a file of hex words, one a line, and stop the test on a missing file, a word that is
+  // not a number or a wrong count
+  function automatic void read_words(string path, int count, ref logic [31:0] words[$]);
+    int fd;
+    logic [31:0] value;
+    words.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "missing %s", path);
+    while ($fscanf(fd, "%h", value) == 1) begin
+      if ($isunknown(value)) $fatal(1, "%s: word %0d is not a number", path, words.size());
+      words.push_back(value);
+    end
+    $fclose(fd);
+    if (words.size() != count) begin
+      $fatal(1, "%s holds %0d words, %0d expected", path, words.size(), count);
+    end
+  endfunction
+
+  // Read the model's assembly records of a case, one 192-bit record a line
+  task automatic read_records(string name);
+    string path = {build, "/", name, ".asm"};
+    int count = 0;
+    int fd;
+    logic [AMV_ASM_COL_W-1:0] value;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "missing %s", path);
+    while ($fscanf(fd, "%h", value) == 1) begin
+      if ($isunknown(value)) $fatal(1, "%s: record %0d is not a number", path, count);
+      if (count < 4 * AMV_VERTEX_MAX) model_records[count] = value;
+      count++;
+    end
+    $fclose(fd);
+    if (count != 4 * grid_cols * grid_rows) begin
+      $fatal(1, "%s holds %0d records, %0d expected", path, count, 4 * grid_cols * grid_rows);
+    end
+  endtask
+
+  // Compare the slot with the model and the float64 solve of the same assembled words
   task automatic check_slot(string name);
     int total = 4 * grid_cols * WARP_ROWS;
     int mismatches = 0;
@@ -384,8 +429,8 @@ module tb_solve_stage;
     int vertices = grid_cols * grid_rows;
     int listed = 0;
 
-    $readmemh({build, "/", name, ".exp"}, expect_words);
-    $readmemh({build, "/", name, ".ref"}, reference);
+    read_words({build, "/", name, ".exp"}, total, expect_words);
+    read_words({build, "/", name, ".ref"}, 4 * vertices, reference);
     for (int problem = 0; problem < 4; problem++) begin
       for (int column = 0; column < grid_cols; column++) begin
         for (int row = 0; row < WARP_ROWS; row++) begin
@@ -420,8 +465,9 @@ module tb_solve_stage;
              exact ? total : total - 4 * vertices, mismatches);
     $display("[%0d] %s: %0d of %0d vertices (%0.3f%%) within 0.5 pixel of the float64 solve", cycle,
              name, near, 4 * vertices, 100.0 * near / (4 * vertices));
-    if (exact && near * 1000 < 999 * 4 * vertices) begin
-      $error("%s: fewer than 99.9%% of vertices within 0.5 pixel", name);
+    if (near * 1000 < 999 * 4 * vertices) begin
+      $error("%s: fewer than 99.9%% of vertices within 0.5 pixel (misses %0d, allowed %0d)", name,
+             4 * vertices - near, 4 * vertices - (999 * 4 * vertices + 999) / 1000);
       errors++;
     end
   endtask
@@ -593,9 +639,14 @@ module tb_solve_stage;
   task automatic run_full();
     bit acked;
     int cycles_reported;
+    int per_core;
     memory_measure();
     map_percent = 100;
     load_case("full");
+    per_core = 2 * grid_cols * grid_rows;
+    read_records("full");
+    records_seen = '{default: 0};
+    check_records = 1'b1;
     pulse_start();
     fork
       begin
@@ -610,6 +661,14 @@ module tb_solve_stage;
       $error("full-size solve did not complete");
       errors++;
     end
+    check_records = 1'b0;
+    $display("[%0d] full: %0d and %0d assembly records from the cores, %0d unlike the model", cycle,
+             records_seen[0], records_seen[1], record_mismatches);
+    if (records_seen[0] != per_core || records_seen[1] != per_core) begin
+      $error("full-size assembly: %0d records per core expected", per_core);
+      errors++;
+    end
+    errors += record_mismatches;
     check_slot("full");
     if (cycles_reported > TARGET_CYCLES) begin
       $error("full-size solve misses the target");
@@ -658,6 +717,33 @@ module tb_solve_stage;
     end
     $display("TEST PASSED");
     $finish;
+  end
+
+  // Compare every record that a core hands its engine with the model's record of that vertex.
+  // Core c assembles problems 2c and 2c + 1 in turn, each in vertex order.
+  always @(posedge clk) begin
+    if (rst_n && check_records) begin
+      for (int core = 0; core < CORES; core++) begin
+        if (u_dut.col_valid[core] && u_dut.col_ready[core]) begin
+          automatic int vertices = grid_cols * grid_rows;
+          automatic int index = records_seen[core];
+          automatic logic [AMV_ASM_COL_W-1:0] got;
+          got = u_dut.col_data[core*AMV_ASM_COL_W+:AMV_ASM_COL_W];
+          if (index >= 2 * vertices) begin
+            $error("core %0d: record %0d past the end of its two problems", core, index);
+            record_mismatches++;
+          end else if (got !== model_records[2*core*vertices+index]) begin
+            if (record_mismatches < 10) begin
+              $error("core %0d: problem %0d vertex %0d: record %h, model %h", core,
+                     2 * core + index / vertices, index % vertices, got,
+                     model_records[2*core*vertices+index]);
+            end
+            record_mismatches++;
+          end
+          records_seen[core]++;
+        end
+      end
+    end
   end
 
 endmodule
