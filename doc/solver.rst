@@ -534,18 +534,25 @@ Pivot failure               8x6     7    present     13003     failed
 The full-size measurement runs the same testbench at 192x108 (p = 109) with
 every cell at the four-point cap and a previous warp, against the DRAM model
 with reads of 80 to 160 cycles, write responses of 20 to 100 cycles and 90%
-ready and valid on every channel. The bit-accurate models take too long at this
-size, so the result is checked against a float64 solve of the float64
-assembly of the same inputs, and the padding rows are compared exactly.
+ready and valid on every channel. Each problem is assembled by the assembly
+core simulator, and its words are solved in float64 by ``solveh_banded``. The
+bit-accurate LDLT model is left out at this size, so the warp words are not
+compared bit for bit. Instead the test fails when fewer than 99.9% of the
+82,944 vertices lie within 0.5 pixel of that float64 solution, and it lists
+the first 20 misses. Every record that a core hands its engine must also equal
+the simulator's record of that vertex, so the reference is a solution of the
+system that the design assembled. The padding rows are compared exactly, and
+the four solves must end within 7.0 M cycles.
 
 ==================================  =======================================
 Result                              Value
 ==================================  =======================================
 Solve start to last warp response   5345592 cycles (target 7.0 M)
+Assembly records against the model  82944 of 82944 equal
 Vertices within 0.5 pixel           82944 of 82944 (100%)
 AXI traffic                         1296384 read beats, 1171968 written
 ==================================  =======================================
 
 You run the regular test with ``make unit-solve_stage`` and the full-size
 measurement with ``make unit-solve_stage-full``. The full-size vectors take
-about 2.5 minutes to generate and the simulation about 6 minutes.
+one to two minutes to generate and the simulation about 4 minutes.

@@ -263,7 +263,11 @@ Test                     Covers
 ``sobel``                Sobel magnitude bit for bit
 ``solve_stage``          Solve stage against the assembly and LDLT models: two
                          grids, no correspondences, a pivot failure, aborts and a
-                         reset in mid-solve
+                         reset in mid-solve. ``make unit-solve_stage-full``
+                         solves a 192x108 grid at the four-point cap, with the
+                         assembly records against the model and at least 99.9%
+                         of vertices within 0.5 pixel of a float64 solution of
+                         the assembled system
 ``solver_mem``           Solver memory bursts, reverse prefetch, warp writes,
                          back-to-back starts
 ``stream_in``            Video input crop and pad, early and late start of frame,
@@ -302,6 +306,17 @@ were built on staged RAMs with a read-modify-write loop of 7 cycles. The unit
 with three views still took 6,720 cycles per input line against 8,889, the
 bank load was still 0.435, and the band took 305,208 cycles against 305,212
 before, with every pixel and the emitted weight matching the model.
+
+``make unit-solve_stage-full`` runs outside ``make test`` and
+``make test-long`` (see *Solve stage* in ``doc/solver.rst``). It was last run on
+commit 2df22a5 and passed. The four solves took 5,345,592 cycles against 7.0 M, all
+82,944 assembly records matched the model, and 82,944 of 82,944 vertices lay
+within 0.5 pixel of the float64 solution of the assembled system. The run took
+376 s of wall time and 540 s of processor time, generation included, at a load
+average of about 9 to 11 on 8 cores. On a copy of its vectors with 83 reference
+vertices moved by one pixel and one record bit flipped, the run reported the
+record and failed with 83 misses against the 82 that 99.9% allows, and with 82
+vertices moved it passed.
 
 A copy of the window bank whose forwarding dropped the oldest kept write, run
 without the bank checker, failed ``make unit-window_hazard`` in 44 of its 359
