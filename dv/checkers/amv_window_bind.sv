@@ -37,7 +37,7 @@ bind amv_window amv_window_checker #(
     .route_valid     (route_valid),
     .route_late      (route_late),
     .route_early     (route_early),
-    .win_frame_done  (win_frame_done),
+    .win_frame_closed(win_frame_closed),
     .win_discard_done(win_discard_done),
     .win_sum_in      (win_sum_in),
     .win_sum_retired (win_sum_retired),

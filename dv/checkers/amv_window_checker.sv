@@ -36,7 +36,7 @@ module amv_window_checker #(
     input logic [                BANKS-1:0]   route_valid,
     input logic [                BANKS-1:0]   route_late,
     input logic [                BANKS-1:0]   route_early,
-    input logic                               win_frame_done,
+    input logic                               win_frame_closed,
     input logic                               win_discard_done,
     input logic [                     47:0]   win_sum_in,
     input logic [                     47:0]   win_sum_retired,
@@ -260,9 +260,9 @@ module amv_window_checker #(
                    win_out_valid && !win_out_ready |=> win_out_valid && $stable(win_out_data))
   else $error("%m: a retired pixel changed before it was taken");
 
-  // The weight sums balance at every frame end
+  // The weight sums balance at every frame close and at the end of every early-end clear
   a_sums_balance :
-  assert property (@(posedge clk) disable iff (!rst_n) (win_frame_done || win_discard_done) |->
+  assert property (@(posedge clk) disable iff (!rst_n) (win_frame_closed || win_discard_done) |->
                    win_sum_in == win_sum_retired + win_sum_late + win_sum_early + win_sum_discard)
   else $error("%m: weight in %0d does not balance the retired, late, early and discarded sums", win_sum_in);
 

@@ -47,6 +47,7 @@ module amv_window_formal (
   logic [UNITS-1:0] win_in_ready;
   logic win_discard_done;
   logic win_frame_done;
+  logic win_frame_closed;
   logic [11:0] win_retire_row;
   logic win_out_wait;
   logic win_out_valid;
@@ -101,6 +102,7 @@ module amv_window_formal (
       .win_discard     (win_discard),
       .win_discard_done(win_discard_done),
       .win_frame_done  (win_frame_done),
+      .win_frame_closed(win_frame_closed),
       .win_retire_row  (win_retire_row),
       .win_out_wait    (win_out_wait),
       .win_in_valid    (win_in_valid),

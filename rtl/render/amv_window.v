@@ -24,6 +24,7 @@ module amv_window #(
     win_discard,
     win_discard_done,
     win_frame_done,
+    win_frame_closed,
     win_retire_row,
     win_out_wait,
     win_in_valid,
@@ -101,6 +102,7 @@ module amv_window #(
   input wire win_discard;
   output wire win_discard_done;
   output wire win_frame_done;
+  output reg win_frame_closed;
   output wire [AMV_PANEL_Y_W-1:0] win_retire_row;
   output reg win_out_wait;
   input wire [UNITS-1:0] win_in_valid;
@@ -231,6 +233,12 @@ module amv_window #(
   wire                                join_ready;
   wire    [                BANKS-1:0] join_pop;
   reg                                 join_frame_done;
+
+  // Frame close
+  reg                                 rows_joined;
+  reg                                 close_sent;
+  reg     [           DONE_DELAY-1:0] close_delay;
+  wire                                close_now;
 
   integer                             bank;
   integer                             record;
@@ -765,6 +773,31 @@ module amv_window #(
         queue_data[join_bank_second],
         queue_data[join_bank]
       };
+    end
+  end
+
+  // Close the frame once its last pixel has left and every unit's frame-end token has been
+  // applied. Below the panel the tokens can come long after the last pixel, and the records ahead
+  // of them are still dropped as late. The pulse is delayed as the end pulses of the sums are.
+  assign close_now = (rows_joined | join_frame_done) & (&frame_ended) & ~close_sent &
+      (state == STATE_RUN) & alive;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_joined <= 1'b0;
+      close_sent <= 1'b0;
+      close_delay <= {DONE_DELAY{1'b0}};
+      win_frame_closed <= 1'b0;
+    end else if (win_frame_start) begin
+      rows_joined <= 1'b0;
+      close_sent <= 1'b0;
+      close_delay <= {DONE_DELAY{1'b0}};
+      win_frame_closed <= 1'b0;
+    end else begin
+      rows_joined <= rows_joined | join_frame_done;
+      close_sent <= close_sent | close_now;
+      close_delay <= {close_delay[DONE_DELAY-2:0], close_now};
+      win_frame_closed <= close_delay[DONE_DELAY-1];
     end
   end
 
