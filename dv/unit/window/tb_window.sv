@@ -26,6 +26,7 @@ module tb_window;
   logic                              discard;
   logic                              discard_done;
   logic                              frame_done;
+  logic                              frame_closed;
   logic [                      11:0] retire_row;
   logic                              out_wait;
   logic [                 UNITS-1:0] in_valid;
@@ -90,6 +91,7 @@ module tb_window;
       .win_discard     (discard),
       .win_discard_done(discard_done),
       .win_frame_done  (frame_done),
+      .win_frame_closed(frame_closed),
       .win_retire_row  (retire_row),
       .win_out_wait    (out_wait),
       .win_in_valid    (in_valid),
@@ -558,6 +560,62 @@ module tb_window;
     @(posedge frame_done);
     check_sums("inline frame, early and late drops");
     check_pixels("inline frame, early and late drops", PANEL_W * PANEL_H);
+
+    // Source rows below the panel: their tokens retire every row, and their records to the rows
+    // already retired keep coming across the last pixel, up to the frame-end tokens
+    begin
+      int late_at_done;
+      int done_at;
+      m2m = 1'b1;
+      exact = 1'b1;
+      group_limit = 0;
+      gap_odds = 0;
+      stall_odds = 4;
+      clear_expected();
+      pulse(0);
+      for (int nominal = 0; nominal < PANEL_H + MARGIN; nominal++) begin
+        wait (nominal + MARGIN < retire_row + 48);
+        for (int unit = 0; unit < UNITS; unit++) begin
+          repeat ($urandom_range(5, 30)) begin
+            int row = nominal + $urandom_range(0, 2 * MARGIN - 2) - MARGIN + 1;
+            if (row >= 0 && row < PANEL_H) queue[unit].push_back(contribution(unit, row, $urandom_range(0, COLUMNS - 1)));
+          end
+          send_token(unit, nominal + 1);
+        end
+        repeat ($urandom_range(0, 20)) @(posedge clk);
+      end
+      wait (retire_row >= PANEL_H - 1);
+      late_at_done = -1;
+      done_at = -1;
+      fork
+        begin
+          @(posedge frame_done);
+          late_at_done = count_late;
+          done_at = cycle;
+        end
+        while (done_at < 0 || cycle < done_at + 20) begin
+          for (int unit = 0; unit < UNITS; unit++) begin
+            repeat (2) queue[unit].push_back(classified(unit, $urandom_range(0, PANEL_H - 2), $urandom_range(0, COLUMNS - 1), PANEL_H - 1));
+          end
+          @(posedge clk);
+        end
+      join
+      for (int unit = 0; unit < UNITS; unit++) send_token(unit, FRAME_END);
+      @(posedge frame_closed);
+      $display("window: rows below the panel: last pixel at cycle %0d with %0d late drops, sums complete at cycle %0d with %0d",
+               done_at, late_at_done, cycle, count_late);
+      if (late_at_done < 0 || count_late <= late_at_done) begin
+        mismatches++;
+        $display("window: no late drop after the last pixel");
+      end
+      check_sums("rows below the panel");
+      check_pixels("rows below the panel", PANEL_W * PANEL_H);
+      if (sum_late != dropped_late_weight || count_late != dropped_late || count_early != 0) begin
+        mismatches++;
+        $display("window: rows below the panel: late %0d/%0d, expected %0d/%0d, %0d early", count_late, sum_late,
+                 dropped_late, dropped_late_weight, count_early);
+      end
+    end
 
     // Early end while records are in flight, then a full frame
     begin
