@@ -179,6 +179,7 @@ module amv_render_stage (
   reg seen_warp;
   reg seen_texture;
   reg seen_window;
+  reg window_discarded;
   reg seen_writer;
   wire all_seen;
 
@@ -186,7 +187,7 @@ module amv_render_stage (
   wire wi_done;
   wire wi_abort;
   wire tex_done;
-  wire win_frame_done;
+  wire win_frame_closed;
   wire fw_done;
 
   // Texture stream
@@ -289,6 +290,7 @@ module amv_render_stage (
       seen_warp <= 1'b0;
       seen_texture <= 1'b0;
       seen_window <= 1'b0;
+      window_discarded <= 1'b0;
       seen_writer <= 1'b0;
     end else begin
       frame_go <= rs_start & ~rs_busy;
@@ -301,12 +303,22 @@ module amv_render_stage (
         seen_warp <= 1'b0;
         seen_texture <= 1'b0;
         seen_window <= 1'b0;
+        window_discarded <= 1'b0;
         seen_writer <= 1'b0;
       end else begin
         seen_warp <= seen_warp | wi_done;
         seen_texture <= seen_texture | tex_done;
-        seen_window <= seen_window | win_frame_done | win_discard_done;
         seen_writer <= seen_writer | fw_done;
+
+        // Take the window as finished at its frame close, after an early end only at the end of
+        // its clear. A close taken before the early end is withdrawn, because the clear still
+        // follows and the next frame start would cut it short.
+        if (win_discard) begin
+          seen_window <= 1'b0;
+          window_discarded <= 1'b1;
+        end else begin
+          seen_window <= seen_window | (window_discarded ? win_discard_done : win_frame_closed);
+        end
       end
       if (rs_busy && !frame_go && all_seen) begin
         rs_busy <= 1'b0;
@@ -611,7 +623,8 @@ module amv_render_stage (
       .win_discard     (win_discard),
       .win_discard_done(win_discard_done),
       .win_out_wait    (win_out_wait),
-      .win_frame_done  (win_frame_done),
+      .win_frame_done  (),
+      .win_frame_closed(win_frame_closed),
       .win_retire_row  (win_retire_row),
       .win_in_valid    (merged_valid),
       .win_in_ready    (merged_ready),
