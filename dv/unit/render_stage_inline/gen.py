@@ -29,6 +29,10 @@ LINE_VIEW_H = 180
 COVER_PACE = 3
 PACE = 1
 
+# Frames whose image reaches below the panel, on small views at the coverage pace in both forms:
+# the image spans 80 panel rows and the panel shows 48
+BELOW_PANEL_H = 48
+
 
 def line_cycles():
     return round(LINE_CYCLES * m2m.VIEW_W / LINE_VIEW_W / PACE)
@@ -46,19 +50,20 @@ def same_lines(cycles):
 def write_case(out, index, case, rng):
     cfg = case["cfg"]
     valid = case["valid"]
+    panel_h = case.get("panel_h", m2m.PANEL_H)
     displacement = m2m.random_warp(rng, *case["spread"])
     words = warp_interp.warp_words(displacement)
     left, right, packed = m2m.view_pair(case["source"])
 
     # Bit-accurate path of the whole frame
     jobs = warp_interp.interpolate(cfg, words if valid else None, left, right, valid=valid)
-    ctx = render.RenderContext(m2m.PANEL_W, m2m.PANEL_H, m2m.LATTICE, m2m.SIGMA2_DISP,
+    ctx = render.RenderContext(m2m.PANEL_W, panel_h, m2m.LATTICE, m2m.SIGMA2_DISP,
                                m2m.ZERO_CODE)
     flat = [job for unit in jobs for job in unit]
     weight, value, emitted = render.render_fixed(flat, ctx)
     codes = render.normalize_fixed(weight, value, m2m.ZERO_CODE)
 
-    regs = m2m.register_set(cfg, m2m.PANEL_W, m2m.PANEL_H)
+    regs = m2m.register_set(cfg, m2m.PANEL_W, panel_h)
     regs[WORD_OUT_DELAY] = (regs[WORD_OUT_DELAY] & ~0x3F) | case["delay"]
     if (regs[WORD_PANEL_STEP] >> 16) != STEP_Y:
         raise SystemExit("gen: the inline cases need a vertical step of 2")
@@ -66,7 +71,7 @@ def write_case(out, index, case, rng):
     prefix = out / f"case{index}"
     context = [cfg.slot, int(valid), m2m.SCRATCH >> 32, m2m.SCRATCH & 0xFFFF_FFFF,
                emitted >> 32, emitted & 0xFFFF_FFFF, case["delay"], case["abort_line"],
-               case["abort_pixel"], case["reset_after"], m2m.PANEL_W, m2m.PANEL_H, m2m.VIEW_W,
+               case["abort_pixel"], case["reset_after"], m2m.PANEL_W, panel_h, m2m.VIEW_W,
                m2m.VIEW_H, line_cycles(), panel_line_cycles()]
     m2m.write_hex(Path(f"{prefix}_ctx.hex"), context,
                   "warp slot, valid, scratch hi lo, emitted weight hi lo, delay lines, "
@@ -79,9 +84,9 @@ def write_case(out, index, case, rng):
         column_words[:, :m2m.GRID_H] = words[problem]
         m2m.write_hex(Path(f"{prefix}_warp{problem}.hex"), column_words.ravel(),
                       f"problem {problem}, 112 words a column")
-    m2m.write_hex(Path(f"{prefix}_expected.hex"), m2m.pixel_words(codes, m2m.PANEL_W, m2m.PANEL_H),
+    m2m.write_hex(Path(f"{prefix}_expected.hex"), m2m.pixel_words(codes, m2m.PANEL_W, panel_h),
                   "bit-accurate panel frame")
-    print(f"gen: case {index} {case['name']}: {case['source']}, warp "
+    print(f"gen: case {index} {case['name']}: {case['source']}, {m2m.PANEL_W}x{panel_h} panel, warp "
           f"{'valid' if valid else 'absent'}, delay {case['delay']} lines, "
           f"{[len(unit) for unit in jobs]} jobs per unit, emitted weight {emitted}", flush=True)
 
@@ -116,6 +121,21 @@ def main():
     ]
     for index, case in enumerate(cases):
         write_case(out, index, case, rng)
+
+    # Switch to the small views for the frames below the panel, whatever the form
+    m2m.use_cover_size()
+    below = [
+        dict(name="cut after its output", source="testsrc2", valid=True, spread=(6.0, 3.0),
+             delay=10, abort_line=0, abort_pixel=0, reset_after=0, panel_h=BELOW_PANEL_H,
+             cfg=m2m.config(nine, sources, 1.0, 1, MARGIN)),
+        dict(name="after the cut", source="mandelbrot", valid=True, spread=(6.0, 3.0),
+             delay=10, abort_line=0, abort_pixel=0, reset_after=0, panel_h=BELOW_PANEL_H,
+             cfg=m2m.config(nine, sources, 1.0, 2, MARGIN)),
+    ]
+    PACE = COVER_PACE
+    for case in below:
+        write_case(out, len(cases), case, rng)
+        cases.append(case)
     (out / "cases.txt").write_text(f"{len(cases)}\n")
     print(f"gen: {len(cases)} cases written to {out}")
 

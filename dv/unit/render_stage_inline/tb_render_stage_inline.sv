@@ -14,6 +14,8 @@ module tb_render_stage_inline;
   localparam int VALID_PERCENT = 85;
   localparam int SCHEDULE_DELAY = 4;
   localparam int WATCHDOG_CYCLES = 4000000;
+  localparam int SMALL_WATCHDOG_CYCLES = 300000;
+  localparam int CASES = 6;
   localparam int LIST_MAX = 10;
   localparam int WORD_OUT_DELAY = 29;
   localparam int WORD_PANEL_STEP = 26;
@@ -110,6 +112,7 @@ module tb_render_stage_inline;
   // Results
   int cycle = 0;
   int frame_begin = 0;
+  int watchdog_cycles = WATCHDOG_CYCLES;
   int errors = 0;
   int done_count = 0;
   int sums_count = 0;
@@ -126,6 +129,11 @@ module tb_render_stage_inline;
   logic [47:0] got_early;
   logic [47:0] got_discard;
   bit streaming = 1'b0;
+
+  // Cut of a frame once its output has left
+  int cut_frame = -1;
+  int cut_rows = 0;
+  int cut_lines = 0;
 
   // Output frames as the panel sees them
   logic [31:0] seen_pixels[int][$];
@@ -261,7 +269,7 @@ module tb_render_stage_inline;
   // Watchdog and progress
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle - frame_begin > WATCHDOG_CYCLES) begin
+    if (cycle - frame_begin > watchdog_cycles) begin
       $fatal(1, "watchdog: frame not done after %0d cycles", cycle - frame_begin);
     end
     if ((cycle - frame_begin) % 500000 == 499999) begin
@@ -363,7 +371,7 @@ module tb_render_stage_inline;
     panel_line_cycles = int'(context_words[15]);
     line_pixels = 2 * view_w;
     pixels = panel_w * panel_h;
-    if (panel_w > PANEL_W_MAX || view_w > VIEW_W_MAX || panel_h != 2 * view_h)
+    if (panel_w > PANEL_W_MAX || view_w > VIEW_W_MAX || panel_h > 2 * view_h)
       $fatal(1, "%s: panel %0dx%0d or view %0dx%0d out of range", prefix, panel_w, panel_h, view_w,
              view_h);
 
@@ -427,9 +435,15 @@ module tb_render_stage_inline;
     bit cut_line;
     @(negedge clk);
     streaming = 1'b1;
+    cut_lines = lines;
     for (int line = 0; line < lines; line++) begin
       int pixels_in_line;
       int period;
+      if (cut_rows > 0 && seen_lines.exists(cut_frame) && seen_lines[cut_frame] >= cut_rows) begin
+        $display("[%0d] output frame %0d has left after %0d input lines", cycle, cut_frame, line);
+        cut_lines = line;
+        break;
+      end
       line_start = cycle;
       cut_line = (line == lines - 1 && stop_pixel > 0);
       pixels_in_line = cut_line ? stop_pixel : line_pixels;
@@ -555,7 +569,7 @@ module tb_render_stage_inline;
     end
   endtask
 
-  task automatic run_frame(input string dir, input int index);
+  task automatic run_frame(input string dir, input int index, input bit cut_after_output = 1'b0);
     string name;
     int late_base;
     int early_base;
@@ -614,7 +628,22 @@ module tb_render_stage_inline;
       vid_sof = 1'b0;
     end
 
-    if (complete) begin
+    if (cut_after_output) begin
+      cut_frame = seen_frame + 1;
+      cut_rows = panel_h;
+      stream_frame(view_h, 0, 0);
+      cut_rows = 0;
+      if (cut_lines >= view_h) begin
+        $error("%s: the output frame had not left when the input frame ended", name);
+        errors++;
+      end
+      repeat (200) @(negedge clk);
+      $display("[%0d] %s: early start of frame after %0d of %0d lines, window retire row %0d",
+               cycle, name, cut_lines, view_h, dut.win_retire_row);
+      vid_frame_abort = 1'b1;
+      @(negedge clk);
+      vid_frame_abort = 1'b0;
+    end else if (complete) begin
       stream_frame(view_h, 0, first_taken ? 1 : 0);
       blank(BLANK_LINES);
       wait_done(name, done_before);
@@ -645,7 +674,7 @@ module tb_render_stage_inline;
     if (fd == 0) $fatal(1, "cannot open %s/cases.txt", dir);
     void'($fscanf(fd, "%d", cases));
     $fclose(fd);
-    if (cases != 4) $fatal(1, "expected four cases, found %0d", cases);
+    if (cases != CASES) $fatal(1, "expected %0d cases, found %0d", CASES, cases);
 
     memory.dram.ar_ready_percent = 70;
     memory.dram.r_valid_percent = 70;
@@ -679,6 +708,33 @@ module tb_render_stage_inline;
 
     // A reset in mid-frame, then the frame again at the largest delay
     run_frame(dir, 3);
+
+    // Small frames whose image reaches below the panel. The first is ended by the next start of
+    // frame 200 cycles after its whole output has left, before its source rows below the panel
+    // have all arrived, and the next frame renders in full.
+    watchdog_cycles = SMALL_WATCHDOG_CYCLES;
+    done_before = done_count;
+    late_base = late_pulses;
+    early_base = early_pulses;
+    sums_before = sums_count;
+    begin
+      int wait_base;
+      int stall_base;
+      int out_frame;
+      wait_base = wait_cycles;
+      stall_base = stall_cycles;
+      run_frame(dir, 4, 1'b1);
+      out_frame = cut_frame;
+      fork
+        begin
+          wait_done("case 4", done_before);
+          check_sums("case 4", 4, 1'b1, late_base, early_base, wait_base, stall_base,
+                     sums_before);
+        end
+        run_frame(dir, 5);
+      join
+      check_output("case 4", 4, out_frame, 1'b1);
+    end
 
     $display("Output: %0d underrun cycles, %0d pixels discarded", underruns, discards);
     memory.dram.report();
