@@ -53,6 +53,11 @@ COVER_VIEW_W = 64
 COVER_VIEW_H = 40
 COVER_RESET_AFTER = 8000
 
+# The image reaches this many rows below the panel of the late-drop frame, whose last source rows
+# still send contributions to the last panel rows after those have retired
+BELOW_ROWS = 4
+BELOW_MARGIN = 1
+
 # Warp spreads scale with the view width, so that the small views see the same geometry. The
 # vertical shift of the drops case does not, because it must carry rows past the window.
 WARP_SCALE = 1.0
@@ -171,8 +176,9 @@ def write_case(out, index, case, rng):
     cfg = case["cfg"]
     valid = case["valid"]
     drops = case.get("drops", False)
+    late_only = case.get("late_only", False)
     full = case.get("full", False)
-    panel_w, panel_h = (FULL_PANEL_W, FULL_PANEL_H) if full else (PANEL_W, PANEL_H)
+    panel_w, panel_h = (FULL_PANEL_W, FULL_PANEL_H) if full else (PANEL_W, case.get("panel_h", PANEL_H))
     if full:
         displacement = keystone_warp(rng)
     else:
@@ -211,12 +217,14 @@ def write_case(out, index, case, rng):
     context = [IN_ADDR >> 32, IN_ADDR & 0xFFFF_FFFF, 2 * cfg.width * 4 + 128,
                OUT_ADDR >> 32, OUT_ADDR & 0xFFFF_FFFF, panel_w * 4 + 256,
                cfg.slot, int(valid), SCRATCH >> 32, SCRATCH & 0xFFFF_FFFF,
-               emitted >> 32, emitted & 0xFFFF_FFFF, case["reset_after"], int(drops),
+               emitted >> 32, emitted & 0xFFFF_FFFF, case["reset_after"],
+               2 if late_only else int(drops),
                panel_w, panel_h, cfg.width, cfg.height, int(float_disp is not None),
                sum(1 for job in jobs[0] if not job.eor)]
     write_hex(Path(f"{prefix}_ctx.hex"), context,
               "input address hi lo, stride, output address hi lo, stride, warp slot, "
-              "valid, scratch hi lo, emitted weight hi lo, reset after cycles, drops expected, "
+              "valid, scratch hi lo, emitted weight hi lo, reset after cycles, drops expected "
+              "(2 for late drops only), "
               "panel width, height, view width, height, float64 compared, unit 0 splats")
     write_hex(Path(f"{prefix}_set.hex"), register_set(cfg, panel_w, panel_h),
               "shadow word 0 to 30")
@@ -267,6 +275,9 @@ def main():
                  reset_after=reset_after, cfg=config(extrapolated, sources, 2.0, 2)),
             dict(name="drops", source="testsrc2", valid=True, spread=(6.0, 2.0), shift_y=8.0,
                  drops=True, reset_after=0, cfg=config(extrapolated, sources, 2.0, 0, margin=0)),
+            dict(name="below_panel", source="mandelbrot", valid=True, spread=(6.0, 3.0),
+                 drops=True, late_only=True, reset_after=0, panel_h=PANEL_H - BELOW_ROWS,
+                 cfg=config(nine, sources, 1.0, 1, margin=BELOW_MARGIN)),
         ]
     for index, case in enumerate(cases):
         write_case(out, index, case, rng)

@@ -101,6 +101,7 @@ module tb_render_stage #(
   logic [39:0] out_addr;
   logic [31:0] out_stride;
   bit drops;
+  bit late_only;
 
   // Results
   int cycle;
@@ -555,7 +556,8 @@ module tb_render_stage #(
     warp_valid = context_words[7][0];
     scratch = {context_words[8][7:0], context_words[9]};
     expected_emitted = {context_words[10][15:0], context_words[11]};
-    drops = context_words[13][0];
+    drops = context_words[13] != 0;
+    late_only = context_words[13] == 2;
     panel_w = int'(context_words[14]);
     panel_h = int'(context_words[15]);
     view_w = int'(context_words[16]);
@@ -733,8 +735,9 @@ module tb_render_stage #(
     if (drops) begin
       $display("%s: %0d late and %0d early drops counted, %0d late events", name,
                late_pulses - late_base, early_pulses - early_base, late_events - event_base);
-      if (got_late == 0 || got_early == 0 || got_discard !== 0 || late_events == event_base) begin
-        $error("%s: expected late and early drops and no discard", name);
+      if (got_late == 0 || (got_early == 0 && !late_only) || got_discard !== 0 ||
+          late_events == event_base) begin
+        $error("%s: expected late drops, early drops unless late only, and no discard", name);
         errors++;
       end
       if (late_pulses - late_base != int'(dut.win_count_late) ||
