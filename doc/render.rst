@@ -465,7 +465,15 @@ breaks one of these rules (doc/interface.rst, Supported range of the inline
 build).
 
 Once row PH - 1 has been retired and its last pixel has left, the window
-pulses ``win_frame_done``.
+pulses ``win_frame_done``. The frame is closed once, in addition, the
+frame-end token of every unit has been applied, and the window then pulses
+``win_frame_closed``. When the image reaches below the panel, the units render
+its lower source rows after the last panel row has left, and their records to
+rows already retired are dropped as late up to the frame-end tokens.
+``win_frame_closed`` can then follow ``win_frame_done`` by many source rows.
+When every token comes before the last pixel, both pulses come in the same
+cycle. An early end ends with ``win_discard_done`` and never with
+``win_frame_closed``.
 
 Frame start and early end
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -517,18 +525,21 @@ Sum (48 bits)          Holds
 ``win_sum_discard``    Weight read by the discard sweep
 =====================  ============================================
 
-At ``win_frame_done`` or ``win_discard_done``, ``win_sum_in`` equals the sum
-of the other four, and equals the emitted weight of the four render units.
+At ``win_frame_closed`` or ``win_discard_done``, ``win_sum_in`` equals the
+sum of the other four, and equals the emitted weight of the four render units.
+At ``win_frame_done`` the sums can still lack records that are dropped as late
+after the last pixel.
 A subpixel weight sum cannot wrap, since it would take about 2,500 peak
 weights on one subpixel.
 
 Every sum and drop count changes nine cycles after the event that adds to it
 (a group taken, a record dropped, a pixel joined, or a bank word read by the
 sweep). The inputs of an event are added in pairs, one level of six a cycle,
-and each 48-bit sum is added in two halves a cycle apart. ``win_frame_done`` and ``win_discard_done`` are
-delayed to match, so every sum is complete in the cycle in which either pulse
-is asserted. ``win_frame_start`` clears the sums and the additions still in the
-pipeline together.
+and each 48-bit sum is added in two halves a cycle apart. The end pulses
+(``win_frame_done``, ``win_frame_closed`` and ``win_discard_done``) are
+delayed to match, so every event before the cycle that raises a pulse is in
+the sums when the pulse is asserted. ``win_frame_start`` clears the sums, the
+additions still in the pipeline and a frame close not yet pulsed.
 
 Ports and parameters
 ~~~~~~~~~~~~~~~~~~~~
@@ -546,6 +557,9 @@ Port                     Dir  Width  Description
 ``win_discard``          in   1      Early end of the frame
 ``win_discard_done``     out  1      Early-end clear finished
 ``win_frame_done``       out  1      Last pixel of the frame has left
+``win_frame_closed``     out  1      Last pixel has left and every unit's
+                                     frame-end token has been applied, the
+                                     frame's sums are complete
 ``win_retire_row``       out  12     Next row to retire
 ``win_out_wait``         out  1      A granted row waits for the token rule
 ``win_in_valid``         in   4      Group valid, one bit a unit
@@ -653,8 +667,10 @@ A row is retired only behind the end-of-row tokens of all four units, that
 is, once the row plus the margin lies above every unit's last token row. In
 the m2m build this rule alone paces the retire. The stage pulses ``rs_done``
 once the warp interpolation, the texture engine, the window and the frame
-writer have all reported the end of the frame, which is after the write
-response of the last burst. A frame read from memory never ends early.
+writer have all reported the end of the frame. The window reports it with
+``win_frame_closed``, after every unit's frame-end token, and the frame writer
+after the write response of the last burst. A frame read from memory never
+ends early.
 
 Inline build
 ~~~~~~~~~~~~
@@ -706,8 +722,8 @@ them would let the window retire the first row of the next frame ahead of its
 delay.
 ``out_wait`` is high in each cycle in which a granted row waits for a
 render unit, and it drives ``CNT_OUT_WAIT``. The stage pulses ``rs_done``
-when the warp interpolation and the window have finished and the last row has
-left toward the panel output.
+when the warp interpolation has finished, the window has closed the frame
+(``win_frame_closed``) and the last row has left toward the panel output.
 
 Early end
 ~~~~~~~~~
@@ -727,10 +743,16 @@ than the cycle in which the next start of frame is taken. In response:
    starts no other, and takes contributions until the frame-end token of
    every unit has arrived. It then clears every live row into
    ``SUM_DISCARD`` and pulses ``win_discard_done``.
-5. The stage pulses ``rs_done`` with the sums of the truncated frame.
+5. The stage pulses ``rs_done`` with the sums of the truncated frame once the
+   window has pulsed ``win_discard_done``. A frame close that the window
+   reported before ``win_discard`` is set aside, because the clear still
+   follows and the next frame start must not cut it short.
 
 The output frame carries the rows retired before the early end and no
-others, and the next frame renders in full. A pulse while the stage is idle,
+others, and the next frame renders in full. This holds also when every row
+of the output has left before the early end while the units still render
+source rows below the panel, because the next frame starts only after their
+frame-end tokens and the clear. A pulse while the stage is idle,
 or while it still clears the window after an earlier early end, only makes the
 line buffer drop the rest of the input frame. In ``amv_core`` the input keeps
 flowing into the line buffer during the clear: the next slot starts as soon
@@ -744,7 +766,9 @@ Weight sums and drop counts
 frame for ``SUM_EMITTED`` to ``SUM_DISCARD``. The emitted sum is the total of
 the four units' emitted weight, and the others are the window's own sums. For
 every frame the emitted sum equals the retired, late, early and discarded sums
-together, and the bound checker asserts this at each ``rs_sums_load``.
+together, and the bound checker asserts this at each ``rs_sums_load``. The
+sums are complete then, because ``rs_done`` waits for ``win_frame_closed`` or,
+after an early end, ``win_discard_done``.
 
 The window can drop up to four contributions a cycle, while ``CNT_LATE`` and
 ``CNT_EARLY`` count one a cycle. The stage therefore keeps the drops it has not
@@ -842,7 +866,12 @@ while its output is being written, and started again in the first cycle after
 the reset. A fourth frame runs with a margin of zero and a vertical warp of
 8 view pixels, so that the window drops contributions as late and as early. It
 is not compared with the model, which does not follow the drops, but its
-emitted weight is, together with the sums and the counter pulses.
+emitted weight is, together with the sums and the counter pulses. A fifth
+frame (mandelbrot, random warp) is checked in the same way. Its image reaches
+4 rows below a 356-row panel at a margin of 1 row, so that its last source
+rows are dropped as late on the last panel rows after they have left. In the
+run after the frame close was added it took 230,107 cycles with 34,973 late
+and 920 early contributions.
 
 =====================  =================  ===========  ================  ========
 Frame                  Warp               Cycles       Within 2 codes    Misses

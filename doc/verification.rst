@@ -249,14 +249,21 @@ Test                     Covers
                          ``ERROR_INFO`` fields of the header against the
                          specification
 ``render_stage``         Three frames into a nine-view panel with random, absent
-                         and twice-baseline warps, a reset in mid-frame, and a
+                         and twice-baseline warps, a reset in mid-frame, a
                          fourth frame at a margin of zero with late and early
-                         drops
+                         drops, and a fifth whose image reaches 4 rows below
+                         the panel at a margin of 1 row, so that its last
+                         source rows are dropped as late on the last panel
+                         rows, with its sums against the model
 ``render_stage_inline``  Inline render from the frame stream through the panel
                          output: delays of 10 and 16 lines, an early end in line
                          98 at the first pixel boundary at which every L1 holds
                          entries (seen through the hierarchy), a reset in
-                         mid-frame
+                         mid-frame. Then two frames of 64x40 views whose image
+                         reaches 80 rows on a 48-row panel: the first is ended
+                         by a start of frame 200 cycles after all 48 rows have
+                         left (after 33 or 34 input lines), and both frames
+                         must match the model bit for bit with balanced sums
 ``saliency``             Saliency maps of both views against the model and NumPy
 ``scene_cut``            Scene-cut detector, no comparison across a change of
                          view or grid size
@@ -281,7 +288,11 @@ Test                     Covers
                          and on free banks, tokens behind full queues, retire in
                          both builds with the output-wait count, early and late
                          drops, an early end with records in flight, a reset in
-                         mid-traffic, the rates and the weight sums
+                         mid-traffic, the rates and the weight sums. A frame
+                         whose tokens run 5 rows below the panel, with late
+                         records on every cycle from the retire of the last
+                         row until 20 cycles after ``win_frame_done``, the
+                         sums checked at ``win_frame_closed``
 ``window_hazard``        Window read-modify-write order at the ports, one unit
                          into one bank of an otherwise idle window: two records
                          into one word at every distance from 0 to 20 cycles, a
@@ -2536,13 +2547,16 @@ Run                           Coverage form (``--cover``)
                               compared with the model. The testbench holds the
                               binner in the last clip frame but one and resets
                               the last, so the unit test runs as before.
-``unit-render_stage``         The four frames of the unit test on 64x40 views
-                              into a 128x80 panel, with the warp spreads scaled
+``unit-render_stage``         The five frames of the unit test on 64x40 views
+                              into a 128x80 panel (76 rows for the fifth),
+                              with the warp spreads scaled
                               by the view width. The reset comes 8,000 cycles
                               into the third frame.
-``unit-render_stage_inline``  The four frames on 64x40 views into a 128x80
-                              panel. The testbench reads both sizes and the line
-                              periods from the case files. The input line
+``unit-render_stage_inline``  The first four frames on 64x40 views into a
+                              128x80 panel, and the last two as in the unit
+                              test, which runs them at this size. The
+                              testbench reads both sizes and the line periods
+                              from the case files. The input line
                               period is 593 cycles and the panel line period 293
                               panel cycles, the full periods scaled by the view
                               width and shortened three times more. The early
