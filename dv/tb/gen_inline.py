@@ -1064,10 +1064,256 @@ def generate_stream_full(folder):
     print(f"gen: stream files written in {time.time() - start:.1f} s", flush=True)
 
 
+# Render repair tests at small sizes, each with its own register set and random colours
+
+SMALL_GRID = (8, 5)
+SMALL_SCRATCH = e2e.SCRATCH
+SMALL_LINE_PERIOD = 1000
+SMALL_GAP_CYCLES = 200
+
+# Blank lines that keep a frame period of at least the analysis of a 256x144 image (1,048,576
+# cycles), so that a whole frame's slot ends within its own period
+SMALL_BLANK_LINES = 1024
+
+
+@dataclass
+class SmallFrame:
+    """One input frame of a small test: the lines sent (None for all) and, for a frame ended
+    early, the output rows that must have left before the next start of frame."""
+
+    cut: int = None
+    wait_rows: int = 0
+
+
+@dataclass
+class SmallCase:
+    """Register fields, frames and pacing of one small test. The view positions are those of the
+    clip tests, of which the first views are enabled.
+
+    burst sends the lines from that one on at one pixel a cycle with no blanking, and refused
+    gives register changes, each sent in its own frame ahead of the rendered ones and refused
+    with the model's code.
+    """
+
+    view: tuple
+    panel: tuple
+    panel_step: int
+    delay: int
+    margin: int
+    lattice: int
+    sigma2_disp: int
+    views: int
+    frames: tuple
+    ana_step: int = 0xFFFF_0400
+    zero_code: int = 0x155
+    line_period: int = SMALL_LINE_PERIOD
+    pixel_cycles: int = 1
+    burst: int = None
+    valid_percent: int = 100
+    line_gap: int = 0
+    refused: tuple = ()
+
+
+def lattice_word(a, b, c, n):
+    return a | b << 4 | c << 8 | n << 12
+
+
+def small_words(case):
+    width, height = case.view
+    cols, rows = SMALL_GRID
+    words = e2e.register_words()
+    words.update({
+        "IN_SIZE": width | height << 16,
+        "IN_FORMAT": 1 << 2,
+        "ANA_STEP": case.ana_step,
+        "GRID_SIZE": cols | rows << 16,
+        "GRID_STEP": e2e.fixed(width / (cols - 1), 8) | e2e.fixed(height / (rows - 1), 8) << 16,
+        "GRID_RECIP": e2e.fixed((cols - 1) / width, 16) | e2e.fixed((rows - 1) / height, 16) << 16,
+        "VIEW_CFG": case.views | 1 << 28,
+        "PANEL_SIZE": case.panel[0] | case.panel[1] << 16,
+        "PANEL_STEP": case.panel_step,
+        "LATTICE": case.lattice,
+        "SIGMA2_DISP": case.sigma2_disp,
+        "OUT_DELAY": case.delay | case.margin << 16,
+        "ZERO_CODE": case.zero_code,
+    })
+    return words
+
+
+def random_views(seed, width, height):
+    """Left and right views of random 10-bit colours as 32-bit pixels [row, column]."""
+    rng = np.random.default_rng(seed)
+    codes = rng.integers(0, 1024, size=(height, 2 * width, 3), dtype=np.int64)
+    packed = codes[..., 0] << 20 | codes[..., 1] << 10 | codes[..., 2]
+    return packed[:, :width], packed[:, width:]
+
+
+def render_small(left, right, words):
+    """Bit-accurate and float64 codes, emitted weight and splat jobs of one frame, identity warp."""
+    panel_w = words["PANEL_SIZE"] & 0xFFF
+    panel_h = words["PANEL_SIZE"] >> 16 & 0xFFF
+    cfg = warp_interp.WarpConfig.from_registers(words, scratch=SMALL_SCRATCH)
+    jobs = warp_interp.interpolate(cfg, None, left, right, valid=False)
+    lattice = render.Lattice.from_word(words["LATTICE"])
+    ctx = render.RenderContext(panel_w, panel_h, lattice, words["SIGMA2_DISP"], words["ZERO_CODE"])
+    weight, value, emitted = render.render_fixed([job for unit in jobs for job in unit], ctx)
+    codes = render.normalize_fixed(weight, value, words["ZERO_CODE"])
+    cols, rows = SMALL_GRID
+    splats = warp_interp.float_splats(cfg, np.zeros((4, cols, rows)), left, right)
+    float_weight, float_value = render.render_float(splats, panel_w, panel_h, lattice,
+                                                    words["SIGMA2_DISP"] / 256.0)
+    float_codes = render.normalize_float(float_weight, float_value, words["ZERO_CODE"])
+    return codes, float_codes, emitted, jobs, weight.sum(axis=1)
+
+
+def code_ranges(jobs, words):
+    """Lowest and highest code among the contributions to each subpixel, as lowest << 10 | highest,
+    zero where none arrives. A normalized subpixel of any subset of them lies in that range."""
+    panel_w = words["PANEL_SIZE"] & 0xFFF
+    panel_h = words["PANEL_SIZE"] >> 16 & 0xFFF
+    ctx = render.RenderContext(panel_w, panel_h, render.Lattice.from_word(words["LATTICE"]),
+                               words["SIGMA2_DISP"], words["ZERO_CODE"])
+    low = np.full((panel_h, 3 * panel_w), render.CODE_MAX + 1, dtype=np.int64)
+    high = np.full((panel_h, 3 * panel_w), -1, dtype=np.int64)
+    for job in (job for unit in jobs for job in unit):
+        if job.eor:
+            continue
+        code = job.rgb
+        for lanes in render.ewa_passes(job, ctx):
+            for lane in lanes:
+                if lane is None:
+                    continue
+                value = code[lane.column % 3]
+                low[lane.row, lane.column] = min(low[lane.row, lane.column], value)
+                high[lane.row, lane.column] = max(high[lane.row, lane.column], value)
+    return np.where(high < 0, 0, low << 10 | high).ravel()
+
+
+def small_pixels(codes, panel_w, panel_h):
+    codes = np.asarray(codes, dtype=np.int64).reshape(panel_h, panel_w, 3)
+    return (codes[..., 0] << 20 | codes[..., 1] << 10 | codes[..., 2]).ravel()
+
+
+def cut_for_rows(rows, delay, margin, step_y, height, panel_h):
+    """Fewest whole lines after which exactly rows output rows can leave."""
+    for line in range(1, height):
+        if inline.truncated_rows(line, delay, margin, step_y, height, panel_h) == rows:
+            return line
+    raise SystemExit(f"gen: no cut line leaves exactly {rows} rows")
+
+
+# The analysis takes a pixel in about four cycles at the analysis step of 1/4 across, so a pixel
+# every five cycles keeps the input from being held
+ITEM_ONE = dict(view=(64, 32), panel=(64, 24), panel_step=0x2000_1000, delay=10, margin=8,
+                lattice=lattice_word(1, 1, 0, 9), sigma2_disp=100, views=4, pixel_cycles=5)
+SMALL_TESTS = {
+    "early_end_all_rows": SmallCase(**ITEM_ONE, frames=(SmallFrame(21, 24), SmallFrame())),
+    "early_end_all_rows_twice": SmallCase(**ITEM_ONE, frames=(SmallFrame(21, 24), SmallFrame(21, 24),
+                                                              SmallFrame())),
+    "early_end_few_rows": SmallCase(**ITEM_ONE, frames=(SmallFrame(-1, 2), SmallFrame(-1, 6),
+                                                        SmallFrame())),
+    "late_below_panel": SmallCase(view=(64, 40), panel=(71, 40), panel_step=0x2000_1B13, delay=10,
+                                  margin=1, lattice=lattice_word(1, 0, 15, 7), sigma2_disp=348,
+                                  views=8, frames=(SmallFrame(),), burst=0),
+}
+
+
+def late_safe_rows(jobs, words, burst):
+    """Output rows that no source row sent in the burst reaches, so that none of their
+    contributions can arrive after the row has retired."""
+    step_y = words["PANEL_STEP"] >> 16
+    panel_h = words["PANEL_SIZE"] >> 16 & 0xFFF
+    reach = inline.row_reach(jobs, step_y, words["SIGMA2_DISP"], panel_h)
+    first = [low for line, (low, _) in reach.rows_by_line.items() if line >= burst]
+    return min(first + [panel_h])
+
+
+def generate_small(folder, test):
+    case = SMALL_TESTS[test]
+    words = small_words(case)
+    width, height = case.view
+    panel_w, panel_h = case.panel
+    step_y = case.panel_step >> 16
+    code = config.config_error(words, inline_build=True)
+    if code:
+        raise SystemExit(f"gen: {test}: the model refuses the rendered set with code {code}")
+
+    # Frames, renders and the rows each early-ended frame delivers
+    lines = []
+    meta = dict(view_w=width, view_h=height, panel_w=panel_w, panel_h=panel_h, scratch=SMALL_SCRATCH,
+                delay=case.delay, margin=case.margin, step_y=step_y, line_period=case.line_period,
+                blank_lines=SMALL_BLANK_LINES, panel_period=case.line_period * 4400 // 8889,
+                frames=len(case.frames), grid_cols=SMALL_GRID[0], grid_rows=SMALL_GRID[1],
+                gap_cycles=SMALL_GAP_CYCLES, valid_percent=case.valid_percent,
+                line_gap=case.line_gap, burst=-1 if case.burst is None else case.burst,
+                pixel_cycles=case.pixel_cycles,
+                compare_rows=panel_h, zero_code=case.zero_code)
+    for index, frame in enumerate(case.frames):
+        left, right = random_views(1000 * sum(map(ord, test)) + index, width, height)
+        hexfile.write_words(os.path.join(folder, f"in_{index}.hex"),
+                            np.concatenate([left, right], axis=1).ravel(),
+                            f"input frame {index}, random colours, {2 * width}x{height}")
+        codes, float_codes, emitted, jobs, row_weights = render_small(left, right, words)
+        name = f"{test}_{index}"
+        hexfile.write_words(os.path.join(folder, f"out_{name}.hex"), small_pixels(codes, panel_w, panel_h),
+                            "bit-accurate panel frame, row by row")
+        hexfile.write_words(os.path.join(folder, f"float_{name}.hex"),
+                            small_pixels(float_codes, panel_w, panel_h), "float64 EWA panel frame, row by row")
+        share = render.compare_frames(codes, float_codes, e2e.CODE_TOLERANCE).share
+        cut, rows = -1, panel_h
+        if frame.cut is not None:
+            cut = frame.cut if frame.cut >= 0 else cut_for_rows(frame.wait_rows, case.delay, case.margin,
+                                                                step_y, height, panel_h)
+            rows = inline.truncated_rows(cut, case.delay, case.margin, step_y, height, panel_h)
+            if rows != frame.wait_rows:
+                raise SystemExit(f"gen: frame {index} cut after {cut} lines delivers {rows} rows, "
+                                 f"not {frame.wait_rows}")
+            meta[f"wait_rows_{index}"] = rows
+        meta[f"retired_{index}"] = int(row_weights[:rows].sum())
+        if case.burst is not None:
+            meta["compare_rows"] = late_safe_rows(jobs, words, case.burst)
+            hexfile.write_words(os.path.join(folder, f"range_{name}.hex"), code_ranges(jobs, words),
+                                "lowest << 10 | highest code of the contributions to each subpixel", 20)
+        lines.append(f"{index} {cut} 0 {name} {rows} {emitted}")
+        print(f"gen: {test}: input frame {index} {'whole' if cut < 0 else f'cut after {cut} lines'}, "
+              f"{rows} output rows, emitted weight {emitted}, retired {meta[f'retired_{index}']}, model within {e2e.CODE_TOLERANCE} codes "
+              f"of float64 {share * 100:.3f}%", flush=True)
+    if case.burst is not None:
+        print(f"gen: {test}: lines from {case.burst} on sent at one pixel a cycle; rows 0 to "
+              f"{meta['compare_rows'] - 1} get no contribution from them", flush=True)
+
+    # Refused sets, each with the model's code
+    with open(os.path.join(folder, "refused.txt"), "w") as handle:
+        handle.write("// refused set number, register offset, value, configuration error code\n")
+        for number, changes in enumerate(case.refused):
+            codes = config.failed_checks(dict(words, **changes), inline_build=True)
+            if not codes:
+                raise SystemExit(f"gen: {test}: the model accepts refused set {number}")
+            for name, value in changes.items():
+                handle.write(f"{number} {e2e.register_offset(name):04x} {value:08x} {codes[0]}\n")
+            print(f"gen: {test}: refused set {number} {changes} fails checks {codes}", flush=True)
+
+    program = microcode.load_program(e2e.PROGRAM)
+    hexfile.write_words(os.path.join(folder, "program.hex"), program, "microcode image", 64)
+    with open(os.path.join(folder, "registers.txt"), "w") as handle:
+        handle.write("// shadow register offset and value\n")
+        for name, value in words.items():
+            handle.write(f"{e2e.register_offset(name):04x} {value:08x}\n")
+    with open(os.path.join(folder, "frames.txt"), "w") as handle:
+        handle.write("// input frame, cut line, cut pixel, expected output, most rows, emitted weight\n")
+        handle.write("\n".join(lines) + "\n")
+    for name in ("faults.txt", "writes.txt"):
+        with open(os.path.join(folder, name), "w") as handle:
+            handle.write("// none\n")
+    with open(os.path.join(folder, "meta.txt"), "w") as handle:
+        for key, value in meta.items():
+            handle.write(f"{key} {int(value)}\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder")
-    parser.add_argument("test", choices=sorted(TESTS) + ["target", "stream_full"])
+    parser.add_argument("test", choices=sorted(TESTS) + sorted(SMALL_TESTS) + ["target", "stream_full"])
     parser.add_argument("--cache", help="folder that keeps model renders between tests")
     parser.add_argument("--jobs", type=int, default=min(2, os.cpu_count() or 1))
     args = parser.parse_args()
@@ -1080,6 +1326,10 @@ def main():
         return
     if args.test == "stream_full":
         generate_stream_full(args.folder)
+        return
+    if args.test in SMALL_TESTS:
+        generate_small(args.folder, args.test)
+        print(f"gen: {args.test} written in {time.time() - start:.1f} s", flush=True)
         return
     Generator(args.folder, args.cache, args.jobs).run(args.test)
     print(f"gen: {args.test} written in {time.time() - start:.1f} s", flush=True)

@@ -444,6 +444,9 @@ module tb_inline;
   bit keep_pixels = 1'b1;
   longint vout_transfers = 0;
 
+  // Rows of an output frame compared with the model, all when negative
+  int compare_rows_limit = -1;
+
   function automatic longint meta(input string key);
     if (!meta_values.exists(key)) begin
       fail($sformatf("meta.txt has no %s", key));
@@ -934,6 +937,7 @@ module tb_inline;
       return;
     end
     if (whole_rows_only) pixels = rows * width;
+    if (compare_rows_limit >= 0 && pixels > compare_rows_limit * width) pixels = compare_rows_limit * width;
     if (plan.cut_line < 0 && !whole_rows_only && rows != height) begin
       fail($sformatf("output frame %0d has %0d rows, expected %0d", frame, rows, height));
     end
@@ -2188,6 +2192,7 @@ module tb_inline;
   endtask
 
   `include "tb_inline_recovery.svh"
+  `include "tb_inline_repairs.svh"
 
   //----------------------------------------------------------------------------
   // Run
@@ -2261,6 +2266,8 @@ module tb_inline;
       "recovery_cut": test_recovery_cut();
       "recovery_late_solve": test_recovery_late_solve();
       "cut_resize": test_cut_resize();
+      "early_end_all_rows", "early_end_all_rows_twice", "early_end_few_rows": test_early_end_rows();
+      "late_below_panel": test_late_below_panel();
       "stream_full": begin
         load_meta();
         test_stream_full();
