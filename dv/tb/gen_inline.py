@@ -183,11 +183,14 @@ TESTS["cut_resize"] = Case(clips=(0, 1, 2), cut=(0, 2, 0), sizes={1: RESIZE, 2: 
                                         for name, value in resized_words(*RESIZE).items())
                            + ((0, 1, "w", "COMMIT", 1),))
 
-# The test lattice at its anti-aliasing limit and the largest margin, each one step beyond it in a
-# refused frame, and a valid frame after each of those
+# The test lattice at its anti-aliasing limit and the largest margin that a delay of the range
+# takes at a step of 2, a margin above the largest of either build and a SIGMA2_DISP one above the
+# limit in refused frames, and a valid frame after each of those
 LIMIT_WORDS = dict(e2e.register_words(), SIGMA2_DISP=config.antialias_limit(e2e.register_words()))
-TESTS["limits"] = Case(clips=(2, 0, 3, 1), registers=LIMIT_WORDS, margin=inline.MARGIN_MAX,
-                       refused={0: {"OUT_DELAY": DELAY_DEFAULT | (inline.MARGIN_MAX + 1) << 16},
+LIMIT_MARGIN = max(margin for margin in range(inline.MARGIN_MAX + 1)
+                   if not config.wait_error(DELAY_MAX, margin, STEP_Y))
+TESTS["limits"] = Case(clips=(2, 0, 3, 1), registers=LIMIT_WORDS, margin=LIMIT_MARGIN, delay=DELAY_MAX,
+                       refused={0: {"OUT_DELAY": DELAY_MAX | (inline.MARGIN_MAX + 1) << 16},
                                 2: {"SIGMA2_DISP": LIMIT_WORDS["SIGMA2_DISP"] + 1}})
 
 
@@ -575,7 +578,7 @@ class Generator:
         throttle = inline.throttle_slack(case.delay, margin, STEP_Y, VIEW_H, PANEL_H)
         print(f"gen: rows reached above {above}, below {below}, margin {margin}, render slack at the panel rate "
               f"{render_slack} lines, throttle slack {throttle} rows", flush=True)
-        if inline.delay_error(case.delay, STEP_Y, margin):
+        if inline.delay_error(case.delay, STEP_Y, margin) or config.wait_error(case.delay, margin, STEP_Y):
             raise SystemExit(f"gen: delay {case.delay} with margin {margin} is out of range")
 
         # Expected frames and the frame list

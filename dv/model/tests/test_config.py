@@ -1,5 +1,6 @@
 """Configuration check and the inline limits"""
 
+import numpy as np
 import pytest
 
 from amv_model import config, inline, regs, render
@@ -129,10 +130,11 @@ def test_each_code():
 
 
 def test_margin_code_in_both_builds():
+    # At a step of 1 a delay of 25 lines takes a margin of 23 rows in the inline build too
     for build in (True, False):
-        words = dict(base_words(), OUT_DELAY=12 | 23 << 16)
+        words = dict(base_words(), PANEL_STEP=0x2000 | 0x1000 << 16, OUT_DELAY=25 | 23 << 16)
         assert config.config_error(words, build) == 0
-        words = dict(base_words(), OUT_DELAY=12 | 24 << 16)
+        words = dict(words, OUT_DELAY=25 | 24 << 16)
         assert config.config_error(words, build) == regs.AMV_CFG_DELAY
     assert inline.delay_error(12, 0x2000, inline.MARGIN_MAX) == 0
     assert inline.delay_error(12, 0x2000, inline.MARGIN_MAX + 1) == inline.CODE_DELAY
@@ -154,7 +156,7 @@ def test_bottom_rule_in_both_builds():
 def test_line_buffer_rule_in_the_inline_build_only():
     cases = [
         (0x1000, 32, 20, 0), (0x1000, 32, 21, regs.AMV_CFG_DELAY),
-        (0x2000, 16, 23, 0),
+        (0x2000, 16, 22, 0),
         (0x0800, 63, 18, 0), (0x0800, 63, 19, regs.AMV_CFG_DELAY),
     ]
     for step_y, delay, margin, code in cases:
@@ -162,11 +164,15 @@ def test_line_buffer_rule_in_the_inline_build_only():
         assert config.config_error(words, True) == code, (step_y, delay, margin)
         assert config.config_error(words, False) == 0, (step_y, delay, margin)
 
-    # A delay of at most 5 lines leaves nothing to bridge at any accepted margin
+    # At a step of 2 the line buffer takes every delay of the range at 23 rows, which the throttle
+    # rule refuses
+    for delay in range(10, 17):
+        assert inline.delay_error(delay, 0x2000, inline.MARGIN_MAX) == 0
+
+    # A delay of at most 5 lines leaves nothing to bridge at any margin
     for delay, step_y in ((5, 0x4000), (4, 0x5000), (3, 27307), (2, 0xA000)):
-        words = dict(base_words(), PANEL_STEP=0x2000 | step_y << 16, PANEL_SIZE=640 | 2160 << 16)
         for margin in range(inline.MARGIN_MAX + 1):
-            assert config.config_error(dict(words, OUT_DELAY=delay | margin << 16), True) == 0
+            assert inline.delay_error(delay, step_y, margin) == 0
 
 
 def test_antialias_code_in_the_inline_build_only():
@@ -197,3 +203,54 @@ def test_lowest_code_first():
                       PANEL_SIZE=0xFFF | 0xFFF << 16, VIEW_CFG=0)
     assert config.failed_checks(everything, True) == [1, 2, 3, 4, 5, 6, 7]
     assert config.config_error(everything, True) == regs.AMV_CFG_VIEW_SIZE
+
+
+def identity_render_share(step_x):
+    """Share of subpixels within 2 codes of float64 EWA for an identity warp of 64x32 random views
+    at a horizontal step into a panel as wide as the image, 2.0 down, N = 3 and SIGMA2_DISP 95."""
+    from amv_model import warp_interp
+
+    width = 64 * step_x // 4096
+    cfg = warp_interp.WarpConfig(width=64, height=32, grid_cols=8, grid_rows=5, recip_x=7168,
+                                 recip_y=8192, views=4, step_x=step_x, step_y=0x2000)
+    rng = np.random.default_rng(step_x)
+    codes = rng.integers(0, 1024, size=(2, 32, 64, 3), dtype=np.int64)
+    left, right = (view[..., 0] << 20 | view[..., 1] << 10 | view[..., 2] for view in codes)
+    jobs = warp_interp.interpolate(cfg, None, left, right, valid=False)
+    lattice = render.Lattice(1, 1, 0, 3)
+    ctx = render.RenderContext(width, 24, lattice, 95)
+    weight, value, _ = render.render_fixed([job for unit in jobs for job in unit], ctx)
+    fixed = render.normalize_fixed(weight, value)
+    splats = warp_interp.float_splats(cfg, np.zeros((4, 8, 5)), left, right)
+    float_weight, float_value = render.render_float(splats, width, 24, lattice, 95 / 256.0)
+    reference = render.normalize_float(float_weight, float_value)
+    return render.compare_frames(fixed, reference, 2)
+
+
+def test_panel_step_limits():
+    # The limits of doc/interface.rst (Panel step limits), each the largest step whose unwarped
+    # splat the box holds, in both builds with code 9
+    assert config.panel_step_x_limit() == 0x6B1F
+    assert config.panel_step_y_limit() == 0x6690
+    for build in (True, False):
+        for step_x, step_y, code in ((0x6B1F, 0x2000, 0), (0x6B20, 0x2000, config.CODE_PANEL_STEP),
+                                     (0xA000, 0x2000, config.CODE_PANEL_STEP),
+                                     (0x2000, 0x6690, 0), (0x2000, 0x6691, config.CODE_PANEL_STEP)):
+            delay = 12 if step_y == 0x2000 else 4
+            words = dict(base_words(), PANEL_STEP=step_x | step_y << 16, PANEL_SIZE=3840 | 2160 << 16,
+                         OUT_DELAY=delay)
+            assert config.failed_checks(words, build) == ([code] if code else []), (build, step_x, step_y)
+
+
+def test_horizontal_step_limit_meets_the_target():
+    # The largest accepted step renders an identity warp to the target, and the steps of 10 and
+    # 15 across, which the check refuses, miss it
+    limit = config.panel_step_x_limit()
+    shares = {}
+    for step_x in (limit, 0xA000, 0xF000):
+        result = identity_render_share(step_x)
+        shares[step_x] = result.share
+        print(f"step {step_x / 4096:.3f} across: {result.share * 100:.3f}% within 2 codes, "
+              f"{result.miss_count} misses")
+    assert shares[limit] >= 0.99
+    assert shares[0xA000] < 0.99 and shares[0xF000] < 0.99

@@ -35,12 +35,17 @@ def test_memory_to_memory_sets_pass():
         assert refusals(words, False, [margin]) == {}, name
 
 
+def delay_margins(delay, step_y):
+    """Margins that the generator can take at a delay, those that make no granted row wait."""
+    return [margin for margin in MARGINS if not config.wait_error(delay, margin, step_y)]
+
+
 def test_inline_sets_pass_at_every_margin():
-    # The generator takes its margin from the reach of the rendered frames, so every margin that
-    # the check can accept is tried
+    # The generator takes its margin from the reach of the rendered frames and stops at one that
+    # makes a granted row wait, so every other margin is tried
     for test, case in gen_inline.TESTS.items():
         base = dict(case.registers) if case.registers is not None else e2e.register_words()
-        margins = MARGINS if case.margin is None else [case.margin]
+        margins = delay_margins(case.delay, gen_inline.STEP_Y) if case.margin is None else [case.margin]
         for index in range(len(case.clips)):
             if index in case.refused:
                 continue
@@ -51,4 +56,5 @@ def test_inline_sets_pass_at_every_margin():
     for views in range(1, 10):
         for delay in (gen_inline.DELAY_MIN, gen_inline.DELAY_MAX):
             words = dict(gen_inline.stream_words(views), OUT_DELAY=delay)
-            assert refusals(words, True, MARGINS) == {}, (views, delay)
+            step_y = words["PANEL_STEP"] >> 16
+            assert refusals(words, True, delay_margins(delay, step_y)) == {}, (views, delay)
