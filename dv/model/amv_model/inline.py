@@ -2,6 +2,7 @@
 
 from bisect import bisect_left, bisect_right
 from dataclasses import dataclass, field
+from fractions import Fraction
 from functools import lru_cache
 
 import numpy as np
@@ -301,6 +302,71 @@ def inline_progress(delay_lines, margin, step_y, view_w, view_h, panel_h):
 
         if (received, started, retired) == before:
             return before
+
+
+def full_rate_progress(delay_lines, margin, step_y, view_h, panel_h, paced=True, render_lines=1):
+    """Grant and retire time of every row, in input lines after the start of frame as exact
+    fractions, under a render at full rate.
+
+    Line y has arrived at time y + 1. A render at full rate takes one line period for each
+    source row, so it starts source row y once line y has arrived, the row before it has ended
+    and the throttle lets it (nominal(y) + margin < retired rows + 48), and ends it
+    render_lines later. Row R retires, in order, once it is granted and R + margin lies above the token row,
+    that is once retire_line(R) source rows have ended. No row past the panel retires, so a
+    source row that the throttle holds on one ends the render there. Returns the grant times,
+    the retire times (None for a row that never retires) and the source rows ended.
+    """
+    nominal = _nominal_rows(step_y, view_h)
+    grants = []
+    for row in range(panel_h):
+        time = Fraction(grant_line(row, delay_lines, step_y, view_h))
+        if paced and grants:
+            time = max(time, grants[-1] + Fraction(STEP_ONE, step_y))
+        grants.append(time)
+    ends = []
+    retires = []
+
+    def retire_until(rows):
+        """Retire times up to row rows - 1 from the source rows ended so far, False when a
+        row needs a source row that has not ended."""
+        while len(retires) < rows:
+            row = len(retires)
+            done = bisect_right(nominal, row + margin)
+            if done > len(ends) or row >= panel_h:
+                return False
+            token = ends[done - 1] if done else Fraction(0)
+            retires.append(max(grants[row], token, retires[-1] if retires else Fraction(0)))
+        return True
+
+    for line in range(view_h):
+        start = max(Fraction(line + 1), ends[-1] if ends else Fraction(0))
+        needed = nominal[line] + margin - WINDOW_ROWS + 1
+        if needed > 0:
+            if not retire_until(needed):
+                break
+            start = max(start, retires[needed - 1])
+        ends.append(start + render_lines)
+    retire_until(panel_h)
+    retired = retires + [None] * (panel_h - len(retires))
+    return grants, retired, len(ends)
+
+
+def granted_waits(delay_lines, margin, step_y, view_h, panel_h, paced=True, render_lines=1):
+    """Rows that wait after their grant for a render at full rate, with the lines each waits.
+    A row that retires in the line period of its grant does not wait.
+
+    Each such row counts in CNT_OUT_WAIT. A frame whose render stops counts its unretired rows
+    with an infinite wait.
+    """
+    grants, retires, _ = full_rate_progress(delay_lines, margin, step_y, view_h, panel_h, paced,
+                                            render_lines)
+    waits = {}
+    for row, (grant, retire) in enumerate(zip(grants, retires)):
+        if retire is None:
+            waits[row] = float("inf")
+        elif retire > grant:
+            waits[row] = retire - grant
+    return waits
 
 
 def truncated_rows(cut_line, delay_lines, margin, step_y, view_h, panel_h):

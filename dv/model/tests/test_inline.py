@@ -1,5 +1,7 @@
 """Inline frame schedule and output pacing"""
 
+from fractions import Fraction
+
 import numpy as np
 
 from amv_model import config, inline, render, warp_interp as wi
@@ -164,7 +166,7 @@ def inline_finishes(delay, margin, step_y, view_w, view_h, panel_h):
 
 def test_inline_progress_of_every_accepted_configuration():
     # Every set that the check accepts finishes, and at 1920-pixel views every set that only the
-    # margin rules refuse stops before its first retire
+    # line buffer rule refuses stops before its first retire
     for step_y in SWEEP_STEPS:
         panel_h = min(step_y * 1080 // 4096, 2160)
         delays = [delay for delay in range(64)
@@ -178,7 +180,7 @@ def test_inline_progress_of_every_accepted_configuration():
                     if config.config_error(words, inline_build=True) == 0:
                         accepted += 1
                         assert progress == (1080, 1080, panel_h), (step_y, view_w, delay, margin)
-                    elif view_w == 1920:
+                    elif view_w == 1920 and inline.delay_error(delay, step_y, margin):
                         assert progress[2] == 0, (step_y, view_w, delay, margin)
         print(f"step {step_y / 4096:.3f}: delays {delays[0]} to {delays[-1]}, "
               f"{accepted} accepted sets finish")
@@ -304,3 +306,57 @@ def test_thumbnail_keeps_arrived_rows():
     assert inline.keep_arrived(stored, thumbs, [0, 1], 4) == [2] * 8 + [1] * 4
     assert inline.keep_arrived(None, thumbs, [0], 4) is None
     assert inline.keep_arrived([1] * 8, thumbs, [0], 4) is None
+
+
+def test_granted_waits_of_the_delay_and_margin():
+    # The sets that the check refuses only for a granted row's wait, at a step of 2 and 256x32
+    # views, make rows wait at full rate, and the largest margin accepted at 10 lines does not
+    for delay, margin, waits in ((10, 23, True), (11, 19, True), (10, 16, False)):
+        words = dict(words_of(delay, margin, STEP, 256, 32, 38), PANEL_SIZE=256 | 38 << 16)
+        rows = inline.granted_waits(delay, margin, STEP, 32, 38)
+        print(f"delay {delay}, margin {margin}: {len(rows)} rows wait, first {sorted(rows.items())[:2]}")
+        assert bool(rows) == waits
+        assert (config.config_error(words, inline_build=True) == inline.CODE_DELAY) == waits
+
+
+def test_no_accepted_set_makes_a_granted_row_wait():
+    # Every set that the check accepts makes no granted row wait for a render at full rate into a
+    # panel-rate sink. At the margin one above the largest accepted one, where only the token or
+    # the throttle rule refuses the set, a row waits: at once behind the token rule, and behind
+    # the throttle rule once the render takes a little more than a line period, because there
+    # the held row's render ends in the line period in which the first row that needs it is
+    # granted.
+    longer = Fraction(65, 64)
+    edges = {"token": 0, "throttle": 0}
+    for step_y in SWEEP_STEPS + (0x3000,):
+        view_h = 1080
+        panel_h = min(step_y * view_h // 4096, 2160)
+        delays = [delay for delay in range(64)
+                  if inline.DELAY_ROWS_MIN * 4096 <= delay * step_y <= inline.DELAY_ROWS_MAX * 4096]
+        for delay in delays:
+            accepted = []
+            for margin in range(inline.MARGIN_MAX + 1):
+                words = words_of(delay, margin, step_y, 1920, view_h, panel_h)
+                if config.config_error(words, inline_build=True) == 0:
+                    accepted.append(margin)
+                    rows = inline.granted_waits(delay, margin, step_y, view_h, panel_h)
+                    assert not rows, (step_y, delay, margin, sorted(rows.items())[:4])
+            if not accepted or max(accepted) == inline.MARGIN_MAX:
+                continue
+            edge = max(accepted) + 1
+            words = words_of(delay, edge, step_y, 1920, view_h, panel_h)
+            if config.failed_checks(words, inline_build=True) != [inline.CODE_DELAY]:
+                continue
+            if inline.delay_error(delay, step_y, edge) or inline.bottom_error(edge, step_y, view_h, panel_h):
+                continue
+            if config.token_error(delay, edge, step_y):
+                edges["token"] += 1
+                assert inline.granted_waits(delay, edge, step_y, view_h, panel_h), (step_y, delay, edge)
+            else:
+                assert config.throttle_error(delay, edge, step_y)
+                edges["throttle"] += 1
+                assert inline.granted_waits(delay, edge, step_y, view_h, panel_h, render_lines=longer), \
+                    (step_y, delay, edge)
+        print(f"step {step_y / 4096:.3f}: delays {delays[0]} to {delays[-1]} checked")
+    print(f"refused edges that wait: {edges}")
+    assert edges["token"] > 0 and edges["throttle"] > 0
