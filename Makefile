@@ -309,7 +309,8 @@ INLINE_VIDEO_TESTS := frames sink_random delay_min delay_max input_gaps full_rat
 	core_reset_video panel_reset_video config_error inline_errors deadline scene_cut shadow trunc_resize por \
 	deadline_sof early_end illegal_axi short_band nomatch baseline2 \
 	recovery_midline recovery_midframe recovery_double recovery_cut recovery_late_solve cut_resize limits \
-	early_end_all_rows early_end_all_rows_twice early_end_few_rows late_below_panel
+	early_end_all_rows early_end_all_rows_twice early_end_few_rows late_below_panel delay_margin_limit \
+	panel_step_limit
 
 $(addprefix inline-,$(INLINE_VIDEO_TESTS)): inline-%: tools-check
 	@rm -rf $(BUILD)/inline/$* && mkdir -p $(BUILD)/inline/$*

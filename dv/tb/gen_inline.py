@@ -1221,6 +1221,44 @@ SMALL_TESTS = {
 }
 
 
+# Item sets of the delay and margin rule (256x32, 512-pixel lines at a pixel every two cycles and
+# 100 idle cycles after each) and of the horizontal panel step (64x32, identity warp)
+DELAY_SET = dict(view=(256, 32), panel=(256, 38), panel_step=0x2000_1000, delay=10,
+                 lattice=lattice_word(1, 1, 0, 9), sigma2_disp=300, views=4, ana_step=0xFFFF_1000,
+                 line_period=2 * 512 + 100, valid_percent=50, line_gap=100, frames=(SmallFrame(),))
+STEP_SET = dict(view=(64, 32), panel_step=0x2000_0000, delay=10, margin=8,
+                lattice=lattice_word(1, 1, 0, 3), sigma2_disp=95, views=4, pixel_cycles=5,
+                frames=(SmallFrame(),))
+
+
+def largest_margin(case):
+    """Largest margin that the model's check accepts with the case's delay."""
+    words = small_words(replace(case, margin=0))
+    accepted = [margin for margin in range(64)
+                if config.config_error(dict(words, OUT_DELAY=case.delay | margin << 16), True) == 0]
+    return max(accepted)
+
+
+def delay_case():
+    case = SmallCase(margin=0, **DELAY_SET)
+    case = replace(case, margin=largest_margin(case))
+    return replace(case, refused=({"OUT_DELAY": 0x0017_000A}, {"OUT_DELAY": 0x0013_000B}))
+
+
+def step_case():
+    """The largest horizontal step accepted, into a panel as wide as the image, with the task's
+    step of 10 and the step one above the limit refused."""
+    limit = config.panel_step_x_limit()
+    width = 64 * limit // 4096
+    return SmallCase(panel=(width, 24), refused=({"PANEL_STEP": 0x2000_A000},
+                                                 {"PANEL_STEP": 0x2000_0000 | limit + 1}),
+                     **dict(STEP_SET, panel_step=0x2000_0000 | limit))
+
+
+SMALL_TESTS["delay_margin_limit"] = delay_case()
+SMALL_TESTS["panel_step_limit"] = step_case()
+
+
 def late_safe_rows(jobs, words, burst):
     """Output rows that no source row sent in the burst reaches, so that none of their
     contributions can arrive after the row has retired."""

@@ -2268,6 +2268,8 @@ module tb_inline;
       "cut_resize": test_cut_resize();
       "early_end_all_rows", "early_end_all_rows_twice", "early_end_few_rows": test_early_end_rows();
       "late_below_panel": test_late_below_panel();
+      "delay_margin_limit": test_refused_then_frame(1'b1);
+      "panel_step_limit": test_refused_then_frame(1'b0);
       "stream_full": begin
         load_meta();
         test_stream_full();

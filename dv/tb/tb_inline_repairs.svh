@@ -4,6 +4,10 @@
   localparam longint REPAIR_CLEAR_CYCLES = 5_000;
   localparam longint REPAIR_SUMS_CYCLES = 2_000;
 
+  // The window clears every bank address after a reset, 48 x 360 cycles at the full panel width,
+  // and the render of a frame waits for it
+  localparam longint WINDOW_CLEAR_CYCLES = 20_000;
+
   realtime repair_line_time[$];
   bit repair_stop = 1'b0;
 
@@ -241,3 +245,70 @@
     check_counters(1, 0);
   endtask
 
+  // Refused register sets, each sent in a frame at one pixel a cycle and refused with the
+  // model's code, then one frame of the accepted set against the model. With check_timing the
+  // frame must make no row wait, drop nothing and start its output within a line period of
+  // line OUT_DELAY[5:0].
+  task automatic test_refused_then_frame(input bit check_timing);
+    int fd;
+    string line;
+    int number;
+    logic [15:0] addr;
+    logic [31:0] value;
+    int code;
+    bit taken;
+    bit closed;
+    int sof_base;
+    int delay;
+    sums_t previous;
+    sums_t current;
+    real period;
+    real late;
+    video_setup();
+    set_timeout(cycle + 8 * frame_cycles());
+    fd = open_file("refused.txt");
+    if (fd != 0) begin
+      while (next_line(fd, line)) begin
+        if ($sscanf(line, "%d %h %h %d", number, addr, value, code) != 4) continue;
+        pacing = PACE_FULL;
+        config_error_frame(0, $sformatf("refused set %0d (0x%h at 0x%h)", number, value, addr), addr,
+                           value, code, taken);
+        if (!taken || errors + apb.error_count != 0) begin
+          $fclose(fd);
+          return;
+        end
+        reg_write(AMV_REG_COMMIT, PENDING);
+        reg_write(AMV_REG_IRQ_STATUS, 32'h3FF);
+        poll_status(IDLE, 2 * frame_cycles(), $sformatf("STATUS.IDLE after refused set %0d", number));
+      end
+      $fclose(fd);
+    end
+
+    $display("video: input frame 0 with the accepted set, rendered against the model");
+    wait_until(release_cycle + WINDOW_CLEAR_CYCLES);
+    pacing = PACE_LINES;
+    sof_base = vin_sof_cycle.size();
+    read_sums(previous);
+    fork
+      repair_send(plans[0].input_frame, frame_height(plans[0].input_frame));
+      wait_output(0, REPAIR_OUTPUT_CYCLES, closed);
+    join
+    if (!closed) return;
+    repair_wait_render(sof_base, 0);
+    check_frame(0, plans[0], 1'b0);
+    check_sums(0, plans[0], previous, current, check_timing);
+    if (!check_timing) return;
+
+    // Output start of frame against the arrival of line OUT_DELAY[5:0]
+    delay = int'(meta("delay"));
+    if (repair_line_time.size() < frame_height(plans[0].input_frame) || vout_sof_time.size() == 0) begin
+      fail("no line times or no output start of frame to measure");
+      return;
+    end
+    period = (repair_line_time[repair_line_time.size()-1] - repair_line_time[0])
+        / real'(repair_line_time.size() - 1);
+    late = vout_sof_time[0] - repair_line_time[delay-1];
+    $display("video: output start of frame %.2f line periods after line %0d arrived (%0d lines received), line period %.0f ns",
+             late / period, delay, vin_lines_at_vout_sof[0], period);
+    if (late > period) fail($sformatf("output start of frame %.2f line periods after line %0d", late / period, delay));
+  endtask

@@ -34,6 +34,9 @@ module tb_m2m;
   localparam logic [31:0] PENDING = 32'h1 << AMV_COMMIT_PENDING_BIT;
   localparam logic [31:0] FULL = 32'h1 << AMV_STATUS_DESC_FULL_BIT;
 
+  // Largest horizontal panel step that the configuration check accepts, u4.12
+  localparam logic [15:0] PANEL_STEP_X_MAX = 16'h6B1F;
+
   typedef struct {
     logic [15:0] addr;
     string name;
@@ -689,6 +692,39 @@ module tb_m2m;
     reg_expect(AMV_REG_IRQ_STATUS, 32'h0, CONFIG_ERROR);
     reg_expect(AMV_REG_ERROR_INFO, 32'h0, 32'h0000_FF00);
     reg_expect(AMV_REG_STATUS, 32'h1 << AMV_STATUS_BUSY_BIT, 32'h1 << AMV_STATUS_BUSY_BIT);
+
+    // The largest horizontal panel step is accepted
+    $display("config_error: horizontal panel step 0x%h, accepted", PANEL_STEP_X_MAX);
+    @(posedge clk);
+    core_reset(4);
+    prepare_slot(1);
+    reg_write(AMV_REG_PANEL_STEP, {16'h2000, PANEL_STEP_X_MAX});
+    reg_write(AMV_REG_COMMIT, 32'h1);
+    start_slots(started);
+    idle_cycles(200);
+    reg_expect(AMV_REG_IRQ_STATUS, 32'h0, CONFIG_ERROR);
+    reg_expect(AMV_REG_ERROR_INFO, 32'h0, 32'h0000_FF00);
+    reg_expect(AMV_REG_STATUS, 32'h1 << AMV_STATUS_BUSY_BIT, 32'h1 << AMV_STATUS_BUSY_BIT);
+
+    // Horizontal panel steps above the limit, each after the port has drained, so that a slot
+    // started against the check leaves the other cases alone
+    cases.delete();
+    cases.push_back('{AMV_REG_PANEL_STEP, {16'h2000, PANEL_STEP_X_MAX + 16'd1}, 9,
+                      "horizontal panel step one above the limit"});
+    cases.push_back('{AMV_REG_PANEL_STEP, {16'h2000, 16'hA000}, 9, "horizontal panel step 10"});
+    foreach (cases[i]) begin
+      $display("config_error: %s, code %0d", cases[i].what, cases[i].code);
+      @(posedge clk);
+      core_reset(4);
+      wait_axi_idle(10000, cases[i].what);
+      prepare_slot(1);
+      reg_write(cases[i].addr, cases[i].value);
+      reg_write(AMV_REG_COMMIT, 32'h1);
+      reg_write(AMV_REG_CTRL, 32'h1 << AMV_CTRL_ENABLE_BIT);
+      reg_poll(AMV_REG_IRQ_STATUS, CONFIG_ERROR, CONFIG_ERROR, 200, cases[i].what);
+      reg_expect(AMV_REG_ERROR_INFO, 32'(cases[i].code) << 8, 32'h0000_FF00);
+      reg_expect(AMV_REG_STATUS, 32'h0, 32'h1 << AMV_STATUS_BUSY_BIT);
+    end
 
     @(posedge clk);
     core_reset(4);
