@@ -60,14 +60,24 @@ for every first residue of the top row, and the limit is the largest
   above it takes two at some residue, both counted by ``render.ewa_passes``;
 * no value above the limit packs, up to the box of 7 rows and 23 columns;
 * each code comes from one out-of-range field, top/bottom input, the delay and
-  code 8 only in the inline build, a margin of 24 rows in both builds, and the
-  lowest code when several checks fail;
+  code 8 only in the inline build, a margin of 24 rows in both builds (23 rows
+  are accepted at a step of 1 and 25 lines), and the lowest code when several
+  checks fail;
 * the last-row rule refuses, in both builds, a panel height at which the last
   nominal row plus the margin reaches PH + 48 and accepts one row more;
 * the line buffer rule refuses only in the inline build, and accepts a margin
-  of 20 rows at a step of 1 and a delay of 32 lines (21 refused), 23 rows at a
+  of 20 rows at a step of 1 and a delay of 32 lines (21 refused), 22 rows at a
   step of 2 and 16 lines, 18 rows at a step of 0.5 and 63 lines (19 refused),
-  and every margin up to 23 rows at delays of 2 to 5 lines.
+  and, taken alone, every margin up to 23 rows at delays of 2 to 5 lines and at
+  every delay of 10 to 16 lines at a step of 2;
+* the panel step limits are 0x6B1F across and 0x6690 down in both builds, one
+  step above either is code 9, and so is a step of 10 across.
+
+An identity warp of 64x32 views of random colours, four views, N = 3 and a
+``SIGMA2_DISP`` of 95, rendered by the model's integer rules into a panel 24
+rows high and as wide as the image at 2.0 down, must have at least 99 % of its
+subpixels within 2 codes of the model's float64 EWA at the largest accepted
+horizontal step, and fewer at the refused steps of 10 and 15.
 
 ``test_inline.py`` runs ``inline.rules_progress``, the token rule and the
 window throttle alone, at vertical steps of 0.5, 1, 1.5, 2 and 3 on a
@@ -88,17 +98,41 @@ sweeps the vertical steps 0.5, 0.667, 0.75, 1, 1.25, 1.5 and 2, every delay
 whose rows lie in 20 to 32, every margin from 0 to 23 rows and view widths of
 1920 and 960, with 1080 lines and a panel of the step times 1080 rows, at most
 2160. Every set that the model's check accepts ends. At a width of 1920 every
-set that the check refuses stops before its first retire, among them a margin
+set that the line buffer rule refuses stops before its first retire, among them a margin
 of 21 rows at a step of 1 and a delay of 32 lines, and 19 rows at a step of 0.5
 and 63 lines. At 960 pixels the buffer holds eight lines, so some refused sets
 end as well.
 
-Every test generator refuses a margin above the model's largest, 23 rows.
+``inline.full_rate_progress`` times the same rules under a render at full
+rate, in input lines from the start of frame as exact fractions. Line y
+arrives at time y + 1, the render starts source row y once its line has
+arrived, the row before it has ended and the throttle lets it, and ends it
+one line later. Rows are granted by ``inline.grant_line`` and no faster than a
+panel-rate sink takes them, and row R retires, in order, once it is granted
+and the source rows that the token rule needs have ended.
+``inline.granted_waits`` gives the rows that retire after their grant. The
+sweep of the vertical steps above and 3, every delay whose rows lie in 20 to
+32 and every margin from 0 to 23 rows, at 1920x1080, checks that no set that
+the check accepts makes a granted row wait. At each delay the margin one above
+the largest accepted one, where only the token or the throttle rule of
+doc/interface.rst refuses it, must make a row wait: at once where the token
+rule refuses it (42 pairs), and where the throttle rule does (11 pairs) once
+the render takes 65/64 of a line period. At those pairs the held source row
+ends in the very line period in which the first row that needs it is granted,
+so the throttle rule keeps one line period of render time more than the token
+rule, which accepts a row that retires in the line period of its grant. At a
+step of 2 with 256x32 views and a 38-row panel, 10 lines and 23 rows make
+every row wait, the first one 3 lines, 11 lines and 19 rows make every other
+row wait half a line, and 10 lines and 16 rows make none.
+
+Every test generator refuses a margin above the model's largest, 23 rows, and
+the inline generator also one that makes a granted row wait at its delay.
 ``test_generator_sets.py`` puts the register sets of ``gen_e2e.py`` and
 ``gen_inline.py`` through the model's check. The memory-to-memory sets pass
 at their own margins. The inline generator takes its margin from the reach of
 the rendered frames, so its sets, and those of the full-width stream, must
-pass at every margin from 0 to 23 rows.
+pass at every margin from 0 to 23 rows that makes no granted row wait at
+their delay.
 
 Unit tests
 ----------
@@ -324,7 +358,10 @@ requests (``illegal_axi``, see *Illegal AXI requests* below).
 
 ``config_error`` refuses one out-of-range field at a time, a margin of 24 rows
 among them (code 5), and then starts a slot with ``SIGMA2_DISP`` at 0xFFFF and
-a margin of 23 rows, which the memory-to-memory build must accept.
+a margin of 23 rows, which the memory-to-memory build must accept, and one at
+the largest horizontal panel step (0x6B1F). Last, a horizontal step one above
+the limit and a step of 10 must each be refused with code 9, each after a core
+reset and after the AXI port has drained.
 ``e2e_margin`` (``make top-e2e_margin``) sends a frame whose set holds a
 margin of 24 rows, which is refused with the model's code (5) and not
 counted in ``CNT_FRAMES_IN``, then a frame at the largest margin, 23 rows at a
@@ -501,7 +538,9 @@ Test                   Stimulus and checks beyond the above
                        model's code in ``ERROR_INFO`` (5, 5, 5, 4, 8 and 5), no
                        panel pixel and no change of ``CNT_FRAMES_IN``
 ``limits``             Four frames into an always-ready sink, at the test
-                       lattice's limit of 417 and a margin of 23 rows. Frame 0
+                       lattice's limit of 417 and a delay of 16 lines with a
+                       margin of 22 rows, the largest that the delay and
+                       margin rules accept at a step of 2. Frame 0
                        carries a margin of 24 rows and frame 2 a
                        ``SIGMA2_DISP`` of 418, and each is refused as in
                        ``config_error``, sent at one pixel a cycle. After each
@@ -672,6 +711,74 @@ The frames of ``inline_errors``, ``deadline``, ``scene_cut``, ``shadow`` and
 ``trunc_resize`` are listed in ``dv/tb/gen_inline.py`` with their faults and the
 register accesses made during them. The testbench makes each access when the
 input has received the given number of lines of the given frame.
+
+Six tests use small frames of random 10-bit colours with register sets of
+their own, an identity warp (no frame of theirs is solved before it renders),
+the view positions of the clip tests and an always-ready sink. Their expected files come from the same generator.
+The 64x32 frames use the small analysis image at a step of 1/4 across
+(``ANA_STEP`` 0xFFFF_0400), at which the analysis takes an input pixel in
+about four cycles, so their lines carry a pixel every five cycles in a line
+period of 1,000 cycles, which the input never holds. Each output frame of an
+early-ended frame is checked once the next output frame has started, because
+the next render starts only when the ended one is done. Its rows must number
+exactly those that had left, and its ``SUM_RETIRED`` must equal the model's
+weight of those rows. A whole frame's ``SUM_RETIRED`` must equal the model's
+emitted weight.
+
+============================  ========================================================
+Test                          Stimulus and checks beyond the above
+============================  ========================================================
+``early_end_all_rows``        64x32 views into a 64x24 panel at 1.0 across and 2.0 down
+                              (the image reaches row 62), four views, ``LATTICE`` A 1
+                              B 1 C 0 N 9, ``SIGMA2_DISP`` 100, ``ZERO_CODE`` 0x155, 10
+                              lines and a margin of 8 rows. Frame 0 stops after 21 of
+                              its 32 lines, and once its 24 output rows have left,
+                              frame 1 follows 200 cycles later and is sent whole. Both
+                              output frames against the model, with balanced sums.
+``early_end_all_rows_twice``  As above, with frame 1 also ended after 21 lines once its
+                              24 rows have left, then a whole frame 2, whose output
+                              must be complete within 200,000 cycles of its start of
+                              frame.
+``early_end_few_rows``        As above, with frame 0 ended once 2 rows have left
+                              (after 10 lines) and frame 1 once 6 rows have left (after
+                              12 lines), then a whole frame 2.
+``late_below_panel``          64x40 views into a 71x40 panel at 1.69 across and 2.0
+                              down (the image reaches row 78), eight views,
+                              ``LATTICE`` A 1 B 0 C 15 N 7, ``SIGMA2_DISP`` 348, 10
+                              lines and a margin of one row, below the splat reach of
+                              3 rows. One whole frame offered at one pixel a cycle,
+                              which the analysis takes at about one in four. Which
+                              contributions are late depends on the render's progress,
+                              so every subpixel must lie within one code of the range
+                              of the codes of the contributions that reach it (or carry
+                              the zero code). ``SUM_EMITTED`` against the model, the
+                              sums must balance and some weight must be late.
+                              The window checker's ``a_sums_balance`` runs on it.
+``delay_margin_limit``        256x32 views into a 256x38 panel at 1.0 across and 2.0
+                              down, four views, ``LATTICE`` A 1 B 1 C 0 N 9,
+                              ``SIGMA2_DISP`` 300, lines of 512 pixels at a pixel
+                              every two cycles on average (50 % valid, gaps of 1 to
+                              3 cycles) with 100 idle cycles after each. A frame at
+                              10 lines and a margin of 23 rows and one at 11 lines
+                              and 19 rows, sent at one pixel a cycle, must each be
+                              refused with the model's code (5) as in
+                              ``config_error``. Then, once the window's clear after
+                              reset is over, a frame at 10 lines and the largest
+                              margin that the model accepts there (16 rows) against
+                              the model, with ``CNT_OUT_WAIT``, ``CNT_LATE`` and
+                              ``CNT_EARLY`` unchanged and the output start of frame
+                              within one line period (the mean over the frame) of
+                              the arrival of line 10.
+``panel_step_limit``          64x32 views at 2.0 down, a panel 24 rows high and as
+                              wide as the image at the largest horizontal step that
+                              the model accepts, four views, ``LATTICE`` A 1 B 1 C 0
+                              N 3, ``SIGMA2_DISP`` 95, 10 lines and a margin of 8
+                              rows. A frame at a step of 10 and one at one step
+                              (1/4096) above the limit must be refused with the
+                              model's code (9), then a frame at the limit (0x6B1F,
+                              a panel 428 pixels wide) is checked against the model
+                              and float64 EWA.
+============================  ========================================================
 
 The model shows a limit of the zero-wait rule. Once the last input line of a
 frame has arrived, every remaining row may be granted, and the last rows wait
@@ -1147,6 +1254,59 @@ Target                         Result                                           
 
 The top-level tests were not run again. Their sets pass the new rules in
 ``test_generator_sets.py``.
+
+Frame end and limit results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The small inline tests, ``make top-config_error``, ``make model-test`` and the
+two inline tests whose sets the new rules touch were run with seed 1 on the tree before the repairs of the render stage's frame
+end, the window's sum assertion and the configuration check, one or two at a
+time. The wall times include the generator.
+
+========================================  ==================================================  ==========
+Target                                    Result                                              Wall time
+========================================  ==================================================  ==========
+``make inline-early_end_all_rows``        Fails. Output frame 0 matches the model. Output     12 s
+                                          frame 1 has its 24 rows, and all 1,024 pixels are
+                                          0x1555_5555, the zero code
+``make inline-early_end_all_rows_twice``  Fails. Output frame 1 at the zero code as above,    41 s
+                                          and output frame 2 has no pixel 200,000 cycles
+                                          after its start of frame, which the input took
+``make inline-early_end_few_rows``        Passes. 2 and 6 rows and then 24 rows match the     58 s
+                                          model, and the retired weights are those of the
+                                          rows (1,072,976, 3,216,395 and 12,906,795)
+``make inline-late_below_panel``          Fails. ``a_sums_balance`` fires at the frame end    54 s
+                                          with 53,780,750 of weight taken. The registers
+                                          balance (53,805,793 emitted, 51,637,979 retired
+                                          and 2,167,814 late in 4,961 contributions), no
+                                          subpixel lies outside its range, and 10 carry the
+                                          zero code
+``make inline-delay_margin_limit``        Fails. The set of 10 lines and 23 rows is accepted  34 s
+                                          (code 0) and rendered
+``make inline-panel_step_limit``          Fails. The step of 10 is accepted (code 0) and      18 s
+                                          rendered
+``make top-config_error``                 Fails on both steps above the limit, which start    13 s
+                                          their slots. Every other case passes
+``make model-test``                       Passes, 411 tests, the full-rate sweep of           70 s
+                                          ``test_inline.py`` in about 14 s
+``make inline-limits``                    Passes at 16 lines and 22 rows, its frames 1 and 3  367 s
+                                          against the model with no output wait, codes 5
+                                          and 8 in the refused frames
+``make inline-config_error``              Passes, its codes unchanged                         36 s
+========================================  ==================================================  ==========
+
+The accepted frames of the last two inline tests were also run on their own,
+from the same expected files with the refused sets left out. At 10 lines and
+16 rows the output matches the model in every pixel, ``CNT_OUT_WAIT``,
+``CNT_LATE`` and ``CNT_EARLY`` stay at zero, and the output start of frame
+comes 0.03 line periods after line 10 (10 lines received). Without the wait
+for the window's clear after reset, the same frame started its output 7.5 line
+periods late with 4,606 cycles of output wait. At 0x6B1F across the output
+matches the model in every pixel, with 99.792 % of subpixels within 2 codes of
+float64. The late-drop set was also sent with its eight views spread evenly
+over the baseline instead, at one pixel a cycle and at a pixel every five
+cycles. Both dropped weight as late (2,609,015 and 1,180,839), and neither
+fired the assertion, so the test keeps the view positions of the clip tests.
 
 Long tests
 ----------
