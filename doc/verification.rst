@@ -736,9 +736,10 @@ Test                          Stimulus and checks beyond the above
                               frame 1 follows 200 cycles later and is sent whole. Both
                               output frames against the model, with balanced sums.
 ``early_end_all_rows_twice``  As above, with frame 1 also ended after 21 lines once its
-                              24 rows have left, then a whole frame 2, whose output
-                              must be complete within 200,000 cycles of its start of
-                              frame.
+                              24 rows have left, then a whole frame 2. Output frame 2
+                              must start within 400,000 cycles of the early end of
+                              frame 1 and be complete within 200,000 cycles of its
+                              start of frame.
 ``early_end_few_rows``        As above, with frame 0 ended once 2 rows have left
                               (after 10 lines) and frame 1 once 6 rows have left (after
                               12 lines), then a whole frame 2.
@@ -1269,9 +1270,10 @@ Target                                    Result                                
 ``make inline-early_end_all_rows``        Fails. Output frame 0 matches the model. Output     12 s
                                           frame 1 has its 24 rows, and all 1,024 pixels are
                                           0x1555_5555, the zero code
-``make inline-early_end_all_rows_twice``  Fails. Output frame 1 at the zero code as above,    41 s
-                                          and output frame 2 has no pixel 200,000 cycles
-                                          after its start of frame, which the input took
+``make inline-early_end_all_rows_twice``  Fails. Output frame 1 at the zero code as above,    30 s
+                                          and no output frame 2 starts within 400,000 cycles
+                                          of frame 1's early end, although the input takes
+                                          frame 2
 ``make inline-early_end_few_rows``        Passes. 2 and 6 rows and then 24 rows match the     58 s
                                           model, and the retired weights are those of the
                                           rows (1,072,976, 3,216,395 and 12,906,795)

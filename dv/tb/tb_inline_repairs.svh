@@ -121,7 +121,9 @@
           @(posedge clk);
         end
         if (out_frames <= i + 1) begin
-          fail($sformatf("no output frame after output frame %0d ended early", i));
+          fail($sformatf("no output frame within %0d cycles after output frame %0d ended early",
+                         2 * REPAIR_OUTPUT_CYCLES, i));
+          check_frame(i, plans[i], 1'b1);
           repair_stop = 1'b1;
           return;
         end
