@@ -291,6 +291,38 @@ Register         Bits     Field
 
 The view of subpixel column k in panel row l is (A k + B l + C) mod N.
 
+Panel step limits
+~~~~~~~~~~~~~~~~~
+
+A splat's bounding box reaches about 3 sigma from its centre but is clipped at
+23 subpixel columns and 7 rows on each side (doc/render.rst, Bounding box),
+and the Jacobian of a splat job saturates at 8 (s3.12). Beyond the clip the
+tails that fill the space between splats are missing, so the output misses the
+float64 target. In both builds the configuration check refuses every panel
+step at which the box cannot hold an unwarped splat, as configuration error 9.
+Such a splat has the Jacobian diag(SX, SY), with SX = ``PANEL_STEP[15:0]`` and
+SY = ``PANEL_STEP[31:16]``, and the box keeps its 3 sigma when::
+
+   (623 x SX^2) >> 24 <= 27926
+   (623 x SY^2) >> 24 <= 25600
+
+These are the covariance terms C00 and C11 of doc/render.rst, Covariance, and
+27,926 and 25,600 are the largest diagonals at which the box rule, counted
+without its clip, gives at most 23 columns and 7 rows. The limits are ``PANEL_STEP[15:0]`` at most
+0x6B1F (6.695 panel pixels per view pixel) and ``PANEL_STEP[31:16]`` at most
+0x6690 (6.410 panel lines per view line), both below the saturation of the
+Jacobian.
+
+A warp stretches splats beyond the panel step, and the check cannot see that
+at configuration time. The input must therefore keep every splat job inside
+the same bounds, that is, the stretch of the warp times the panel step must
+leave S00 at most 27,926 and S11 at most 25,600 for every source pixel and
+view (doc/render.rst, Covariance, with the job's own Jacobian and the floor of
+``SIGMA2_DISP``), and no Jacobian term may reach the limit of s3.12. The
+floor alone stays inside the box for a ``SIGMA2_DISP`` of up to 1,600 (6.25).
+A frame that breaks this condition is rendered with its boxes clipped and is
+outside the range in which the output meets the float64 target.
+
 Counters
 ~~~~~~~~
 
@@ -510,11 +542,63 @@ views behind them, so the delay D and the margin must also meet::
 
    PANEL_STEP[31:16] x (D - 5) < (48 - margin) x 4096
 
-At a vertical step of 2 this holds for every delay of the supported range at a
-margin of 23 rows. At a step of 1 a delay of 32 lines allows a margin of at
-most 20 rows. The check takes the buffer as four lines for every view width,
-although narrower views leave room for more. A margin that breaks any of these
-rules is configuration error 5.
+The check takes the buffer as four lines for every view width, although
+narrower views leave room for more.
+
+In the inline build the delay and the margin must also keep a render at full
+rate from making a granted row wait. Such a render finishes each source row
+within one input line period of its start, and starts it as soon as its line
+has arrived unless the throttle holds it. The sink is paced at the panel rate,
+so granted rows retire at most ``PANEL_STEP[31:16]`` / 4096 rows a line
+period. Below, S stands for ``PANEL_STEP[31:16]``, D for ``OUT_DELAY[5:0]``
+and M for the margin.
+
+Token rule. Once input line y has arrived, every row R with
+R x 4096 < (y - D + 2) x S has been granted (doc/panel_out.rst, Retire
+pacing), and source rows 0 to y - 1 are finished, so the token row of every
+unit is floor(S y / 4096). A granted row retires without waiting only when
+R + M lies below that token row. Over all lines the closest row is the last
+one granted at a line where (y - D + 2) x S lies g above a multiple of 4096,
+which gives::
+
+   4096 x (M + 1) - g <= (D - 2) x S
+
+where g is the largest power of two that divides S, and 4096 when S is a
+multiple of 4096 (a whole number of rows per line, as at a step of 2.0). The
+rule takes every line offset, as a frame tall enough to reach them all would,
+so at a step with few trailing zero bits it can refuse a pair that a short
+frame would not make wait.
+
+Throttle rule. The throttle holds source row y after its line has arrived
+when floor(S y / 4096) + M is not below the retire row plus 48. When line y
+arrives the rows granted with the earlier lines have retired, and the
+tightest line is D - 1, the one that brings the first grant, so the throttle
+holds a row exactly when::
+
+   (D - 1) x S >= (48 - M) x 4096
+
+A held row starts once the retire row reaches its nominal row plus M - 47,
+and the first row that needs it finished, its nominal row minus M, is
+47 - 2 M rows later. Those rows take (47 - 2 M) x 4096 / S line periods to
+retire, which must cover the held row's render of one line period, so a pair
+for which the throttle holds a row must also meet::
+
+   S <= (47 - 2 M) x 4096
+
+A pair that breaks one of these rules is configuration error 5. At a
+vertical step of 2.0 the largest accepted margins are:
+
+================  =====  =====  =====  =====  =====  =====  =====
+Delay (lines)     10     11     12     13     14     15     16
+================  =====  =====  =====  =====  =====  =====  =====
+Margin (rows)     16     18     20     22     22     22     22
+================  =====  =====  =====  =====  =====  =====  =====
+
+No delay takes a margin of 23 rows at that step, because the token rule needs
+a delay of 14 lines for it and from 14 lines the throttle holds rows with only
+one row between a held row's start and the first row that needs it. At a step
+of 1.0 the largest margin is D - 2 rows up to 23 rows at 25 lines, and the
+line buffer rule lowers it to 22, 21 and 20 rows at 30, 31 and 32 lines.
 
 The margin must cover the rows that a source row reaches above and below its
 nominal row, so it limits the vertical displacement of the warp. Views at
@@ -531,13 +615,16 @@ Keystone K                  Margin (rows)
 11                          27
 10                          25
 9                           23
+8                           21
 ==========================  ==============
 
 The inline build therefore renders 1080p views at twice the baseline only for
-a keystone of at most 9 pixels. At a larger keystone some splats reach rows
-that have already been retired, and those contributions are dropped as late
-(``CNT_LATE``). Inside the baseline a keystone of 11 pixels needs a margin of
-16 rows. ``make inline-target`` prints these figures.
+a keystone of at most 8 pixels, at a delay of at least 13 lines. At a larger
+keystone some splats reach rows that have already been retired, and those
+contributions are dropped as late (``CNT_LATE``). Inside the baseline a
+keystone of 11 pixels needs a margin of 16 rows, which every delay of the
+supported range accepts. ``make inline-target`` prints the figures for
+keystones 9 to 11.
 
 The analysis of a frame sets the shortest frame period that the input can
 keep. Its saliency takes 2 x 16 x 4 x 2 x 32 x Wa core cycles a frame, where
@@ -719,12 +806,15 @@ Code  Meaning
       last source row too far below the panel for the margin. Inline
       build: ``OUT_DELAY[5:0]`` times the vertical panel step
       ``PANEL_STEP[31:16]`` outside 20 to 32 panel rows (10 to 16
-      lines at a step of 2), or a delay and margin that the line buffer
-      cannot bridge (*Supported range of the inline build*)
+      lines at a step of 2), a delay and margin that the line buffer
+      cannot bridge, or a delay and margin that break the token or the
+      throttle rule (*Supported range of the inline build*)
 6     Panel size above 3840x2160
 7     View count zero or above 9
 8     Inline build: ``SIGMA2_DISP`` above the anti-aliasing limit of
       the lattice (*Supported range of the inline build*)
+9     Either build: ``PANEL_STEP[15:0]`` above 0x6B1F or
+      ``PANEL_STEP[31:16]`` above 0x6690 (*Panel step limits*)
 ====  =========================================================
 
 Scratch layout
