@@ -85,6 +85,7 @@
 #define AMV_CFG_PANEL_SIZE          6u
 #define AMV_CFG_VIEW_COUNT          7u
 #define AMV_CFG_ANTIALIAS           8u
+#define AMV_CFG_PANEL_STEP          9u
 
 /* Scratch base and watchdog, writable only while disabled and idle except WDOG_BUDGET */
 #define AMV_REG_SCRATCH_LO          0x0020u

@@ -38,6 +38,11 @@ module amv_config_check (
   localparam integer ROW_W = BOTTOM_W - SCALE_FRAC + 1;
   localparam [AMV_OUT_DELAY_FIELD_W-1:0] DELAY_BEHIND = BUFFER_LINES[AMV_OUT_DELAY_FIELD_W-1:0] + 1'b1;
   localparam [PRODUCT_W-1:0] WINDOW_LIMIT = WINDOW_ROWS[PRODUCT_W-1:0] << SCALE_FRAC;
+  localparam integer ROW_ONE_W = SCALE_FRAC + 1;
+  localparam integer RULE_W = PRODUCT_W + 1;
+  localparam integer HELD_W = AMV_OUT_DELAY_FIELD_W + SCALE_FRAC + 2;
+  localparam [RULE_W-1:0] THROTTLE_ROWS = WINDOW_ROWS[RULE_W-1:0] << SCALE_FRAC;
+  localparam [HELD_W-1:0] HELD_ROWS = (WINDOW_ROWS[HELD_W-1:0] - 1'b1) << SCALE_FRAC;
 
   input wire clk;
   input wire rst_n;
@@ -107,6 +112,7 @@ module amv_config_check (
   wire [AMV_VIEW_CFG_COUNT_W-1:0] view_count = set[32*AMV_WORD_VIEW_CFG+AMV_VIEW_CFG_COUNT_LSB+:AMV_VIEW_CFG_COUNT_W];
   wire [AMV_PANEL_SIZE_W_W-1:0] panel_w = set[32*AMV_WORD_PANEL_SIZE+AMV_PANEL_SIZE_W_LSB+:AMV_PANEL_SIZE_W_W];
   wire [AMV_PANEL_SIZE_H_W-1:0] panel_h = set[32*AMV_WORD_PANEL_SIZE+AMV_PANEL_SIZE_H_LSB+:AMV_PANEL_SIZE_H_W];
+  wire [AMV_PANEL_STEP_X_W-1:0] scale_x = set[32*AMV_WORD_PANEL_STEP+AMV_PANEL_STEP_X_LSB+:AMV_PANEL_STEP_X_W];
   wire [SCALE_W-1:0] scale_y = set[32*AMV_WORD_PANEL_STEP+AMV_PANEL_STEP_Y_LSB+:SCALE_W];
   wire [FIELD_W-1:0] lattice_a = set[32*AMV_WORD_LATTICE+AMV_LATTICE_A_LSB+:FIELD_W];
   wire [FIELD_W-1:0] lattice_b = set[32*AMV_WORD_LATTICE+AMV_LATTICE_B_LSB+:FIELD_W];
@@ -118,6 +124,23 @@ module amv_config_check (
       set[32*AMV_WORD_OUT_DELAY+AMV_OUT_DELAY_MARGIN_LSB+:AMV_OUT_DELAY_FIELD_W];
   wire [15:0] coprime = coprime_mask(lattice_n);
 
+  // Step plus twice the margin, against the rows between a held source row and its first reader
+  wire [HELD_W-1:0] held_reach = {{(HELD_W - SCALE_W) {1'b0}}, scale_y} +
+      {1'b0, margin_rows, 1'b0, {SCALE_FRAC{1'b0}}};
+
+  // Largest power of two up to one row that divides the vertical step
+  reg [ROW_ONE_W-1:0] step_grain;
+  integer bit_index;
+
+  always @(*) begin
+    step_grain = {1'b1, {SCALE_FRAC{1'b0}}};
+    for (bit_index = SCALE_FRAC - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (scale_y[bit_index]) begin
+        step_grain = {{SCALE_FRAC{1'b0}}, 1'b1} << bit_index;
+      end
+    end
+  end
+
   // Range checks, the delay product and the lattice residues
   reg bad_view_s1;
   reg bad_grid_s1;
@@ -126,6 +149,9 @@ module amv_config_check (
   reg bad_margin_s1;
   reg bad_panel_s1;
   reg bad_count_s1;
+  reg bad_step_s1;
+  reg held_short_s1;
+  reg [ROW_ONE_W-1:0] step_grain_s1;
   reg [PRODUCT_W-1:0] delay_rows_s1;
   reg [FIELD_W-1:0] views_s1;
   reg [FIELD_W-1:0] residue_a_s1;
@@ -146,6 +172,9 @@ module amv_config_check (
       bad_margin_s1 <= 1'b0;
       bad_panel_s1 <= 1'b0;
       bad_count_s1 <= 1'b0;
+      bad_step_s1 <= 1'b0;
+      held_short_s1 <= 1'b0;
+      step_grain_s1 <= {ROW_ONE_W{1'b0}};
       delay_rows_s1 <= {PRODUCT_W{1'b0}};
       views_s1 <= {FIELD_W{1'b0}};
       residue_a_s1 <= {FIELD_W{1'b0}};
@@ -166,6 +195,9 @@ module amv_config_check (
       bad_margin_s1 <= (margin_rows > MARGIN_MAX);
       bad_panel_s1 <= (panel_w > PANEL_W_MAX) | (panel_h > PANEL_H_MAX);
       bad_count_s1 <= (view_count == 4'd0) | (view_count > VIEW_COUNT_MAX);
+      bad_step_s1 <= (scale_x > AMV_STEP_X_MAX) | (scale_y > AMV_STEP_Y_MAX);
+      held_short_s1 <= (held_reach > HELD_ROWS);
+      step_grain_s1 <= step_grain;
       delay_rows_s1 <= delay_lines * scale_y;
       views_s1 <= lattice_n;
       residue_a_s1 <= residue(lattice_a, lattice_n);
@@ -204,7 +236,7 @@ module amv_config_check (
   end
 
   // Delay range, row step and the flags carried along
-  localparam integer FLAGS_W = 7;
+  localparam integer FLAGS_W = 8;
   localparam integer FLAG_VIEW = 0;
   localparam integer FLAG_GRID = 1;
   localparam integer FLAG_LATTICE = 2;
@@ -212,10 +244,12 @@ module amv_config_check (
   localparam integer FLAG_DELAY = 4;
   localparam integer FLAG_PANEL = 5;
   localparam integer FLAG_COUNT = 6;
+  localparam integer FLAG_STEP = 7;
 
   wire bad_delay_s1 = (INLINE != 0) &
                       ((delay_rows_s1 < DELAY_ROWS_MIN) | (delay_rows_s1 > DELAY_ROWS_MAX));
   wire [FLAGS_W-1:0] flags_s1 = {
+    bad_step_s1,
     bad_count_s1,
     bad_panel_s1,
     bad_delay_s1 | bad_margin_s1,
@@ -236,6 +270,15 @@ module amv_config_check (
   wire [PRODUCT_W-1:0] buffer_product = {{SCALE_W{1'b0}}, delay_ahead_s1} *
       {{AMV_OUT_DELAY_FIELD_W{1'b0}}, scale_y_s1};
 
+  // Both sides of the token rule and of the throttle's first grant, in rows with 12 fraction bits
+  wire [AMV_OUT_DELAY_FIELD_W:0] margin_next_s1 = {1'b0, margin_rows_s1} + 1'b1;
+  wire [RULE_W-1:0] token_have = {1'b0, delay_rows_s1} + {{(RULE_W - ROW_ONE_W) {1'b0}}, step_grain_s1};
+  wire [RULE_W-1:0] token_need = {{(RULE_W - SCALE_W - 1) {1'b0}}, scale_y_s1, 1'b0} +
+      {{(RULE_W - AMV_OUT_DELAY_FIELD_W - SCALE_FRAC - 1) {1'b0}}, margin_next_s1, {SCALE_FRAC{1'b0}}};
+  wire [RULE_W-1:0] throttle_have = {1'b0, delay_rows_s1} +
+      {{(RULE_W - AMV_OUT_DELAY_FIELD_W - SCALE_FRAC) {1'b0}}, margin_rows_s1, {SCALE_FRAC{1'b0}}};
+  wire [RULE_W-1:0] throttle_need = {{(RULE_W - SCALE_W) {1'b0}}, scale_y_s1} + THROTTLE_ROWS;
+
   reg [FLAGS_W-1:0] flags_s2;
   reg [FIELD_W-1:0] views_s2;
   reg [FIELD_W-1:0] row_step_s2;
@@ -244,6 +287,11 @@ module amv_config_check (
   reg [PRODUCT_W-1:0] buffer_reach_s2;
   reg [AMV_PANEL_SIZE_H_W-1:0] panel_h_s2;
   reg [AMV_OUT_DELAY_FIELD_W-1:0] margin_rows_s2;
+  reg [RULE_W-1:0] token_have_s2;
+  reg [RULE_W-1:0] token_need_s2;
+  reg [RULE_W-1:0] throttle_have_s2;
+  reg [RULE_W-1:0] throttle_need_s2;
+  reg held_short_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,6 +303,11 @@ module amv_config_check (
       buffer_reach_s2 <= {PRODUCT_W{1'b0}};
       panel_h_s2 <= {AMV_PANEL_SIZE_H_W{1'b0}};
       margin_rows_s2 <= {AMV_OUT_DELAY_FIELD_W{1'b0}};
+      token_have_s2 <= {RULE_W{1'b0}};
+      token_need_s2 <= {RULE_W{1'b0}};
+      throttle_have_s2 <= {RULE_W{1'b0}};
+      throttle_need_s2 <= {RULE_W{1'b0}};
+      held_short_s2 <= 1'b0;
     end else begin
       flags_s2 <= flags_s1;
       views_s2 <= views_s1;
@@ -264,6 +317,11 @@ module amv_config_check (
       buffer_reach_s2 <= (delay_lines_s1 > DELAY_BEHIND) ? buffer_product : {PRODUCT_W{1'b0}};
       panel_h_s2 <= panel_h_s1;
       margin_rows_s2 <= margin_rows_s1;
+      token_have_s2 <= token_have;
+      token_need_s2 <= token_need;
+      throttle_have_s2 <= throttle_have;
+      throttle_need_s2 <= throttle_need;
+      held_short_s2 <= held_short_s1;
     end
   end
 
@@ -283,6 +341,13 @@ module amv_config_check (
   wire bad_bottom_s2 = (bottom_reach >= bottom_limit);
   wire bad_buffer_s2 = (INLINE != 0) & (buffer_reach_s2 + margin_scaled >= WINDOW_LIMIT);
 
+  // Granted rows that would wait for a render at full rate
+  // A granted row waits when its row plus the margin reaches the token row of the source row still
+  // being rendered (token rule), or when the throttle holds a source row past its line and fewer
+  // rows than a line period's retire lie between that row's start and its first reader.
+  wire bad_token_s2 = (INLINE != 0) & (token_have_s2 < token_need_s2);
+  wire bad_throttle_s2 = (INLINE != 0) & held_short_s2 & (throttle_have_s2 >= throttle_need_s2);
+
   // Anti-aliasing limit of the lattice, inline build only
   reg [FLAGS_W-1:0] flags_s3;
   reg bad_antialias_s3;
@@ -292,7 +357,8 @@ module amv_config_check (
       flags_s3 <= {FLAGS_W{1'b0}};
       bad_antialias_s3 <= 1'b0;
     end else begin
-      flags_s3 <= flags_s2 | ({{(FLAGS_W - 1) {1'b0}}, bad_bottom_s2 | bad_buffer_s2} << FLAG_DELAY);
+      flags_s3 <= flags_s2 | ({{(FLAGS_W - 1) {1'b0}},
+          bad_bottom_s2 | bad_buffer_s2 | bad_token_s2 | bad_throttle_s2} << FLAG_DELAY);
       bad_antialias_s3 <= (INLINE != 0) & (sigma2_disp_s2 > amv_antialias_limit(
           views_s2, row_step_s2
       ));
@@ -319,6 +385,8 @@ module amv_config_check (
       code <= AMV_CFG_VIEW_COUNT;
     end else if (bad_antialias_s3) begin
       code <= AMV_CFG_ANTIALIAS;
+    end else if (flags_s3[FLAG_STEP]) begin
+      code <= AMV_CFG_PANEL_STEP;
     end else begin
       code <= AMV_CFG_OK;
     end

@@ -142,6 +142,8 @@ localparam integer AMV_PANEL_SIZE_W_LSB = 0;
 localparam integer AMV_PANEL_SIZE_W_W = 12;
 localparam integer AMV_PANEL_SIZE_H_LSB = 16;
 localparam integer AMV_PANEL_SIZE_H_W = 12;
+localparam integer AMV_PANEL_STEP_X_LSB = 0;
+localparam integer AMV_PANEL_STEP_X_W = 16;
 localparam integer AMV_PANEL_STEP_Y_LSB = 16;
 localparam integer AMV_PANEL_STEP_Y_W = 16;
 localparam integer AMV_LATTICE_A_LSB = 0;
@@ -171,6 +173,7 @@ localparam [7:0] AMV_CFG_DELAY = 8'd5;
 localparam [7:0] AMV_CFG_PANEL_SIZE = 8'd6;
 localparam [7:0] AMV_CFG_VIEW_COUNT = 8'd7;
 localparam [7:0] AMV_CFG_ANTIALIAS = 8'd8;
+localparam [7:0] AMV_CFG_PANEL_STEP = 8'd9;
 
 // Register set as handed to the stages: shadow word i at bits 32 i + 31 .. 32 i
 localparam integer AMV_SET_W = 992;
