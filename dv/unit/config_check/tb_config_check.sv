@@ -24,8 +24,8 @@ module tb_config_check;
 
   int errors = 0;
   int checks = 0;
-  int seen_m2m[9];
-  int seen_inline[9];
+  int seen_m2m[10];
+  int seen_inline[10];
 
   always_comb begin
     for (int word = 0; word < SHADOW_WORDS; word++) set[32*word+:32] = words[word];
@@ -83,6 +83,29 @@ module tb_config_check;
     endcase
   endfunction
 
+  // Token rule of the inline build: the last row granted with a line clears the token row of the
+  // source row still being rendered (interface specification, Supported range of the inline build)
+  function automatic bit token_refused(input longint step_y, input longint delay, input longint margin);
+    longint grain = 4096;
+    for (int bit_index = 11; bit_index >= 0; bit_index--) begin
+      if (step_y[bit_index]) grain = longint'(1) << bit_index;
+    end
+    return 4096 * (margin + 1) - grain > (delay - 2) * step_y;
+  endfunction
+
+  // Throttle rule of the inline build: a held source row must start at least a line period's
+  // retire ahead of its first reader
+  function automatic bit throttle_refused(input longint step_y, input longint delay,
+                                          input longint margin);
+    bit holds = (delay - 1) * step_y >= (48 - margin) * 4096;
+    return holds && step_y > (47 - 2 * margin) * 4096;
+  endfunction
+
+  // Panel step limits of either build: the box keeps 3 sigma of an unwarped splat
+  function automatic bit step_refused(input longint step_x, input longint step_y);
+    return ((623 * step_x * step_x) >> 24) > 27926 || ((623 * step_y * step_y) >> 24) > 25600;
+  endfunction
+
   // Code of the configuration error table, lowest first
   function automatic int expected_code(input bit inline_build);
     int in_size = words[word_of(AMV_REG_IN_SIZE)];
@@ -97,6 +120,7 @@ module tb_config_check;
     int a = lattice[3:0];
     int b = lattice[7:4];
     int n = lattice[15:12];
+    int step_x = words[word_of(AMV_REG_PANEL_STEP)][15:0];
     int step_y = words[word_of(AMV_REG_PANEL_STEP)][31:16];
     int delay = out_delay[5:0];
     int margin = out_delay[21:16];
@@ -113,12 +137,15 @@ module tb_config_check;
     if (step_y * (view_h - 1) / 4096 + margin >= panel_h + 48) return 5;
     if (inline_build && (delay_rows < 20 * 4096 || delay_rows > 32 * 4096)) return 5;
     if (inline_build && step_y * (delay - 5) >= (48 - margin) * 4096) return 5;
+    if (inline_build && token_refused(step_y, delay, margin)) return 5;
+    if (inline_build && throttle_refused(step_y, delay, margin)) return 5;
     if (panel[11:0] > 3840 || panel[27:16] > 2160) return 6;
     if (count == 0 || count > 9) return 7;
     if (inline_build) begin
       while ((a * row_step + b) % n != 0) row_step++;
       if (words[word_of(AMV_REG_SIGMA2_DISP)][15:0] > antialias_limit(n, row_step)) return 8;
     end
+    if (step_refused(step_x, step_y)) return 9;
     return 0;
   endfunction
 
@@ -198,6 +225,44 @@ module tb_config_check;
                 0, want);
   endtask
 
+  // Accept the largest margin at a delay and refuse one more in the inline build
+  task automatic margin_edge(input int step_y, input int delay, input int largest);
+    margin_set(180, 720, step_y, delay, largest);
+    check_codes($sformatf("step %0d, delay %0d, margin %0d", step_y, delay, largest), 0, 0);
+    margin_set(180, 720, step_y, delay, largest + 1);
+    check_codes($sformatf("step %0d, delay %0d, margin %0d", step_y, delay, largest + 1),
+                largest >= 23 ? 5 : 0, 5);
+  endtask
+
+  // A set of the given view and panel height, step and OUT_DELAY, all else as the base set
+  task automatic stream_set(input int view_w, input int view_h, input int panel_h, input int step,
+                            input int delay, input int margin);
+    margin_set(view_h, panel_h, step[31:16], delay, margin);
+    set_field(AMV_REG_IN_SIZE, 0, 11, view_w);
+    set_field(AMV_REG_PANEL_STEP, 0, 16, step[15:0]);
+  endtask
+
+  // Draw a delay and margin near the edges of the token and throttle rules
+  task automatic random_rule_case();
+    static int steps[] = '{8192, 4096, 6144, 12288, 16384, 5461, 8193, 4660, 3072, 10240};
+    int step_y = $urandom_range(3) == 0 ? $urandom_range(1024, 26256) : steps[$urandom_range(9)];
+    int delay = (20 * 4096 + step_y - 1) / step_y + $urandom_range(12 * 4096 / step_y + 1);
+    int edges[4];
+    int margin;
+    int grain = step_y & -step_y;
+    if (grain > 4096 || step_y % 4096 == 0) grain = 4096;
+    edges[0] = ((delay - 2) * step_y + grain) / 4096 - 1;
+    edges[1] = 48 - (delay - 1) * step_y / 4096;
+    edges[2] = (47 * 4096 - step_y) / 8192;
+    edges[3] = 48 - (delay - 5) * step_y / 4096;
+    margin = edges[$urandom_range(3)] + $urandom_range(2) - 1;
+    if (margin < 0 || margin > 24) margin = $urandom_range(24);
+    if (delay > 63) delay = 63;
+    margin_set(180, 720, step_y, delay, margin);
+    check($sformatf("token and throttle rules: step %0d, delay %0d, margin %0d", step_y, delay,
+                    margin));
+  endtask
+
   // Draw a set around both margin rules
   task automatic random_margin_case();
     static int steps[] = '{2048, 2731, 3072, 4096, 5120, 6144, 8192, 9216, 16384};
@@ -224,7 +289,7 @@ module tb_config_check;
 
   task automatic random_case();
     base_set();
-    for (int field = 0; field < 12; field++) begin
+    for (int field = 0; field < 13; field++) begin
       if ($urandom_range(4) != 0) continue;
       case (field)
         0: set_field(AMV_REG_IN_SIZE, 0, 11, edge_value('{64, 1920}, 11));
@@ -235,10 +300,11 @@ module tb_config_check;
         5: set_field(AMV_REG_IN_FORMAT, 0, 1, $urandom_range(1));
         6: set_field(AMV_REG_OUT_DELAY, 0, 6, edge_value('{10, 16, 20, 32}, 6));
         7: set_field(AMV_REG_OUT_DELAY, 16, 6, edge_value('{23, 32}, 6));
-        8: set_field(AMV_REG_PANEL_STEP, 16, 16, edge_value('{4096, 8192, 16384}, 16));
+        8: set_field(AMV_REG_PANEL_STEP, 16, 16, edge_value('{4096, 8192, 16384, 26256}, 16));
         9: set_field(AMV_REG_PANEL_SIZE, 0, 12, edge_value('{3840}, 12));
         10: set_field(AMV_REG_PANEL_SIZE, 16, 12, edge_value('{2160}, 12));
-        default: set_field(AMV_REG_VIEW_CFG, 0, 4, $urandom_range(15));
+        11: set_field(AMV_REG_VIEW_CFG, 0, 4, $urandom_range(15));
+        default: set_field(AMV_REG_PANEL_STEP, 0, 16, edge_value('{8192, 27423, 32768}, 16));
       endcase
     end
     if ($urandom_range(1) == 0) begin
@@ -253,6 +319,10 @@ module tb_config_check;
     static int step_values[] = '{4096, 8192, 8191, 8193, 12288, 5461};
     // Delays of at most 5 lines, each at the smallest step that brings it to 20 rows
     static int short_delays[4][2] = '{'{5, 16384}, '{4, 20480}, '{3, 27307}, '{2, 40960}};
+    // Largest margins at steps 2.0 (delays 10 to 16), 1.0 (20 to 32) and 3.0 (7 to 10)
+    static int margins_step2[] = '{16, 18, 20, 22, 22, 22, 22};
+    static int margins_step1[] = '{18, 19, 20, 21, 22, 23, 23, 23, 23, 23, 22, 21, 20};
+    static int margins_step3[] = '{15, 18, 21, 22};
 
     base_set();
     repeat (4) @(posedge clk);
@@ -319,23 +389,68 @@ module tb_config_check;
 
     $display("config_check: margin rules of the last source row and the line buffer");
     bottom_edge(180, 8192, 10, 8);
-    bottom_edge(180, 8192, 16, 23);
-    bottom_edge(1080, 4096, 20, 23);
+    bottom_edge(180, 8192, 16, 22);
+    bottom_edge(1080, 4096, 25, 23);
     bottom_edge(1080, 2048, 40, 0);
     bottom_edge(1080, 8192, 10, 0);
     buffer_case(4096, 32, 20, 0);
     buffer_case(4096, 32, 21, 5);
-    buffer_case(8192, 16, 23, 0);
+    buffer_case(8192, 16, 22, 0);
     buffer_case(2048, 63, 18, 0);
     buffer_case(2048, 63, 19, 5);
     foreach (short_delays[i]) begin
       for (int margin = 0; margin <= 23; margin++) begin
         margin_set(180, 2160, short_delays[i][1], short_delays[i][0], margin);
-        check_codes($sformatf("delay %0d at step %0d, margin %0d", short_delays[i][0],
-                              short_delays[i][1], margin), 0, 0);
+        check($sformatf("delay %0d at step %0d, margin %0d", short_delays[i][0],
+                        short_delays[i][1], margin));
       end
     end
     for (int index = 0; index < RANDOM_CASES / 2; index++) random_margin_case();
+
+    $display("config_check: token and throttle rules of the inline delay and margin");
+    foreach (margins_step2[i]) margin_edge(8192, i + 10, margins_step2[i]);
+    foreach (margins_step1[i]) margin_edge(4096, i + 20, margins_step1[i]);
+    foreach (margins_step3[i]) margin_edge(12288, i + 7, margins_step3[i]);
+    margin_edge(6144, 14, 17);
+    margin_edge(6144, 15, 19);
+    margin_edge(6144, 16, 20);
+    margin_edge(6144, 17, 22);
+    margin_edge(6144, 21, 22);
+    stream_set(256, 32, 38, 32'h2000_1000, 10, 23);
+    check_codes("256x32 at step 2.0 down, delay 10, margin 23", 0, 5);
+    stream_set(256, 32, 38, 32'h2000_1000, 11, 19);
+    check_codes("256x32 at step 2.0 down, delay 11, margin 19", 0, 5);
+    stream_set(256, 32, 38, 32'h2000_1000, 11, 18);
+    check_codes("256x32 at step 2.0 down, delay 11, margin 18", 0, 0);
+    stream_set(64, 32, 24, 32'h2000_1000, 10, 8);
+    check_codes("64x32 at step 2.0 down, delay 10, margin 8", 0, 0);
+    stream_set(64, 40, 40, 32'h2000_1B13, 10, 1);
+    check_codes("64x40 at step 2.0 down, delay 10, margin 1", 0, 0);
+    for (int index = 0; index < RANDOM_CASES / 2; index++) random_rule_case();
+
+    $display("config_check: panel step limits");
+    stream_set(64, 32, 24, 32'h2000_6B1F, 10, 8);
+    check_codes("step 0x6B1F across", 0, 0);
+    stream_set(64, 32, 24, 32'h2000_6B20, 10, 8);
+    check_codes("step 0x6B20 across", 9, 9);
+    stream_set(64, 32, 24, 32'h2000_A000, 10, 8);
+    check_codes("step 10.0 across", 9, 9);
+    stream_set(64, 32, 24, 32'h2000_FFFF, 10, 8);
+    check_codes("step 0xFFFF across", 9, 9);
+    stream_set(320, 180, 1200, 32'h6690_2000, 4, 8);
+    check_codes("step 0x6690 down", 0, 0);
+    stream_set(320, 180, 1200, 32'h6691_2000, 4, 8);
+    check_codes("step 0x6691 down", 9, 9);
+    stream_set(320, 180, 1200, 32'h6691_2000, 4, 24);
+    check_codes("step 0x6691 down with margin 24", 5, 5);
+    for (int step = 16'h6B00; step <= 16'h6B40; step++) begin
+      stream_set(64, 32, 24, 32'h2000_0000 | step, 10, 8);
+      check($sformatf("step %h across", step));
+    end
+    for (int step = 16'h6680; step <= 16'h66A0; step++) begin
+      stream_set(320, 180, 1200, step << 16 | 32'h2000, 4, 8);
+      check($sformatf("step %h down", step));
+    end
 
     $display("config_check: every lattice and the anti-aliasing limit of each");
     for (int fields = 0; fields < 'h1000; fields++) begin

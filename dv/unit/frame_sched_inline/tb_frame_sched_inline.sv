@@ -660,12 +660,13 @@ module tb_frame_sched_inline;
     set_margin_high.words[WORD_OUT_DELAY] = (33 << 16) | 12;
 
     // Edges of the margin and anti-aliasing limits, from the tables of the interface
-    // specification: N = 9 with row step 3 (A 2, B 3) and 0 (A 1, B 0), N = 5 with row step 3
-    // (A 4, B 3) and 1 (A 7, B 13, both taken modulo N)
-    add_limit_set(32'h20, 23, 417, 9, 2, 3, 8'd0);
-    add_limit_set(32'h21, 24, 417, 9, 2, 3, 8'd5);
-    add_limit_set(32'h22, 23, 418, 9, 2, 3, 8'd8);
-    add_limit_set(32'h23, 24, 418, 9, 2, 3, 8'd5);
+    // specification: 20 rows, the largest margin at a delay of 12 lines and a step of 2, N = 9
+    // with row step 3 (A 2, B 3) and 0 (A 1, B 0), N = 5 with row step 3 (A 4, B 3) and 1 (A 7,
+    // B 13, both taken modulo N)
+    add_limit_set(32'h20, 20, 417, 9, 2, 3, 8'd0);
+    add_limit_set(32'h21, 21, 417, 9, 2, 3, 8'd5);
+    add_limit_set(32'h22, 20, 418, 9, 2, 3, 8'd8);
+    add_limit_set(32'h23, 21, 418, 9, 2, 3, 8'd5);
     add_limit_set(32'h24, 8, 348, 9, 1, 0, 8'd0);
     add_limit_set(32'h25, 8, 349, 9, 1, 0, 8'd8);
     add_limit_set(32'h26, 8, 228, 5, 4, 3, 8'd0);
