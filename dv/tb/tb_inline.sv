@@ -1323,6 +1323,25 @@ module tb_inline;
       config_error_frame(0, "margin above 23 rows", AMV_REG_OUT_DELAY,
                          32'(delay) | 32'(meta("margin_high")) << 16, AMV_CFG_DELAY, taken);
     end
+
+    // The smallest margin that the token rule refuses at the set's delay and step
+    if (taken) begin
+      longint step_y = meta("step_y");
+      longint grain = 4096;
+      longint margin_wait;
+      for (int bit_index = 11; bit_index >= 0; bit_index--) begin
+        if (step_y[bit_index]) grain = longint'(1) << bit_index;
+      end
+      margin_wait = ((delay - 2) * step_y + grain) / 4096;
+      if (margin_wait <= 23) begin
+        config_error_frame(0, $sformatf("margin %0d at which granted rows would wait", margin_wait),
+                           AMV_REG_OUT_DELAY, 32'(delay) | 32'(margin_wait) << 16, AMV_CFG_DELAY, taken);
+      end
+    end
+    if (taken) begin
+      config_error_frame(0, "panel step 0x6B20 across", AMV_REG_PANEL_STEP,
+                         32'(meta("step_y")) << 16 | 32'h6B20, AMV_CFG_PANEL_STEP, taken);
+    end
     if (taken) config_error_frame(0, "top/bottom input", AMV_REG_IN_FORMAT, 32'h5, AMV_CFG_PACKING, taken);
     if (taken) begin
       config_error_frame(0, "SIGMA2_DISP one above the limit", AMV_REG_SIGMA2_DISP,

@@ -662,6 +662,7 @@ module tb_m2m;
     cases.push_back('{AMV_REG_VIEW_CFG, {16'h1000, 12'd0, 4'd0}, 7, "view count 0"});
     cases.push_back('{AMV_REG_VIEW_CFG, {16'h1000, 12'd0, 4'd10}, 7, "view count 10"});
     cases.push_back('{AMV_REG_OUT_DELAY, {10'd0, 6'd24, 10'd0, 6'd12}, 5, "margin 24 rows"});
+    cases.push_back('{AMV_REG_PANEL_STEP, 32'h2000_6B20, 9, "panel step 0x6B20 across"});
 
     foreach (cases[i]) begin
       $display("config_error: %s, code %0d", cases[i].what, cases[i].code);
