@@ -183,11 +183,14 @@ TESTS["cut_resize"] = Case(clips=(0, 1, 2), cut=(0, 2, 0), sizes={1: RESIZE, 2: 
                                         for name, value in resized_words(*RESIZE).items())
                            + ((0, 1, "w", "COMMIT", 1),))
 
-# The test lattice at its anti-aliasing limit and the largest margin, each one step beyond it in a
-# refused frame, and a valid frame after each of those
+# The test lattice at its anti-aliasing limit and at 22 rows, the largest margin that the token and
+# throttle rules accept at a step of 2 (from a delay of 13 lines), with a margin above 23 rows and a
+# SIGMA2_DISP one above the limit in refused frames, and a valid frame after each of those
 LIMIT_WORDS = dict(e2e.register_words(), SIGMA2_DISP=config.antialias_limit(e2e.register_words()))
-TESTS["limits"] = Case(clips=(2, 0, 3, 1), registers=LIMIT_WORDS, margin=inline.MARGIN_MAX,
-                       refused={0: {"OUT_DELAY": DELAY_DEFAULT | (inline.MARGIN_MAX + 1) << 16},
+LIMIT_DELAY = 13
+LIMIT_MARGIN = 22
+TESTS["limits"] = Case(clips=(2, 0, 3, 1), registers=LIMIT_WORDS, delay=LIMIT_DELAY, margin=LIMIT_MARGIN,
+                       refused={0: {"OUT_DELAY": LIMIT_DELAY | (inline.MARGIN_MAX + 1) << 16},
                                 2: {"SIGMA2_DISP": LIMIT_WORDS["SIGMA2_DISP"] + 1}})
 
 
