@@ -189,9 +189,13 @@ Test                     Covers
                          ``SIGMA2_DISP`` on both sides of its anti-aliasing
                          limit, margins and delays at several vertical steps,
                          both sides of the last-row and line buffer margin
-                         rules, 4,000 random sets, 2,000 more around the
-                         margin rules and a reset, with every code expected at
-                         least once
+                         rules, the largest margin and the next one under the
+                         token and throttle rules at steps of 1.0, 1.5, 2.0
+                         and 3.0, both sides of the panel step limits across
+                         and down, 4,000 random sets, 2,000 more around the
+                         margin rules, 2,000 around the token and throttle
+                         rules and a reset, with every code expected at least
+                         once
 ``ctrl_regs``            Register block: access rules, interrupts, error
                          details with the illegal-request fields, shadow commit
                          at slot start, withdrawal and the meeting points
@@ -323,8 +327,9 @@ descriptor queue (``desc_queue``), resets (``core_reset``, ``core_reset_desc``,
 requests (``illegal_axi``, see *Illegal AXI requests* below).
 
 ``config_error`` refuses one out-of-range field at a time, a margin of 24 rows
-among them (code 5), and then starts a slot with ``SIGMA2_DISP`` at 0xFFFF and
-a margin of 23 rows, which the memory-to-memory build must accept.
+(code 5) and a horizontal panel step of 0x6B20 (code 9) among them, and then
+starts a slot with ``SIGMA2_DISP`` at 0xFFFF and a margin of 23 rows, which
+the memory-to-memory build must accept.
 ``e2e_margin`` (``make top-e2e_margin``) sends a frame whose set holds a
 margin of 24 rows, which is refused with the model's code (5) and not
 counted in ``CNT_FRAMES_IN``, then a frame at the largest margin, 23 rows at a
@@ -494,14 +499,19 @@ Test                   Stimulus and checks beyond the above
 ``panel_reset_video``  A panel reset in mid-frame with the output flowing, no
                        panel pixel until the next frame, ``CNT_OUT_DISCARD``
                        counting, then the next frame checked
-``config_error``       Delays of 9 and 17 lines, a margin of 24 rows, top/bottom
-                       input, ``SIGMA2_DISP`` one above the limit of the test
-                       lattice (418 at N = 9, s = 6), and that value with a
-                       margin of 24 rows: each frame is refused with the
-                       model's code in ``ERROR_INFO`` (5, 5, 5, 4, 8 and 5), no
-                       panel pixel and no change of ``CNT_FRAMES_IN``
+``config_error``       Delays of 9 and 17 lines, a margin of 24 rows, the
+                       smallest margin that the token rule refuses at the
+                       delay of 12 lines (21 rows), a horizontal panel step of
+                       0x6B20, top/bottom input, ``SIGMA2_DISP`` one above the
+                       limit of the test lattice (418 at N = 9, s = 6), and
+                       that value with a margin of 24 rows: each frame is
+                       refused with its code in ``ERROR_INFO`` (5, 5, 5, 5, 9,
+                       4, 8 and 5), no panel pixel and no change of
+                       ``CNT_FRAMES_IN``
 ``limits``             Four frames into an always-ready sink, at the test
-                       lattice's limit of 417 and a margin of 23 rows. Frame 0
+                       lattice's limit of 417 and a margin of 22 rows, the
+                       largest that a step of 2 accepts, at a delay of 13
+                       lines. Frame 0
                        carries a margin of 24 rows and frame 2 a
                        ``SIGMA2_DISP`` of 418, and each is refused as in
                        ``config_error``, sent at one pixel a cycle. After each
@@ -1147,6 +1157,31 @@ Target                         Result                                           
 
 The top-level tests were not run again. Their sets pass the new rules in
 ``test_generator_sets.py``.
+
+With the token, throttle and panel step rules these ran on the tree of commit
+d8e96c4, seed 1, one or two at a time. Times that were not recorded are left
+out:
+
+================================  ============================================  ==============
+Target                            Result                                        Processor time
+================================  ============================================  ==============
+``make unit-config_check``        Passes, 17,210 checks without a mismatch,     under 1 s
+                                  code 9 expected in 278 memory-to-memory and
+                                  140 inline sets. On the check before the
+                                  rules the same testbench finds 853
+                                  mismatches
+``make unit-frame_sched``         Passes                                        \-
+``make unit-frame_sched_inline``  Passes, 7 refused limit sets                  \-
+``make inline-config_error``      Passes with codes 5, 5, 5, 5, 9, 4, 8 and 5   \-
+``make top-config_error``         Passes, code 9 for the step 0x6B20 across     \-
+``make inline-limits``            Passes at a delay of 13 lines and 22 rows.    8 min wall
+                                  Both frames match the model in every pixel
+                                  (100 % and 99.972 % within 2 codes of
+                                  float64), sums balance, ``CNT_OUT_WAIT``,
+                                  ``CNT_LATE`` and ``CNT_EARLY`` stay at zero
+``make model-test``               407 tests pass. The model does not yet        49 s
+                                  carry the new rules
+================================  ============================================  ==============
 
 Long tests
 ----------
