@@ -223,9 +223,13 @@ Test                     Covers
                          ``SIGMA2_DISP`` on both sides of its anti-aliasing
                          limit, margins and delays at several vertical steps,
                          both sides of the last-row and line buffer margin
-                         rules, 4,000 random sets, 2,000 more around the
-                         margin rules and a reset, with every code expected at
-                         least once
+                         rules, the largest margin and the next one under the
+                         token and throttle rules at steps of 1.0, 1.5, 2.0
+                         and 3.0, both sides of the panel step limits across
+                         and down, 4,000 random sets, 2,000 more around the
+                         margin rules, 2,000 around the token and throttle
+                         rules and a reset, with every code expected at least
+                         once
 ``ctrl_regs``            Register block: access rules, interrupts, error
                          details with the illegal-request fields, shadow commit
                          at slot start, withdrawal and the meeting points
@@ -557,12 +561,15 @@ Test                   Stimulus and checks beyond the above
 ``panel_reset_video``  A panel reset in mid-frame with the output flowing, no
                        panel pixel until the next frame, ``CNT_OUT_DISCARD``
                        counting, then the next frame checked
-``config_error``       Delays of 9 and 17 lines, a margin of 24 rows, top/bottom
-                       input, ``SIGMA2_DISP`` one above the limit of the test
-                       lattice (418 at N = 9, s = 6), and that value with a
-                       margin of 24 rows: each frame is refused with the
-                       model's code in ``ERROR_INFO`` (5, 5, 5, 4, 8 and 5), no
-                       panel pixel and no change of ``CNT_FRAMES_IN``
+``config_error``       Delays of 9 and 17 lines, a margin of 24 rows, the
+                       smallest margin that the token rule refuses at the
+                       delay of 12 lines (21 rows), a horizontal panel step of
+                       0x6B20, top/bottom input, ``SIGMA2_DISP`` one above the
+                       limit of the test lattice (418 at N = 9, s = 6), and
+                       that value with a margin of 24 rows: each frame is
+                       refused with its code in ``ERROR_INFO`` (5, 5, 5, 5, 9,
+                       4, 8 and 5), no panel pixel and no change of
+                       ``CNT_FRAMES_IN``
 ``limits``             Four frames into an always-ready sink, at the test
                        lattice's limit of 417 and a delay of 16 lines with a
                        margin of 22 rows, the largest that the delay and
@@ -1335,6 +1342,24 @@ float64. The late-drop set was also sent with its eight views spread evenly
 over the baseline instead, at one pixel a cycle and at a pixel every five
 cycles. Both dropped weight as late (2,609,015 and 1,180,839), and neither
 fired the assertion, so the test keeps the view positions of the clip tests.
+
+With the token, throttle and panel step rules in the check, these ran on the
+tree of commit d8e96c4, seed 1, one or two at a time. Times that were not
+recorded are left out:
+
+================================  ============================================  ==============
+Target                            Result                                        Processor time
+================================  ============================================  ==============
+``make unit-config_check``        Passes, 17,210 checks without a mismatch,     under 1 s
+                                  code 9 expected in 278 memory-to-memory and
+                                  140 inline sets. On the check before the
+                                  rules the same testbench finds 853
+                                  mismatches
+``make unit-frame_sched``         Passes                                        \-
+``make unit-frame_sched_inline``  Passes, 7 refused limit sets                  \-
+``make inline-config_error``      Passes with codes 5, 5, 5, 5, 9, 4, 8 and 5   \-
+``make top-config_error``         Passes, code 9 for the step 0x6B20 across     \-
+================================  ============================================  ==============
 
 Long tests
 ----------

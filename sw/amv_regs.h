@@ -85,6 +85,7 @@
 #define AMV_CFG_PANEL_SIZE          6u
 #define AMV_CFG_VIEW_COUNT          7u
 #define AMV_CFG_ANTIALIAS           8u
+#define AMV_CFG_PANEL_STEP          9u
 
 /* AXI clients, the ARID or AWID reported in ERROR_INFO */
 #define AMV_RD_CLIENT_WARP_FETCH    0u
