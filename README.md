@@ -68,10 +68,13 @@ What works today, each covered by the tests named in `doc/verification.rst`:
   window clear behind every unit's frame-end token, and the panel-clock output
   path with its reset rules. A frame without a render is dropped at the
   stream input, so it never reaches the source-line buffer.
-- The supported range of the inline build in its configuration check: a
-  `SIGMA2_DISP` above the one-pass anti-aliasing limit of the lattice and, in
-  both builds, a margin above 23 rows are refused as configuration errors
-  (doc/interface.rst, Supported range of the inline build).
+- The supported range in the configuration check: in the inline build a
+  `SIGMA2_DISP` above the one-pass anti-aliasing limit of the lattice and a
+  delay and margin that would make a granted row wait (the token and throttle
+  rules), and in both builds a margin above 23 rows and a panel step whose
+  unwarped splat the bounding box cannot hold, are refused as configuration
+  errors (doc/interface.rst, Supported range of the inline build and Panel
+  step limits).
 - Inline input recovery: an early start of frame is taken at once, with the
   ended frame's analysis aborted instead of padded and the window clearing
   only the rows that hold contributions, and a solve still running at a start
@@ -135,7 +138,7 @@ simulation), and the full-size measurements below have targets of their own.
 | Item | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Four solves at 192x108, every cell at the four-point cap, from the solve start to the last warp write response | 7.0 M cycles | 5,345,592 cycles | `make unit-solve_stage-full` |
-| Warp vertices within 0.5 pixel of a float64 solution, 192x108 | 99.9 % | 100 % (82,944 of 82,944) | `make unit-solve_stage-full` |
+| Warp vertices within 0.5 pixel of a float64 solution of the same assembled system (SciPy `solveh_banded` of the model's bit-accurate assembly, every record of the design's assembly cores checked against it), 192x108 | 99.9 % | 100 % (82,944 of 82,944) | `make unit-solve_stage-full` on commit 2df22a5 |
 | Warp vertices within 0.5 pixel, 32x18 grids (bit-exact warps against the model) | 99.9 % | 100 % | `make unit-solve_stage`, `make top-e2e_warp` |
 | Assembly cycles per vertex at the four-point cap | 111 | 96 | `make unit-asm_feed_cap` |
 | LDLT cycles per column at band 109, n = 20,736 | 111 | 110.8 | `make unit-ldlt_engine-full` |
@@ -183,7 +186,9 @@ current tree and the weaknesses found so far. The verification plan
 | Issue | Kind | Reason or figure |
 | --- | --- | --- |
 | Inline analysis rate | Partly measured | `make inline-target` takes one full-resolution 1080p frame and `make inline-stream-full` two whole half-resolution side-by-side frames in a row at the 1080p60 line timing, each with `vin_tready` low 9 cycles in all, at its start of frame. No run has streamed more than two whole frames, or two full-resolution frames in a row. |
-| Twice the baseline inline at 1080p | Restriction | The configuration check refuses a margin above 23 rows. At 1080p and a `SIGMA2_DISP` of 417, views at twice the baseline (-0.5 to 1.5 at baseline scale 2) need a margin of 27 rows for a keystone of 11 pixels by the model, so the inline build renders them only up to a keystone of 9 pixels (doc/interface.rst, Supported range of the inline build). The 320x180 `baseline2` tests are not affected. |
+| Twice the baseline inline at 1080p | Restriction | At a vertical step of 2 the token and throttle rules accept at most 16, 18, 20 and 22 rows at delays of 10, 11, 12 and 13 to 16 lines. At 1080p and a `SIGMA2_DISP` of 417, views at twice the baseline (-0.5 to 1.5 at baseline scale 2) need a margin of 27 rows for a keystone of 11 pixels by the model, so the inline build renders them only up to a keystone of 8 pixels (21 rows), at a delay of at least 13 lines (doc/interface.rst, Supported range of the inline build). The 320x180 `baseline2` tests are not affected. |
+| Delay and margin rules | Restriction | The token rule takes every line offset, so at a vertical step with few trailing zero bits (0x1555, 0x2001) it refuses a few pairs that a short frame would not make wait. The throttle rule keeps one line period more than a render at full rate needs: the model's full-rate timing (`make model-test`, `test_inline.py`) finds 11 refused edge pairs, such as 14 lines and 23 rows at a step of 2, at which the held row ends in the line period in which its first dependent row is granted. |
+| Warp stretch | Restriction | The configuration check refuses a panel step above 0x6B1F across or 0x6690 down (code 9), where an unwarped splat's 3 sigma leaves the bounding box. A warp that stretches splats further cannot be refused at configuration time, and such a frame is rendered with its boxes clipped, outside the range in which the output meets the float64 target (doc/interface.rst, Panel step limits). |
 | Core clock | Missed timing | `make synth` on commit bc1bc26 gives -10 ps in both builds by the layout estimate (best figure after -111 ps, -30 ps and -39 ps in earlier runs). The latest path runs from a read enable to the enable pin of a fakeregfile_32x46 inside a RAM wrapper, timed against the share of the period that synthesis guesses for the wrapper border, and every unit that holds such a wrapper meets setup in layout (doc/synthesis.rst, Results). |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. In layout the units that hold them meet setup at the slow corner with 20 ps to 143 ps (`make pnr`). |
 | LDLT lanes at full size | Missed timing in layout | `amv_ldlt_lanes` at 112 lanes routes with no violation and is proved equal to its RTL, but misses setup by 163.1 ps from the lane bank's read register to the `operand_a` output behind its 667 ps output budget. `make pnr` lays out the 32-lane form, which passes. |
