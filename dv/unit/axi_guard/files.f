@@ -13,5 +13,7 @@ dv/checkers/amv_reg_slice_bind.sv
 dv/checkers/amv_axi_checker.sv
 dv/checkers/amv_axi_guard_checker.sv
 dv/checkers/amv_axi_guard_bind.sv
+dv/checkers/amv_edge_checker.sv
+dv/checkers/amv_axi_guard_edge_bind.sv
 dv/bfm/amv_axi_dram.sv
 dv/unit/axi_guard/tb_axi_guard.sv
