@@ -6,7 +6,7 @@ Every unit that uses DRAM is a client of one of two arbiters, the read arbiter
 meet in the AXI port guard (``amv_axi_guard``), which drives the block's AXI4
 master port and keeps it legal when the core is reset with transactions in
 flight. The arbiters run on the core clock and reset. The guard runs on the
-core clock and on its own reset, ``por_n``.
+core clock and on its own reset, ``por_n``, and it gives the core its reset.
 
 Arbitration
 -----------
@@ -146,24 +146,27 @@ data is not complete. It takes write data from the core only for addresses it
 has accepted, and presents it on the port only after the address has been
 accepted there, so W never runs ahead of AW.
 
-When ``rst_n`` is asserted, the guard closes its core side at once:
-``core_arready``, ``core_awready`` and ``core_wready`` go low, and
-``core_rvalid`` and ``core_bvalid`` stay low. The guard then does the
-following:
+The guard samples ``rst_n`` on ``clk`` through two registers and resets the
+core from that copy (``core_rst_n``). The core reset therefore takes effect at
+the second rising edge of ``clk`` after ``rst_n`` falls, and every register of
+the core, the arbiters included, changes only at clock edges. At that same
+edge the guard closes its core side: ``core_arready``, ``core_awready`` and
+``core_wready`` go low, and ``core_rvalid`` and ``core_bvalid`` stay low. Every
+core-side input of the guard's own registers is gated with the open state, so
+the values that the arbiters take in their reset never reach those registers.
+The guard then does the following:
 
 1. An address already in a slice stays valid and stable on the port until it
    is accepted.
 2. Every write burst whose address the guard has accepted is completed. Beats
    already taken from the core are sent as they are, and the remaining beats
    are sent with ``wstrb`` zero, up to and including ``wlast``. The filler
-   starts within three cycles of the assertion.
+   starts at the edge at which the core reset takes effect.
 3. ``rready`` and ``bready`` are held high, and every read beat and write
    response is absorbed without reaching the core.
 4. The core side stays closed after ``rst_n`` rises until nothing is
    outstanding: no read or write burst open, no write data left. It opens no
-   earlier than the third rising edge of ``clk`` after ``rst_n`` rises. Write
-   data from the core is taken from two cycles later, when the filler has
-   stopped.
+   earlier than the third rising edge of ``clk`` after ``rst_n`` rises.
 
 The core therefore never sees a response to a request made before its reset. A
 request that the core presents in the first cycle after its reset waits,
@@ -176,10 +179,12 @@ guard has nothing to drain.
 
 ``axi_idle`` is high, one cycle late, while nothing is outstanding and no write
 data is left. The control unit reads it for the idle status. ``por_n`` resets
-the guard itself and must never be asserted with transactions outstanding on
-the port. While ``por_n`` is low the guard drives ``rready`` and ``bready``
-low, so that no response is taken while it is in reset. Both rise in the
-first cycle after ``por_n`` rises.
+the guard itself, asserted asynchronously and released through a
+synchronizer, and must never be asserted with transactions outstanding on
+the port. It also resets the sampling registers of ``rst_n``, so the core is
+in reset from the moment ``por_n`` falls. While the guard is in reset it
+drives ``rready`` and ``bready`` low, so that no response is taken. Both rise
+in the first cycle after the reset ends.
 
 Guard ports
 ~~~~~~~~~~~
@@ -193,7 +198,9 @@ Port                 Dir    Width  Description
 ===================  =====  =====  ========================================
 ``clk``              in     1      Core clock
 ``por_n``            in     1      Power-on reset of the guard
-``rst_n``            in     1      Core reset, observed only
+``rst_n``            in     1      Core reset input, sampled on ``clk``
+``core_rst_n``       out    1      Reset of the core's registers, asserted
+                                   and released at edges of ``clk``
 ``m_axi_arsize``     out    3      Always 5 (32 bytes)
 ``m_axi_arburst``    out    2      Always INCR
 ``m_axi_awsize``     out    3      Always 5 (32 bytes)

@@ -93,22 +93,26 @@ Clocks and resets
 
 Each clock has its own reset, asserted asynchronously and released through a
 synchronizer inside the block, so the first cycle after a reset ends is the
-second rising edge of the clock after the reset input rises. No port accepts a
-transfer while the logic behind it is in reset.
+second rising edge of the clock after the reset input rises. The core reset is
+also sampled when it is asserted: it takes effect at the second rising edge of
+``clk`` after ``rst_n`` falls, and ``rst_n`` must be held low for at least two
+cycles of a running ``clk``. A transfer that completes before that edge
+completes normally. No port accepts a transfer while the logic behind it is in
+reset.
 
 Core reset alone
   The block returns to its reset state: registers at their reset values,
-  descriptor queue empty, no warp valid. ``apb_pready`` is low during the reset
-  and an APB access that was in progress when it was asserted ends with
-  ``apb_pready`` high in the first cycle after the reset ends, with read data
-  zero and ``apb_pslverr`` high. ``vin_tready`` is low during the reset and in
-  the first cycle after it, so a pixel offered in that cycle is taken in the
-  second. The AXI port guard
-  finishes the transactions already presented on the AXI port, as *AXI master
-  and clock crossing* describes, and accepts no new request from the core until
-  none is outstanding. An APB access in the first cycle after the reset ends is
-  served normally. The output FIFO toward the panel clock is emptied and its
-  read side sees no word written before the reset.
+  descriptor queue empty, no warp valid. ``apb_pready`` is low while the
+  reset is in effect, and an APB access that was in progress when it took
+  effect ends with ``apb_pready`` high in the first cycle after the reset
+  ends, with read data zero and ``apb_pslverr`` high. ``vin_tready`` is low
+  while the reset is in effect and in the first cycle after it, so a pixel
+  offered in that cycle is taken in the second. The AXI port guard finishes
+  the transactions already presented on the AXI port, as *AXI master and
+  clock crossing* describes, and accepts no new request from the core until
+  none is outstanding. An APB access in the first cycle after the reset ends
+  is served normally. The output FIFO toward the panel clock is emptied and
+  its read side sees no word written before the reset.
 
 Panel reset alone (inline build)
   The output FIFO is emptied on both sides. The core discards output until the
@@ -120,8 +124,9 @@ Panel reset alone (inline build)
 Power-on reset
   ``por_n`` resets the AXI port guard. It must be asserted together with
   ``rst_n`` at power-up and never while the AXI port has transactions
-  outstanding. While it is low, ``m_axi_rready`` and ``m_axi_bready`` are low
-  as well as every valid output of the port.
+  outstanding. The core reset takes effect at once when ``por_n`` falls.
+  While ``por_n`` is low, ``m_axi_rready`` and ``m_axi_bready`` are low as
+  well as every valid output of the port.
 
 Register map
 ------------

@@ -16,3 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'vin_tlast'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'vin_tvalid'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'vid_frame_allow'*"
 lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'vid_frame_keep'*"
+
+// The port guard samples the core reset and resets the core from that copy, and takes the same copy as data to close its core side at the edge at which the core's registers are reset
+lint_off -rule SYNCASYNCNET -file "*amv_sync_2ff.v" -match "*u_axi_guard.u_core_rst_sync.sync*"

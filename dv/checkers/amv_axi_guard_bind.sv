@@ -8,8 +8,8 @@ bind amv_axi_guard amv_axi_guard_checker #(
     .LEN_W (AMV_AXI_LEN_W)
 ) u_guard_checker (
     .clk          (clk),
-    .por_n        (por_n),
-    .rst_n        (rst_n),
+    .por_n        (por_sync_n),
+    .rst_n        (core_rst_n),
     .core_live    (core_live),
     .port_live    (port_live),
     .idle_now     (idle_now),

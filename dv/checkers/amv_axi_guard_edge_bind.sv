@@ -7,7 +7,7 @@ bind amv_axi_guard amv_edge_checker #(
     .NAME ("an input of the por_n registers")
 ) u_guard_edge_checker (
     .clk(clk),
-    .enable(por_n),
+    .enable(por_sync_n),
     .watched({
       ar_accept,
       aw_accept,

@@ -16,7 +16,7 @@ module amv_edge_checker #(
   // Flag a change between edges. A register behind these signals samples them at its next edge,
   // so a change that no edge of clk launched can fall inside its setup window.
   always @(watched) begin
-    if (enable === 1'b1 && $realtime != edge_time) begin
+    if (enable === 1'b1 && edge_time >= 0.0 && $realtime != edge_time) begin
       a_change_at_edge :
       assert (0)
       else

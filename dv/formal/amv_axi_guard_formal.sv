@@ -77,6 +77,9 @@ module amv_axi_guard_formal (
   logic m_axi_bready;
   logic axi_idle;
 
+  // Core reset as the guard gives it to the core
+  logic core_rst_n;
+
   amv_axi_guard #(
       .READS_W    (2),
       .WRITES_W   (2),
@@ -86,6 +89,7 @@ module amv_axi_guard_formal (
       .clk          (clk),
       .por_n        (por_n),
       .rst_n        (rst_n),
+      .core_rst_n   (core_rst_n),
       .core_arvalid (core_arvalid),
       .core_arready (core_arready),
       .core_arid    (core_arid),
@@ -220,7 +224,7 @@ module amv_axi_guard_formal (
   end
 
   // The core holds its requests while out of reset, and sends legal lengths
-  logic past_rst_n = 1'b0;
+  logic past_core_rst_n = 1'b0;
   logic past_ar_wait;
   logic past_aw_wait;
   logic past_w_wait;
@@ -228,7 +232,7 @@ module amv_axi_guard_formal (
   logic [15:0] past_aw;
   logic [7:0] past_w;
   always_ff @(posedge clk) begin
-    past_rst_n <= rst_n;
+    past_core_rst_n <= core_rst_n;
     past_ar_wait <= core_arvalid && !core_arready;
     past_aw_wait <= core_awvalid && !core_awready;
     past_w_wait <= core_wvalid && !core_wready;
@@ -239,7 +243,7 @@ module amv_axi_guard_formal (
 
   always_comb begin
     assume (core_arlen <= 8'd15 && core_awlen <= 8'd15);
-    if (rst_n && past_rst_n) begin
+    if (core_rst_n && past_core_rst_n) begin
       if (past_ar_wait) assume (core_arvalid && {core_arid, ar_addr, core_arlen} == past_ar);
       if (past_aw_wait) assume (core_awvalid && {core_awid, aw_addr, core_awlen} == past_aw);
       if (past_w_wait) assume (core_wvalid && {w_data, w_strb} == past_w);
@@ -288,8 +292,8 @@ module amv_axi_guard_formal (
   // Drain after a core reset until nothing is open
   logic drain;
   logic drain_next;
-  assign drain_next = (drain || !rst_n) &&
-      !(rst_n && reads_open == '0 && writes_open == '0 && beats_owed == '0);
+  assign drain_next = (drain || !core_rst_n) &&
+      !(core_rst_n && reads_open == '0 && writes_open == '0 && beats_owed == '0);
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) drain <= 1'b1;
     else drain <= drain_next;
@@ -299,7 +303,7 @@ module amv_axi_guard_formal (
   int gap;
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) gap <= 0;
-    else if ((drain || !rst_n) && beats_owed != '0 && !w_port) gap <= gap + 1;
+    else if ((drain || !core_rst_n) && beats_owed != '0 && !w_port) gap <= gap + 1;
     else gap <= 0;
   end
 
@@ -328,7 +332,7 @@ module amv_axi_guard_formal (
   // Properties
   always_ff @(posedge clk) begin
     if (started) begin
-      p_closed : assert (!(drain || !rst_n) ||
+      p_closed : assert (!(drain || !core_rst_n) ||
                          (!core_arready && !core_awready && !core_wready && !core_rvalid && !core_bvalid));
       p_ar_held : assert (!past_port_ar_wait ||
                           (m_axi_arvalid && {m_axi_arid, m_axi_araddr[8:5], m_axi_arlen} == past_port_ar));

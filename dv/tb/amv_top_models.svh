@@ -2,7 +2,7 @@
 
 amv_apb_master apb (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(core_rst_n),
     .psel(apb_psel),
     .penable(apb_penable),
     .pwrite(apb_pwrite),

@@ -26,6 +26,17 @@ module tb_inline;
   logic por_n = 1'b1;
   logic panel_rst_n = 1'b1;
 
+  // Core reset as the block applies it: rst_n sampled on clk through two registers
+  logic [1:0] core_rst_stages = 2'b00;
+  logic core_rst_n;
+
+  always @(posedge clk or negedge por_n) begin
+    if (!por_n) core_rst_stages <= 2'b00;
+    else core_rst_stages <= {core_rst_stages[0], rst_n};
+  end
+
+  assign core_rst_n = core_rst_stages[1];
+
   // Every reset asserted before the first clock edges, assertions held off up to them
   `include "dv/amv_first_edge_hold.svh"
   `AMV_FIRST_EDGE_HOLD(clk, panel_clk,
@@ -88,7 +99,7 @@ module tb_inline;
       .NAME("vin")
   ) source (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(core_rst_n),
       .tdata(vin_tdata),
       .tuser(vin_tuser),
       .tlast(vin_tlast),
@@ -129,7 +140,7 @@ module tb_inline;
   always @(posedge clk) begin
     if (apb_psel === 1'b1 && apb_penable === 1'b1 && apb_pready === 1'b1) apb_done_cycle = cycle;
     if (vin_tvalid === 1'b1 && vin_tready === 1'b1) vin_taken++;
-    if (por_n === 1'b1 && (rst_n === 1'b0 || cycle - release_cycle <= 1)) begin
+    if (por_n === 1'b1 && (core_rst_n === 1'b0 || cycle - release_cycle <= 1)) begin
       if (apb_pready !== 1'b0)
         fail($sformatf("apb_pready is %b inside the core reset", apb_pready));
       if (vin_tready !== 1'b0)
@@ -333,10 +344,19 @@ module tb_inline;
       send_lines(3, 40);
       apb.read(AMV_REG_ID, data, slverr);
       begin
-        repeat (2) @(posedge clk);
-        #(EDGE_OFFSET / 2);
-        if (!(apb_psel && apb_penable)) fail("APB read not in its access phase at the reset");
-        core_reset(12);
+        // Drop the reset input in the read's setup phase, so that the reset takes effect two
+        // edges later, in its access phase
+        fork
+          begin
+            repeat (3) @(posedge clk);
+            #(EDGE_OFFSET / 2);
+            if (!(apb_psel && apb_penable)) fail("APB read not in its access phase at the reset");
+          end
+          begin
+            @(posedge clk);
+            core_reset(12);
+          end
+        join
         reset_release = release_cycle;
       end
     join
@@ -661,7 +681,7 @@ module tb_inline;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n !== 1'b1 || por_n !== 1'b1) begin
+    if (core_rst_n !== 1'b1 || por_n !== 1'b1) begin
       if (vin_open) vin_close("reset");
       vin_user_waiting = 1'b0;
       vin_frame_lines = 0;
@@ -2209,14 +2229,14 @@ module tb_inline;
     // Start the reset synchronizers high and then assert every reset, so that each synchronized
     // reset falls with an edge. A simulator that starts its flops at zero would otherwise never
     // reset the flops behind them before the first clock edge.
-    force dut.u_core.u_core_reset.u_sync.sync = 1'b1;
-    force dut.u_core.u_guard_reset.u_sync.sync = 1'b1;
+    force dut.u_core.u_axi_guard.u_core_rst_sync.sync = 1'b1;
+    force dut.u_core.u_axi_guard.u_por_sync.u_sync.sync = 1'b1;
     force dut.u_panel_reset.u_sync.sync = 1'b1;
     force dut.u_panel_out.u_panel_reset_core.u_sync.sync = 1'b1;
     force dut.u_panel_out.u_core_reset_panel.u_sync.sync = 1'b1;
     #0.05;
-    release dut.u_core.u_core_reset.u_sync.sync;
-    release dut.u_core.u_guard_reset.u_sync.sync;
+    release dut.u_core.u_axi_guard.u_core_rst_sync.sync;
+    release dut.u_core.u_axi_guard.u_por_sync.u_sync.sync;
     release dut.u_panel_reset.u_sync.sync;
     release dut.u_panel_out.u_panel_reset_core.u_sync.sync;
     release dut.u_panel_out.u_core_reset_panel.u_sync.sync;

@@ -48,6 +48,17 @@ module tb_m2m;
   logic rst_n = 1'b1;
   logic por_n = 1'b1;
 
+  // Core reset as the block applies it: rst_n sampled on clk through two registers
+  logic [1:0] core_rst_stages = 2'b00;
+  logic core_rst_n;
+
+  always @(posedge clk or negedge por_n) begin
+    if (!por_n) core_rst_stages <= 2'b00;
+    else core_rst_stages <= {core_rst_stages[0], rst_n};
+  end
+
+  assign core_rst_n = core_rst_stages[1];
+
   // Both resets asserted before the first clock edge, assertions held off up to that edge
   `include "dv/amv_first_edge_hold.svh"
   `AMV_FIRST_EDGE_HOLD(clk, clk, #(EDGE_OFFSET); por_n = 1'b0; rst_n = 1'b0;)
@@ -103,11 +114,12 @@ module tb_m2m;
 
   // APB completions and pready during a core reset. Edge k after the reset input
   // rises sees cycle == release_cycle + k - 1; edge 3 is the first that may see pready.
+  // The reset takes effect two edges after the input falls.
   always @(posedge rst_n) release_cycle = cycle;
 
   always @(posedge clk) begin
     if (apb_psel === 1'b1 && apb_penable === 1'b1 && apb_pready === 1'b1) apb_done_cycle = cycle;
-    if (por_n === 1'b1 && apb_pready !== 1'b0 && (rst_n === 1'b0 || cycle - release_cycle <= 1)) begin
+    if (por_n === 1'b1 && apb_pready !== 1'b0 && (core_rst_n === 1'b0 || cycle - release_cycle <= 1)) begin
       fail($sformatf("apb_pready is %b inside the core reset", apb_pready));
     end
   end
@@ -119,7 +131,7 @@ module tb_m2m;
   logic ar_pending_prev = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n === 1'b0 && por_n === 1'b1) guard_window = 1'b1;
+    if (core_rst_n === 1'b0 && por_n === 1'b1) guard_window = 1'b1;
   end
 
   always @(negedge clk) begin
@@ -835,10 +847,19 @@ module tb_m2m;
     fork
       apb.read(AMV_REG_ID, data, slverr);
       begin
-        repeat (2) @(posedge clk);
-        #(EDGE_OFFSET / 2);
-        if (!(apb_psel && apb_penable)) fail("APB read not in its access phase at the reset");
-        core_reset(16);
+        // Drop the reset input in the read's setup phase, so that the reset takes effect two
+        // edges later, in its access phase
+        fork
+          begin
+            repeat (3) @(posedge clk);
+            #(EDGE_OFFSET / 2);
+            if (!(apb_psel && apb_penable)) fail("APB read not in its access phase at the reset");
+          end
+          begin
+            @(posedge clk);
+            core_reset(16);
+          end
+        join
         reset_release = release_cycle;
       end
     join

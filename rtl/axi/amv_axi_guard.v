@@ -3,6 +3,7 @@ module amv_axi_guard (
     clk,
     por_n,
     rst_n,
+    core_rst_n,
     core_arvalid,
     core_arready,
     core_arid,
@@ -75,6 +76,7 @@ module amv_axi_guard (
   input wire clk;
   input wire por_n;
   input wire rst_n;
+  output wire core_rst_n;
 
   // Core side
   input wire core_arvalid;
@@ -135,13 +137,12 @@ module amv_axi_guard (
 
   output reg axi_idle;
 
+  wire por_sync_n;
   wire core_rst_sync_n;
-  wire live_rst_n;
-  reg core_live;
+  reg core_opened;
+  wire core_live;
   reg port_live;
-  wire fill_on;
   wire fill_active;
-  wire core_w_open;
   wire idle_now;
 
   wire ar_in_ready;
@@ -172,20 +173,30 @@ module amv_axi_guard (
   wire w_out_ready;
   wire w_issue_allowed;
 
-  // Track the core reset; the flag drops at once and rises two edges after release
-  amv_reset_sync u_core_rst_sync (
+  // Release the power-on reset on clk
+  amv_reset_sync u_por_sync (
       .clk        (clk),
-      .rst_async_n(rst_n),
-      .rst_sync_n (core_rst_sync_n)
+      .rst_async_n(por_n),
+      .rst_sync_n (por_sync_n)
   );
 
-  // Combine two released-synchronous resets; the product can only fall while one
-  // of them is asserted, so a pulse on it resets nothing that was not due to reset.
-  assign live_rst_n = por_n & core_rst_sync_n;
+  // Sample the core reset on clk and reset the core from this copy. The core's registers then
+  // change only at clock edges, and the core side closes at the edge at which they are reset,
+  // so no register here sees a core-side input change between edges.
+  amv_sync_2ff #(
+      .WIDTH(1)
+  ) u_core_rst_sync (
+      .clk  (clk),
+      .rst_n(por_n),
+      .d    (rst_n),
+      .q    (core_rst_sync_n)
+  );
+
+  assign core_rst_n = core_rst_sync_n;
 
   // Take no response while the guard itself is in reset
-  always @(posedge clk or negedge por_n) begin
-    if (!por_n) begin
+  always @(posedge clk or negedge por_sync_n) begin
+    if (!por_sync_n) begin
       port_live <= 1'b0;
     end else begin
       port_live <= 1'b1;
@@ -193,27 +204,16 @@ module amv_axi_guard (
   end
 
   // Open the core side again only once nothing is outstanding
-  always @(posedge clk or negedge live_rst_n) begin
-    if (!live_rst_n) begin
-      core_live <= 1'b0;
-    end else if (idle_now) begin
-      core_live <= 1'b1;
+  always @(posedge clk or negedge por_sync_n) begin
+    if (!por_sync_n) begin
+      core_opened <= 1'b0;
+    end else begin
+      core_opened <= core_rst_sync_n & (core_opened | idle_now);
     end
   end
 
-  // The core side closes asynchronously, so resynchronize before the guard
-  // starts filling write bursts on its own.
-  amv_sync_2ff #(
-      .WIDTH(1)
-  ) u_fill_sync (
-      .clk  (clk),
-      .rst_n(por_n),
-      .d    (~core_live),
-      .q    (fill_on)
-  );
-
-  assign fill_active = fill_on & ~core_live;
-  assign core_w_open = core_live & ~fill_on;
+  assign core_live = core_opened & core_rst_sync_n;
+  assign fill_active = ~core_live;
 
   // Read address slice
   assign core_arready = ar_in_ready & core_live & (reads != READS_MAX);
@@ -223,7 +223,7 @@ module amv_axi_guard (
       .WIDTH(ADDR_CH_W)
   ) u_ar_slice (
       .clk      (clk),
-      .rst_n    (por_n),
+      .rst_n    (por_sync_n),
       .in_valid (ar_accept),
       .in_ready (ar_in_ready),
       .in_data  ({core_arid, core_araddr, core_arlen}),
@@ -245,8 +245,8 @@ module amv_axi_guard (
   assign r_done = m_axi_rvalid & m_axi_rready & m_axi_rlast;
 
   // Count read bursts from acceptance to the last beat
-  always @(posedge clk or negedge por_n) begin
-    if (!por_n) begin
+  always @(posedge clk or negedge por_sync_n) begin
+    if (!por_sync_n) begin
       reads <= {READS_W{1'b0}};
     end else begin
       reads <= reads + {{(READS_W - 1) {1'b0}}, ar_accept} - {{(READS_W - 1) {1'b0}}, r_done};
@@ -262,7 +262,7 @@ module amv_axi_guard (
       .WIDTH(ADDR_CH_W)
   ) u_aw_slice (
       .clk      (clk),
-      .rst_n    (por_n),
+      .rst_n    (por_sync_n),
       .in_valid (aw_accept),
       .in_ready (aw_in_ready),
       .in_data  ({core_awid, core_awaddr, core_awlen}),
@@ -280,7 +280,7 @@ module amv_axi_guard (
       .ADDR_W(WLEN_ADDR_W)
   ) u_wlen (
       .clk      (clk),
-      .rst_n    (por_n),
+      .rst_n    (por_sync_n),
       .in_valid (aw_accept),
       .in_ready (wlen_in_ready),
       .in_data  (core_awlen[BURST_LEN_W-1:0]),
@@ -292,14 +292,14 @@ module amv_axi_guard (
 
   // Write data from the core, or strobe-free beats up to WLAST once it is closed
   assign beat_last = (beat == wlen_head);
-  assign core_wready = core_w_open & wlen_valid & w_in_ready;
-  assign w_in_valid = wlen_valid & ((core_w_open & core_wvalid) | fill_active);
+  assign core_wready = core_live & wlen_valid & w_in_ready;
+  assign w_in_valid = wlen_valid & ((core_live & core_wvalid) | fill_active);
   assign w_in_data = fill_active ? {{AMV_AXI_DATA_W{1'b0}}, {AMV_AXI_STRB_W{1'b0}}, beat_last} :
                                    {core_wdata, core_wstrb, beat_last};
   assign w_accept = w_in_valid & w_in_ready;
 
-  always @(posedge clk or negedge por_n) begin
-    if (!por_n) begin
+  always @(posedge clk or negedge por_sync_n) begin
+    if (!por_sync_n) begin
       beat <= {BURST_LEN_W{1'b0}};
     end else if (w_accept) begin
       beat <= beat_last ? {BURST_LEN_W{1'b0}} : beat + 1'b1;
@@ -310,7 +310,7 @@ module amv_axi_guard (
       .WIDTH(W_CH_W)
   ) u_w_slice (
       .clk      (clk),
-      .rst_n    (por_n),
+      .rst_n    (por_sync_n),
       .in_valid (w_in_valid),
       .in_ready (w_in_ready),
       .in_data  (w_in_data),
@@ -328,8 +328,8 @@ module amv_axi_guard (
   assign w_out_ready = m_axi_wready & w_issue_allowed;
   assign aw_issued = m_axi_awvalid & m_axi_awready;
 
-  always @(posedge clk or negedge por_n) begin
-    if (!por_n) begin
+  always @(posedge clk or negedge por_sync_n) begin
+    if (!por_sync_n) begin
       bursts_ahead <= {WRITES_W{1'b0}};
     end else begin
       bursts_ahead <= bursts_ahead + {{(WRITES_W - 1) {1'b0}}, aw_issued} -
@@ -345,8 +345,8 @@ module amv_axi_guard (
   assign b_done = m_axi_bvalid & m_axi_bready;
 
   // Count write bursts from acceptance to the response
-  always @(posedge clk or negedge por_n) begin
-    if (!por_n) begin
+  always @(posedge clk or negedge por_sync_n) begin
+    if (!por_sync_n) begin
       writes <= {WRITES_W{1'b0}};
     end else begin
       writes <= writes + {{(WRITES_W - 1) {1'b0}}, aw_accept} - {{(WRITES_W - 1) {1'b0}}, b_done};
@@ -357,8 +357,8 @@ module amv_axi_guard (
   assign idle_now = (reads == {READS_W{1'b0}}) & (writes == {WRITES_W{1'b0}}) &
                     (wlen_level == {(WLEN_ADDR_W + 1) {1'b0}}) & ~w_out_valid;
 
-  always @(posedge clk or negedge por_n) begin
-    if (!por_n) begin
+  always @(posedge clk or negedge por_sync_n) begin
+    if (!por_sync_n) begin
       axi_idle <= 1'b0;
     end else begin
       axi_idle <= idle_now;

@@ -158,7 +158,6 @@ module amv_core (
 
   // Resets
   wire core_rst_n;
-  wire guard_rst_n;
 
   // Register block
   wire ctrl_enable;
@@ -319,19 +318,8 @@ module amv_core (
   wire ana_vid_ready;
   wire render_vid_ready;
 
-  // Synchronize reset releases
-  amv_reset_sync u_core_reset (
-      .clk(clk),
-      .rst_async_n(rst_n),
-      .rst_sync_n(core_rst_n)
-  );
-
-  amv_reset_sync u_guard_reset (
-      .clk(clk),
-      .rst_async_n(por_n),
-      .rst_sync_n(guard_rst_n)
-  );
-
+  // Take the core reset from the port guard, which samples rst_n and closes its core side at the
+  // edge at which the core is reset
   assign core_rst_sync_n = core_rst_n;
 
   // Registers
@@ -774,8 +762,9 @@ module amv_core (
   // AXI port guard
   amv_axi_guard u_axi_guard (
       .clk(clk),
-      .por_n(guard_rst_n),
-      .rst_n(core_rst_n),
+      .por_n(por_n),
+      .rst_n(rst_n),
+      .core_rst_n(core_rst_n),
       .core_arvalid(arb_arvalid),
       .core_arready(arb_arready),
       .core_arid(arb_arid),

@@ -22,6 +22,7 @@ module tb_axi_guard;
   logic                clk = 1'b0;
   logic                por_n = 1'b1;
   logic                rst_n = 1'b1;
+  logic                core_rst_n;
 
   logic                core_arvalid;
   logic                core_arready;
@@ -106,6 +107,7 @@ module tb_axi_guard;
       .clk          (clk),
       .por_n        (por_n),
       .rst_n        (rst_n),
+      .core_rst_n   (core_rst_n),
       .core_arvalid (core_arvalid),
       .core_arready (core_arready),
       .core_arid    (core_arid),
@@ -186,9 +188,9 @@ module tb_axi_guard;
   end
 
   // Core master: requests held until taken, data right behind its address
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge core_rst_n) begin
     burst_t burst;
-    if (!rst_n) begin
+    if (!core_rst_n) begin
       core_arvalid <= 1'b0;
       core_awvalid <= 1'b0;
       core_wvalid  <= 1'b0;
@@ -258,7 +260,7 @@ module tb_axi_guard;
   // Core side check: every response belongs to a request of this reset epoch
   always @(posedge clk) begin
     logic [ADDR_W-1:0] addr;
-    if (rst_n && core_rvalid && core_rready) begin
+    if (core_rst_n && core_rvalid && core_rready) begin
       if (core_rid >= IDS || core_reads[core_rid].size() == 0) begin
         errors++;
         $display("core: read data for ID %0d with nothing outstanding", core_rid);
@@ -280,7 +282,7 @@ module tb_axi_guard;
         end
       end
     end
-    if (rst_n && core_bvalid && core_bready) begin
+    if (core_rst_n && core_bvalid && core_bready) begin
       if (core_bid >= IDS || core_writes[core_bid] == 0) begin
         errors++;
         $display("core: write response for ID %0d with nothing outstanding", core_bid);
