@@ -96,5 +96,30 @@ foreach clock [all_clocks] {
   report_checks -to [all_registers -clock $name -data_pins] -digits 1 > $out_dir/path_$name.txt
 }
 puts $summary "worst before repair [worst_slack]"
+
+# Report the paths between the clocks against their bound, one line per endpoint
+puts $summary "clocks [llength [all_clocks]]"
+if {[llength [all_clocks]] > 1} {
+  foreach {from to} {clk panel_clk panel_clk clk} {
+    set file $out_dir/crossing_${from}_$to.txt
+    report_checks -from [get_clocks $from] -to [get_clocks $to] -path_count 100000 -format end -digits 1 > $file
+    set handle [open $file]
+    set count 0
+    set worst ""
+    foreach line [split [read $handle] "\n"] {
+      if {[regexp {^Endpoint .*, slack (-?[0-9.]+)} $line -> slack]} {
+        incr count
+        if {$worst eq "" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+    }
+    close $handle
+    puts $summary "crossing_paths_${from}_$to $count"
+    if {$worst ne ""} {
+      puts $summary "crossing_slack_${from}_$to $worst"
+    }
+  }
+}
 close $summary
 say "$top: done"
