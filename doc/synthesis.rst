@@ -526,19 +526,47 @@ as their sizes suggest. Earlier runs of the inline build took 4.2 GB in about
 Timing exceptions
 ~~~~~~~~~~~~~~~~~
 
-``syn/constraints.sdc`` holds two timing exceptions, each with its reason
-beside it:
+``syn/constraints.sdc`` holds the following timing exceptions, each with its
+reason beside it:
 
 ==============================================  ==========================================
 Exception                                       Reason
 ==============================================  ==========================================
-False paths from ``rst_n``, ``por_n`` and       The resets are asserted asynchronously and
-``panel_rst_n``                                 released through synchronizers inside the
-                                                block.
-Asynchronous clock groups ``clk`` and           The two clocks meet only in the
-``panel_clk`` (inline build)                    asynchronous FIFO, whose Gray pointers
-                                                pass through synchronizers.
+False paths from ``rst_n`` and ``por_n`` to     At the top these inputs enter only
+the registers of ``clk``, and from              synchronizers of their own clock (the
+``panel_rst_n`` to those of ``panel_clk``       core reset and ``por_n`` on ``clk``, the
+                                                panel reset on ``panel_clk``). A unit laid
+                                                out alone takes the synchronized resets
+                                                of the top on these ports, and their
+                                                reset trees are timed at the top.
+Maximum delay of 1,667 ps without clock         The two clocks are not related. The
+latency (``set_max_delay                        paths between them are the Gray pointers
+-ignore_clock_latency``) on every path          of the output FIFO, its reset handshake,
+from ``clk`` to ``panel_clk`` and back          the 4-bit underrun Gray count of the
+(inline build)                                  panel output, the resets that reach a
+                                                synchronizer of the other clock and the
+                                                FIFO read data ``mem[rd_bin]``. The bits
+                                                of a Gray word must reach their first
+                                                synchronizer register within about one
+                                                period of each other, and the read data
+                                                must settle before the pointer that
+                                                announces it has crossed, which takes
+                                                two edges of ``panel_clk``. The bound is
+                                                one period of the faster clock.
+No hold check between ``clk`` and               The clocks are not related, so a hold
+``panel_clk`` (inline build)                    check across them has no meaning. The
+                                                synchronizers take any arrival.
 ==============================================  ==========================================
+
+No clock groups are set between the two clocks, because asynchronous clock
+groups cut every path between them, the bounded ones included. The timer of
+the flow has no ``-datapath_only`` option. Its ``-ignore_clock_latency`` leaves
+the latency of both clocks out of the check in the same way.
+
+Synthesis writes the paths between the clocks to ``crossing_clk_panel_clk.txt``
+and ``crossing_panel_clk_clk.txt`` and their count and worst slack to
+``summary.txt``, and the report of a routed unit gives the same figures from
+the routed layout at both corners (see *Running the layout*).
 
 Earlier full runs
 ~~~~~~~~~~~~~~~~~
@@ -740,6 +768,9 @@ File                                                    Contents
 ``flow/reports/asap7/<unit>/base/unit_report.txt``      Figures of the routed unit
 ``flow/reports/asap7/<unit>/base/unit_setup_WC.txt``    Five latest paths at each corner, and likewise
                                                         for hold (``unit_hold_BC.txt``)
+``flow/reports/asap7/<unit>/base/unit_crossing_*.txt``  Five latest paths between the clocks in each
+                                                        direction at each corner (units with both
+                                                        clocks)
 ``eq/eq.log``, ``equivalence.txt``                      Log and result of the equivalence check
 ``times.txt``                                           Seconds taken by each step
 ``parameters.txt``                                      Parameter overrides of a reduced unit, or none
@@ -753,6 +784,8 @@ the following holds:
 * The router leaves no violation.
 * Every input and output port has a minimum and a maximum delay.
 * Setup and hold slack are zero or more at the slow and the fast corner.
+* In a unit with both clocks, paths run between them in each direction,
+  and each meets its bound, in synthesis and at both corners of the layout.
 * The routed netlist is proved equal to the RTL.
 
 A step that fails, or a figure missing from the report, fails the unit.

@@ -6,7 +6,8 @@ import pathlib
 import sys
 
 FIGURES = ["cells", "macros", "area", "utilisation", "nets", "unrouted", "drc", "ports_without_delay",
-           "setup_WC", "hold_WC", "setup_BC", "hold_BC"]
+           "setup_WC", "hold_WC", "setup_BC", "hold_BC", "clocks"]
+CROSSINGS = ["clk_panel_clk", "panel_clk_clk"]
 CELLS_MAX = 40000
 
 
@@ -29,6 +30,9 @@ def judge(folder):
     synthesis = read_pairs(folder / "syn" / "summary.txt")
     if "cells" in synthesis:
         report["synthesis_cells"] = synthesis["cells"]
+    for key, value in synthesis.items():
+        if key.startswith("crossing_") or key == "clocks":
+            report["synthesis_" + key] = value
     faults = []
 
     # Name a unit that is too large for a layout of its own
@@ -52,6 +56,24 @@ def judge(folder):
             faults.append(f"{key} {report[key]} ps")
     if report.get("equivalence_exit", "0") != "0":
         faults.append(f"equivalence exit {report['equivalence_exit']}")
+
+    # Check the paths between the clocks against their bound, in synthesis and in the layout
+    summary = folder / "syn" / "summary.txt"
+    named = summary.read_text() if summary.exists() else ""
+    two_clocks = "insertion_panel_clk" in report or "panel_clk" in named or \
+        int(report.get("clocks", "1")) > 1 or int(report.get("synthesis_clocks", "1")) > 1
+    for stage, prefix in [("layout", ""), ("synthesis", "synthesis_")]:
+        if not two_clocks:
+            break
+        for crossing in CROSSINGS:
+            paths = report.get(f"{prefix}crossing_paths_{crossing}")
+            slack = report.get(f"{prefix}crossing_slack_{crossing}")
+            if paths is None or slack is None:
+                faults.append(f"no {stage} crossing {crossing}")
+            elif int(paths) == 0:
+                faults.append(f"no {stage} path {crossing}")
+            elif float(slack) < 0:
+                faults.append(f"{stage} crossing {crossing} {slack} ps")
     return unit, report, faults
 
 
@@ -61,9 +83,10 @@ def main():
     args = parser.parse_args()
 
     failed = False
-    columns = ["unit", "parameters", "synthesis_cells"] + FIGURES + ["insertion_clk", "equivalence_exit",
-                                                                       "synthesis_s", "layout_s", "equivalence_s",
-                                                                       "result"]
+    crossing_columns = [f"{prefix}crossing_slack_{crossing}" for prefix in ["synthesis_", ""]
+                        for crossing in CROSSINGS]
+    columns = ["unit", "parameters", "synthesis_cells"] + FIGURES + crossing_columns + \
+        ["insertion_clk", "equivalence_exit", "synthesis_s", "layout_s", "equivalence_s", "result"]
     print(" ".join(columns))
     for folder in args.folders:
         unit, report, faults = judge(folder)

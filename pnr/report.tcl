@@ -119,6 +119,33 @@ foreach corner {WC BC} {
     > $::env(REPORTS_DIR)/unit_hold_$corner.txt
 }
 
+# Report the paths between the clocks against their bound, worst over both corners
+set clock_names [lsort [lmap clock [all_clocks] {get_full_name $clock}]]
+put $report clocks [llength $clock_names]
+if {[llength $clock_names] > 1} {
+  foreach {from to} {clk panel_clk panel_clk clk} {
+    set count 0
+    set worst ""
+    foreach corner {WC BC} {
+      set paths [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
+        -corner $corner -group_path_count 100000 -endpoint_path_count 1]
+      set count [expr {max($count, [llength $paths])}]
+      foreach path $paths {
+        set slack [get_property $path slack]
+        if {$worst eq "" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+      report_checks -from [get_clocks $from] -to [get_clocks $to] -corner $corner -path_delay max \
+        -group_path_count 5 -digits 1 > $::env(REPORTS_DIR)/unit_crossing_${from}_${to}_$corner.txt
+    }
+    put $report "crossing_paths_${from}_$to" $count
+    if {$worst ne ""} {
+      put $report "crossing_slack_${from}_$to" [format %.1f $worst]
+    }
+  }
+}
+
 # Write the routed netlist without physical cells
 write_verilog -remove_cells [find_physical_only_masters] $::env(RESULTS_DIR)/5_route.v
 put $report netlist 5_route.v
