@@ -236,11 +236,12 @@ word written on ``wr_clk`` reaches ``rd_valid`` after three or four edges of
 Resets
 ~~~~~~
 
-Either reset empties the FIFO on both sides. The two reset inputs are combined
-and the result is synchronized into each clock domain, so a reset on one side
-closes the other side at the same instant. While either side is in reset or
-the FIFO reopens, ``wr_ready`` and ``rd_valid`` are low, except for the held
-word described below. Each reset input must be released on an edge of its own
+Either reset empties the FIFO on both sides. A side's own reset closes that
+side at once, and the other side follows on edges of its own clock through a
+four-phase handshake, so nothing that leaves the FIFO toward a running side
+changes between that side's clock edges. While either side is in reset or the
+FIFO reopens, ``wr_ready`` and ``rd_valid`` are low, except for the held word
+described below. Each reset input must be released on an edge of its own
 clock (``amv_reset_sync``).
 
 =====================  =========================================================
@@ -248,22 +249,35 @@ Event                  Result
 =====================  =========================================================
 Write side reset       A word on ``rd_valid`` that has not been taken is held
                        until it is taken. Every other word in the FIFO is
-                       dropped, and ``rd_valid`` falls at once otherwise.
+                       dropped, and ``rd_valid`` falls at the third edge of
+                       ``rd_clk`` otherwise, so words taken before then still
+                       leave.
 Read side reset        Every word in the FIFO is dropped, and ``wr_ready``
-                       falls at once.
+                       falls at the third edge of ``wr_clk``. Words written
+                       before then are dropped too.
 Both at once           Every word in the FIFO is dropped.
 =====================  =========================================================
 
-No word is ever delivered twice or out of order, and apart from a held word no
-word written before a reset is delivered after it. A write in the first cycle
+No word is ever delivered twice or out of order. Apart from a held word and
+the words taken before the read side follows a write side reset, no word
+written before a reset is delivered after it. A write in the first cycle
 after a reset ends is held until ``wr_ready`` rises. With clock periods from
 1.0 ns (write) and 3.7 ns (read) to 4.1 ns and 1.3 ns, ``make unit-async_fifo``
-measured 6 to 39 write cycles from the release to the first accepted word.
+measured 11 to 54 write cycles from the release to the first accepted word.
 
-After both resets are released, the read side clears its pointer once any
-held word has been taken, and then opens. Its acknowledgement reaches the write
-side one read cycle later and crosses in two flops, and the write side opens on
-the next edge. The pointers cross in three flops, so the cleared read pointer
-has settled on the write side before it opens. A reset that arrives during
-this sequence restarts it on both sides, because every flop of the sequence
-and every pointer copy is cleared by the combined reset.
+The read side leads the handshake. After its own reset, or once it sees the
+write side down, it asks the write side to clear (``rd_req``). The write side
+clears its pointer, its copies and its open flag when it sees the request, and
+answers with its link state, which takes the values wait, acknowledge and up
+and changes one bit at a time except at its own reset. The read side stops
+asking when it sees the acknowledge, the write side goes up when it sees the
+request withdrawn, and the read side runs once it sees the write side up.
+Each side crosses the other's state in two flops. A reset of either side
+during the sequence starts it again, and the write side never goes up ahead
+of the read side's request being withdrawn.
+
+Once running, the read side clears its pointer once any held word has been
+taken, and then opens. Its acknowledgement reaches the write side one read
+cycle later and crosses in two flops, and the write side opens on the next
+edge. The pointers cross in three flops, so the cleared read pointer has
+settled on the write side before it opens.

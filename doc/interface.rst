@@ -93,10 +93,11 @@ Clocks and resets
 
 Each clock has its own reset, asserted asynchronously and released through a
 synchronizer inside the block, so the first cycle after a reset ends is the
-second rising edge of the clock after the reset input rises. The core reset is
-also sampled when it is asserted: it takes effect at the second rising edge of
-``clk`` after ``rst_n`` falls, and ``rst_n`` must be held low for at least two
-cycles of a running ``clk``. A transfer that completes before that edge
+second rising edge of the clock after the reset input rises. The core and
+panel resets are also sampled when they are asserted: each takes effect at the
+second rising edge of its own clock after it falls (``clk`` for ``rst_n``,
+``panel_clk`` for ``panel_rst_n``), and must be held low for at least two
+cycles of that clock, running. A transfer that completes before that edge
 completes normally. No port accepts a transfer while the logic behind it is in
 reset.
 
@@ -118,13 +119,14 @@ Panel reset alone (inline build)
   The output FIFO is emptied on both sides. The core discards output until the
   next input start of frame and counts each discarded pixel in
   ``CNT_OUT_DISCARD``. Output resumes with the frame that starts at that input
-  start of frame. ``vout_tvalid`` is low during the reset and until that
-  frame's first pixel is available.
+  start of frame. ``vout_tvalid`` is low while the reset is in effect and
+  until that frame's first pixel is available.
 
 Power-on reset
   ``por_n`` resets the AXI port guard. It must be asserted together with
   ``rst_n`` at power-up and never while the AXI port has transactions
-  outstanding. The core reset takes effect at once when ``por_n`` falls.
+  outstanding. The core reset, and in the inline build the panel reset, take
+  effect at once when ``por_n`` falls.
   While ``por_n`` is low, ``m_axi_rready`` and ``m_axi_bready`` are low as
   well as every valid output of the port.
 

@@ -73,7 +73,10 @@ Panel reset alone
 -----------------
 
 The panel reset empties the FIFO on both sides, and ``vout_tvalid`` stays low
-during the reset. The core side sees the reset through a synchronizer that
+during the reset. The reset must fall at an edge of ``panel_clk``, as the
+inline top's synchronizer asserts it, because the underrun count, which the
+panel reset does not clear, takes its step from ``vout_tvalid`` and the line
+state, which it does. The core side sees the reset through a synchronizer that
 asserts at once, so a reset of a single panel cycle is also caught, and from
 then on it discards every pixel the normalizer offers, one a cycle, and
 increments ``CNT_OUT_DISCARD`` for each. A pixel that was waiting on the FIFO
@@ -124,9 +127,11 @@ Ports
 Port                   Dir    Width  Description
 =====================  =====  =====  ============================================
 ``clk``                in     1      Core clock
-``rst_n``              in     1      Core reset, synchronized to ``clk``
+``rst_n``              in     1      Core reset, asserted and released at
+                                     edges of ``clk``
 ``panel_clk``          in     1      Panel clock
-``panel_rst_n``        in     1      Panel reset, synchronized to ``panel_clk``
+``panel_rst_n``        in     1      Panel reset, asserted and released at
+                                     edges of ``panel_clk``
 ``cfg_out_delay``      in     6      ``OUT_DELAY[5:0]`` of the rendered frame
 ``cfg_step_y``         in     16     ``PANEL_STEP[31:16]``, u4.12
 ``cfg_panel_h``        in     12     ``PANEL_SIZE[27:16]``
@@ -164,14 +169,15 @@ Phase                                      Result (seed 1)
 Always-ready sink, full-rate source        3 frames exact, no underrun
 Always-ready sink, source at 45 %          3 frames exact, 1632 underruns matched
 Random sink at 60 %, source at 60 %        3 frames exact, underruns matched
-Panel reset of 7 cycles in mid-frame       251 discarded, 12 lost, next frame
+Panel reset of 7 cycles in mid-frame       248 discarded, 14 lost, next frame
                                            exact
-Panel reset across a frame start           528 discarded, resumes one frame
+Panel reset across a frame start           527 discarded, resumes one frame
                                            later
-Panel reset of 1 cycle, slow source        165 discarded, 2 lost, underruns
+Panel reset of 1 cycle, slow source        163 discarded, 3 lost, underruns
                                            matched across the reset
-Core reset in mid-frame, frame start in    3 stale words, then the new frame
-its first cycle                            exact, nothing discarded
+Core reset in mid-frame, frame start in    Stale words within the limit, then
+its first cycle                            the new frame exact, nothing
+                                           discarded
 Core reset while the sink stalls           New frame exact, nothing discarded
 =========================================  =======================================
 

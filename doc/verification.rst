@@ -160,9 +160,17 @@ Test                     Covers
 ``asm_feeder``           Feeder records for both cores against the model
 ``async_fifo``           Clock crossing at several clock ratios, a reset of each
                          side alone in mid-traffic and a write in the first cycle
-                         after each reset
+                         after each reset. An edge checker flags any change of
+                         ``wr_ready`` between write clock edges, and of
+                         ``rd_valid`` between read clock edges, while that side
+                         is out of reset
 ``axi_guard``            Port guard across a core reset with reads and writes
-                         open, write filling up to WLAST, reopening when idle
+                         open, write filling up to WLAST, reopening when idle.
+                         ``rst_n`` falls between edges, and an edge checker
+                         flags any change between ``clk`` edges of the inputs
+                         of the registers that only ``por_n`` resets (accept
+                         strobes, the words the slices and the length queue
+                         take, the counters' next values)
 ``axi_rd_arb``           Read arbiter priority and routing by ID. Illegal
                          requests of every kind from one client while the others
                          run, taken with and without earlier bursts of that
@@ -234,7 +242,12 @@ Test                     Covers
 ``matcher``              Hamming matcher against the analysis model
 ``normalize``            Normalizer against the render model
 ``panel_out``            Panel output pacing, discard after a panel reset, the
-                         clock crossing and the underrun count, and frames of
+                         clock crossing and the underrun count. Each reset falls
+                         at an edge of its own clock, between edges of the
+                         other, and edge checkers flag any change of
+                         ``po_in_ready`` between ``clk`` edges, and of the FIFO
+                         output or the underrun step between ``panel_clk``
+                         edges, while that side runs. Frames of
                          2 lines on a 16-row panel, whose last row must be
                          granted by line step 3 plus 36 cycles (a row of 24
                          pixels and 12 more) for each row below the image:

@@ -28,8 +28,8 @@ bind amv_async_fifo amv_async_fifo_checker #(
     .rd_ack         (rd_ack),
     .rd_hold        (rd_hold),
     .mem            (mem),
-    .wr_link_meta   (u_wr_link_reset.u_sync.meta),
+    .wr_link        (wr_link),
     .wr_link_rst_n  (wr_link_rst_n),
-    .rd_link_meta   (u_rd_link_reset.u_sync.meta),
+    .rd_req         (rd_req),
     .rd_link_rst_n  (rd_link_rst_n)
 );

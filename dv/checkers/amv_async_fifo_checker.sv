@@ -27,9 +27,9 @@ module amv_async_fifo_checker #(
     input logic             rd_ack,
     input logic             rd_hold,
     input logic [WIDTH-1:0] mem            [1<<ADDR_W],
-    input logic             wr_link_meta,
+    input logic [      1:0] wr_link,
     input logic             wr_link_rst_n,
-    input logic             rd_link_meta,
+    input logic             rd_req,
     input logic             rd_link_rst_n
 );
 
@@ -121,35 +121,41 @@ module amv_async_fifo_checker #(
   assign wr_seen[0] = to_binary(wr_rd_gray_meta);
   assign wr_seen[1] = to_binary(wr_rd_gray);
 
+  // Each side's own reset closes its link at once and the other side follows a few of its own
+  // edges later. The two sides' state matches again once the other side has followed.
+  logic settled;
+  assign settled = !(rd_req && wr_link == 2'b11) && !(wr_link != 2'b11 && rd_link_rst_n);
+
   a_gray_kept :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
       wr_gray == (wr_bin ^ (wr_bin >> 1)) && rd_gray == (rd_bin ^ (rd_bin >> 1)))
   else $error("%m: a Gray pointer differs from its binary pointer");
 
   a_ack_order :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) settled |->
       (!wr_open || wr_peer_ack) && (!wr_peer_ack || rd_ack) && (!rd_ack || rd_cleared))
   else $error("%m: write side open ahead of the read side acknowledge");
 
   a_closed_write :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
-      !wr_open |-> wr_bin == 0 && rd_seen[0] == 0 && rd_seen[1] == 0 && (!wr_peer_ack || wr_seen[0] == 0))
+      settled && !wr_open |-> wr_bin == 0 && rd_seen[0] == 0 && rd_seen[1] == 0 && (!wr_peer_ack || wr_seen[0] == 0))
   else $error("%m: write pointer or its copies moved before the write side opened");
 
   a_closed_read :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
-      rd_cleared && !wr_open |-> rd_bin == 0 && !rd_hold)
+      settled && rd_cleared && !wr_open |-> rd_bin == 0 && !rd_hold)
   else $error("%m: read side moved before the write side opened");
 
   a_open_pointers :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
-      wr_open |-> used <= DEPTH && rd_seen[1] - rd_bin <= rd_seen[0] - rd_bin && rd_seen[0] - rd_bin <= used &&
+      settled && wr_open |-> used <= DEPTH && rd_seen[1] - rd_bin <= rd_seen[0] - rd_bin && rd_seen[0] - rd_bin <= used &&
           used <= wr_bin - wr_seen[0] && wr_bin - wr_seen[0] <= wr_bin - wr_seen[1] &&
           PTR_W'(wr_bin - wr_seen[1]) <= DEPTH)
   else $error("%m: pointer copies out of order between the read and write pointers");
 
   a_open_held :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) wr_open && rd_hold |-> rd_seen[1] != rd_bin)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      settled && wr_open && rd_hold |-> rd_seen[1] != rd_bin)
   else $error("%m: a presented word outside the words written");
 
   // Check the state only once both sides have been reset, because it starts unknown
@@ -161,19 +167,19 @@ module amv_async_fifo_checker #(
   always @(posedge wr_clk or negedge wr_rst_n) if (!wr_rst_n) wr_reset_seen <= 1'b1;
   always @(posedge rd_clk or negedge rd_rst_n) if (!rd_rst_n) rd_reset_seen <= 1'b1;
 
-  // Each link synchronizer fills from its first flop, which is high only while both resets are
-  // released
+  // The read side runs only once it has stopped asking, the write side state takes only the
+  // three link states, and each side holds its link closed while its own reset is asserted
   logic sync_ok;
-  assign sync_ok = (!wr_link_rst_n || wr_link_meta) && (!rd_link_rst_n || rd_link_meta) &&
-      (!wr_link_meta || (wr_rst_n && rd_rst_n)) && (!rd_link_meta || (wr_rst_n && rd_rst_n));
+  assign sync_ok = (!rd_link_rst_n || !rd_req) && (wr_link != 2'b10) &&
+      (wr_rst_n || !wr_link_rst_n) && (rd_rst_n || !rd_link_rst_n);
 
   a_sync_kept_wr :
   assert property (@(posedge wr_clk) started |-> sync_ok)
-  else $error("%m: a link reset synchronizer released ahead of its first flop or of a reset");
+  else $error("%m: the reset handshake left its states");
 
   a_sync_kept_rd :
   assert property (@(posedge rd_clk) started |-> sync_ok)
-  else $error("%m: a link reset synchronizer released ahead of its first flop or of a reset");
+  else $error("%m: the reset handshake left its states");
 
   // Number the words as the proof does: every word written takes the next number, which never
   // resets. Each memory slot keeps the number of the word last written to it, so that words
@@ -233,11 +239,11 @@ module amv_async_fifo_checker #(
   end
 
   a_open_words_wr :
-  assert property (@(posedge wr_clk) started && wr_open |-> words_ok)
+  assert property (@(posedge wr_clk) started && settled && wr_open |-> words_ok)
   else $error("%m: the words held are not the last %0d written", used);
 
   a_open_words_rd :
-  assert property (@(posedge rd_clk) started && wr_open |-> words_ok)
+  assert property (@(posedge rd_clk) started && settled && wr_open |-> words_ok)
   else $error("%m: the words held are not the last %0d written", used);
 
   // A word presented across a write reset was written at most DEPTH writes before
@@ -253,7 +259,7 @@ module amv_async_fifo_checker #(
   else $error("%m: the last word read is %0d writes old", last_age);
 
   a_last_older :
-  assert property (@(posedge rd_clk) started && read_any && !stale && last_age < HALF |->
+  assert property (@(posedge rd_clk) started && settled && read_any && !stale && last_age < HALF |->
       (!wr_open || used < last_age) && (rd_cleared || !rd_hold || held_age < last_age))
   else $error("%m: a word still to read is older than the last word read");
 

@@ -26,7 +26,8 @@ module tb_inline;
   logic por_n = 1'b1;
   logic panel_rst_n = 1'b1;
 
-  // Core reset as the block applies it: rst_n sampled on clk through two registers
+  // Core reset as the block applies it: rst_n sampled on clk through two registers when it falls.
+  // The release is left to the input, as the ports open only after the synchronizer anyway.
   logic [1:0] core_rst_stages = 2'b00;
   logic core_rst_n;
 
@@ -35,7 +36,18 @@ module tb_inline;
     else core_rst_stages <= {core_rst_stages[0], rst_n};
   end
 
-  assign core_rst_n = core_rst_stages[1];
+  assign core_rst_n = core_rst_stages[1] | rst_n;
+
+  // Panel reset as the block applies it, in the same way on panel_clk
+  logic [1:0] panel_rst_stages = 2'b00;
+  logic panel_taken_rst_n;
+
+  always @(posedge panel_clk or negedge por_n) begin
+    if (!por_n) panel_rst_stages <= 2'b00;
+    else panel_rst_stages <= {panel_rst_stages[0], panel_rst_n};
+  end
+
+  assign panel_taken_rst_n = panel_rst_stages[1] | panel_rst_n;
 
   // Every reset asserted before the first clock edges, assertions held off up to them
   `include "dv/amv_first_edge_hold.svh"
@@ -111,7 +123,7 @@ module tb_inline;
       .NAME("vout")
   ) sink (
       .clk(panel_clk),
-      .rst_n(panel_rst_n),
+      .rst_n(panel_taken_rst_n),
       .tdata(vout_tdata),
       .tuser(vout_tuser),
       .tlast(vout_tlast),
@@ -152,7 +164,7 @@ module tb_inline;
   end
 
   always @(posedge panel_clk) begin
-    if (vout_tvalid !== 1'b0 && (panel_rst_n === 1'b0 || panel_cycle - panel_release_cycle <= 1)) begin
+    if (vout_tvalid !== 1'b0 && (panel_taken_rst_n === 1'b0 || panel_cycle - panel_release_cycle <= 1)) begin
       fail($sformatf("vout_tvalid is %b inside the panel reset", vout_tvalid));
     end
   end
@@ -759,7 +771,7 @@ module tb_inline;
 
   // Collect output frames, split at each start of frame, and count their rows
   always @(posedge panel_clk) begin
-    if (panel_rst_n !== 1'b1) begin
+    if (panel_taken_rst_n !== 1'b1) begin
       vout_offered <= 1'b0;
     end else begin
       if (vout_tvalid === 1'b1 && vout_tuser === 1'b1 && !vout_offered) begin
@@ -2231,13 +2243,13 @@ module tb_inline;
     // reset the flops behind them before the first clock edge.
     force dut.u_core.u_axi_guard.u_core_rst_sync.sync = 1'b1;
     force dut.u_core.u_axi_guard.u_por_sync.u_sync.sync = 1'b1;
-    force dut.u_panel_reset.u_sync.sync = 1'b1;
+    force dut.u_panel_reset.sync = 1'b1;
     force dut.u_panel_out.u_panel_reset_core.u_sync.sync = 1'b1;
     force dut.u_panel_out.u_core_reset_panel.u_sync.sync = 1'b1;
     #0.05;
     release dut.u_core.u_axi_guard.u_core_rst_sync.sync;
     release dut.u_core.u_axi_guard.u_por_sync.u_sync.sync;
-    release dut.u_panel_reset.u_sync.sync;
+    release dut.u_panel_reset.sync;
     release dut.u_panel_out.u_panel_reset_core.u_sync.sync;
     release dut.u_panel_out.u_core_reset_panel.u_sync.sync;
     #0.05;

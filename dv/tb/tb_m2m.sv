@@ -48,7 +48,8 @@ module tb_m2m;
   logic rst_n = 1'b1;
   logic por_n = 1'b1;
 
-  // Core reset as the block applies it: rst_n sampled on clk through two registers
+  // Core reset as the block applies it: rst_n sampled on clk through two registers when it falls.
+  // The release is left to the input, as the ports open only after the synchronizer anyway.
   logic [1:0] core_rst_stages = 2'b00;
   logic core_rst_n;
 
@@ -57,7 +58,7 @@ module tb_m2m;
     else core_rst_stages <= {core_rst_stages[0], rst_n};
   end
 
-  assign core_rst_n = core_rst_stages[1];
+  assign core_rst_n = core_rst_stages[1] | rst_n;
 
   // Both resets asserted before the first clock edge, assertions held off up to that edge
   `include "dv/amv_first_edge_hold.svh"

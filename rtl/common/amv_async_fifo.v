@@ -20,12 +20,15 @@ module amv_async_fifo #(
 
   reg  [WIDTH-1:0] mem             [0:DEPTH-1];
 
-  // Either reset closes both sides
-  wire             link_rst_n;
-  wire             wr_link_rst_n;
-  wire             rd_link_rst_n;
+  // Link states of the reset handshake
+  localparam [1:0] LINK_WAIT = 2'b00;
+  localparam [1:0] LINK_ACK = 2'b01;
+  localparam [1:0] LINK_UP = 2'b11;
 
   // Write side state
+  reg  [      1:0] wr_link;
+  wire             wr_link_rst_n;
+  wire             wr_req_seen;
   reg  [PTR_W-1:0] wr_bin;
   reg  [PTR_W-1:0] wr_gray;
   reg  [PTR_W-1:0] wr_rd_gray;
@@ -38,6 +41,10 @@ module amv_async_fifo #(
   wire [PTR_W-1:0] wr_bin_next;
 
   // Read side state
+  reg              rd_req;
+  reg              rd_link_up;
+  wire             rd_link_rst_n;
+  wire [      1:0] rd_wr_link;
   reg  [PTR_W-1:0] rd_bin;
   reg  [PTR_W-1:0] rd_gray;
   reg  [PTR_W-1:0] rd_wr_gray;
@@ -51,21 +58,59 @@ module amv_async_fifo #(
   wire             rd_pop;
   wire [PTR_W-1:0] rd_bin_next;
 
-  // Reset the handshake of both sides together. Every flop that carries the handshake or a
-  // pointer copy clears at the same instant, so no acknowledge of an earlier reset survives.
-  assign link_rst_n = wr_rst_n & rd_rst_n;
-
-  amv_reset_sync u_wr_link_reset (
-      .clk        (wr_clk),
-      .rst_async_n(link_rst_n),
-      .rst_sync_n (wr_link_rst_n)
+  // Either reset closes both sides through a four-phase handshake. Each side's own reset clears
+  // its link at once, and the other side follows on an edge of its own clock, so no signal that
+  // leaves this FIFO toward a running side changes between that side's clock edges. The read
+  // side asks (rd_req) and the write side answers that it has cleared (LINK_ACK), then both
+  // rise again in turn. The write state changes one bit at a time except at its own reset, and
+  // the read side takes any state but LINK_UP as the write side being down.
+  amv_sync_2ff #(
+      .WIDTH(1)
+  ) u_wr_req_sync (
+      .clk  (wr_clk),
+      .rst_n(wr_rst_n),
+      .d    (rd_req),
+      .q    (wr_req_seen)
   );
 
-  amv_reset_sync u_rd_link_reset (
-      .clk        (rd_clk),
-      .rst_async_n(link_rst_n),
-      .rst_sync_n (rd_link_rst_n)
+  amv_sync_2ff #(
+      .WIDTH(2)
+  ) u_rd_link_sync (
+      .clk  (rd_clk),
+      .rst_n(rd_rst_n),
+      .d    (wr_link),
+      .q    (rd_wr_link)
   );
+
+  // Clear the write side while the read side asks, and rise once it stops asking
+  always @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      wr_link <= LINK_WAIT;
+    end else if (wr_req_seen) begin
+      wr_link <= LINK_ACK;
+    end else if (wr_link == LINK_ACK) begin
+      wr_link <= LINK_UP;
+    end
+  end
+
+  // Ask after a reset of either side, stop once the write side has cleared, and run once it is up
+  always @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_req <= 1'b1;
+      rd_link_up <= 1'b0;
+    end else if (rd_req) begin
+      rd_req <= rd_wr_link != LINK_ACK;
+    end else if (rd_link_up) begin
+      rd_req <= rd_wr_link != LINK_UP;
+      rd_link_up <= rd_wr_link == LINK_UP;
+    end else begin
+      rd_req <= ~rd_wr_link[0];
+      rd_link_up <= rd_wr_link == LINK_UP;
+    end
+  end
+
+  assign wr_link_rst_n = wr_link[1];
+  assign rd_link_rst_n = rd_link_up;
 
   // Cross the read side acknowledge
   amv_sync_2ff #(
@@ -127,8 +172,10 @@ module amv_async_fifo #(
     end
   end
 
-  // Read side
-  assign rd_run = rd_cleared;
+  // Read side. Stop presenting as soon as the write side is seen down, from the same flops that
+  // take the read side down an edge later. The write pointer crosses in one flop more than the
+  // link state, so a cleared write pointer never meets a running read side.
+  assign rd_run = rd_cleared & (rd_wr_link == LINK_UP);
   assign rd_empty = (rd_gray == rd_wr_gray);
   assign rd_valid = rd_hold | (rd_run & ~rd_empty);
   assign rd_pop = rd_valid & rd_ready;

@@ -234,11 +234,17 @@ module amv_inline_top (
       .out_underrun_inc(out_underrun_inc)
   );
 
-  // Release the panel reset on the panel clock
-  amv_reset_sync u_panel_reset (
-      .clk(panel_clk),
-      .rst_async_n(panel_rst_n),
-      .rst_sync_n(panel_sync_rst_n)
+  // Sample the panel reset on the panel clock, so that it asserts at panel clock edges too. The
+  // underrun count of the panel output lives through a panel reset and takes its step from
+  // registers that this reset clears. por_n clears the two registers, so the panel side is in
+  // reset from power-up.
+  amv_sync_2ff #(
+      .WIDTH(1)
+  ) u_panel_reset (
+      .clk  (panel_clk),
+      .rst_n(por_n),
+      .d    (panel_rst_n),
+      .q    (panel_sync_rst_n)
   );
 
   // Panel output path

@@ -7,4 +7,6 @@ dv/checkers/amv_async_fifo_checker.sv
 dv/checkers/amv_async_fifo_bind.sv
 dv/checkers/amv_reset_sync_checker.sv
 dv/checkers/amv_reset_sync_bind.sv
+dv/checkers/amv_edge_checker.sv
+dv/checkers/amv_async_fifo_edge_bind.sv
 dv/unit/async_fifo/tb_async_fifo.sv

@@ -10,4 +10,7 @@ dv/checkers/amv_async_fifo_bind.sv
 dv/checkers/amv_reg_slice_bind.sv
 dv/checkers/amv_panel_out_checker.sv
 dv/checkers/amv_panel_out_bind.sv
+dv/checkers/amv_edge_checker.sv
+dv/checkers/amv_async_fifo_edge_bind.sv
+dv/checkers/amv_panel_out_edge_bind.sv
 dv/unit/panel_out/tb_panel_out.sv

@@ -335,11 +335,13 @@ module tb_panel_out;
     end
   end
 
-  // Reset events
+  // Reset events. Each reset falls at an edge of its own clock, as the synchronizers of the top
+  // assert it, and so between edges of the other clock.
   task automatic panel_reset(input int panel_cycles);
     $display("panel reset for %0d panel cycles at core cycle %0d", panel_cycles, cycle);
-    @(negedge panel_clk);
-    panel_rst_n = 1'b0;
+    @(posedge panel_clk);
+    panel_rst_n <= 1'b0;
+    #0.1;
     resync = 1'b1;
     stale_budget = 0;
     resume_frame = -1;
@@ -363,8 +365,9 @@ module tb_panel_out;
 
   task automatic core_reset(input int core_cycles);
     $display("core reset for %0d core cycles at core cycle %0d", core_cycles, cycle);
-    @(negedge clk);
-    rst_n = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    #0.1;
     resync = 1'b1;
     stale_budget = STALE_LIMIT;
     resume_frame = -1;
