@@ -237,8 +237,8 @@ Resets
 ~~~~~~
 
 Either reset empties the FIFO on both sides. A side's own reset closes that
-side at once, and the other side follows on edges of its own clock through a
-four-phase handshake, so nothing that leaves the FIFO toward a running side
+side at once, and the other side closes on edges of its own clock through a
+reset handshake, so nothing that leaves the FIFO toward a running side
 changes between that side's clock edges. While either side is in reset or the
 FIFO reopens, ``wr_ready`` and ``rd_valid`` are low, except for the held word
 described below. Each reset input must be released on an edge of its own
@@ -253,8 +253,10 @@ Write side reset       A word on ``rd_valid`` that has not been taken is held
                        ``rd_clk`` otherwise, so words taken before then still
                        leave.
 Read side reset        Every word in the FIFO is dropped, and ``wr_ready``
-                       falls at the third edge of ``wr_clk``. Words written
-                       before then are dropped too.
+                       falls once the read side's request has crossed, which
+                       takes three edges of ``rd_clk`` after the reset ends
+                       and three of ``wr_clk``. Words written before then are
+                       dropped too.
 Both at once           Every word in the FIFO is dropped.
 =====================  =========================================================
 
@@ -263,18 +265,20 @@ the words taken before the read side follows a write side reset, no word
 written before a reset is delivered after it. A write in the first cycle
 after a reset ends is held until ``wr_ready`` rises. With clock periods from
 1.0 ns (write) and 3.7 ns (read) to 4.1 ns and 1.3 ns, ``make unit-async_fifo``
-measured 11 to 54 write cycles from the release to the first accepted word.
+measured 11 to 66 write cycles from the release to the first accepted word.
 
-The read side leads the handshake. After its own reset, or once it sees the
-write side down, it asks the write side to clear (``rd_req``). The write side
-clears its pointer, its copies and its open flag when it sees the request, and
-answers with its link state, which takes the values wait, acknowledge and up
-and changes one bit at a time except at its own reset. The read side stops
-asking when it sees the acknowledge, the write side goes up when it sees the
-request withdrawn, and the read side runs once it sees the write side up.
-Each side crosses the other's state in two flops. A reset of either side
-during the sequence starts it again, and the write side never goes up ahead
-of the read side's request being withdrawn.
+The read side leads a four-phase handshake. After its own reset it waits
+until it sees the write side's acknowledge low, so that it never meets an
+acknowledge from before the reset, and then raises its close request. The
+write side closes and acknowledges while it sees the request. The read side
+drops the request when it sees the acknowledge, and opens once the
+acknowledge has fallen again. A write side reset raises a flag, which closes
+the read side and starts the handshake from the read side, and which holds the
+write side closed until it sees the request. Each side crosses the other's
+signals in two flops that its own reset clears. The read side stops
+presenting words as soon as it sees the flag, and the write pointer crosses
+in one flop more, so a cleared write pointer never reaches a running read
+side.
 
 Once running, the read side clears its pointer once any held word has been
 taken, and then opens. Its acknowledgement reaches the write side one read

@@ -19,7 +19,3 @@ lint_off -rule UNUSEDSIGNAL -file "*amv_core.v" -match "*'vid_frame_keep'*"
 
 // The port guard samples the core reset and resets the core from that copy, and takes the same copy as data to close its core side at the edge at which the core's registers are reset
 lint_off -rule SYNCASYNCNET -file "*amv_sync_2ff.v" -match "*u_axi_guard.u_core_rst_sync.sync*"
-
-// The link state of each side of the asynchronous FIFO is the reset of that side's pointer copies and handshake registers and is also the state that the next step of the reset handshake follows
-lint_off -rule SYNCASYNCNET -file "*amv_async_fifo.v" -match "*'*u_fifo.wr_link'*"
-lint_off -rule SYNCASYNCNET -file "*amv_async_fifo.v" -match "*'*u_fifo.rd_link_up'*"

@@ -27,9 +27,11 @@ module amv_async_fifo_checker #(
     input logic             rd_ack,
     input logic             rd_hold,
     input logic [WIDTH-1:0] mem            [1<<ADDR_W],
-    input logic [      1:0] wr_link,
+    input logic             wr_close_req,
+    input logic             wr_close_busy,
     input logic             wr_link_rst_n,
-    input logic             rd_req,
+    input logic             rd_close_req,
+    input logic             rd_close_busy,
     input logic             rd_link_rst_n
 );
 
@@ -124,7 +126,7 @@ module amv_async_fifo_checker #(
   // Each side's own reset closes its link at once and the other side follows a few of its own
   // edges later. The two sides' state matches again once the other side has followed.
   logic settled;
-  assign settled = !(rd_req && wr_link == 2'b11) && !(wr_link != 2'b11 && rd_link_rst_n);
+  assign settled = !(rd_close_req && wr_link_rst_n) && !(wr_close_req && rd_link_rst_n);
 
   a_gray_kept :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
@@ -167,10 +169,10 @@ module amv_async_fifo_checker #(
   always @(posedge wr_clk or negedge wr_rst_n) if (!wr_rst_n) wr_reset_seen <= 1'b1;
   always @(posedge rd_clk or negedge rd_rst_n) if (!rd_rst_n) rd_reset_seen <= 1'b1;
 
-  // The read side runs only once it has stopped asking, the write side state takes only the
-  // three link states, and each side holds its link closed while its own reset is asserted
+  // A side's link is open only while it neither asks, waits nor acknowledges, and closed while
+  // its own reset is asserted
   logic sync_ok;
-  assign sync_ok = (!rd_link_rst_n || !rd_req) && (wr_link != 2'b10) &&
+  assign sync_ok = (!wr_link_rst_n || !wr_close_busy) && (!rd_link_rst_n || !rd_close_busy) &&
       (wr_rst_n || !wr_link_rst_n) && (rd_rst_n || !rd_link_rst_n);
 
   a_sync_kept_wr :

@@ -20,15 +20,14 @@ module amv_async_fifo #(
 
   reg  [WIDTH-1:0] mem             [0:DEPTH-1];
 
-  // Link states of the reset handshake
-  localparam [1:0] LINK_WAIT = 2'b00;
-  localparam [1:0] LINK_ACK = 2'b01;
-  localparam [1:0] LINK_UP = 2'b11;
-
   // Write side state
-  reg  [      1:0] wr_link;
+  reg              wr_close_flag;
+  reg              wr_close_ack;
+  reg              wr_link_up;
+  wire             wr_close_flag_next;
+  wire             wr_close_ack_next;
+  wire             wr_peer_close_req;
   wire             wr_link_rst_n;
-  wire             wr_req_seen;
   reg  [PTR_W-1:0] wr_bin;
   reg  [PTR_W-1:0] wr_gray;
   reg  [PTR_W-1:0] wr_rd_gray;
@@ -41,10 +40,13 @@ module amv_async_fifo #(
   wire [PTR_W-1:0] wr_bin_next;
 
   // Read side state
-  reg              rd_req;
+  reg              rd_close_pre;
+  reg              rd_close_req;
+  reg              rd_close_wait;
   reg              rd_link_up;
+  wire             rd_peer_close_flag;
+  wire             rd_peer_ack_clear;
   wire             rd_link_rst_n;
-  wire [      1:0] rd_wr_link;
   reg  [PTR_W-1:0] rd_bin;
   reg  [PTR_W-1:0] rd_gray;
   reg  [PTR_W-1:0] rd_wr_gray;
@@ -58,58 +60,74 @@ module amv_async_fifo #(
   wire             rd_pop;
   wire [PTR_W-1:0] rd_bin_next;
 
-  // Either reset closes both sides through a four-phase handshake. Each side's own reset clears
-  // its link at once, and the other side follows on an edge of its own clock, so no signal that
-  // leaves this FIFO toward a running side changes between that side's clock edges. The read
-  // side asks (rd_req) and the write side answers that it has cleared (LINK_ACK), then both
-  // rise again in turn. The write state changes one bit at a time except at its own reset, and
-  // the read side takes any state but LINK_UP as the write side being down.
+  // Either reset closes both sides, each on an edge of its own clock apart from its own reset,
+  // so no signal that leaves this FIFO toward a running side changes between that side's edges.
+  // The read side leads a four-phase handshake: it raises rd_close_req, the write side closes
+  // and acknowledges while it sees the request, and the read side drops the request and opens
+  // once the acknowledge has fallen. The read side raises the request only after it has seen the
+  // acknowledge low since its own reset, so the write side never sees a request pulse that no
+  // read side waits for. A write side reset raises wr_close_flag, which closes the read side
+  // and holds the write side closed until it sees the next request. Each side crosses the
+  // other's signals in two flops that its own reset clears.
   amv_sync_2ff #(
       .WIDTH(1)
-  ) u_wr_req_sync (
+  ) u_wr_close_sync (
       .clk  (wr_clk),
       .rst_n(wr_rst_n),
-      .d    (rd_req),
-      .q    (wr_req_seen)
+      .d    (rd_close_req),
+      .q    (wr_peer_close_req)
   );
 
   amv_sync_2ff #(
       .WIDTH(2)
-  ) u_rd_link_sync (
+  ) u_rd_close_sync (
       .clk  (rd_clk),
       .rst_n(rd_rst_n),
-      .d    (wr_link),
-      .q    (rd_wr_link)
+      .d    ({wr_close_flag, ~wr_close_ack}),
+      .q    ({rd_peer_close_flag, rd_peer_ack_clear})
   );
 
-  // Clear the write side while the read side asks, and rise once it stops asking
+  // Close the write side while the read side asks, and after its own reset until it has asked
+  assign wr_close_ack_next = wr_peer_close_req;
+  assign wr_close_flag_next = wr_close_flag & ~wr_peer_close_req;
+
   always @(posedge wr_clk or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
-      wr_link <= LINK_WAIT;
-    end else if (wr_req_seen) begin
-      wr_link <= LINK_ACK;
-    end else if (wr_link == LINK_ACK) begin
-      wr_link <= LINK_UP;
+      wr_close_flag <= 1'b1;
+      wr_close_ack <= 1'b0;
+      wr_link_up <= 1'b0;
+    end else begin
+      wr_close_flag <= wr_close_flag_next;
+      wr_close_ack <= wr_close_ack_next;
+      wr_link_up <= ~(wr_close_ack_next | wr_close_flag_next);
     end
   end
 
-  // Ask after a reset of either side, stop once the write side has cleared, and run once it is up
+  // Step the read side through wait for a low acknowledge, ask, wait for it to fall, and open.
+  // A write side reset seen while open or on the way there starts over.
   always @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      rd_req <= 1'b1;
+      rd_close_pre <= 1'b1;
+      rd_close_req <= 1'b0;
+      rd_close_wait <= 1'b0;
       rd_link_up <= 1'b0;
-    end else if (rd_req) begin
-      rd_req <= rd_wr_link != LINK_ACK;
-    end else if (rd_link_up) begin
-      rd_req <= rd_wr_link != LINK_UP;
-      rd_link_up <= rd_wr_link == LINK_UP;
+    end else if (rd_close_pre) begin
+      rd_close_pre <= ~rd_peer_ack_clear;
+      rd_close_req <= rd_peer_ack_clear;
+    end else if (rd_close_req) begin
+      rd_close_req <= rd_peer_ack_clear;
+      rd_close_wait <= ~rd_peer_ack_clear;
+    end else if (rd_close_wait) begin
+      rd_close_wait <= ~rd_peer_ack_clear;
+      rd_close_pre <= rd_peer_ack_clear & rd_peer_close_flag;
+      rd_link_up <= rd_peer_ack_clear & ~rd_peer_close_flag;
     end else begin
-      rd_req <= ~rd_wr_link[0];
-      rd_link_up <= rd_wr_link == LINK_UP;
+      rd_close_pre <= rd_peer_close_flag;
+      rd_link_up <= ~rd_peer_close_flag;
     end
   end
 
-  assign wr_link_rst_n = wr_link[1];
+  assign wr_link_rst_n = wr_link_up;
   assign rd_link_rst_n = rd_link_up;
 
   // Cross the read side acknowledge
@@ -172,10 +190,10 @@ module amv_async_fifo #(
     end
   end
 
-  // Read side. Stop presenting as soon as the write side is seen down, from the same flops that
-  // take the read side down an edge later. The write pointer crosses in one flop more than the
-  // link state, so a cleared write pointer never meets a running read side.
-  assign rd_run = rd_cleared & (rd_wr_link == LINK_UP);
+  // Read side. Stop presenting as soon as a write side reset is seen, from the flops that close
+  // the read side an edge later. The write pointer crosses in one flop more than the flag, so a
+  // cleared write pointer never meets a running read side.
+  assign rd_run = rd_cleared & ~rd_peer_close_flag;
   assign rd_empty = (rd_gray == rd_wr_gray);
   assign rd_valid = rd_hold | (rd_run & ~rd_empty);
   assign rd_pop = rd_valid & rd_ready;
