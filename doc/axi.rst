@@ -249,14 +249,14 @@ Event                  Result
 =====================  =========================================================
 Write side reset       A word on ``rd_valid`` that has not been taken is held
                        until it is taken. Every other word in the FIFO is
-                       dropped, and ``rd_valid`` falls at the third edge of
-                       ``rd_clk`` otherwise, so words taken before then still
-                       leave.
+                       dropped. ``rd_valid`` falls once the write side's flag
+                       has crossed, two edges of ``wr_clk`` and two of
+                       ``rd_clk`` after the reset, so words taken before then
+                       still leave.
 Read side reset        Every word in the FIFO is dropped, and ``wr_ready``
-                       falls once the read side's request has crossed, which
-                       takes three edges of ``rd_clk`` after the reset ends
-                       and three of ``wr_clk``. Words written before then are
-                       dropped too.
+                       falls once the read side's request has crossed, three
+                       edges of ``rd_clk`` and three of ``wr_clk`` after the
+                       reset. Words written before then are dropped too.
 Both at once           Every word in the FIFO is dropped.
 =====================  =========================================================
 
@@ -265,20 +265,22 @@ the words taken before the read side follows a write side reset, no word
 written before a reset is delivered after it. A write in the first cycle
 after a reset ends is held until ``wr_ready`` rises. With clock periods from
 1.0 ns (write) and 3.7 ns (read) to 4.1 ns and 1.3 ns, ``make unit-async_fifo``
-measured 11 to 66 write cycles from the release to the first accepted word.
+measured 13 to 62 write cycles from the release to the first accepted word.
 
-The read side leads a four-phase handshake. After its own reset it waits
-until it sees the write side's acknowledge low, so that it never meets an
-acknowledge from before the reset, and then raises its close request. The
-write side closes and acknowledges while it sees the request. The read side
-drops the request when it sees the acknowledge, and opens once the
-acknowledge has fallen again. A write side reset raises a flag, which closes
-the read side and starts the handshake from the read side, and which holds the
-write side closed until it sees the request. Each side crosses the other's
-signals in two flops that its own reset clears. The read side stops
-presenting words as soon as it sees the flag, and the write pointer crosses
-in one flop more, so a cleared write pointer never reaches a running read
-side.
+The read side leads a four-phase handshake. It raises its close request, the
+write side closes and acknowledges while it sees the request, and the read
+side drops the request when it sees the acknowledge and opens once the
+acknowledge has fallen again. A write side reset raises a flag, which makes
+the read side close and ask, and which holds the write side closed until it
+sees the request. The handshake registers are cleared only while both resets
+are asserted, so the reset of one side never cuts a handshake short and
+neither side ever acts on a request or acknowledge from an earlier round.
+Each side sees its own reset through a synchronizer, and its port stays
+closed from the reset until four edges after its release, by which time its
+handshake has closed the link. Each side crosses the other's signals in two
+flops. The read side stops presenting words as soon as it sees the flag, and
+the cleared write pointer crosses in one flop more, so it never reaches a
+running read side.
 
 Once running, the read side clears its pointer once any held word has been
 taken, and then opens. Its acknowledgement reaches the write side one read

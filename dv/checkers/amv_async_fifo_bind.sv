@@ -28,10 +28,12 @@ bind amv_async_fifo amv_async_fifo_checker #(
     .rd_ack         (rd_ack),
     .rd_hold        (rd_hold),
     .mem            (mem),
+    .wr_hold_n      (wr_hold_n),
+    .rd_hold_n      (rd_hold_n),
     .wr_close_req   (wr_close_flag),
     .wr_close_busy  (wr_close_flag | wr_close_ack),
     .wr_link_rst_n  (wr_link_rst_n),
-    .rd_close_req   (rd_close_pre | rd_close_req),
-    .rd_close_busy  (rd_close_pre | rd_close_req | rd_close_wait),
+    .rd_close_req   (rd_close_req),
+    .rd_close_busy  (rd_close_req | rd_close_wait),
     .rd_link_rst_n  (rd_link_rst_n)
 );

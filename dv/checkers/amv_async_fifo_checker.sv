@@ -27,6 +27,8 @@ module amv_async_fifo_checker #(
     input logic             rd_ack,
     input logic             rd_hold,
     input logic [WIDTH-1:0] mem            [1<<ADDR_W],
+    input logic             wr_hold_n,
+    input logic             rd_hold_n,
     input logic             wr_close_req,
     input logic             wr_close_busy,
     input logic             wr_link_rst_n,
@@ -126,7 +128,7 @@ module amv_async_fifo_checker #(
   // Each side's own reset closes its link at once and the other side follows a few of its own
   // edges later. The two sides' state matches again once the other side has followed.
   logic settled;
-  assign settled = !(rd_close_req && wr_link_rst_n) && !(wr_close_req && rd_link_rst_n);
+  assign settled = wr_hold_n && rd_hold_n && !(rd_close_req && wr_link_rst_n) && !(wr_close_req && rd_link_rst_n);
 
   a_gray_kept :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
@@ -169,11 +171,11 @@ module amv_async_fifo_checker #(
   always @(posedge wr_clk or negedge wr_rst_n) if (!wr_rst_n) wr_reset_seen <= 1'b1;
   always @(posedge rd_clk or negedge rd_rst_n) if (!rd_rst_n) rd_reset_seen <= 1'b1;
 
-  // A side's link is open only while it neither asks, waits nor acknowledges, and closed while
-  // its own reset is asserted
+  // A side's link is open only while its handshake is idle, and its port is closed while its own
+  // reset is held
   logic sync_ok;
   assign sync_ok = (!wr_link_rst_n || !wr_close_busy) && (!rd_link_rst_n || !rd_close_busy) &&
-      (wr_rst_n || !wr_link_rst_n) && (rd_rst_n || !rd_link_rst_n);
+      (wr_hold_n || !wr_ready) && (rd_hold_n || !rd_valid);
 
   a_sync_kept_wr :
   assert property (@(posedge wr_clk) started |-> sync_ok)

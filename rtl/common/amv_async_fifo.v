@@ -21,12 +21,16 @@ module amv_async_fifo #(
   reg  [WIDTH-1:0] mem             [0:DEPTH-1];
 
   // Write side state
+  wire             wr_hs_rst_n;
+  wire             wr_hold_first_n;
+  wire             wr_hold_n;
+  wire             wr_own_up;
+  wire             wr_peer_close_req;
   reg              wr_close_flag;
   reg              wr_close_ack;
   reg              wr_link_up;
   wire             wr_close_flag_next;
   wire             wr_close_ack_next;
-  wire             wr_peer_close_req;
   wire             wr_link_rst_n;
   reg  [PTR_W-1:0] wr_bin;
   reg  [PTR_W-1:0] wr_gray;
@@ -40,12 +44,20 @@ module amv_async_fifo #(
   wire [PTR_W-1:0] wr_bin_next;
 
   // Read side state
-  reg              rd_close_pre;
+  wire             rd_hs_rst_n;
+  wire             rd_hold_first_n;
+  wire             rd_hold_n;
+  wire             rd_own_up;
+  wire             rd_peer_close_flag;
+  wire             rd_peer_close_ack;
   reg              rd_close_req;
   reg              rd_close_wait;
   reg              rd_link_up;
-  wire             rd_peer_close_flag;
-  wire             rd_peer_ack_clear;
+  reg              rd_link_open;
+  wire             rd_close_retry;
+  wire             rd_close_req_next;
+  wire             rd_close_wait_next;
+  wire             rd_link_up_next;
   wire             rd_link_rst_n;
   reg  [PTR_W-1:0] rd_bin;
   reg  [PTR_W-1:0] rd_gray;
@@ -60,39 +72,78 @@ module amv_async_fifo #(
   wire             rd_pop;
   wire [PTR_W-1:0] rd_bin_next;
 
-  // Either reset closes both sides, each on an edge of its own clock apart from its own reset,
-  // so no signal that leaves this FIFO toward a running side changes between that side's edges.
-  // The read side leads a four-phase handshake: it raises rd_close_req, the write side closes
-  // and acknowledges while it sees the request, and the read side drops the request and opens
-  // once the acknowledge has fallen. The read side raises the request only after it has seen the
-  // acknowledge low since its own reset, so the write side never sees a request pulse that no
-  // read side waits for. A write side reset raises wr_close_flag, which closes the read side
-  // and holds the write side closed until it sees the next request. Each side crosses the
-  // other's signals in two flops that its own reset clears.
-  amv_sync_2ff #(
-      .WIDTH(1)
-  ) u_wr_close_sync (
-      .clk  (wr_clk),
-      .rst_n(wr_rst_n),
-      .d    (rd_close_req),
-      .q    (wr_peer_close_req)
+  // Either reset closes both sides, each on an edge of its own clock, so no signal that leaves
+  // this FIFO toward a running side changes between that side's edges. The read side leads a
+  // four-phase handshake: it raises rd_close_req, the write side closes and acknowledges while it
+  // sees the request, and the read side drops the request and opens once the acknowledge has
+  // fallen again. A write side reset raises wr_close_flag, which starts the handshake from the
+  // read side and holds the write side closed until it sees the request. The handshake
+  // registers are cleared only while both resets are asserted, so a reset of one side never
+  // cuts a handshake short. That side's reset reaches them through a synchronizer, and until
+  // it has done so its own hold stops the side's handshake with its own port.
+  amv_reset_sync u_wr_hs_reset (
+      .clk        (wr_clk),
+      .rst_async_n(wr_rst_n | rd_rst_n),
+      .rst_sync_n (wr_hs_rst_n)
   );
 
+  amv_reset_sync u_rd_hs_reset (
+      .clk        (rd_clk),
+      .rst_async_n(wr_rst_n | rd_rst_n),
+      .rst_sync_n (rd_hs_rst_n)
+  );
+
+  // Hold each side's port closed from its reset until four edges after its release, by which
+  // time its handshake has closed the link
+  amv_reset_sync u_wr_hold_first (
+      .clk        (wr_clk),
+      .rst_async_n(wr_rst_n),
+      .rst_sync_n (wr_hold_first_n)
+  );
+
+  amv_reset_sync u_wr_hold (
+      .clk        (wr_clk),
+      .rst_async_n(wr_hold_first_n),
+      .rst_sync_n (wr_hold_n)
+  );
+
+  amv_reset_sync u_rd_hold_first (
+      .clk        (rd_clk),
+      .rst_async_n(rd_rst_n),
+      .rst_sync_n (rd_hold_first_n)
+  );
+
+  amv_reset_sync u_rd_hold (
+      .clk        (rd_clk),
+      .rst_async_n(rd_hold_first_n),
+      .rst_sync_n (rd_hold_n)
+  );
+
+  // See each side's own reset and the other side's handshake on the side's clock
   amv_sync_2ff #(
       .WIDTH(2)
-  ) u_rd_close_sync (
-      .clk  (rd_clk),
-      .rst_n(rd_rst_n),
-      .d    ({wr_close_flag, ~wr_close_ack}),
-      .q    ({rd_peer_close_flag, rd_peer_ack_clear})
+  ) u_wr_close_sync (
+      .clk  (wr_clk),
+      .rst_n(wr_hs_rst_n),
+      .d    ({wr_hold_n, rd_close_req}),
+      .q    ({wr_own_up, wr_peer_close_req})
   );
 
-  // Close the write side while the read side asks, and after its own reset until it has asked
-  assign wr_close_ack_next = wr_peer_close_req;
-  assign wr_close_flag_next = wr_close_flag & ~wr_peer_close_req;
+  amv_sync_2ff #(
+      .WIDTH(3)
+  ) u_rd_close_sync (
+      .clk  (rd_clk),
+      .rst_n(rd_hs_rst_n),
+      .d    ({rd_hold_n, wr_close_flag, wr_close_ack}),
+      .q    ({rd_own_up, rd_peer_close_flag, rd_peer_close_ack})
+  );
 
-  always @(posedge wr_clk or negedge wr_rst_n) begin
-    if (!wr_rst_n) begin
+  // Close the write side while the read side asks, and from its own reset until it has asked
+  assign wr_close_ack_next = wr_peer_close_req;
+  assign wr_close_flag_next = ~wr_own_up | (wr_close_flag & ~wr_peer_close_req);
+
+  always @(posedge wr_clk or negedge wr_hs_rst_n) begin
+    if (!wr_hs_rst_n) begin
       wr_close_flag <= 1'b1;
       wr_close_ack <= 1'b0;
       wr_link_up <= 1'b0;
@@ -103,32 +154,31 @@ module amv_async_fifo #(
     end
   end
 
-  // Step the read side through wait for a low acknowledge, ask, wait for it to fall, and open.
-  // A write side reset seen while open or on the way there starts over.
-  always @(posedge rd_clk or negedge rd_rst_n) begin
-    if (!rd_rst_n) begin
-      rd_close_pre <= 1'b1;
-      rd_close_req <= 1'b0;
+  // Ask, wait for the acknowledge to fall, and open, or ask again while either side is reset
+  assign rd_close_retry = rd_peer_close_flag | ~rd_own_up;
+  assign rd_close_req_next = rd_close_wait ? ~rd_peer_close_ack & rd_close_retry :
+                             rd_link_up ? rd_close_retry : ~rd_peer_close_ack;
+  assign rd_close_wait_next = ~rd_link_up & rd_peer_close_ack;
+  assign rd_link_up_next = rd_close_wait ? ~rd_peer_close_ack & ~rd_close_retry :
+                           rd_link_up & ~rd_close_retry;
+
+  // Keep the open link in a register of its own, which only resets the link's registers
+  always @(posedge rd_clk or negedge rd_hs_rst_n) begin
+    if (!rd_hs_rst_n) begin
+      rd_close_req <= 1'b1;
       rd_close_wait <= 1'b0;
       rd_link_up <= 1'b0;
-    end else if (rd_close_pre) begin
-      rd_close_pre <= ~rd_peer_ack_clear;
-      rd_close_req <= rd_peer_ack_clear;
-    end else if (rd_close_req) begin
-      rd_close_req <= rd_peer_ack_clear;
-      rd_close_wait <= ~rd_peer_ack_clear;
-    end else if (rd_close_wait) begin
-      rd_close_wait <= ~rd_peer_ack_clear;
-      rd_close_pre <= rd_peer_ack_clear & rd_peer_close_flag;
-      rd_link_up <= rd_peer_ack_clear & ~rd_peer_close_flag;
+      rd_link_open <= 1'b0;
     end else begin
-      rd_close_pre <= rd_peer_close_flag;
-      rd_link_up <= ~rd_peer_close_flag;
+      rd_close_req <= rd_close_req_next;
+      rd_close_wait <= rd_close_wait_next;
+      rd_link_up <= rd_link_up_next;
+      rd_link_open <= rd_link_up_next;
     end
   end
 
   assign wr_link_rst_n = wr_link_up;
-  assign rd_link_rst_n = rd_link_up;
+  assign rd_link_rst_n = rd_link_open;
 
   // Cross the read side acknowledge
   amv_sync_2ff #(
@@ -162,7 +212,7 @@ module amv_async_fifo #(
   // Write side
   assign wr_run = wr_open;
   assign wr_full = (wr_gray == {~wr_rd_gray[PTR_W-1:PTR_W-2], wr_rd_gray[PTR_W-3:0]});
-  assign wr_ready = wr_run & ~wr_full;
+  assign wr_ready = wr_run & ~wr_full & wr_hold_n;
   assign wr_push = wr_valid & wr_ready;
   assign wr_bin_next = wr_bin + 1'b1;
 
@@ -195,7 +245,7 @@ module amv_async_fifo #(
   // cleared write pointer never meets a running read side.
   assign rd_run = rd_cleared & ~rd_peer_close_flag;
   assign rd_empty = (rd_gray == rd_wr_gray);
-  assign rd_valid = rd_hold | (rd_run & ~rd_empty);
+  assign rd_valid = rd_hold_n & (rd_hold | (rd_run & ~rd_empty));
   assign rd_pop = rd_valid & rd_ready;
 
   // Keep a presented word until it is taken, and clear the pointer after it

@@ -86,8 +86,8 @@ module tb_async_fifo;
     end
   end
 
-  // Record accepted words. Words taken while a read reset is asserted, and until its request has
-  // crossed after it (three read and three write edges), go down with the FIFO contents.
+  // Record accepted words. Words taken after a read reset asserts, until its request has crossed
+  // (three read and three write edges), go down with the FIFO contents.
   always @(posedge wr_clk) begin
     if (wr_rst_n) begin
       if (wr_valid && wr_ready) begin
@@ -157,10 +157,9 @@ module tb_async_fifo;
     #(rd_half * 0.4);
     rd_rst_n = 1'b0;
     mark_droppable();
-    rd_reset_window = WATCHDOG_CYCLES;
+    rd_reset_window = 4 + int'($ceil(3.0 * rd_half / wr_half));
     repeat (hold_cycles) @(posedge rd_clk);
     #(rd_half * 0.3) rd_rst_n = 1'b1;
-    rd_reset_window = 4 + int'($ceil(3.0 * rd_half / wr_half));
   endtask
 
   task automatic reset_both(int hold_cycles);
