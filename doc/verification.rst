@@ -2249,8 +2249,8 @@ depth of each bounded proof.
 ============================  ==========  ===============  =========  ======  =========  ============================================
 Proof                         Kind        Engine           Result     Wall    Processor  Reason for the bound
 ============================  ==========  ===============  =========  ======  =========  ============================================
-``amv_async_fifo:resets``     k-ind 2     smtbmc yices     pass       4 s     2 s        Full proof
-``amv_async_fifo:reach``      cover 64    smtbmc yices     reached    7 s     6 s        Reaches a read after both resets at step 51
+``amv_async_fifo:resets``     k-ind 2     smtbmc yices     fail       4 s     2 s        Known failure: invariants not yet rewritten for the new reset handshake
+``amv_async_fifo:reach``      cover 64    smtbmc yices     fail       5 s     4 s        Known failure: the read after both resets is not reached in 64 steps
 ``amv_axi_guard:safety``      BMC 16      abc bmc3         pass       20 s    16 s       Not worked out
 ``amv_axi_guard:progress``    BMC 16      abc bmc3         pass       18 s    15 s       Not worked out
 ``amv_axi_rd_arb:safety``     full        abc pdr          pass       6 s     4 s        Full proof

@@ -8,7 +8,7 @@ module amv_async_fifo_formal (
     input logic rd_ready
 );
 
-  localparam int WIDTH = 4;
+  localparam int WIDTH = 5;
   localparam int ADDR_W = 2;
   localparam int IN_FLIGHT_MAX = 6;
   localparam logic [WIDTH-1:0] HALF = 1 << (WIDTH - 1);
@@ -61,8 +61,8 @@ module amv_async_fifo_formal (
   assign wr_data = sequence_next;
 
   // Last word read, and the read handshake of the cycle before. The last word read is marked
-  // stale once eight or more words were written after it, as seen at a read edge. Write resets
-  // drop words, so the distance taken modulo 16 would otherwise wrap between two reads.
+  // stale once HALF or more words were written after it, as seen at a read edge. Resets drop
+  // words, so the distance taken modulo 2 HALF would otherwise wrap between two reads.
   logic read_any = 1'b0;
   logic stale = 1'b0;
   logic [WIDTH-1:0] last_read;
@@ -128,11 +128,26 @@ module amv_async_fifo_formal (
     return binary;
   endfunction
 
-  logic wr_link;
-  logic rd_link;
-  logic wr_open;
+  logic wr_flag;
+  logic wr_acking;
+  logic wr_up;
+  logic wr_hold_n;
+  logic req_meta;
+  logic req_seen;
+  logic rd_ask;
+  logic rd_wait;
+  logic rd_up;
+  logic rd_hold_n;
+  logic flag_meta;
   logic ack_meta;
-  logic ack;
+  logic flag_seen;
+  logic ack_seen;
+  logic a_window;
+  logic b_window;
+  logic settled;
+  logic wr_open;
+  logic open_meta;
+  logic open_seen;
   logic [PTR_W-1:0] wr_bin;
   logic [PTR_W-1:0] rd_bin;
   logic [PTR_W-1:0] used;
@@ -141,15 +156,61 @@ module amv_async_fifo_formal (
   logic [WIDTH-1:0] held_age;
   logic words_ok;
 
-  assign wr_link = dut.wr_link_rst_n;
-  assign rd_link = dut.rd_link_rst_n;
+  assign wr_flag = dut.wr_close_flag;
+  assign wr_acking = dut.wr_close_ack;
+  assign wr_up = dut.wr_link_up;
+  assign wr_hold_n = dut.wr_hold_n;
+  assign req_meta = dut.u_wr_close_sync.meta[0];
+  assign req_seen = dut.wr_peer_close_req;
+  assign rd_ask = dut.rd_close_req;
+  assign rd_wait = dut.rd_close_wait;
+  assign rd_up = dut.rd_link_up;
+  assign rd_hold_n = dut.rd_hold_n;
+  assign flag_meta = dut.u_rd_close_sync.meta[1];
+  assign ack_meta = dut.u_rd_close_sync.meta[0];
+  assign flag_seen = dut.rd_peer_close_flag;
+  assign ack_seen = dut.rd_peer_close_ack;
   assign wr_open = dut.wr_open;
-  assign ack_meta = dut.u_wr_ack_sync.meta;
-  assign ack = dut.wr_peer_ack;
+  assign open_meta = dut.u_wr_ack_sync.meta;
+  assign open_seen = dut.wr_peer_ack;
   assign wr_bin = dut.wr_bin;
   assign rd_bin = dut.rd_bin;
   assign used = wr_bin - rd_bin;
   assign held_age = sequence_next - rd_data;
+
+  // Write pointer as the read side may still see it: kept through a write side reset, in which
+  // nothing is written, until the read side has followed
+  logic [PTR_W-1:0] wr_bin_kept = '0;
+  logic [PTR_W-1:0] kept_used;
+  logic kept_ok;
+  always_ff @(posedge wr_clk) begin
+    if (wr_up) wr_bin_kept <= (wr_rst_n && wr_valid && wr_ready) ? wr_bin + 1'b1 : wr_bin;
+  end
+  assign kept_used = wr_bin_kept - rd_bin;
+
+  always_comb begin
+    kept_ok = 1'b1;
+    for (int index = 0; index < DEPTH; index++) begin
+      if (PTR_W'(index) < kept_used &&
+          dut.mem[2'(rd_bin + PTR_W'(index))] != WIDTH'(sequence_next - WIDTH'(kept_used) + WIDTH'(index))) begin
+        kept_ok = 1'b0;
+      end
+    end
+  end
+
+  // Words written after a read side reset while the write side still takes them. They are
+  // counted until the write side is open again, which needs a read edge first.
+  logic [3:0] asked_writes = '0;
+  always_ff @(posedge wr_clk) begin
+    if (a_window) asked_writes <= asked_writes + 4'(wr_rst_n && wr_valid && wr_ready);
+    else if (!wr_open) asked_writes <= asked_writes;
+    else asked_writes <= '0;
+  end
+
+  // The two sides' state matches once the other side has followed a reset
+  assign a_window = wr_open && (!rd_up || !rd_hold_n);
+  assign b_window = !wr_up && rd_up;
+  assign settled = rd_hold_n && !a_window && !b_window;
 
   // Write pointers as the read side sees them, and read pointers as the write side does, oldest
   // copy last
@@ -173,26 +234,86 @@ module amv_async_fifo_formal (
 
   always_comb begin
     p_sync_kept : assert (wr_rst_sync != 2'b10 && rd_rst_sync != 2'b10 &&
-                          (!dut.u_wr_link_reset.u_sync.meta || (wr_rst_n && rd_rst_n)) &&
-                          (!dut.u_rd_link_reset.u_sync.meta || (wr_rst_n && rd_rst_n)) &&
-                          (!wr_link || dut.u_wr_link_reset.u_sync.meta) &&
-                          (!rd_link || dut.u_rd_link_reset.u_sync.meta));
+                          (int'(rd_ask) + int'(rd_wait) + int'(rd_up) == 1) &&
+                          dut.rd_link_open == rd_up &&
+                          (wr_up == (!wr_acking && !wr_flag)));
+
+    // A read side whose port is held after its reset has read nothing since
+    p_rd_held : assert (rd_hold_n || (rd_bin == 0 && !dut.rd_hold));
+
+    // Reset synchronizers fill from their first flop, which is high only while their input is
+    p_reset_chains : assert ((!dut.u_wr_hs_reset.u_sync.sync || dut.u_wr_hs_reset.u_sync.meta) &&
+                             (!dut.u_rd_hs_reset.u_sync.sync || dut.u_rd_hs_reset.u_sync.meta) &&
+                             (!dut.u_wr_hs_reset.u_sync.meta || wr_rst_n || rd_rst_n) &&
+                             (!dut.u_rd_hs_reset.u_sync.meta || wr_rst_n || rd_rst_n) &&
+                             (!dut.u_wr_hold_first.u_sync.sync || dut.u_wr_hold_first.u_sync.meta) &&
+                             (!dut.u_wr_hold_first.u_sync.meta || wr_rst_n) &&
+                             (!dut.u_wr_hold.u_sync.sync || dut.u_wr_hold.u_sync.meta) &&
+                             (!dut.u_wr_hold.u_sync.meta || dut.wr_hold_first_n) &&
+                             (!dut.u_rd_hold_first.u_sync.sync || dut.u_rd_hold_first.u_sync.meta) &&
+                             (!dut.u_rd_hold_first.u_sync.meta || rd_rst_n) &&
+                             (!dut.u_rd_hold.u_sync.sync || dut.u_rd_hold.u_sync.meta) &&
+                             (!dut.u_rd_hold.u_sync.meta || dut.rd_hold_first_n));
+
+    // Request and acknowledge pipelines: ones spread from the read side's request while it asks,
+    // and zeros while it does not
+    p_ask_link : assert (!rd_ask || ((!req_seen || req_meta) && (!wr_acking || req_seen) &&
+                                     (!ack_meta || wr_acking) && (!ack_seen || ack_meta)));
+    p_wait_link : assert (rd_ask || ((!req_meta || req_seen) && (!req_seen || wr_acking) &&
+                                     (!wr_acking || ack_meta) && (!ack_meta || ack_seen)));
+    p_up_link : assert (!rd_up || (!req_meta && !req_seen && !wr_acking && !ack_meta && !ack_seen));
+    p_flag_link : assert ((!flag_seen || flag_meta || !rd_up || wr_flag || !wr_up) &&
+                          (!rd_up || !flag_meta || wr_flag || !wr_up));
+
+    // A read side that the write side still writes to has been reset, so holds nothing
+    if (a_window) begin
+      p_asked_empty : assert (!dut.rd_hold && rd_bin == 0 && (!dut.rd_cleared || !rd_hold_n) &&
+                              asked_writes < 2 * DEPTH);
+    end
+    if (wr_open && !a_window) begin
+      p_asked_none : assert (asked_writes == 0);
+    end
+
+    // A running read side that has not cleared yet has seen no word written
+    if (rd_up && !dut.rd_cleared && rd_hold_n) begin
+      p_run_clean : assert (rd_seen[0] == 0 && rd_seen[1] == 0 && rd_seen[2] == 0 && wr_bin_kept == 0);
+    end
+
+    // A running read side that has not yet seen the write side go down reads the words kept
+    if (b_window && dut.rd_cleared && rd_hold_n) begin
+      p_down_pointers : assert (kept_used <= DEPTH && (!dut.rd_hold || (kept_used != 0 && rd_seen[2] != rd_bin)) &&
+                                (flag_meta || rd_seen[0] - rd_bin <= kept_used) &&
+                                (flag_seen || rd_seen[1] - rd_bin <= kept_used) &&
+                                rd_seen[2] - rd_bin <= kept_used &&
+                                (flag_seen || rd_seen[2] - rd_bin <= rd_seen[1] - rd_bin) &&
+                                (flag_meta || flag_seen || rd_seen[1] - rd_bin <= rd_seen[0] - rd_bin));
+      p_down_words : assert (kept_ok);
+      if (read_any && !stale && last_age < HALF) begin
+        p_down_older : assert (kept_used < last_age);
+      end
+    end
+
+    // The kept pointer follows the write pointer while the write side is up
+    if (wr_up) begin
+      p_kept : assert (wr_bin_kept == wr_bin);
+    end
+
     p_gray_kept : assert (dut.wr_gray == (wr_bin ^ (wr_bin >> 1)) && dut.rd_gray == (rd_bin ^ (rd_bin >> 1)));
-    p_ack_order : assert ((!wr_open || ack) && (!ack || ack_meta) && (!ack_meta || dut.rd_ack) &&
-                          (!dut.rd_ack || dut.rd_cleared) && (!dut.rd_cleared || rd_link) &&
-                          (!ack_meta || wr_link) && (!wr_open || wr_link));
+    p_ack_order : assert ((!settled || ((!wr_open || open_seen) && (!open_seen || open_meta) && (!open_meta || dut.rd_ack))) &&
+                          (!dut.rd_ack || dut.rd_cleared) && (!dut.rd_cleared || rd_up) &&
+                          (!open_meta || wr_up) && (!wr_open || wr_up) && (wr_open || wr_bin == 0));
 
     // Before the write side opens: nothing written, the read side empty once it has cleared,
     // and the cleared read pointer already in the write side's copies the acknowledge has passed
-    if (!wr_open) begin
+    if (settled && !wr_open) begin
       p_closed_write : assert (wr_bin == 0 && rd_seen[0] == 0 && rd_seen[1] == 0 && rd_seen[2] == 0);
       p_closed_read : assert (!dut.rd_cleared || (rd_bin == 0 && !dut.rd_hold));
-      p_closed_copies : assert ((!ack_meta || wr_seen[0] == 0) && (!ack || wr_seen[1] == 0));
+      p_closed_copies : assert ((!open_meta || wr_seen[0] == 0) && (!open_seen || wr_seen[1] == 0));
     end
 
     // While open: pointer copies in order between the two pointers, the words held, and a
     // presented word among them
-    if (wr_open) begin
+    if (settled && wr_open) begin
       p_open_pointers : assert (used <= DEPTH &&
                                 rd_seen[2] - rd_bin <= rd_seen[1] - rd_bin &&
                                 rd_seen[1] - rd_bin <= rd_seen[0] - rd_bin &&
@@ -218,10 +339,15 @@ module amv_async_fifo_formal (
     // The last word read is older than every word still to read, and the write side writes at
     // most DEPTH words between two read edges, so the distance cannot wrap unseen
     if (read_any && !stale) begin
-      p_last_near : assert (last_age != 0 && (dut.rd_cleared ? (wr_open ? last_age - WIDTH'(used) < HALF : last_age < HALF) :
-                            last_age < HALF + DEPTH));
+      p_last_near : assert (last_age != 0 &&
+                            (a_window ? last_age < HALF + DEPTH + WIDTH'(asked_writes) :
+                             dut.rd_cleared ? (wr_open ? last_age - WIDTH'(used) < HALF :
+                                               b_window ? last_age - WIDTH'(kept_used) < HALF :
+                                               last_age < HALF) :
+                             rd_wait ? last_age < HALF :
+                             last_age < HALF + DEPTH + WIDTH'(asked_writes)));
       if (last_age < HALF) begin
-        p_last_older : assert ((!wr_open || used < last_age) &&
+        p_last_older : assert ((!wr_open || !settled || used < last_age) &&
                                (dut.rd_cleared || !dut.rd_hold || held_age < last_age));
       end
     end
