@@ -6,7 +6,7 @@ Every unit that uses DRAM is a client of one of two arbiters, the read arbiter
 meet in the AXI port guard (``amv_axi_guard``), which drives the block's AXI4
 master port and keeps it legal when the core is reset with transactions in
 flight. The arbiters run on the core clock and reset. The guard runs on the
-core clock and on its own reset, ``por_n``.
+core clock and on its own reset, ``por_n``, and it gives the core its reset.
 
 Arbitration
 -----------
@@ -146,24 +146,27 @@ data is not complete. It takes write data from the core only for addresses it
 has accepted, and presents it on the port only after the address has been
 accepted there, so W never runs ahead of AW.
 
-When ``rst_n`` is asserted, the guard closes its core side at once:
-``core_arready``, ``core_awready`` and ``core_wready`` go low, and
-``core_rvalid`` and ``core_bvalid`` stay low. The guard then does the
-following:
+The guard samples ``rst_n`` on ``clk`` through two registers and resets the
+core from that copy (``core_rst_n``). The core reset therefore takes effect at
+the second rising edge of ``clk`` after ``rst_n`` falls, and every register of
+the core, the arbiters included, changes only at clock edges. At that same
+edge the guard closes its core side: ``core_arready``, ``core_awready`` and
+``core_wready`` go low, and ``core_rvalid`` and ``core_bvalid`` stay low. Every
+core-side input of the guard's own registers is gated with the open state, so
+the values that the arbiters take in their reset never reach those registers.
+The guard then does the following:
 
 1. An address already in a slice stays valid and stable on the port until it
    is accepted.
 2. Every write burst whose address the guard has accepted is completed. Beats
    already taken from the core are sent as they are, and the remaining beats
    are sent with ``wstrb`` zero, up to and including ``wlast``. The filler
-   starts within three cycles of the assertion.
+   starts at the edge at which the core reset takes effect.
 3. ``rready`` and ``bready`` are held high, and every read beat and write
    response is absorbed without reaching the core.
 4. The core side stays closed after ``rst_n`` rises until nothing is
    outstanding: no read or write burst open, no write data left. It opens no
-   earlier than the third rising edge of ``clk`` after ``rst_n`` rises. Write
-   data from the core is taken from two cycles later, when the filler has
-   stopped.
+   earlier than the third rising edge of ``clk`` after ``rst_n`` rises.
 
 The core therefore never sees a response to a request made before its reset. A
 request that the core presents in the first cycle after its reset waits,
@@ -176,10 +179,12 @@ guard has nothing to drain.
 
 ``axi_idle`` is high, one cycle late, while nothing is outstanding and no write
 data is left. The control unit reads it for the idle status. ``por_n`` resets
-the guard itself and must never be asserted with transactions outstanding on
-the port. While ``por_n`` is low the guard drives ``rready`` and ``bready``
-low, so that no response is taken while it is in reset. Both rise in the
-first cycle after ``por_n`` rises.
+the guard itself, asserted asynchronously and released through a
+synchronizer, and must never be asserted with transactions outstanding on
+the port. It also resets the sampling registers of ``rst_n``, so the core is
+in reset from the moment ``por_n`` falls. While the guard is in reset it
+drives ``rready`` and ``bready`` low, so that no response is taken. Both rise
+in the first cycle after the reset ends.
 
 Guard ports
 ~~~~~~~~~~~
@@ -193,7 +198,9 @@ Port                 Dir    Width  Description
 ===================  =====  =====  ========================================
 ``clk``              in     1      Core clock
 ``por_n``            in     1      Power-on reset of the guard
-``rst_n``            in     1      Core reset, observed only
+``rst_n``            in     1      Core reset input, sampled on ``clk``
+``core_rst_n``       out    1      Reset of the core's registers, asserted
+                                   and released at edges of ``clk``
 ``m_axi_arsize``     out    3      Always 5 (32 bytes)
 ``m_axi_arburst``    out    2      Always INCR
 ``m_axi_awsize``     out    3      Always 5 (32 bytes)
@@ -229,11 +236,12 @@ word written on ``wr_clk`` reaches ``rd_valid`` after three or four edges of
 Resets
 ~~~~~~
 
-Either reset empties the FIFO on both sides. The two reset inputs are combined
-and the result is synchronized into each clock domain, so a reset on one side
-closes the other side at the same instant. While either side is in reset or
-the FIFO reopens, ``wr_ready`` and ``rd_valid`` are low, except for the held
-word described below. Each reset input must be released on an edge of its own
+Either reset empties the FIFO on both sides. A side's own reset closes that
+side at once, and the other side closes on edges of its own clock through a
+reset handshake, so nothing that leaves the FIFO toward a running side
+changes between that side's clock edges. While either side is in reset or the
+FIFO reopens, ``wr_ready`` and ``rd_valid`` are low, except for the held word
+described below. Each reset input must be released on an edge of its own
 clock (``amv_reset_sync``).
 
 =====================  =========================================================
@@ -241,22 +249,41 @@ Event                  Result
 =====================  =========================================================
 Write side reset       A word on ``rd_valid`` that has not been taken is held
                        until it is taken. Every other word in the FIFO is
-                       dropped, and ``rd_valid`` falls at once otherwise.
+                       dropped. ``rd_valid`` falls once the write side's flag
+                       has crossed, two edges of ``wr_clk`` and two of
+                       ``rd_clk`` after the reset, so words taken before then
+                       still leave.
 Read side reset        Every word in the FIFO is dropped, and ``wr_ready``
-                       falls at once.
+                       falls once the read side's request has crossed, three
+                       edges of ``rd_clk`` and three of ``wr_clk`` after the
+                       reset. Words written before then are dropped too.
 Both at once           Every word in the FIFO is dropped.
 =====================  =========================================================
 
-No word is ever delivered twice or out of order, and apart from a held word no
-word written before a reset is delivered after it. A write in the first cycle
+No word is ever delivered twice or out of order. Apart from a held word and
+the words taken before the read side follows a write side reset, no word
+written before a reset is delivered after it. A write in the first cycle
 after a reset ends is held until ``wr_ready`` rises. With clock periods from
 1.0 ns (write) and 3.7 ns (read) to 4.1 ns and 1.3 ns, ``make unit-async_fifo``
-measured 6 to 39 write cycles from the release to the first accepted word.
+measured 13 to 62 write cycles from the release to the first accepted word.
 
-After both resets are released, the read side clears its pointer once any
-held word has been taken, and then opens. Its acknowledgement reaches the write
-side one read cycle later and crosses in two flops, and the write side opens on
-the next edge. The pointers cross in three flops, so the cleared read pointer
-has settled on the write side before it opens. A reset that arrives during
-this sequence restarts it on both sides, because every flop of the sequence
-and every pointer copy is cleared by the combined reset.
+The read side leads a four-phase handshake. It raises its close request, the
+write side closes and acknowledges while it sees the request, and the read
+side drops the request when it sees the acknowledge and opens once the
+acknowledge has fallen again. A write side reset raises a flag, which makes
+the read side close and ask, and which holds the write side closed until it
+sees the request. The handshake registers are cleared only while both resets
+are asserted, so the reset of one side never cuts a handshake short and
+neither side ever acts on a request or acknowledge from an earlier round.
+Each side sees its own reset through a synchronizer, and its port stays
+closed from the reset until four edges after its release, by which time its
+handshake has closed the link. Each side crosses the other's signals in two
+flops. The read side stops presenting words as soon as it sees the flag, and
+the cleared write pointer crosses in one flop more, so it never reaches a
+running read side.
+
+Once running, the read side clears its pointer once any held word has been
+taken, and then opens. Its acknowledgement reaches the write side one read
+cycle later and crosses in two flops, and the write side opens on the next
+edge. The pointers cross in three flops, so the cleared read pointer has
+settled on the write side before it opens.

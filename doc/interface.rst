@@ -93,37 +93,43 @@ Clocks and resets
 
 Each clock has its own reset, asserted asynchronously and released through a
 synchronizer inside the block, so the first cycle after a reset is the clock
-cycle that begins at the second rising edge after the reset input rises. No
+cycle that begins at the second rising edge after the reset input rises. The
+power-on reset ``por_n`` takes effect at once. The core and panel resets are
+sampled when they are asserted: each takes effect at the second rising edge of
+its own clock after it falls (``clk`` for ``rst_n``, ``panel_clk`` for
+``panel_rst_n``), and must be held low for at least two cycles of that clock,
+running. A transfer that completes before that edge completes normally. No
 port accepts a transfer while the logic behind it is in reset.
 
 Core reset alone
   The block returns to its reset state: registers at their reset values,
-  descriptor queue empty, no warp valid. ``apb_pready`` is low during the reset
-  and an APB access that was in progress when it was asserted ends with
-  ``apb_pready`` high in the first cycle after the reset ends, with read data
-  zero and ``apb_pslverr`` high. An access set up before the first cycle after
-  the reset is completed in the same way as one in progress at the assertion.
-  ``vin_tready`` is low during the reset and in
-  the first cycle after it, so a pixel offered in that cycle is taken in the
-  second. The AXI port guard
-  finishes the transactions already presented on the AXI port, as *AXI master
-  and clock crossing* describes, and accepts no new request from the core until
-  none is outstanding. An APB access in the first cycle after the reset ends is
-  served normally. The output FIFO toward the panel clock is emptied and its
-  read side sees no word written before the reset.
+  descriptor queue empty, no warp valid. ``apb_pready`` is low while the
+  reset is in effect, and an APB access that was in progress when it took
+  effect ends with ``apb_pready`` high in the first cycle after the reset
+  ends, with read data zero and ``apb_pslverr`` high. An access set up before
+  the first cycle after the reset is completed in the same way.
+  ``vin_tready`` is low while the reset is in effect and in the first cycle
+  after it, so a pixel offered in that cycle is taken in the second. The AXI
+  port guard finishes the transactions already presented on the AXI port, as
+  *AXI master and clock crossing* describes, and accepts no new request from
+  the core until none is outstanding. An APB access in the first cycle after
+  the reset ends is served normally. The output FIFO toward the panel clock is
+  emptied and its read side sees no word written before the reset.
 
 Panel reset alone (inline build)
   The output FIFO is emptied on both sides. The core discards output until the
   next input start of frame and counts each discarded pixel in
   ``CNT_OUT_DISCARD``. Output resumes with the frame that starts at that input
-  start of frame. ``vout_tvalid`` is low during the reset and until that
-  frame's first pixel is available.
+  start of frame. ``vout_tvalid`` is low while the reset is in effect and
+  until that frame's first pixel is available.
 
 Power-on reset
   ``por_n`` resets the AXI port guard. It must be asserted together with
   ``rst_n`` at power-up and never while the AXI port has transactions
-  outstanding. While it is low, ``m_axi_rready`` and ``m_axi_bready`` are low
-  as well as every valid output of the port.
+  outstanding. The core reset, and in the inline build the panel reset, take
+  effect at once when ``por_n`` falls.
+  While ``por_n`` is low, ``m_axi_rready`` and ``m_axi_bready`` are low as
+  well as every valid output of the port.
 
 Register map
 ------------

@@ -194,9 +194,17 @@ Test                     Covers
 ``asm_feeder``           Feeder records for both cores against the model
 ``async_fifo``           Clock crossing at several clock ratios, a reset of each
                          side alone in mid-traffic and a write in the first cycle
-                         after each reset
+                         after each reset. An edge checker flags any change of
+                         ``wr_ready`` between write clock edges, and of
+                         ``rd_valid`` between read clock edges, while that side
+                         is out of reset
 ``axi_guard``            Port guard across a core reset with reads and writes
-                         open, write filling up to WLAST, reopening when idle
+                         open, write filling up to WLAST, reopening when idle.
+                         ``rst_n`` falls between edges, and an edge checker
+                         flags any change between ``clk`` edges of the inputs
+                         of the registers that only ``por_n`` resets (accept
+                         strobes, the words the slices and the length queue
+                         take, the counters' next values)
 ``axi_rd_arb``           Read arbiter priority and routing by ID. Illegal
                          requests of every kind from one client while the others
                          run, taken with and without earlier bursts of that
@@ -272,7 +280,12 @@ Test                     Covers
 ``matcher``              Hamming matcher against the analysis model
 ``normalize``            Normalizer against the render model
 ``panel_out``            Panel output pacing, discard after a panel reset, the
-                         clock crossing and the underrun count, and frames of
+                         clock crossing and the underrun count. Each reset falls
+                         at an edge of its own clock, between edges of the
+                         other, and edge checkers flag any change of
+                         ``po_in_ready`` between ``clk`` edges, and of the FIFO
+                         output or the underrun step between ``panel_clk``
+                         edges, while that side runs. Frames of
                          2 lines on a 16-row panel, whose last row must be
                          granted by line step 3 plus 36 cycles (a row of 24
                          pixels and 12 more) for each row below the image:
@@ -2449,8 +2462,8 @@ depth of each bounded proof.
 ============================  ==========  ===============  =========  ======  =========  ============================================
 Proof                         Kind        Engine           Result     Wall    Processor  Reason for the bound
 ============================  ==========  ===============  =========  ======  =========  ============================================
-``amv_async_fifo:resets``     k-ind 2     smtbmc yices     pass       4 s     2 s        Full proof
-``amv_async_fifo:reach``      cover 64    smtbmc yices     reached    7 s     6 s        Reaches a read after both resets at step 51
+``amv_async_fifo:resets``     k-ind 2     smtbmc yices     fail       4 s     2 s        Known failure: invariants not yet rewritten for the new reset handshake
+``amv_async_fifo:reach``      cover 64    smtbmc yices     fail       5 s     4 s        Known failure: the read after both resets is not reached in 64 steps
 ``amv_axi_guard:safety``      BMC 16      abc bmc3         pass       20 s    16 s       Not worked out
 ``amv_axi_guard:progress``    BMC 16      abc bmc3         pass       18 s    15 s       Not worked out
 ``amv_axi_rd_arb:safety``     full        abc pdr          pass       6 s     4 s        Full proof
