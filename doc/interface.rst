@@ -91,8 +91,8 @@ The memory-to-memory build (``amv_m2m_top``) has the common ports only.
 Clocks and resets
 -----------------
 
-Each clock has its own reset, asserted asynchronously and released through a
-synchronizer inside the block, so the first cycle after a reset is the clock
+Each clock has its own reset, released through a synchronizer inside the
+block, so the first cycle after a reset is the clock
 cycle that begins at the second rising edge after the reset input rises. The
 power-on reset ``por_n`` takes effect at once. The core and panel resets are
 sampled when they are asserted: each takes effect at the second rising edge of
