@@ -1356,6 +1356,17 @@ over the baseline instead, at one pixel a cycle and at a pixel every five
 cycles. Both dropped weight as late (2,609,015 and 1,180,839), and neither
 fired the assertion, so the test keeps the view positions of the clip tests.
 
+With the render stage's frame end, the window's frame close and the new
+configuration rules merged (commit e1e1531), every test of the table above
+passes on seed 1: ``inline-early_end_all_rows``,
+``inline-early_end_all_rows_twice``, ``inline-late_below_panel``,
+``inline-delay_margin_limit``, ``inline-panel_step_limit``,
+``inline-early_end_few_rows``, ``inline-config_error``, ``top-config_error``
+and ``make model-test``, in 5 s to 82 s of wall clock each. ``make test`` then
+passed 79 of 79 on commit 4cc9cc1, with the reset and clock crossing changes
+merged as well, in 625 s of wall clock and 50 processor-minutes at four tests
+at a time.
+
 With the token, throttle and panel step rules in the check, these ran on the
 tree of commit d8e96c4, seed 1, one or two at a time. Times that were not
 recorded are left out:
