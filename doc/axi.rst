@@ -282,8 +282,10 @@ flops. The read side stops presenting words as soon as it sees the flag, and
 the cleared write pointer crosses in one flop more, so it never reaches a
 running read side.
 
-Once running, the read side clears its pointer once any held word has been
-taken, and then opens. Its acknowledgement reaches the write side one read
+A read side reset alone leaves the read pointer as it was, because the write
+side may still be open and sees that pointer. Once the link is running again,
+the read side clears its pointer once any held word has been taken, and then
+opens. Its acknowledgement reaches the write side one read
 cycle later and crosses in two flops, and the write side opens on the next
 edge. The pointers cross in three flops, so the cleared read pointer has
 settled on the write side before it opens.

@@ -157,6 +157,12 @@ module amv_async_fifo_checker #(
           PTR_W'(wr_bin - wr_seen[1]) <= DEPTH)
   else $error("%m: pointer copies out of order between the read and write pointers");
 
+  // Count no more than DEPTH words on the write side, also while the read side is in reset
+  a_open_room :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+      wr_open |-> PTR_W'(wr_bin - wr_seen[0]) <= DEPTH && PTR_W'(wr_bin - wr_seen[1]) <= DEPTH)
+  else $error("%m: the write side counts more than %0d words in the FIFO", DEPTH);
+
   a_open_held :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
       settled && wr_open && rd_hold |-> rd_seen[1] != rd_bin)

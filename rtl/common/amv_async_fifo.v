@@ -248,19 +248,29 @@ module amv_async_fifo #(
   assign rd_valid = rd_hold_n & (rd_hold | (rd_run & ~rd_empty));
   assign rd_pop = rd_valid & rd_ready;
 
-  // Keep a presented word until it is taken, and clear the pointer after it
-  assign rd_clear = ~rd_cleared & ~(rd_valid & ~rd_ready);
+  // Keep a presented word until it is taken, and clear the pointer after it once the link is
+  // open. The write side then waits for the acknowledge, so the pointer never steps back under
+  // an open write side.
+  assign rd_clear = rd_link_open & ~rd_cleared & ~(rd_valid & ~rd_ready);
   assign rd_bin_next = rd_bin + 1'b1;
   assign rd_data = mem[rd_bin[ADDR_W-1:0]];
 
-  // Read pointer and held word, on the read reset alone
+  // Held word, on the read reset alone
   always @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      rd_bin <= {PTR_W{1'b0}};
-      rd_gray <= {PTR_W{1'b0}};
       rd_hold <= 1'b0;
     end else begin
       rd_hold <= rd_valid & ~rd_ready;
+    end
+  end
+
+  // Read pointer, which crosses to the write side. A read reset alone keeps it, because the write
+  // side may still be open, and it is cleared on a read edge once the link has reopened.
+  always @(posedge rd_clk or negedge rd_hs_rst_n) begin
+    if (!rd_hs_rst_n) begin
+      rd_bin <= {PTR_W{1'b0}};
+      rd_gray <= {PTR_W{1'b0}};
+    end else begin
       if (rd_clear) begin
         rd_bin  <= {PTR_W{1'b0}};
         rd_gray <= {PTR_W{1'b0}};

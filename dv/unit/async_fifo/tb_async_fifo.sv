@@ -162,6 +162,34 @@ module tb_async_fifo;
     #(rd_half * 0.3) rd_rst_n = 1'b1;
   endtask
 
+  // Fill the FIFO from a read pointer of 3 and reset the read side, so that a read pointer
+  // that fell to zero on the write side would show more than DEPTH words there
+  task automatic reset_read_side_full();
+    int unsigned skip;
+    $display("  read reset with the FIFO full at %0t", $realtime);
+    drain();
+
+    // Pass words until the read pointer is 3
+    skip = (3 + (2 << ADDR_W) - int'(u_dut.rd_bin)) % (2 << ADDR_W);
+    push_pct = 100;
+    pop_pct = 100;
+    while (skip != 0) begin
+      @(posedge rd_clk);
+      if (rd_valid && rd_ready) skip--;
+    end
+    push_pct = 0;
+    repeat (10) @(posedge wr_clk);
+    repeat (10) @(posedge rd_clk);
+
+    // Fill and reset
+    pop_pct  = 0;
+    push_pct = 100;
+    repeat (8) @(posedge rd_clk);
+    while (wr_ready) @(posedge wr_clk);
+    repeat (4) @(posedge wr_clk);
+    reset_read_side(3);
+  endtask
+
   task automatic reset_both(int hold_cycles);
     $display("  overlapping resets at %0t", $realtime);
     fork
@@ -205,6 +233,8 @@ module tb_async_fifo;
     traffic(100, 30, 800);
     reset_both(3);
     traffic(60, 60, 1500);
+    reset_read_side_full();
+    traffic(80, 80, 1500);
     drain();
     $display("  accepted %0d, delivered %0d, dropped at resets %0d, mismatches %0d", accepted,
              delivered, dropped, errors);
