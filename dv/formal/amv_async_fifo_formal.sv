@@ -133,6 +133,8 @@ module amv_async_fifo_formal (
   logic wr_up;
   logic wr_hold_n;
   logic req_meta;
+  logic wr_own_meta;
+  logic rd_own_meta;
   logic req_seen;
   logic rd_ask;
   logic rd_wait;
@@ -161,6 +163,8 @@ module amv_async_fifo_formal (
   assign wr_up = dut.wr_link_up;
   assign wr_hold_n = dut.wr_hold_n;
   assign req_meta = dut.u_wr_close_sync.meta[0];
+  assign wr_own_meta = dut.u_wr_close_sync.meta[1];
+  assign rd_own_meta = dut.u_rd_close_sync.meta[2];
   assign req_seen = dut.wr_peer_close_req;
   assign rd_ask = dut.rd_close_req;
   assign rd_wait = dut.rd_close_wait;
@@ -179,12 +183,14 @@ module amv_async_fifo_formal (
   assign held_age = sequence_next - rd_data;
 
   // Write pointer as the read side may still see it: kept through a write side reset, in which
-  // nothing is written, until the read side has followed
+  // nothing is written, until the read side has followed, and cleared as the write side opens
+  // its link again
   logic [PTR_W-1:0] wr_bin_kept = '0;
   logic [PTR_W-1:0] kept_used;
   logic kept_ok;
   always_ff @(posedge wr_clk) begin
     if (wr_up) wr_bin_kept <= (wr_rst_n && wr_valid && wr_ready) ? wr_bin + 1'b1 : wr_bin;
+    else if (!dut.wr_close_ack_next && !dut.wr_close_flag_next) wr_bin_kept <= '0;
   end
   assign kept_used = wr_bin_kept - rd_bin;
 
@@ -198,19 +204,12 @@ module amv_async_fifo_formal (
     end
   end
 
-  // Words written after a read side reset while the write side still takes them. They are
-  // counted until the write side is open again, which needs a read edge first.
-  logic [3:0] asked_writes = '0;
-  always_ff @(posedge wr_clk) begin
-    if (a_window) asked_writes <= asked_writes + 4'(wr_rst_n && wr_valid && wr_ready);
-    else if (!wr_open) asked_writes <= asked_writes;
-    else asked_writes <= '0;
-  end
-
-  // The two sides' state matches once the other side has followed a reset
+  // The two sides' state matches once the other side has followed a reset. The read side clears
+  // its acknowledge as it closes its link to ask, but the write side drops its copies only once
+  // it sees the request, so they may still hold an acknowledge sent before.
   assign a_window = wr_open && (!rd_up || !rd_hold_n);
   assign b_window = !wr_up && rd_up;
-  assign settled = rd_hold_n && !a_window && !b_window;
+  assign settled = rd_hold_n && !a_window && !b_window && !(rd_ask && wr_up);
 
   // Write pointers as the read side sees them, and read pointers as the write side does, oldest
   // copy last
@@ -238,8 +237,11 @@ module amv_async_fifo_formal (
                           dut.rd_link_open == rd_up &&
                           (wr_up == (!wr_acking && !wr_flag)));
 
-    // A read side whose port is held after its reset has read nothing since
-    p_rd_held : assert (rd_hold_n || (rd_bin == 0 && !dut.rd_hold));
+    // A read side holds no word from its reset until its own synchronizer has seen the hold end
+    p_rd_held : assert ((rd_hold_n && dut.rd_own_up && rd_own_meta) || !dut.rd_hold);
+
+    // The write side is still up while the read side asks only after a read side reset
+    p_ask_reset : assert (!rd_ask || !wr_up || !dut.rd_hold);
 
     // Reset synchronizers fill from their first flop, which is high only while their input is
     p_reset_chains : assert ((!dut.u_wr_hs_reset.u_sync.sync || dut.u_wr_hs_reset.u_sync.meta) &&
@@ -255,6 +257,23 @@ module amv_async_fifo_formal (
                              (!dut.u_rd_hold.u_sync.sync || dut.u_rd_hold.u_sync.meta) &&
                              (!dut.u_rd_hold.u_sync.meta || dut.rd_hold_first_n));
 
+    // A side sees its own hold rise two edges late, and its link opens only after that, so the
+    // hold stays low until the link has closed after a reset
+    p_own_seen : assert ((!rd_hold_n || !dut.rd_own_up || rd_own_meta) &&
+                         (!rd_hold_n || !rd_up || (rd_own_meta && dut.rd_own_up)) &&
+                         (rd_hold_n || !rd_rst_sync[0] || !rd_own_meta) &&
+                         (rd_hold_n || !rd_rst_n || (!dut.rd_own_up && !rd_own_meta)) &&
+                         (rd_hold_n || !(dut.u_rd_hold.u_sync.meta || dut.u_rd_hold_first.u_sync.sync ||
+                                         dut.u_rd_hold_first.u_sync.meta) ||
+                          (!rd_up && !dut.rd_own_up && !rd_own_meta)) &&
+                         (!wr_hold_n || !dut.wr_own_up || wr_own_meta) &&
+                         (!wr_hold_n || !wr_up || (wr_own_meta && dut.wr_own_up)) &&
+                         (wr_hold_n || !wr_rst_sync[0] || !wr_own_meta) &&
+                         (wr_hold_n || !wr_rst_n || (!dut.wr_own_up && !wr_own_meta)) &&
+                         (wr_hold_n || !(dut.u_wr_hold.u_sync.meta || dut.u_wr_hold_first.u_sync.sync ||
+                                         dut.u_wr_hold_first.u_sync.meta) ||
+                          (!wr_up && !dut.wr_own_up && !wr_own_meta)));
+
     // Request and acknowledge pipelines: ones spread from the read side's request while it asks,
     // and zeros while it does not
     p_ask_link : assert (!rd_ask || ((!req_seen || req_meta) && (!wr_acking || req_seen) &&
@@ -263,24 +282,54 @@ module amv_async_fifo_formal (
                                      (!wr_acking || ack_meta) && (!ack_meta || ack_seen)));
     p_up_link : assert (!rd_up || (!req_meta && !req_seen && !wr_acking && !ack_meta && !ack_seen));
     p_flag_link : assert ((!flag_seen || flag_meta || !rd_up || wr_flag || !wr_up) &&
-                          (!rd_up || !flag_meta || wr_flag || !wr_up));
+                          (!rd_up || !flag_meta || wr_flag || !wr_up) &&
+                          (!flag_meta || !wr_up || ack_meta) && (!flag_seen || !wr_up || ack_seen));
 
-    // A read side that the write side still writes to has been reset, so holds nothing
+    // A read side that the write side still writes to has been reset, so presents nothing,
+    // and keeps its pointer, which the write side's copies trail
     if (a_window) begin
-      p_asked_empty : assert (!dut.rd_hold && rd_bin == 0 && (!dut.rd_cleared || !rd_hold_n) &&
-                              asked_writes < 2 * DEPTH);
+      p_asked_empty : assert (!dut.rd_hold && (!dut.rd_cleared || !rd_hold_n) && used <= DEPTH &&
+                              used <= wr_bin - wr_seen[0] &&
+                              wr_bin - wr_seen[0] <= wr_bin - wr_seen[1] &&
+                              wr_bin - wr_seen[1] <= wr_bin - wr_seen[2] &&
+                              PTR_W'(wr_bin - wr_seen[2]) <= DEPTH);
+      if (rd_up) begin
+        p_asked_copies : assert (rd_seen[2] - rd_bin <= rd_seen[1] - rd_bin &&
+                                 rd_seen[1] - rd_bin <= rd_seen[0] - rd_bin &&
+                                 rd_seen[0] - rd_bin <= used);
+        p_asked_words : assert (words_ok);
+      end
     end
-    if (wr_open && !a_window) begin
-      p_asked_none : assert (asked_writes == 0);
+
+    // A read side that waits for the acknowledge to fall has closed the write side, which opens
+    // its link again with nothing written
+    p_wait_closed : assert (!rd_wait || (!wr_open && !open_meta && !open_seen && wr_bin == 0 &&
+                                         (!wr_up || wr_bin_kept == 0) &&
+                                         (ack_meta || flag_meta || wr_bin_kept == 0) &&
+                                         (ack_seen || flag_seen || wr_bin_kept == 0)));
+
+    // A write side that has not yet seen the read side ask has not opened since it came up. An
+    // acknowledge on its way was sent after the read pointer was cleared, and nothing was read
+    // since.
+    if (rd_ask && wr_up && !wr_open) begin
+      p_ask_closed : assert (wr_bin == 0 && !dut.rd_hold &&
+                             (!(open_meta || open_seen) ||
+                              (rd_bin == 0 && (!read_any || stale || last_age < HALF))));
     end
+
+    // A read side that has cleared reads nothing until the write side, up again, opens
+    p_cleared_empty : assert (!wr_up || wr_open || !dut.rd_cleared || (rd_bin == 0 && !dut.rd_hold));
+
+    // A running read side that has not cleared yet has sent no acknowledge
+    p_run_closed : assert (!rd_up || dut.rd_cleared || (!dut.rd_ack && !open_meta && !open_seen && !wr_open && wr_bin == 0));
 
     // A running read side that has not cleared yet has seen no word written
-    if (rd_up && !dut.rd_cleared && rd_hold_n) begin
+    if (rd_up && !dut.rd_cleared) begin
       p_run_clean : assert (rd_seen[0] == 0 && rd_seen[1] == 0 && rd_seen[2] == 0 && wr_bin_kept == 0);
     end
 
     // A running read side that has not yet seen the write side go down reads the words kept
-    if (b_window && dut.rd_cleared && rd_hold_n) begin
+    if (b_window && dut.rd_cleared) begin
       p_down_pointers : assert (kept_used <= DEPTH && (!dut.rd_hold || (kept_used != 0 && rd_seen[2] != rd_bin)) &&
                                 (flag_meta || rd_seen[0] - rd_bin <= kept_used) &&
                                 (flag_seen || rd_seen[1] - rd_bin <= kept_used) &&
@@ -304,11 +353,17 @@ module amv_async_fifo_formal (
                           (!open_meta || wr_up) && (!wr_open || wr_up) && (wr_open || wr_bin == 0));
 
     // Before the write side opens: nothing written, the read side empty once it has cleared,
-    // and the cleared read pointer already in the write side's copies the acknowledge has passed
+    // and the cleared read pointer already in the write side's copies the acknowledge has passed.
+    // The copies hold also while the read side's reset has not yet crossed, since an
+    // acknowledge sent before it may still open the write side.
     if (settled && !wr_open) begin
       p_closed_write : assert (wr_bin == 0 && rd_seen[0] == 0 && rd_seen[1] == 0 && rd_seen[2] == 0);
       p_closed_read : assert (!dut.rd_cleared || (rd_bin == 0 && !dut.rd_hold));
-      p_closed_copies : assert ((!open_meta || wr_seen[0] == 0) && (!open_seen || wr_seen[1] == 0));
+    end
+    if (wr_up && !wr_open) begin
+      p_closed_copies : assert (wr_bin == 0 && (!(open_meta || open_seen) || wr_seen[0] == 0) &&
+                                (!open_seen || wr_seen[1] == 0) &&
+                                (!rd_up || (rd_seen[0] == 0 && rd_seen[1] == 0 && rd_seen[2] == 0)));
     end
 
     // While open: pointer copies in order between the two pointers, the words held, and a
@@ -340,14 +395,14 @@ module amv_async_fifo_formal (
     // most DEPTH words between two read edges, so the distance cannot wrap unseen
     if (read_any && !stale) begin
       p_last_near : assert (last_age != 0 &&
-                            (a_window ? last_age < HALF + DEPTH + WIDTH'(asked_writes) :
+                            (a_window ? last_age - WIDTH'(used) < HALF :
                              dut.rd_cleared ? (wr_open ? last_age - WIDTH'(used) < HALF :
                                                b_window ? last_age - WIDTH'(kept_used) < HALF :
                                                last_age < HALF) :
                              rd_wait ? last_age < HALF :
-                             last_age < HALF + DEPTH + WIDTH'(asked_writes)));
+                             last_age < HALF + DEPTH));
       if (last_age < HALF) begin
-        p_last_older : assert ((!wr_open || !settled || used < last_age) &&
+        p_last_older : assert ((!wr_open || !(settled || a_window) || used < last_age) &&
                                (dut.rd_cleared || !dut.rd_hold || held_age < last_age));
       end
     end
