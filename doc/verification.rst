@@ -2433,10 +2433,30 @@ Invariant              Meaning
                        word is still presented
 ``p_last_near``,       The last word read, while not stale, is within 8 words
 ``p_last_older``       of the writes and older than every word still to read
+``p_own_seen``         A side's link is up only once its own synchronizer has
+                       seen its hold released, and the hold stays low until
+                       the link has closed after a reset
+``p_asked_empty``,     While the write side is still open after a read reset,
+``p_asked_copies``,    no word is presented, at most 4 words are held, the
+``p_asked_words``      pointer copies lie in order and the words held are the
+                       last ones written
+``p_ask_closed``       While the read side asks and the write side has not yet
+                       seen it, nothing has been written, and an acknowledge
+                       on its way follows a cleared read pointer
+``p_wait_closed``      While the read side waits for the acknowledge to fall,
+                       the write side is closed and has written nothing
+``p_run_closed``,      A read side that has not cleared yet has sent no
+``p_cleared_empty``    acknowledge, and one that has cleared reads nothing
+                       before the write side opens
 =====================  ========================================================
 
-The ``reach`` task covers a second word read at step 27 and a word read after
-both sides were reset at step 51. An earlier version of the FIFO failed
+The write side may hold an acknowledge that the read side sent before its own
+reset closed its link, until the close request has crossed. The matched state
+that ``p_ack_order`` and ``p_closed_write`` need therefore excludes a read side
+that asks while the write side is still up.
+
+The ``reach`` task covers a second word read at step 47 and a word read after
+both sides were reset at step 90, so its depth is 96 steps. An earlier version of the FIFO failed
 ``p_held`` in 10 s of a bounded run: a second reset of one side before the
 handshake of the first had finished let the read side take the stale
 acknowledge and present a word that the write side then dropped. The FIFO now
@@ -2457,13 +2477,14 @@ The table gives the result of each proof in the formal part of the ``make ci``
 run on commit 4f9cb6d given under Continuous integration, where ``dv/formal/run.py`` took its
 proofs from the 8 job slots that it shared with the other parts. It gives the
 wall-clock and processor time that the script printed and the reason for the
-depth of each bounded proof.
+depth of each bounded proof. The two ``amv_async_fifo`` rows come instead from a run of
+those two proofs alone, with two job slots.
 
 ============================  ==========  ===============  =========  ======  =========  ============================================
 Proof                         Kind        Engine           Result     Wall    Processor  Reason for the bound
 ============================  ==========  ===============  =========  ======  =========  ============================================
-``amv_async_fifo:resets``     k-ind 2     smtbmc yices     fail       4 s     2 s        Known failure: invariants not yet rewritten for the new reset handshake
-``amv_async_fifo:reach``      cover 64    smtbmc yices     fail       5 s     4 s        Known failure: the read after both resets is not reached in 64 steps
+``amv_async_fifo:resets``     k-ind 2     smtbmc yices     pass       4 s     4 s        Full proof
+``amv_async_fifo:reach``      cover 96    smtbmc yices     pass       18 s    19 s       The read after both resets is reached at step 90
 ``amv_axi_guard:safety``      BMC 16      abc bmc3         pass       20 s    16 s       Not worked out
 ``amv_axi_guard:progress``    BMC 16      abc bmc3         pass       18 s    15 s       Not worked out
 ``amv_axi_rd_arb:safety``     full        abc pdr          pass       6 s     4 s        Full proof

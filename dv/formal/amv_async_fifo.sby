@@ -6,7 +6,7 @@ reach
 resets: mode prove
 resets: depth 2
 reach: mode cover
-reach: depth 64
+reach: depth 96
 multiclock on
 
 [engines]
