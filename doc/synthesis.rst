@@ -548,8 +548,8 @@ the registers of ``clk``, and from              synchronizers of their own clock
                                                 of the top on these ports, and their
                                                 reset trees are timed at the top.
 Maximum delay of 1,667 ps without clock         The two clocks are not related. The
-latency (``set_max_delay                        paths between them are the Gray pointers
--ignore_clock_latency``) on every path          of the output FIFO, its reset handshake,
+latency (``set_max_delay`` with                 paths between them are the Gray pointers
+``-ignore_clock_latency``) on every path        of the output FIFO, its reset handshake,
 from ``clk`` to ``panel_clk`` and back          the 4-bit underrun Gray count of the
 (inline build)                                  panel output, the resets that reach a
                                                 synchronizer of the other clock and the
@@ -904,7 +904,7 @@ Unit                       Cells (syn)  Cells    Area (um2)  Setup WC    Hold WC
 ``amv_scene_cut``          12,940       67,121   80,092      +177.4      +60.5    +565.1      +10.7    0           Proved       Pass       13cb7a9       ``make pnr UNITS=amv_scene_cut``
 ``amv_box_filter``         3,794        24,621   35,460      +65.8       +49.4    +174.9      +13.2    0           Proved       Pass       a7b92d6       ``make pnr UNITS=amv_box_filter``
 ``amv_panel_out``          2,825        5,291    640         +39.5       +48.5    +159.3      +19.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_panel_out``
-``amv_axi_guard``          3,088        9,427    1,012       +61.8       +56.0    +174.3      +17.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_axi_guard``
+``amv_axi_guard``          3,088        9,390    1,004       +47.5       +53.2    +168.8      +18.0    0           Proved       Pass       4cc9cc1       ``make pnr UNITS=amv_axi_guard``
 ``amv_axi_wr_arb``         3,121        8,638    880         +15.9       +56.6    +148.7      +14.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_axi_wr_arb``
 ``amv_solver_ly_write``    3,877        12,521   1,858       +33.6       +63.1    +168.8      +14.0    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_solver_ly_write``
 ``amv_frame_fetch``        4,578        12,333   1,928       +127.5      +63.8    +572.4      +17.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_frame_fetch``
@@ -912,7 +912,7 @@ Unit                       Cells (syn)  Cells    Area (um2)  Setup WC    Hold WC
 ``amv_fp_recip``           7,847        13,715   1,703       +61.7       +61.2    +550.7      +18.4    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_fp_recip``
 ``amv_ldlt_record``        7,919        15,845   3,685       +334.4      +61.8    +633.5      +17.5    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_ldlt_record``
 ``amv_solver_ly_read``     9,258        21,013   6,067       +68.8       +50.8    +181.3      +16.8    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_solver_ly_read``
-``amv_frame_sched``        9,148        27,259   2,866       +35.4       +49.9    +157.5      +11.0    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_frame_sched``
+``amv_frame_sched``        9,666        28,748   3,014       +19.5       +24.4    +157.2      +12.3    0           Proved       Pass       4cc9cc1       ``make pnr UNITS=amv_frame_sched``
 ``amv_solver_warp_write``  9,582        17,637   2,125       +27.1       +44.5    +166.2      +16.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_solver_warp_write``
 ``amv_normalize``          11,579       17,144   2,080       +31.7       +56.6    +162.1      +17.8    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_normalize``
 ``amv_regs``               13,091       24,056   2,999       +67.5       +21.8    +180.7      +14.5    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_regs``
