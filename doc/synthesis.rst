@@ -395,31 +395,35 @@ Clock gate
 Results
 -------
 
-Measured by ``make synth SYN_THREADS=6`` at the slow corner on commit
-bc1bc26, with the layout estimate after repair, after the register files moved
-from fakeregfile_128x64 to fakeregfile_64x64 and the largest RAMs were staged.
-The macro area is included in the total area.
+Measured by ``make synth SYN_THREADS=3`` at the slow corner, with the layout
+estimate after repair, the memory-to-memory build on commit 4cc9cc1 and the
+inline build on commit 35267e2. The memory-to-memory build holds no file that
+changed between the two commits. The macro area is included in the total
+area.
 
 ========================  ==============  ==============
 Figure                    amv_m2m_top     amv_inline_top
 ========================  ==============  ==============
-Cells                     5,174,233       5,148,756
-Registers                 867,869         864,312
+Cells                     5,172,335       5,144,353
+Registers                 867,373         863,931
 Macros                    12,863          12,852
-Total area (um2)          3,683,643       3,706,010
+Total area (um2)          3,683,444       3,705,502
 Core clock worst slack    -10 ps          -10 ps
-Panel clock worst slack                   +433 ps
-Wall clock                7 minutes       11 minutes
+Panel clock worst slack                   +353 ps
+Crossing paths, slack                     77 from ``clk`` to
+against the bound                         ``panel_clk``, +1,007 ps,
+                                          15 back, +1,445 ps
+Wall clock                10 minutes      14 minutes
 ========================  ==============  ==============
 
 The panel clock figure is the slack before repair, which repair can only
-improve. Both builds took their latest path from a read enable to the enable
-pin of a fakeregfile_32x46 inside a RAM wrapper, timed against the share of
-the period that synthesis guessed for the wrapper border, as in the runs
-before the change (-10 ps in each build). Every unit that holds such a wrapper
-meets setup in layout (Layout, Results). The runs before the change gave
-4,678,922 and 4,662,381 cells, 741,697 and 738,139 registers, 6,825 and 6,814
-macros and 2,525,330 and 2,549,247 um2, with the same -10 ps.
+improve. The crossing figures are the paths between the two clocks timed
+against the maximum delay of *Timing exceptions*, by ideal clocks. Both builds
+took their latest path from a read enable to the enable pin of a
+fakeregfile_32x46 inside a RAM wrapper, timed against the share of the period
+that synthesis guessed for the wrapper border, as in the runs before (-10 ps
+in each build on commit bc1bc26, with 5,174,233 and 5,148,756 cells). Every
+unit that holds such a wrapper meets setup in layout (Layout, Results).
 
 ``make macro-count`` counts the macros of each build through its module
 hierarchy, elaborated without synthesis, and writes
@@ -903,7 +907,7 @@ Unit                       Cells (syn)  Cells    Area (um2)  Setup WC    Hold WC
 ``amv_line_buffer``        2,088        4,891    27,647      +56.3       +51.8    +181.4      +7.4     0           Proved       Pass       df383d0       ``make pnr UNITS=amv_line_buffer``
 ``amv_scene_cut``          12,940       67,121   80,092      +177.4      +60.5    +565.1      +10.7    0           Proved       Pass       13cb7a9       ``make pnr UNITS=amv_scene_cut``
 ``amv_box_filter``         3,794        24,621   35,460      +65.8       +49.4    +174.9      +13.2    0           Proved       Pass       a7b92d6       ``make pnr UNITS=amv_box_filter``
-``amv_panel_out``          2,825        5,291    640         +39.5       +48.5    +159.3      +19.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_panel_out``
+``amv_panel_out``          2,924        5,102    644         +27.7       +57.8    +164.7      +18.6    0           Proved       Pass       35267e2       ``make pnr UNITS=amv_panel_out``
 ``amv_axi_guard``          3,088        9,390    1,004       +47.5       +53.2    +168.8      +18.0    0           Proved       Pass       4cc9cc1       ``make pnr UNITS=amv_axi_guard``
 ``amv_axi_wr_arb``         3,121        8,638    880         +15.9       +56.6    +148.7      +14.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_axi_wr_arb``
 ``amv_solver_ly_write``    3,877        12,521   1,858       +33.6       +63.1    +168.8      +14.0    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_solver_ly_write``
@@ -944,6 +948,12 @@ Unit                       Cells (syn)  Cells    Area (um2)  Setup WC    Hold WC
 ``amv_ldlt_lanes``         20,552       55,468   9,177       +63.6       +44.2    +513.2      +19.3    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_ldlt_lanes``
 ``amv_l1_cache``           182,369      276,753  31,166      +53.8       +32.2    +514.0      +17.0    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_l1_cache``
 =========================  ===========  =======  ==========  ==========  =======  ==========  =======  ==========  ===========  =========  ============  ========================================
+
+``amv_panel_out`` is the one unit of the list with paths between the two
+clocks. Against the maximum delay of *Timing exceptions* they keep +895.7 ps
+from ``clk`` to ``panel_clk`` and +908.8 ps back after routing, and +488.2 ps
+and +939.1 ps in its synthesis. ``pnr/check.py`` fails a unit with two clocks
+whose synthesis or layout report has no crossing section.
 
 The units above 40,000 cells after synthesis are laid out as follows. A
 submodule takes its default parameters, which are not always the widths that
