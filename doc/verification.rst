@@ -2589,6 +2589,15 @@ not facts of the unit, and are left out of the counterparts:
   bound to every ``amv_reset_sync`` of the design states the same of it, and
   the FIFO checker states the rest of ``p_sync_kept`` of its link
   synchronizers.
+* ``p_own_seen`` also states that a side's synchronizer of its own hold is
+  low once its reset has been released and while its hold synchronizers fill.
+  That holds only for a reset held over at least two edges of the side's own
+  clock, as the harness's reset synchronizers give it, and the unit test holds
+  a reset over one edge. ``a_own_seen_wr`` and ``a_own_seen_rd`` check the
+  parts that hold for a reset of any length.
+* ``p_kept`` ties the harness's kept write pointer to the write pointer. The
+  FIFO checker keeps its own copy of that pointer for ``a_down_pointers``,
+  ``a_down_words``, ``a_wait_closed`` and ``a_run_clean``.
 * ``p_stall_kept`` keeps the harness's stall counters within ``STALL_MAX``,
   which memory is assumed to keep. ``a_stall_kept`` checks the part that the
   unit owns, which is that a stall is counted only while its channel is valid.
@@ -2642,6 +2651,13 @@ the neighbouring slot on every other pass of the  ``a_open_words_rd``,
 write pointer                                     ``a_held_recent``
 The clock-crossing FIFO's read pointer stays at   ``a_last_older``
 slot 2 on some pops
+The clock-crossing FIFO's write side              ``a_run_clean``
+acknowledges the request from the first flop of
+its synchronizer, an edge early
+The clock-crossing FIFO's write side brings its   ``a_flag_link``,
+link up while it still acknowledges               ``a_run_closed``,
+                                                  ``a_run_clean``,
+                                                  ``a_wait_closed``
 ================================================  ==============================
 
 =====================================  ==================================================
@@ -2743,11 +2759,24 @@ Property                               Checker assertion
 ``p_closed_write``,                    ``a_closed_write``, ``a_closed_read``
 ``p_closed_read``,
 ``p_closed_copies``
-``p_open_pointers``,                   ``a_open_pointers``, ``a_open_held``
-``p_open_held``
+``p_open_pointers``,                   ``a_open_pointers``, ``a_open_held``,
+``p_open_held``                        ``a_open_room``
 ``p_open_words``                       ``a_open_words_wr``, ``a_open_words_rd``
 ``p_held_recent``                      ``a_held_recent``
 ``p_last_near``, ``p_last_older``      ``a_last_near``, ``a_last_older``
+``p_reset_chains``                     ``a_reset_chains_wr``, ``a_reset_chains_rd``
+``p_own_seen``, ``p_rd_held``,         ``a_own_seen_wr``, ``a_own_seen_rd``,
+``p_ask_reset``                        ``a_rd_held``, ``a_ask_reset``
+``p_ask_link``, ``p_wait_link``,       ``a_ask_link``, ``a_wait_link``, ``a_up_link``,
+``p_up_link``, ``p_flag_link``         ``a_flag_link``
+``p_asked_empty``,                     ``a_asked_empty``, ``a_asked_copies``,
+``p_asked_copies``,                    ``a_asked_words``
+``p_asked_words``
+``p_wait_closed``, ``p_ask_closed``    ``a_wait_closed``, ``a_ask_closed``
+``p_cleared_empty``,                   ``a_cleared_empty``, ``a_run_closed``,
+``p_run_closed``, ``p_run_clean``      ``a_run_clean``
+``p_down_pointers``,                   ``a_down_pointers``, ``a_down_words``,
+``p_down_words``, ``p_down_older``     ``a_down_older``
 =====================================  ==================================================
 
 
