@@ -152,7 +152,7 @@ simulation), and the full-size measurements below have targets of their own.
 | Memory-to-memory frame time at full size, estimated from the measured band | 10.0 M cycles | 7.40 M cycles | `make unit-render_stage-full` |
 | Inline render stage at 320x180, delays of 10 and 16 lines, panel-rate sink: late, early and output-wait counts | 0 | 0, 0 and 0 | `make unit-render_stage_inline` |
 | The same for the warp interpolation and render units alone | 8,889 cycles | 5,763 cycles (0.999 splats a cycle) | `make unit-render_stage-full FULL_PLUSARGS=+frontend` |
-| Inline build at 1080p geometry and the 1080p60 line period (3840x2160 panel, nine views, solved 192x108 warp, keystone of 11 pixels, panel-rate sink), band of 96 input lines at the anti-aliasing limit (`SIGMA2_DISP` 417) and baseline scale 1, delays of 10 and then 16 lines: output delay, late, early and output-wait counts and weight sums of each frame | 10 and 16 lines, 0, balanced | 10 and 16 lines, 0, 0 and 0 in both frames, sums balanced with no late or early weight. By the model no splat of the band takes more than one EWA pass (0 of 1,657,736). 3,031 s of processor time, 3,241 s wall | `make inline-target` on commit 5e0b0bf (and on fca87fe with the same figures) |
+| Inline build at 1080p geometry and the 1080p60 line period (3840x2160 panel, nine views, solved 192x108 warp, keystone of 11 pixels, panel-rate sink), band of 96 input lines at the anti-aliasing limit (`SIGMA2_DISP` 417) and baseline scale 1, delays of 10 and then 16 lines: output delay, late, early and output-wait counts and weight sums of each frame | 10 and 16 lines, 0, balanced | 10 and 16 lines, 0, 0 and 0 in both frames, sums balanced with no late or early weight. By the model no splat of the band takes more than one EWA pass (0 of 1,657,736). About 2,800 s wall with the generator, beside other runs | `make inline-target` on commit 4cc9cc1 (and on 5e0b0bf and fca87fe with the same figures) |
 | The same with the delay of 16 lines first | 16 and 10 lines, 0, balanced | 16 and 10 lines, 0, 0 and 0 in both frames, sums balanced with no late or early weight. 2,485 s of processor time, 2,756 s wall | `make inline-target TARGET_PLUSARGS=+target_largest_first` on commit 5e0b0bf (and on fca87fe with the same figures) |
 | Inline build streaming at full size and the 1080p60 line timing (960x1080 half-resolution side-by-side views, 3840x2160 panel, nine views, keystone of 11 pixels, `SIGMA2_DISP` 417, panel-rate sink): two whole frames with no warp at delays of 10 and 16 lines, then 64 lines of two frames with the solved warp, where every splat of unit 0 takes two EWA passes | programmed delay, 0, balanced, output frame bit-exact | 10, 16, 10 and 16 lines, 0 late, early and output-wait counts in every frame, frame 2's sums balanced, `vin_tready` low 9 cycles at each start of frame and 19 at the early one. Output frame 1 bit-exact against the model with 100 % of subpixels within 2 codes of float64. 5,661 s of processor time, 5,783 s wall, with the comparison | `make inline-stream-full` on commit 5a156ce (and on be9686b with the same figures) |
 | The frame after an early start of frame at a line end, 320x180, delay of 10 lines: output delay, then late, early and output-wait counts | 10 lines, 0 | 10 lines received, 0, 0 and 0 (3 lines received before the row grants after an early end were dropped) | `make inline-early_end` |
