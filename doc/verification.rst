@@ -1908,6 +1908,24 @@ come from a flop behind one inverter.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
+On the netlist of ``make synth`` on commit 4cc9cc1 (5,172,335 cells, 867,373
+registers, 12,863 macros), in which the core reset passes through the AXI port
+guard, on seed 1, one run at a time beside other work:
+
+=================================  ============================================
+Run                                Result
+=================================  ============================================
+``make gate-reset``                Passes, 408 cycles checked in and after
+                                   reset, no error. 83 s
+``make gate-reset-probe``          Fails the reset test on an unknown
+                                   ``axi_arvalid``, as it must. 108 s
+``make gate-core_reset``           Passes. 253 s
+``make gate-reg_reset``            Passes, 72 APB accesses in 308 cycles. 138 s
+=================================  ============================================
+
+The other gate-level runs of the next table were made on the netlist of commit
+bc1bc26 and not repeated.
+
 On the netlist of ``make synth`` on commit bc1bc26 (5,174,233 cells, 867,869
 registers, 12,863 macros, with the fakeregfile_64x64 register files and the
 staged RAMs), on seed 1 and a quiet machine, two or three runs at a time:

@@ -171,8 +171,8 @@ simulation), and the full-size measurements below have targets of their own.
 | Long tests of `dv/tests_long.txt`, random start state, every checker bound | every test passes | 34 of 34 passed, 2,931 s wall and 259 processor-minutes at five tests at a time | `make test-long TEST_JOBS=5` on commit 5a14b6e |
 | `make ci` through `.ci/run` on a clean clone with an empty home directory, 8 cores | 30 minutes, about 180 processor-minutes | 1,122 s and 110 processor-minutes, with two other simulations running on the machine | `make ci` on commit dcbce0c |
 | Line and branch coverage of both shipped builds, cover points of the test plan | 90 %, every point | 99.5 % of lines, 99.3 % of branches, 6 of 6, every RTL file at 91 % or more of its lines and branches (`amv_core.v`, `amv_config_check.v` and `amv_ewa_lattice.v` at 100 %) | `make coverage` in the same run |
-| Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | every one | `make gate-reset` on the netlist of commit bc1bc26 |
-| The same test on a copy of the netlist whose `axi_arvalid` flop has no reset | fails on `axi_arvalid` | fails on `axi_arvalid` | `make gate-reset-probe` |
+| Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | every one | `make gate-reset` on the netlist of commit 4cc9cc1 (and of bc1bc26) |
+| The same test on a copy of the netlist whose `axi_arvalid` flop has no reset | fails on `axi_arvalid` | fails on `axi_arvalid` | `make gate-reset-probe` on the netlist of commit 4cc9cc1 |
 | Synthesized netlist through `e2e_short_band` (one frame through analysis, solve and render against the model) | passes | not run to its end: stopped at cycle 41,000 of 1,193,840 with no error, at 7 to 12 cycles a second, so about 28 to 47 hours for the whole test (see Known issues) | `make gate-e2e_short_band` |
 | Inline source-line buffer of 16,384 pixels, synthesized alone | below the 35,678 um2 of one pixel a word in register files | 27,141 um2 with 8 single-port macros, two pixels a word | `make pnr UNITS=amv_line_buffer` |
 
@@ -194,7 +194,7 @@ current tree and the weaknesses found so far. The verification plan
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. In layout the units that hold them meet setup at the slow corner with 20 ps to 143 ps (`make pnr`). |
 | LDLT lanes at full size | Missed timing in layout | `amv_ldlt_lanes` at 112 lanes routes with no violation and is proved equal to its RTL, but misses setup by 163.1 ps from the lane bank's read register to the `operand_a` output behind its 667 ps output budget. `make pnr` lays out the 32-lane form, which passes. |
 | Place and route | Partly run | All 49 units of `make pnr` pass every check, six of them at the reduced sizes of `pnr/parameters.txt` (doc/synthesis.rst, Layout). Three units (`amv_frame_sched`, `amv_axi_guard`, `amv_panel_out`) were laid out after the last change of their RTL and constraints, 16 from the commits of the table, and 30 keep the figures of earlier runs, as the layout table marks. The full-size map store (47,927 cells) and the glue logic of the units laid out as their submodules are not laid out, so the changes to the frame end of `amv_render_stage` and `amv_window` and to the reset wiring of `amv_core` and `amv_inline_top` are timed only in `make synth`. |
-| Gate-level top-level test | Not run | `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render, runs the whole netlist at about 16 cycles per processor second, about 21 hours for its 1.19 M cycles, and has not been run to its end. On the netlist of commit bc1bc26 every short gate-level test passes (`make gate-reset`, `make gate-reg_reset`, `make gate-core_reset`, `make gate-reg_rw` and eight more) and `make gate-reset-probe` fails as it must (doc/verification.rst, Gate-level results). |
+| Gate-level top-level test | Not run | `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render, runs the whole netlist at about 16 cycles per processor second, about 21 hours for its 1.19 M cycles, and has not been run to its end. On the netlist of commit 4cc9cc1, whose core reset now passes through the port guard, `make gate-reset`, `make gate-core_reset` and `make gate-reg_reset` pass and `make gate-reset-probe` fails as it must. The other short gate-level tests (`make gate-reg_rw` and eight more) passed on the netlist of commit bc1bc26 and were not run again (doc/verification.rst, Gate-level results). |
 | Formal proofs | Bounded proofs | `make formal` runs 24 proofs with a limit of 600 s each and fails on a failure, an undecided proof or a time-out. Bounded only: the window's ownership and bank order at 20 cycles (no discard or second frame), the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. The window's `order` task comes nearest to its limit on a loaded machine. |
 | Staged RAM internals | Weakness | The window bank checker does not see the registers inside `amv_ram_tree`. The bank proof and `make unit-ram_tree` check them. |
 | Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs in two states. Only the netlist runs are four-state. In Verilator a flop reset through `amv_reset_sync` keeps its random value up to its first clock edge, so the testbenches of units with a reset synchronizer hold the assertions off until then, and no assertion checks the first edge. |
