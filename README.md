@@ -197,6 +197,9 @@ current tree and the weaknesses found so far. The verification plan
 | Gate-level top-level test | Not run | `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render, runs the whole netlist at about 16 cycles per processor second, about 21 hours for its 1.19 M cycles, and has not been run to its end. On the netlist of commit 4cc9cc1, whose core reset now passes through the port guard, `make gate-reset`, `make gate-core_reset` and `make gate-reg_reset` pass and `make gate-reset-probe` fails as it must. The other short gate-level tests (`make gate-reg_rw` and eight more) passed on the netlist of commit bc1bc26 and were not run again (doc/verification.rst, Gate-level results). |
 | Formal proofs | Bounded proofs | `make formal` runs 24 proofs with a limit of 600 s each and fails on a failure, an undecided proof or a time-out. Bounded only: the window's ownership and bank order at 20 cycles (no discard or second frame), the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. The window's `order` task comes nearest to its limit on a loaded machine. |
 | Staged RAM internals | Weakness | The window bank checker does not see the registers inside `amv_ram_tree`. The bank proof and `make unit-ram_tree` check them. |
+| Reset width | Restriction | `rst_n` and `panel_rst_n` are sampled on their own clocks when asserted and take effect at the second rising edge after they fall, so each must be held low for at least two cycles of its own running clock (doc/interface.rst, Clocks and resets). Only `por_n` takes effect without a clock. |
+| FIFO proof properties in simulation | Weakness | Of the clock-crossing FIFO's proof properties, three conjuncts of each side's `p_own_seen` have no concurrent twin in the bound checker: one reads the proof harness's own reset synchronizer, and two hold only when a reset lasts two edges of its side's clock, which `make unit-async_fifo` does not keep. `p_kept` and the harness's own numbering in `p_ask_closed` relate only harness state (doc/verification.rst). |
+| Full-size runs on earlier trees | Not run | `make inline-target` ran on commit 4cc9cc1, before the last change of the clock-crossing FIFO's reset handshake. `make inline-target TARGET_PLUSARGS=+target_largest_first` (commit 5e0b0bf), `make inline-stream-full` (5a156ce), `make unit-render_stage-full` and `make unit-analysis_stage-full` were not run again after the changes to the render stage's frame end, the configuration check and the reset wiring. |
 | Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs in two states. Only the netlist runs are four-state. In Verilator a flop reset through `amv_reset_sync` keeps its random value up to its first clock edge, so the testbenches of units with a reset synchronizer hold the assertions off until then, and no assertion checks the first edge. |
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, and the rows of a panel taller than the image after that as fast as the sink takes them. The input needs at least `OUT_DELAY[5:0]` - 1 blank line periods between frames plus that time, or the next start of frame is held (doc/interface.rst, Input hold at a start of frame). |
 | Inline frame without render | Restriction | The render stage keeps a frame until a render reads it or a later start of frame arrives. The core drops at the port every frame that starts no render, so it never gives the stage a frame that has neither. A render stage used outside the core must keep the same order. |
