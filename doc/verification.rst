@@ -1520,18 +1520,24 @@ split.
 Last run of the long tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table gives the last run of each long test. The run was made on the tree
-of commit 5a14b6e with ``make test-long TEST_JOBS=5``, five tests at a time,
-with seed 1, the default of ``SEED``, in a clean clone. Every design module of
-each testbench started from a random state drawn from the seed, and every
-checker of the top-level file lists was bound (``unit-render_stage_inline``
-binds those of its own units, the window bank checker among them). The
-machine also ran three long inline simulations and other tests at the same
-time, at a load average of about 11 to 13 on 8 cores. The run took 2,931 s of
-wall time and 15,532 s (259 minutes) of processor time, and all 34 tests
-passed. The tree after commit 5a14b6e changes only the target and stream
-parts of the inline testbench and generator, which no long test runs, and the
-documents.
+The last run of the long tests was made on the tree of commit 4cc9cc1, with
+the render stage's frame end, the new configuration rules and the reset and
+clock crossing changes, with ``make test-long TEST_JOBS=4``, four tests at a
+time, with seed 1, the default of ``SEED``. Every design module of each
+testbench started from a random state drawn from the seed, and every checker
+of the top-level file lists was bound. The machine also ran synthesis, layout
+and the inline target at the same time. The run took 3,936 s of wall time and
+16,893 s (282 minutes) of processor time, and all 34 tests passed. The tree
+after commit 4cc9cc1 changes the clock-crossing FIFO's read pointer reset and
+adds assertions to its checker. On the tree of commit 166d704, which holds
+both, ``inline-por``, ``inline-sink_random``, ``inline-core_reset_video`` and
+``unit-render_stage_inline`` passed again, and ``inline-frames``,
+``inline-panel_reset_video`` and the FIFO and panel output unit tests passed
+on the same RTL before the merge.
+
+The times in the table below are those of the run before, on the tree of
+commit 5a14b6e with ``make test-long TEST_JOBS=5`` (2,931 s of wall time and
+259 processor-minutes, all 34 tests passed).
 
 ==============================  ==============================================  ========================
 Test                            Checks beyond make test                         Last run
