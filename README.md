@@ -169,7 +169,7 @@ simulation), and the full-size measurements below have targets of their own.
 | Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL | every unit | 49 of 49 listed units, six of them at reduced sizes. `amv_frame_sched` and `amv_axi_guard` were laid out from commit 4cc9cc1 and `amv_panel_out` from 35267e2, the units whose RTL or constraints changed last, 16 more from commits c13da67, a7b92d6, fe1d24f, 13cb7a9 and 6791c84, and the rest keep the figures of earlier runs (doc/synthesis.rst, Layout) | `make pnr` |
 | Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup +4.2 ps (`amv_ewa_lane`, slow, from an earlier run), hold +3.0 ps (`amv_window_bank`, fast, commit fe1d24f). Of the units laid out again, setup +14.3 ps (`amv_matcher`, slow) | `make pnr` |
 | Long tests of `dv/tests_long.txt`, random start state, every checker bound | every test passes | 34 of 34 passed, 3,936 s wall and 282 processor-minutes at four tests at a time beside synthesis. After the FIFO's read pointer change, `inline-por`, `inline-sink_random`, `inline-core_reset_video` and `unit-render_stage_inline` passed again on commit 166d704 | `make test-long TEST_JOBS=4` on commit 4cc9cc1 |
-| `make ci` through `.ci/run` on a clean clone with an empty home directory, 8 cores | 30 minutes, about 180 processor-minutes | 1,122 s and 110 processor-minutes, with two other simulations running on the machine | `make ci` on commit dcbce0c |
+| `make ci` through `.ci/run` on a clean clone with an empty home directory, 8 cores | 30 minutes, about 180 processor-minutes | 1,047 s and 132 processor-minutes | `make ci` on commit 4895c4f |
 | Line and branch coverage of both shipped builds, cover points of the test plan | 90 %, every point | 99.5 % of lines, 99.3 % of branches, 6 of 6, every RTL file at 91 % or more of its lines and branches (`amv_core.v`, `amv_config_check.v` and `amv_ewa_lattice.v` at 100 %) | `make coverage` in the same run |
 | Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | every one | `make gate-reset` on the netlist of commit 4cc9cc1 (and of bc1bc26) |
 | The same test on a copy of the netlist whose `axi_arvalid` flop has no reset | fails on `axi_arvalid` | fails on `axi_arvalid` | `make gate-reset-probe` on the netlist of commit 4cc9cc1 |
