@@ -26,28 +26,12 @@ module tb_inline;
   logic por_n = 1'b1;
   logic panel_rst_n = 1'b1;
 
-  // Core reset as the block applies it: rst_n sampled on clk through two registers when it falls.
-  // The release is left to the input, as the ports open only after the synchronizer anyway.
-  logic [1:0] core_rst_stages = 2'b00;
+  // Core and panel resets as the block takes them
+  `include "dv/amv_reset_taken.svh"
   logic core_rst_n;
-
-  always @(posedge clk or negedge por_n) begin
-    if (!por_n) core_rst_stages <= 2'b00;
-    else core_rst_stages <= {core_rst_stages[0], rst_n};
-  end
-
-  assign core_rst_n = core_rst_stages[1] | rst_n;
-
-  // Panel reset as the block applies it, in the same way on panel_clk
-  logic [1:0] panel_rst_stages = 2'b00;
   logic panel_taken_rst_n;
-
-  always @(posedge panel_clk or negedge por_n) begin
-    if (!por_n) panel_rst_stages <= 2'b00;
-    else panel_rst_stages <= {panel_rst_stages[0], panel_rst_n};
-  end
-
-  assign panel_taken_rst_n = panel_rst_stages[1] | panel_rst_n;
+  `AMV_RESET_TAKEN(clk, rst_n, core_rst_n, core_rst_stages)
+  `AMV_RESET_TAKEN(panel_clk, panel_rst_n, panel_taken_rst_n, panel_rst_stages)
 
   // Every reset asserted before the first clock edges, assertions held off up to them
   `include "dv/amv_first_edge_hold.svh"

@@ -51,17 +51,10 @@ module tb_m2m;
   logic rst_n = 1'b1;
   logic por_n = 1'b1;
 
-  // Core reset as the block applies it: rst_n sampled on clk through two registers when it falls.
-  // The release is left to the input, as the ports open only after the synchronizer anyway.
-  logic [1:0] core_rst_stages = 2'b00;
+  // Core reset as the block applies it
+  `include "dv/amv_reset_taken.svh"
   logic core_rst_n;
-
-  always @(posedge clk or negedge por_n) begin
-    if (!por_n) core_rst_stages <= 2'b00;
-    else core_rst_stages <= {core_rst_stages[0], rst_n};
-  end
-
-  assign core_rst_n = core_rst_stages[1] | rst_n;
+  `AMV_RESET_TAKEN(clk, rst_n, core_rst_n, core_rst_stages)
 
   // Both resets asserted before the first clock edge, assertions held off up to that edge
   `include "dv/amv_first_edge_hold.svh"
@@ -658,9 +651,39 @@ module tb_m2m;
   endtask
 
   // One out-of-range field at a time, each after a core reset
+  // Start a configuration case from a core reset, after the AXI port has drained where asked
+  task automatic config_prepare(input bit drain, input string what = "");
+    @(posedge clk);
+    core_reset(4);
+    if (drain) wait_axi_idle(10000, what);
+    prepare_slot(1);
+  endtask
+
+  // Check that a set with one field out of range is refused with its code and starts no slot
+  task automatic config_refused(input config_case_t entry, input bit drain);
+    $display("config_error: %s, code %0d", entry.what, entry.code);
+    config_prepare(drain, entry.what);
+    reg_write(entry.addr, entry.value);
+    reg_write(AMV_REG_COMMIT, 32'h1);
+    reg_write(AMV_REG_CTRL, 32'h1 << AMV_CTRL_ENABLE_BIT);
+    reg_poll(AMV_REG_IRQ_STATUS, CONFIG_ERROR, CONFIG_ERROR, 200, entry.what);
+    reg_expect(AMV_REG_ERROR_INFO, 32'(entry.code) << 8, 32'h0000_FF00);
+    reg_expect(AMV_REG_STATUS, 32'h0, 32'h1 << AMV_STATUS_BUSY_BIT);
+  endtask
+
+  // Commit the prepared set and check that its slot starts without a configuration error
+  task automatic config_accepted();
+    bit started;
+    reg_write(AMV_REG_COMMIT, 32'h1);
+    start_slots(started);
+    idle_cycles(200);
+    reg_expect(AMV_REG_IRQ_STATUS, 32'h0, CONFIG_ERROR);
+    reg_expect(AMV_REG_ERROR_INFO, 32'h0, 32'h0000_FF00);
+    reg_expect(AMV_REG_STATUS, 32'h1 << AMV_STATUS_BUSY_BIT, 32'h1 << AMV_STATUS_BUSY_BIT);
+  endtask
+
   task automatic test_config_error();
     config_case_t cases[$];
-    bit started;
 
     cases.push_back('{AMV_REG_IN_SIZE, {5'd0, 11'd180, 5'd0, 11'd1921}, 1, "view width 1921"});
     cases.push_back('{AMV_REG_IN_SIZE, {5'd0, 11'd1081, 5'd0, 11'd320}, 1, "view height 1081"});
@@ -679,45 +702,20 @@ module tb_m2m;
     cases.push_back('{AMV_REG_VIEW_CFG, {16'h1000, 12'd0, 4'd10}, 7, "view count 10"});
     cases.push_back('{AMV_REG_OUT_DELAY, {10'd0, 6'd24, 10'd0, 6'd12}, 5, "margin 24 rows"});
 
-    foreach (cases[i]) begin
-      $display("config_error: %s, code %0d", cases[i].what, cases[i].code);
-      @(posedge clk);
-      core_reset(4);
-      prepare_slot(1);
-      reg_write(cases[i].addr, cases[i].value);
-      reg_write(AMV_REG_COMMIT, 32'h1);
-      reg_write(AMV_REG_CTRL, 32'h1 << AMV_CTRL_ENABLE_BIT);
-      reg_poll(AMV_REG_IRQ_STATUS, CONFIG_ERROR, CONFIG_ERROR, 200, cases[i].what);
-      reg_expect(AMV_REG_ERROR_INFO, 32'(cases[i].code) << 8, 32'h0000_FF00);
-      reg_expect(AMV_REG_STATUS, 32'h0, 32'h1 << AMV_STATUS_BUSY_BIT);
-    end
+    foreach (cases[i]) config_refused(cases[i], 1'b0);
 
     // Only the inline build limits SIGMA2_DISP
     $display("config_error: SIGMA2_DISP 0xFFFF and a margin of 23 rows, accepted");
-    @(posedge clk);
-    core_reset(4);
-    prepare_slot(1);
+    config_prepare(1'b0);
     reg_write(AMV_REG_SIGMA2_DISP, 32'hFFFF);
     reg_write(AMV_REG_OUT_DELAY, {10'd0, 6'd23, 10'd0, 6'd12});
-    reg_write(AMV_REG_COMMIT, 32'h1);
-    start_slots(started);
-    idle_cycles(200);
-    reg_expect(AMV_REG_IRQ_STATUS, 32'h0, CONFIG_ERROR);
-    reg_expect(AMV_REG_ERROR_INFO, 32'h0, 32'h0000_FF00);
-    reg_expect(AMV_REG_STATUS, 32'h1 << AMV_STATUS_BUSY_BIT, 32'h1 << AMV_STATUS_BUSY_BIT);
+    config_accepted();
 
     // The largest horizontal panel step is accepted
     $display("config_error: horizontal panel step 0x%h, accepted", PANEL_STEP_X_MAX);
-    @(posedge clk);
-    core_reset(4);
-    prepare_slot(1);
+    config_prepare(1'b0);
     reg_write(AMV_REG_PANEL_STEP, {16'h2000, PANEL_STEP_X_MAX});
-    reg_write(AMV_REG_COMMIT, 32'h1);
-    start_slots(started);
-    idle_cycles(200);
-    reg_expect(AMV_REG_IRQ_STATUS, 32'h0, CONFIG_ERROR);
-    reg_expect(AMV_REG_ERROR_INFO, 32'h0, 32'h0000_FF00);
-    reg_expect(AMV_REG_STATUS, 32'h1 << AMV_STATUS_BUSY_BIT, 32'h1 << AMV_STATUS_BUSY_BIT);
+    config_accepted();
 
     // Horizontal panel steps above the limit, each after the port has drained, so that a slot
     // started against the check leaves the other cases alone
@@ -725,19 +723,7 @@ module tb_m2m;
     cases.push_back('{AMV_REG_PANEL_STEP, {16'h2000, PANEL_STEP_X_MAX + 16'd1}, 9,
                       "horizontal panel step one above the limit"});
     cases.push_back('{AMV_REG_PANEL_STEP, {16'h2000, 16'hA000}, 9, "horizontal panel step 10"});
-    foreach (cases[i]) begin
-      $display("config_error: %s, code %0d", cases[i].what, cases[i].code);
-      @(posedge clk);
-      core_reset(4);
-      wait_axi_idle(10000, cases[i].what);
-      prepare_slot(1);
-      reg_write(cases[i].addr, cases[i].value);
-      reg_write(AMV_REG_COMMIT, 32'h1);
-      reg_write(AMV_REG_CTRL, 32'h1 << AMV_CTRL_ENABLE_BIT);
-      reg_poll(AMV_REG_IRQ_STATUS, CONFIG_ERROR, CONFIG_ERROR, 200, cases[i].what);
-      reg_expect(AMV_REG_ERROR_INFO, 32'(cases[i].code) << 8, 32'h0000_FF00);
-      reg_expect(AMV_REG_STATUS, 32'h0, 32'h1 << AMV_STATUS_BUSY_BIT);
-    end
+    foreach (cases[i]) config_refused(cases[i], 1'b1);
 
     @(posedge clk);
     core_reset(4);
