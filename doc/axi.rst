@@ -250,7 +250,7 @@ Event                  Result
 Write side reset       A word on ``rd_valid`` that has not been taken is held
                        until it is taken. Every other word in the FIFO is
                        dropped. ``rd_valid`` falls once the write side's flag
-                       has crossed, two edges of ``wr_clk`` and two of
+                       has crossed, three edges of ``wr_clk`` and two of
                        ``rd_clk`` after the reset, so words taken before then
                        still leave.
 Read side reset        Every word in the FIFO is dropped, and ``wr_ready``

@@ -114,7 +114,8 @@ Core reset alone
   *AXI master and clock crossing* describes, and accepts no new request from
   the core until none is outstanding. An APB access in the first cycle after
   the reset ends is served normally. The output FIFO toward the panel clock is
-  emptied and its read side sees no word written before the reset.
+  emptied, and the words that its panel side takes before the reset has
+  crossed still leave (*Panel output*, Core reset alone).
 
 Panel reset alone (inline build)
   The output FIFO is emptied on both sides. The core discards output until the

@@ -98,11 +98,12 @@ Core reset alone
 
 The core reset resets the core side, including the counters, and empties the
 FIFO through its reset handshake. As the FIFO specifies, a word already
-presented on the panel side is held until the sink takes it, and words taken
-in the first three panel cycles after the assertion still leave. The core side
-starts in discard, so output begins with the first frame that starts after the
-reset. In practice nothing is discarded, because the window has nothing to
-retire before that frame.
+presented on the panel side is held until the sink takes it, and words that
+the panel side takes from the FIFO before its ``rd_valid`` falls (*AXI master
+and clock crossing*, Resets) still leave through the output register. The
+core side starts in discard, so output begins with the first frame that starts
+after the reset. In practice nothing is discarded, because the window has
+nothing to retire before that frame.
 
 Underrun count
 --------------
