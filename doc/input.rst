@@ -91,7 +91,9 @@ A beat whose response is SLVERR or DECERR delivers its pixels as zero. The
 analysis engine then reports the frame as truncated with its done pulse, and
 the control unit records the AXI error from the response itself. The texture
 engine raises ``tex_error`` with its done pulse instead, and the frame is
-rendered with the zero pixels.
+rendered with the zero pixels. Each flag is high only in the cycle of the done
+pulse and tells of the beats of the frame that the pulse ends, also when the
+next frame has already started.
 
 Each engine pulses its done output when the last pixel of its frame has been
 taken at its output. A start pulse while the engine is busy is ignored. An

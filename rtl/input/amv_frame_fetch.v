@@ -123,6 +123,8 @@ module amv_frame_fetch (
   wire [2:0] word_select;
   reg [AMV_VID_DATA_W-1:0] pix_word;
   reg out_last;
+  reg frame_error;
+  reg out_error;
   wire busy;
   wire [SEG_PIX_W-1:0] start_pixels;
   wire [SEG_BEAT_W-1:0] start_beats;
@@ -332,6 +334,22 @@ module amv_frame_fetch (
     end
   end
 
+  // Gather the frame's error beats as their pixels leave the buffer. The flag moves into the
+  // output register with the last pixel, because the next frame can start and read from then on.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_error <= 1'b0;
+      out_error <= 1'b0;
+    end else if (pix_take) begin
+      if (pix_frame_last) begin
+        frame_error <= 1'b0;
+        out_error <= frame_error | buf_data[BUF_W-1];
+      end else begin
+        frame_error <= frame_error | buf_data[BUF_W-1];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (pix_take) begin
       ff_out_data <= pix_word;
@@ -347,12 +365,8 @@ module amv_frame_fetch (
       ff_done  <= 1'b0;
       ff_error <= 1'b0;
     end else begin
-      ff_done <= ff_out_valid & ff_out_ready & out_last;
-      if (ff_start & ~busy) begin
-        ff_error <= 1'b0;
-      end else if (ff_rvalid & (ff_rresp != AMV_AXI_RESP_OKAY)) begin
-        ff_error <= 1'b1;
-      end
+      ff_done  <= ff_out_valid & ff_out_ready & out_last;
+      ff_error <= ff_out_valid & ff_out_ready & out_last & out_error;
     end
   end
 
