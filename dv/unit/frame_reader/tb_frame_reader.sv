@@ -31,6 +31,9 @@ module tb_frame_reader;
   logic [ENGINES-1:0] done;
   logic [ENGINES-1:0] out_valid;
   logic [ENGINES-1:0] out_ready;
+  logic [ENGINES-1:0] ready_draw;
+  logic [ENGINES-1:0] ready_steer = '0;
+  logic [ENGINES-1:0] ready_level = '0;
   logic [31:0] out_data[ENGINES];
   logic ana_sof;
   logic ana_eol;
@@ -62,6 +65,8 @@ module tb_frame_reader;
   int received[ENGINES];
   int done_count[ENGINES];
   bit done_flag[ENGINES];
+  bit done_flags[ENGINES][$];
+  int error_beats[ENGINES];
   bit allow_zero_run;
   int zero_pixels;
 
@@ -159,13 +164,17 @@ module tb_frame_reader;
     end
   end
 
+  // Ready from the random draw unless the testbench steers it
+  assign out_ready = (ready_steer & ready_level) | (~ready_steer & ready_draw);
+
   // Sinks with random backpressure, checked in order
   for (genvar e = 0; e < ENGINES; e++) begin : g_sink
     always @(posedge clk) begin
-      out_ready[e] <= ($urandom_range(1, 100) <= ready_percent[e]);
+      ready_draw[e] <= ($urandom_range(1, 100) <= ready_percent[e]);
       if (rst_n && done[e]) begin
         done_count[e]++;
         done_flag[e] = (e == ANA) ? ana_truncated : tex_error;
+        done_flags[e].push_back(done_flag[e]);
       end
       if (rst_n && out_valid[e] && out_ready[e]) begin
         logic [33:0] got;
@@ -187,6 +196,12 @@ module tb_frame_reader;
         end
         received[e]++;
       end
+
+      // Count the failed beats that reach the engine
+      if (rst_n && cl_rvalid[(e == ANA) ? AMV_RID_ANALYSIS : AMV_RID_TEXTURE] &&
+          cl_rresp != AMV_AXI_RESP_OKAY) begin
+        error_beats[e]++;
+      end
     end
   end
 
@@ -201,12 +216,15 @@ module tb_frame_reader;
     return base + (f.height + line) * step + 4 * (p - f.width);
   endfunction
 
-  // Fill a frame with random pixels and queue what the engine must deliver
+  // Fill a frame with random pixels and queue what the engine must deliver. Every line is written
+  // before any is queued, because lines overlap when the stride is shorter than a line.
   task automatic load_frame(input int e, input frame_t f);
     for (int y = 0; y < f.height; y++) begin
       for (int p = 0; p < 2 * f.width; p++) begin
         memory.dram.write32(pixel_addr(f, y, p), $urandom());
       end
+    end
+    for (int y = 0; y < f.height; y++) begin
       for (int p = 0; p < 2 * f.width; p++) begin
         logic sof = (y == 0) && (p == 0);
         logic eol = (p == 2 * f.width - 1);
@@ -283,6 +301,127 @@ module tb_frame_reader;
       end
     end
     rst_n <= 1'b1;
+  endtask
+
+  // Beats of the first burst of a frame, from the burst rule
+  function automatic int first_burst_beats(input frame_t f);
+    int pixels = f.top_bottom ? f.width : 2 * f.width;
+    int beats = (pixels + 7) / 8;
+    int room = 128 - int'(f.addr[11:5]);
+    if (beats > 16) beats = 16;
+    if (beats > room) beats = room;
+    return beats;
+  endfunction
+
+  // Queue zero pixels for the first burst of a frame queued from pixel first on
+  task automatic zero_first_burst(input int e, input int first, input frame_t f);
+    int pixels = 8 * first_burst_beats(f);
+    if (pixels > (f.top_bottom ? f.width : 2 * f.width)) pixels = f.top_bottom ? f.width : 2 * f.width;
+    for (int p = 0; p < pixels; p++) expected[e][first + p][31:0] = 32'd0;
+  endtask
+
+  // Start frame b on one engine as frame a ends, and check the flag of both done pulses. With hold
+  // 0 the start comes at the edge that takes the last pixel of a, with ready high. Otherwise ready
+  // is held low once that pixel has entered the output register, for hold edges and until the
+  // failed beats of b have arrived, and the start comes at edge start_edge of the hold. The error
+  // response goes on the first burst of a, or with error_on_b on the first burst of b.
+  task automatic run_overlap(input string name, input int e, input frame_t fa, input frame_t fb,
+                             input bit error_on_b, input logic [1:0] resp, input int hold,
+                             input int start_edge);
+    logic [3:0] id = (e == ANA) ? AMV_RID_ANALYSIS : AMV_RID_TEXTURE;
+    int pixels_a = 2 * fa.width * fa.height;
+    int last_a = received[e] + pixels_a - 1;
+    int flags_before = done_flags[e].size();
+    int beats_before = error_beats[e];
+    int beats_want = first_burst_beats(error_on_b ? fb : fa);
+    int edge_count = 0;
+    if (expected[e].size() != 0) begin
+      mismatches++;
+      $display("%s: %0d pixels of an earlier frame still queued", name, expected[e].size());
+      expected[e].delete();
+    end
+    load_frame(e, fa);
+    load_frame(e, fb);
+    zero_first_burst(e, error_on_b ? pixels_a : 0, error_on_b ? fb : fa);
+
+    // Start a with ready high
+    @(negedge clk);
+    ready_level[e] = 1'b1;
+    ready_steer[e] = 1'b1;
+    if (!error_on_b) memory.dram.arm_error_id(id, resp, 1'b1, 1'b0, 1);
+    start_frame(e, fa);
+    @(negedge clk);
+    while (received[e] < last_a) @(negedge clk);
+
+    if (hold == 0) begin
+      // Start b at the edge that takes the last pixel
+      while (!out_valid[e]) @(negedge clk);
+      start_frame(e, fb);
+      @(negedge clk);
+      if (received[e] != last_a + 1) begin
+        mismatches++;
+        $display("%s: the last pixel was not taken with the start", name);
+      end
+    end else begin
+      // Hold the last pixel in the output register
+      ready_level[e] = 1'b0;
+      while (!out_valid[e]) @(negedge clk);
+      while (edge_count < hold || (error_on_b && error_beats[e] == beats_before)) begin
+        edge_count++;
+        if (edge_count == start_edge) begin
+          if (error_on_b) memory.dram.arm_error_id(id, resp, 1'b1, 1'b0, 1);
+          start_frame(e, fb);
+        end
+        @(negedge clk);
+        if (edge_count > 400) begin
+          mismatches++;
+          $display("%s: no failed beat of the next frame during the hold", name);
+          break;
+        end
+      end
+      if (!out_valid[e] || received[e] != last_a) begin
+        mismatches++;
+        $display("%s: the last pixel left the output register during the hold", name);
+      end
+
+      // Release the last pixel
+      ready_level[e] = 1'b1;
+      @(negedge clk);
+      if (received[e] != last_a + 1) begin
+        mismatches++;
+        $display("%s: the last pixel was not taken after the hold", name);
+      end
+    end
+
+    // Check the flag of each done pulse
+    while (done_flags[e].size() < flags_before + 2) @(negedge clk);
+    repeat (20) @(negedge clk);
+    ready_steer[e] = 1'b0;
+    if (expected[e].size() != 0) begin
+      mismatches++;
+      $display("%s: %0d pixels missing", name, expected[e].size());
+    end
+    if (error_beats[e] - beats_before != beats_want) begin
+      mismatches++;
+      $display("%s: %0d failed beats, expected %0d", name, error_beats[e] - beats_before, beats_want);
+    end
+    if (done_flags[e].size() != flags_before + 2) begin
+      mismatches++;
+      $display("%s: %0d done pulses, expected 2", name, done_flags[e].size() - flags_before);
+    end else begin
+      if (done_flags[e][flags_before] !== !error_on_b) begin
+        mismatches++;
+        $display("%s: first frame done with flag %0b, expected %0b", name,
+                 done_flags[e][flags_before], !error_on_b);
+      end
+      if (done_flags[e][flags_before+1] !== error_on_b) begin
+        mismatches++;
+        $display("%s: second frame done with flag %0b, expected %0b", name,
+                 done_flags[e][flags_before+1], error_on_b);
+      end
+    end
+    $display("%s: flags %0b then %0b, %0d mismatches so far", name, done_flags[e][flags_before],
+             done_flags[e][flags_before+1], mismatches);
   endtask
 
   // Note every illegal request that the arbiter reports
@@ -389,6 +528,32 @@ module tb_frame_reader;
       mismatches++;
       $display("a start while busy started a frame");
     end
+
+    // Next frame started at the edge that takes the last pixel of a failed frame
+    fa = make(40'h0e_0d34_a69a, 267, 65, 32, 1'b0);
+    ft = make(40'h0f_0d34_a69a, 267, 65, 32, 1'b0);
+    fork
+      run_overlap("take edge analysis", ANA, fa, make(40'h10_0000_0000, 1024, 70, 32, 1'b0), 1'b0,
+                  AMV_AXI_RESP_SLVERR, 0, 0);
+      run_overlap("take edge texture", TEX, ft, make(40'h11_0000_0000, 1024, 70, 32, 1'b0), 1'b0,
+                  AMV_AXI_RESP_DECERR, 0, 0);
+    join
+
+    // Next frame started while the last pixel of a failed frame waits
+    fork
+      run_overlap("held failed analysis", ANA, fa, make(40'h10_0000_0000, 1024, 70, 32, 1'b1),
+                  1'b0, AMV_AXI_RESP_DECERR, 12, 5);
+      run_overlap("held failed texture", TEX, ft, make(40'h11_0000_0000, 1024, 70, 32, 1'b1), 1'b0,
+                  AMV_AXI_RESP_SLVERR, 12, 5);
+    join
+
+    // Next frame fails while the last pixel of a clean frame waits
+    fork
+      run_overlap("held clean analysis", ANA, fa, make(40'h01_2345_6780, 1024, 70, 32, 1'b0), 1'b1,
+                  AMV_AXI_RESP_SLVERR, 12, 2);
+      run_overlap("held clean texture", TEX, ft, make(40'h02_2345_6780, 1024, 70, 32, 1'b0), 1'b1,
+                  AMV_AXI_RESP_SLVERR, 12, 2);
+    join
 
     if (illegal_seen) begin
       mismatches++;
