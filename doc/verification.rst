@@ -257,7 +257,10 @@ Test                     Covers
 ``fp_mul``               Solver multiply against the format rules
 ``fp_recip``             Solver reciprocal against the format rules
 ``frame_reader``         Frame reader bursts, half resolution, odd widths,
-                         unaligned bases, backpressure
+                         unaligned bases, backpressure, error responses, and
+                         the flag of each done pulse when the next frame
+                         starts at the take of the last pixel or while it
+                         waits
 ``frame_sched``          Slot scheduling, truncated frames, bin-set reuse, a
                          solve at a new view size right behind a truncated frame
                          (old warp absent, bin set reused), the watchdog
@@ -1914,6 +1917,22 @@ come from a flop behind one inverter.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
+On the netlist of ``make synth`` on commit 332badb (5,158,475 cells, 867,375
+registers, 12,863 macros), with the frame reader's error flag mended, on seed
+1, one run at a time beside other work:
+
+=================================  ============================================
+Run                                Result
+=================================  ============================================
+``make gate-reset``                Passes, 408 cycles checked in and after
+                                   reset, no error. 33 s
+``make gate-reset-probe``          Fails the reset test on an unknown
+                                   ``axi_arvalid``, as it must. 66 s
+``make gate-core_reset``           Passes, 299 APB accesses in 2,633 cycles.
+                                   115 s
+``make gate-reg_reset``            Passes, 72 APB accesses in 308 cycles. 30 s
+=================================  ============================================
+
 On the netlist of ``make synth`` on commit 4cc9cc1 (5,172,335 cells, 867,373
 registers, 12,863 macros), in which the core reset passes through the AXI port
 guard, on seed 1, one run at a time beside other work:
@@ -3221,13 +3240,19 @@ Mutants
 -------
 
 The mutant check plants one-line faults in a copy of the RTL and runs the test
-that should catch each of them. The 30 faults are listed in
-``dv/mutants/mutants.tsv``. ``dv/mutants/draw.py`` drew their lines once with
-``shuf`` from a fixed random source, over the files of each unit, half of them
-in control logic and half in datapath logic. On each drawn line it applies the
-first operator swap of a fixed list that matches (``==`` and ``!=``, ``&&`` and
-``||``, ``>=`` and ``>``, ``+`` and ``-``, ``&`` and ``|``, ``1'b0`` and
-``1'b1``, a dropped ``~`` or ``!``). A later draw only appends rows. A row
+that should catch each of them. The 32 faults are listed in
+``dv/mutants/mutants.tsv``. ``dv/mutants/draw.py`` drew the lines of M01 to M31
+once with ``shuf`` from a fixed random source, over the files of each unit, half
+of them in control logic and half in datapath logic. On each drawn line it
+applies the first operator swap of a fixed list that matches (``==`` and
+``!=``, ``&&`` and ``||``, ``>=`` and ``>``, ``+`` and ``-``, ``&`` and ``|``,
+``1'b0`` and ``1'b1``, a dropped ``~`` or ``!``). M32 and M33 are written by
+hand for the frame reader's error flag: M32 drops the flag of a failed frame
+whose last pixel waits while the next frame starts, and M33 adds the error bit
+of the next frame's first beat to a clean frame's flag. Neither changes the
+flag when no frame starts before the done pulse. Both survive
+``unit-frame_reader`` without its cases of a start at or after the entry of the
+last pixel, and those cases kill both. A later draw only appends rows. A row
 leaves the table only when its fault no longer builds or its line is gone, and
 the file, line, old text and new text of a row are never edited.
 
