@@ -395,25 +395,25 @@ Clock gate
 Results
 -------
 
-Measured by ``make synth SYN_THREADS=3`` at the slow corner, with the layout
-estimate after repair, the memory-to-memory build on commit 4cc9cc1 and the
-inline build on commit 35267e2. The memory-to-memory build holds no file that
-changed between the two commits. The macro area is included in the total
-area.
+Measured by ``make synth SYN_THREADS=4`` at the slow corner, with the layout
+estimate after repair, both builds on commit 332badb, one build after the other
+beside a unit layout and unit tests. The inline build holds no frame read
+engine, so its netlist has the same cells, registers and area as on commit
+35267e2. The macro area is included in the total area.
 
 ========================  ==============  ==============
 Figure                    amv_m2m_top     amv_inline_top
 ========================  ==============  ==============
-Cells                     5,172,335       5,144,353
-Registers                 867,373         863,931
+Cells                     5,158,475       5,144,353
+Registers                 867,375         863,931
 Macros                    12,863          12,852
-Total area (um2)          3,683,444       3,705,502
+Total area (um2)          3,680,763       3,705,502
 Core clock worst slack    -10 ps          -10 ps
 Panel clock worst slack                   +353 ps
 Crossing paths, slack                     77 from ``clk`` to
 against the bound                         ``panel_clk``, +1,007 ps,
                                           15 back, +1,445 ps
-Wall clock                10 minutes      14 minutes
+Wall clock                8 minutes       8 minutes
 ========================  ==============  ==============
 
 The panel clock figure is the slack before repair, which repair can only
@@ -422,8 +422,9 @@ against the maximum delay of *Timing exceptions*, by ideal clocks. Both builds
 took their latest path from a read enable to the enable pin of a
 fakeregfile_32x46 inside a RAM wrapper, timed against the share of the period
 that synthesis guessed for the wrapper border, as in the runs before (-10 ps
-in each build on commit bc1bc26, with 5,174,233 and 5,148,756 cells). Every
-unit that holds such a wrapper meets setup in layout (Layout, Results).
+in each build on commits 4cc9cc1 and 35267e2, with 5,172,335 and 5,144,353
+cells, and on commit bc1bc26). Every unit that holds such a wrapper meets setup
+in layout (Layout, Results).
 
 ``make macro-count`` counts the macros of each build through its module
 hierarchy, elaborated without synthesis, and writes
@@ -463,43 +464,33 @@ The ten latest endpoints of the memory-to-memory build, taken from
 ``estimate.txt``, which lists the four latest paths of each kind in every
 module:
 
-===================================================================  ==========
-Endpoint                                                             Slack
-===================================================================  ==========
-Read enable of a 32 x 46 register file tiling, from ``rd_en``        -9.6 ps
-Read enable of a 128 x 64 register file tiling, from ``rd_en``       -9.5 ps
-Read enable of another 32 x 46 register file tiling, from ``rd_en``  -9.5 ps
-Write data bits 138 to 141 of a 32 x 46 register file tiling         -6.7 ps
-(four endpoints)
-Write data bits 276 to 279 of another 32 x 46 tiling (three of       -6.7 ps
-the four endpoints)
-===================================================================  ==========
+=====================================================================  ==========
+Endpoint                                                               Slack
+=====================================================================  ==========
+Read enable of the FFT delay line of stage 3 (32 x 46 tiling), from    -9.6 ps
+``rd_en``
+Read enable of the data queues of the assembly cores and the feeder    -9.5 ps
+(32 x 46 tiling), from ``rd_en``
+Read enable of the LDLT record RAMs (64 x 64 tiling), from ``rd_en``   -9.4 ps
+Read enable of the FFT delay line of stage 2 (64 x 64 tiling), from    -9.3 ps
+``rd_en``
+Write data bits 138 to 141 of the binners' data FIFOs and the          -6.7 ps
+feeder's warp buffers (32 x 46 tiling, four endpoints)
+Write data bits 138 and 139 of the solver memory's write buffers and   -6.7 ps
+the feeder's bin buffers (32 x 46 tiling, two of four endpoints)
+=====================================================================  ==========
 
-The inline build's ten latest endpoints are of the same kind:
-
-===================================================================  ==========
-Endpoint                                                             Slack
-===================================================================  ==========
-FFT delay line RAM read enable (32 x 46 tiling), from ``rd_en``      -9.6 ps
-FFT delay line RAM read enable (128 x 64 tiling), from ``rd_en``     -9.5 ps
-Data queue RAM read enable (``amv_asm_core``), from ``rd_en``        -9.5 ps
-Write data bits 138 to 141 of the solver memory's and feeder's       -6.7 ps
-write buffers (four endpoints)
-Read address bits 3 and 4 of the 128 x 64 FFT delay line             -6.4 ps
-(two endpoints)
-Write enable of the 128 x 64 FFT delay line                          -6.4 ps
-===================================================================  ==========
+The inline build's ten latest endpoints are the same wrappers with the same
+figures.
 
 In both builds the latest register path in the flat logic is the program RAM
 read data into the MAC side pipeline of an assembly core, at +4.0 ps, so every
 negative figure is a port buffer in front of a macro pin, which took 48 ps to
-51 ps against the 41 ps to 42 ps that the guess left for it. The wrappers are
-the FFT delay lines, the solver memory's and the feeder's write buffers, the
-frame writer's beat buffer and the assembly data queues. The same buffers gave
--6 ps to -10 ps in the last full runs before this change, and the data queue's
-figures did not move when its enables were taken off the issue decision. The
-program RAM, the L1 cache compare and the LDLT record RAM, the latest paths of
-the runs before, are no longer the latest in either build.
+51 ps against the 41 ps to 42 ps that the guess left for it. The same kinds of
+buffers gave -6 ps to -10 ps in every full run since the register files were
+changed, and the data queue's figures did not move when its enables were taken
+off the issue decision. The program RAM and the L1 cache compare, the latest
+paths of the runs before that change, are no longer the latest in either build.
 
 In the run before the window change the memory-to-memory build gave -39 ps,
 on the read enables of window banks 1, 10, 20 and 24, where ``op_valid``
@@ -533,7 +524,9 @@ descriptor banks (16 x 256 bits), an 8 x 256 wrapper below the flop limit and
 the L1 caches' entry arrays (64 x 16 bits each). The inline build took
 10.6 GB and 26 minutes of processor time, close to the memory-to-memory build
 as their sizes suggest. Earlier runs of the inline build took 4.2 GB in about
-5 minutes, and what made those runs so much smaller is not known.
+5 minutes, and what made those runs so much smaller is not known. On commit
+332badb, with four threads, the memory-to-memory build took 13.5 GB and
+14 minutes of processor time, and the inline build 13.3 GB and 14 minutes.
 
 Timing exceptions
 ~~~~~~~~~~~~~~~~~
@@ -911,7 +904,7 @@ Unit                       Cells (syn)  Cells    Area (um2)  Setup WC    Hold WC
 ``amv_axi_guard``          3,088        9,390    1,004       +47.5       +53.2    +168.8      +18.0    0           Proved       Pass       4cc9cc1       ``make pnr UNITS=amv_axi_guard``
 ``amv_axi_wr_arb``         3,121        8,638    880         +15.9       +56.6    +148.7      +14.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_axi_wr_arb``
 ``amv_solver_ly_write``    3,877        12,521   1,858       +33.6       +63.1    +168.8      +14.0    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_solver_ly_write``
-``amv_frame_fetch``        4,578        12,333   1,928       +127.5      +63.8    +572.4      +17.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_frame_fetch``
+``amv_frame_fetch``        4,575        11,711   1,883       +39.8       +43.1    +558.5      +18.4    0           Proved       Pass       332badb       ``make pnr UNITS=amv_frame_fetch``
 ``amv_frame_writer``       6,636        13,845   2,287       +64.6       +63.4    +558.0      +16.0    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_frame_writer``
 ``amv_fp_recip``           7,847        13,715   1,703       +61.7       +61.2    +550.7      +18.4    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_fp_recip``
 ``amv_ldlt_record``        7,919        15,845   3,685       +334.4      +61.8    +633.5      +17.5    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_ldlt_record``

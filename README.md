@@ -162,17 +162,17 @@ simulation), and the full-size measurements below have targets of their own.
 | `vin_tready` low at the start of frame after a 256x144 frame on the 360-row panel that follows a frame without a solve | 16 cycles | 5 cycles up to the take of its eighth pixel, 8 up to the end of its line 0 (170,848 and 170,851 before the rows below the image were allowed at once) | `make inline-cut_resize` |
 | `vin_tready` low at the four starts of frame of `inline-trunc_resize`: two 320x180 frames, an early start of frame with a change to 256x144, and a normal 256x144 frame after it | 16 cycles, and 4,096 in all after the early one | 5, 5, 15 (18 in all) and 5 cycles up to the eighth pixel, where the last was 170,851 up to the end of line 0 before | `make inline-trunc_resize` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
-| Core clock worst slack at the slow corner, memory-to-memory build (5.17 M cells, 867,373 registers, 12,863 macros, 3.68 M um2) | 0 ps | -10 ps by the layout estimate, on the enable pin of a register-file macro inside a RAM wrapper timed against the share of the period guessed at the wrapper border (doc/synthesis.rst, Results) | `make synth` on commit 4cc9cc1 |
-| Core clock worst slack at the slow corner, inline build (5.14 M cells, 863,931 registers, 12,852 macros, 3.71 M um2) | 0 ps | -10 ps, on the same kind of path | `make synth` on commit 35267e2 |
-| Panel clock worst slack at the slow corner, inline build | 0 ps | +353 ps before repair | `make synth` on commit 35267e2 |
-| Paths between `clk` and `panel_clk` against their maximum delay of 1,667 ps, inline build | 0 ps or more | +1,007 ps (77 paths) from `clk` to `panel_clk` and +1,445 ps (15 paths) back in synthesis, +895.7 ps and +908.8 ps in the layout of `amv_panel_out` | `make synth` and `make pnr UNITS=amv_panel_out` on commit 35267e2 |
-| Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL | every unit | 49 of 49 listed units, six of them at reduced sizes. `amv_frame_sched` and `amv_axi_guard` were laid out from commit 4cc9cc1 and `amv_panel_out` from 35267e2, the units whose RTL or constraints changed last, 16 more from commits c13da67, a7b92d6, fe1d24f, 13cb7a9 and 6791c84, and the rest keep the figures of earlier runs (doc/synthesis.rst, Layout) | `make pnr` |
+| Core clock worst slack at the slow corner, memory-to-memory build (5.16 M cells, 867,375 registers, 12,863 macros, 3.68 M um2) | 0 ps | -10 ps by the layout estimate, on the enable pin of a register-file macro inside a RAM wrapper timed against the share of the period guessed at the wrapper border (doc/synthesis.rst, Results) | `make synth` on commit 332badb |
+| Core clock worst slack at the slow corner, inline build (5.14 M cells, 863,931 registers, 12,852 macros, 3.71 M um2) | 0 ps | -10 ps, on the same kind of path | `make synth` on commit 332badb |
+| Panel clock worst slack at the slow corner, inline build | 0 ps | +353 ps before repair | `make synth` on commit 332badb |
+| Paths between `clk` and `panel_clk` against their maximum delay of 1,667 ps, inline build | 0 ps or more | +1,007 ps (77 paths) from `clk` to `panel_clk` and +1,445 ps (15 paths) back in synthesis, +895.7 ps and +908.8 ps in the layout of `amv_panel_out` | `make synth` on commit 332badb, `make pnr UNITS=amv_panel_out` on commit 35267e2 |
+| Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL | every unit | 49 of 49 listed units, six of them at reduced sizes. `amv_frame_fetch` was laid out from commit 332badb, `amv_frame_sched` and `amv_axi_guard` from commit 4cc9cc1 and `amv_panel_out` from 35267e2, the units whose RTL or constraints changed last, 16 more from commits c13da67, a7b92d6, fe1d24f, 13cb7a9 and 6791c84, and the rest keep the figures of earlier runs (doc/synthesis.rst, Layout) | `make pnr` |
 | Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup +4.2 ps (`amv_ewa_lane`, slow, from an earlier run), hold +3.0 ps (`amv_window_bank`, fast, commit fe1d24f). Of the units laid out again, setup +14.3 ps (`amv_matcher`, slow) | `make pnr` |
 | Long tests of `dv/tests_long.txt`, random start state, every checker bound | every test passes | 34 of 34 passed, 3,936 s wall and 282 processor-minutes at four tests at a time beside synthesis. After the FIFO's read pointer change, `inline-por`, `inline-sink_random`, `inline-core_reset_video` and `unit-render_stage_inline` passed again on commit 166d704 | `make test-long TEST_JOBS=4` on commit 4cc9cc1 |
 | `make ci` through `.ci/run` on a clean clone with an empty home directory, 8 cores | 30 minutes, about 180 processor-minutes | 1,047 s and 132 processor-minutes | `make ci` on commit 4895c4f |
 | Line and branch coverage of both shipped builds, cover points of the test plan | 90 %, every point | 99.5 % of lines, 99.3 % of branches, 6 of 6, every RTL file at 91 % or more of its lines and branches (`amv_core.v`, `amv_config_check.v` and `amv_ewa_lattice.v` at 100 %) | `make coverage` in the same run |
-| Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | every one | `make gate-reset` on the netlist of commit 4cc9cc1 (and of bc1bc26) |
-| The same test on a copy of the netlist whose `axi_arvalid` flop has no reset | fails on `axi_arvalid` | fails on `axi_arvalid` | `make gate-reset-probe` on the netlist of commit 4cc9cc1 |
+| Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | every one | `make gate-reset` on the netlist of commit 332badb (and of 4cc9cc1 and bc1bc26) |
+| The same test on a copy of the netlist whose `axi_arvalid` flop has no reset | fails on `axi_arvalid` | fails on `axi_arvalid` | `make gate-reset-probe` on the netlist of commit 332badb (and of 4cc9cc1) |
 | Synthesized netlist through `e2e_short_band` (one frame through analysis, solve and render against the model) | passes | not run to its end: stopped at cycle 41,000 of 1,193,840 with no error, at 7 to 12 cycles a second, so about 28 to 47 hours for the whole test (see Known issues) | `make gate-e2e_short_band` |
 | Inline source-line buffer of 16,384 pixels, synthesized alone | below the 35,678 um2 of one pixel a word in register files | 27,141 um2 with 8 single-port macros, two pixels a word | `make pnr UNITS=amv_line_buffer` |
 
@@ -190,18 +190,19 @@ current tree and the weaknesses found so far. The verification plan
 | Twice the baseline inline at 1080p | Restriction | At a vertical step of 2 the token and throttle rules accept at most 16, 18, 20 and 22 rows at delays of 10, 11, 12 and 13 to 16 lines. At 1080p and a `SIGMA2_DISP` of 417, views at twice the baseline (-0.5 to 1.5 at baseline scale 2) need a margin of 27 rows for a keystone of 11 pixels by the model, so the inline build renders them only up to a keystone of 8 pixels (21 rows), at a delay of at least 13 lines (doc/interface.rst, Supported range of the inline build). The 320x180 `baseline2` tests are not affected. |
 | Delay and margin rules | Restriction | The token rule takes every line offset, so at a vertical step with few trailing zero bits (0x1555, 0x2001) it refuses a few pairs that a short frame would not make wait. The throttle rule keeps one line period more than a render at full rate needs: the model's full-rate timing (`make model-test`, `test_inline.py`) finds 11 refused edge pairs, such as 14 lines and 23 rows at a step of 2, at which the held row ends in the line period in which its first dependent row is granted. |
 | Warp stretch | Restriction | The configuration check refuses a panel step above 0x6B1F across or 0x6690 down (code 9), where an unwarped splat's 3 sigma leaves the bounding box. A warp that stretches splats further cannot be refused at configuration time, and such a frame is rendered with its boxes clipped, outside the range in which the output meets the float64 target (doc/interface.rst, Panel step limits). |
-| Core clock | Missed timing | `make synth` on commits 4cc9cc1 and 35267e2 gives -10 ps in both builds by the layout estimate, as on commit bc1bc26 (best figure after -111 ps, -30 ps and -39 ps in earlier runs). The latest path runs from a read enable to the enable pin of a fakeregfile_32x46 inside a RAM wrapper, timed against the share of the period that synthesis guesses for the wrapper border, and every unit that holds such a wrapper meets setup in layout (doc/synthesis.rst, Results). |
+| Core clock | Missed timing | `make synth` on commit 332badb gives -10 ps in both builds by the layout estimate, as on commits 4cc9cc1, 35267e2 and bc1bc26 (best figure after -111 ps, -30 ps and -39 ps in earlier runs). The latest path runs from a read enable to the enable pin of a fakeregfile_32x46 inside a RAM wrapper, timed against the share of the period that synthesis guesses for the wrapper border, and every unit that holds such a wrapper meets setup in layout (doc/synthesis.rst, Results). |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. In layout the units that hold them meet setup at the slow corner with 20 ps to 143 ps (`make pnr`). |
 | LDLT lanes at full size | Missed timing in layout | `amv_ldlt_lanes` at 112 lanes routes with no violation and is proved equal to its RTL, but misses setup by 163.1 ps from the lane bank's read register to the `operand_a` output behind its 667 ps output budget. `make pnr` lays out the 32-lane form, which passes. |
-| Place and route | Partly run | All 49 units of `make pnr` pass every check, six of them at the reduced sizes of `pnr/parameters.txt` (doc/synthesis.rst, Layout). Three units (`amv_frame_sched`, `amv_axi_guard`, `amv_panel_out`) were laid out after the last change of their RTL and constraints, 16 from the commits of the table, and 30 keep the figures of earlier runs, as the layout table marks. The full-size map store (47,927 cells) and the glue logic of the units laid out as their submodules are not laid out, so the changes to the frame end of `amv_render_stage` and `amv_window` and to the reset wiring of `amv_core` and `amv_inline_top` are timed only in `make synth`. |
-| Gate-level top-level test | Not run | `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render, runs the whole netlist at about 16 cycles per processor second, about 21 hours for its 1.19 M cycles, and has not been run to its end. On the netlist of commit 4cc9cc1, whose core reset now passes through the port guard, `make gate-reset`, `make gate-core_reset` and `make gate-reg_reset` pass and `make gate-reset-probe` fails as it must. The other short gate-level tests (`make gate-reg_rw` and eight more) passed on the netlist of commit bc1bc26 and were not run again (doc/verification.rst, Gate-level results). |
+| Place and route | Partly run | All 49 units of `make pnr` pass every check, six of them at the reduced sizes of `pnr/parameters.txt` (doc/synthesis.rst, Layout). Four units (`amv_frame_fetch`, `amv_frame_sched`, `amv_axi_guard`, `amv_panel_out`) were laid out after the last change of their RTL and constraints, 16 from the commits of the table, and 29 keep the figures of earlier runs, as the layout table marks. The full-size map store (47,927 cells) and the glue logic of the units laid out as their submodules are not laid out, so the changes to the frame end of `amv_render_stage` and `amv_window` and to the reset wiring of `amv_core` and `amv_inline_top` are timed only in `make synth`. |
+| Gate-level top-level test | Not run | `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render, runs the whole netlist at about 16 cycles per processor second, about 21 hours for its 1.19 M cycles, and has not been run to its end. On the netlist of commit 332badb, as on that of 4cc9cc1, `make gate-reset`, `make gate-core_reset` and `make gate-reg_reset` pass and `make gate-reset-probe` fails as it must. The other short gate-level tests (`make gate-reg_rw` and eight more) passed on the netlist of commit bc1bc26 and were not run again (doc/verification.rst, Gate-level results). |
 | Formal proofs | Bounded proofs | `make formal` runs 24 proofs with a limit of 600 s each and fails on a failure, an undecided proof or a time-out. Bounded only: the window's ownership and bank order at 20 cycles (no discard or second frame), the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. The window's `order` task comes nearest to its limit on a loaded machine. |
 | Staged RAM internals | Weakness | The window bank checker does not see the registers inside `amv_ram_tree`. The bank proof and `make unit-ram_tree` check them. |
 | Reset width | Restriction | `rst_n` and `panel_rst_n` are sampled on their own clocks when asserted and take effect at the second rising edge after they fall, so each must be held low for at least two cycles of its own running clock (doc/interface.rst, Clocks and resets). Only `por_n` takes effect without a clock. |
 | FIFO proof properties in simulation | Weakness | Of the clock-crossing FIFO's proof properties, three conjuncts of each side's `p_own_seen` have no concurrent twin in the bound checker: one reads the proof harness's own reset synchronizer, and two hold only when a reset lasts two edges of its side's clock, which `make unit-async_fifo` does not keep. `p_kept` and the harness's own numbering in `p_ask_closed` relate only harness state (doc/verification.rst). |
-| Full-size runs on earlier trees | Not run | `make inline-target` ran on commit 4cc9cc1, before the last change of the clock-crossing FIFO's reset handshake. `make inline-target TARGET_PLUSARGS=+target_largest_first` (commit 5e0b0bf), `make inline-stream-full` (5a156ce), `make unit-render_stage-full` and `make unit-analysis_stage-full` were not run again after the changes to the render stage's frame end, the configuration check and the reset wiring. |
+| Full-size runs on earlier trees | Not run | `make inline-target` ran on commit 4cc9cc1, before the last change of the clock-crossing FIFO's reset handshake. `make inline-target TARGET_PLUSARGS=+target_largest_first` (commit 5e0b0bf), `make inline-stream-full` (5a156ce), `make unit-render_stage-full` and `make unit-analysis_stage-full` were not run again after the changes to the render stage's frame end, the configuration check, the reset wiring and the frame reader's error flag. |
 | Random start state | Weakness | Every test starts the design from a random state drawn from its seed and runs in two states. Only the netlist runs are four-state. In Verilator a flop reset through `amv_reset_sync` keeps its random value up to its first clock edge, so the testbenches of units with a reset synchronizer hold the assertions off until then, and no assertion checks the first edge. |
 | Inline blanking | Restriction | The last rows of an output frame are granted at the period of the last input line, and the rows of a panel taller than the image after that as fast as the sink takes them. The input needs at least `OUT_DELAY[5:0]` - 1 blank line periods between frames plus that time, or the next start of frame is held (doc/interface.rst, Input hold at a start of frame). |
+| Early end at the render start | Weakness | In the inline build the scheduler cancels a render that waits behind the window clear of an abandoned render only up to the cycle in which it issues it, and its start pulse follows a cycle later. The render stage takes an early end of the input frame only once it is busy, from the cycle after that pulse, so an early end in the cycle of the start pulse is lost. The scheduler then lets the slot end while the render waits for texture rows that never come, which would stall the render and, behind it, the input. Found by reading the scheduler and the render stage, not run. |
 | Inline frame without render | Restriction | The render stage keeps a frame until a render reads it or a later start of frame arrives. The core drops at the port every frame that starts no render, so it never gives the stage a frame that has neither. A render stage used outside the core must keep the same order. |
 | Inline views at N = 1 | Restriction | At N = 1 and a panel step of 2 an unwarped splat's covariance (0.608) lies above the anti-aliasing limit of 38, so it takes 5 EWA passes, and with 1920-pixel views unit 0 needs 9,600 cycles for each 8,889-cycle input line. The configuration check accepts it. Found by reasoning from the render rules (doc/interface.rst, Supported range of the inline build), not run. |
 | One-pass limit with fewer views | Restriction | The inline limit asks for one pass a splat at every N, although at N = 7 or 8 a unit renders at most two views and could keep the 1080p60 line with two passes (7,680 of 8,889 cycles at 1920-pixel views), so values such as 351 are refused there. |
