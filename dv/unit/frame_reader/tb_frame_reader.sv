@@ -315,8 +315,9 @@ module tb_frame_reader;
 
   // Queue zero pixels for the first burst of a frame queued from pixel first on
   task automatic zero_first_burst(input int e, input int first, input frame_t f);
+    int segment = f.top_bottom ? f.width : 2 * f.width;
     int pixels = 8 * first_burst_beats(f);
-    if (pixels > (f.top_bottom ? f.width : 2 * f.width)) pixels = f.top_bottom ? f.width : 2 * f.width;
+    if (pixels > segment) pixels = segment;
     for (int p = 0; p < pixels; p++) expected[e][first + p][31:0] = 32'd0;
   endtask
 
