@@ -44,11 +44,19 @@ if {[info exists ::env(SYN_PARAMETERS)]} {
     lappend parameters -parameter $word
   }
 }
+# Keep the named submodules as black boxes, each named by its parameters
+set boxes {}
+if {[info exists ::env(SYN_BOXES)] && [string trim $::env(SYN_BOXES)] ne ""} {
+  foreach module $::env(SYN_BOXES) {
+    lappend boxes -blackbox $module
+  }
+  lappend boxes -boxes_by_parameters
+}
 say "$top: [llength $sources] sources, [llength $libraries] libraries"
 if {[llength $parameters] > 0} {
   say "$top: parameters $::env(SYN_PARAMETERS)"
 }
-read_rtl -top $top {*}$includes {*}$defines {*}$parameters {*}$sources
+read_rtl -top $top {*}$includes {*}$defines {*}$parameters {*}$boxes {*}$sources
 
 # Build each RAM wrapper shape once. Flat, the engines' lane banks alone
 # hold a million flops and the run needs more memory than the machine has.

@@ -71,36 +71,53 @@ PNR_CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -max_skew 100
 
 # Layout of one unit: $(1) unit, $(2) absolute build folder of the unit
 PNR_RESULTS = $(2)/flow/results/asap7/$(1)/base
-PNR_FLOW = cd $(2)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+PNR_FLOW = cd $(2)/flow && MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/pnr/config.mk DESIGN_NAME=$(1) OPENROAD_EXE=$$(command -v $(PNR_EXE)) \
   CTS_ARGS="$(PNR_CTS_ARGS)"
 
 # Synthesize the unit at the slow corner and keep the stages for the equivalence check.
-# $(3) holds the unit's parameter overrides as NAME=VALUE words, empty for the full size.
+# $(3) holds the unit's parameter overrides as NAME=VALUE words, empty for the default size, and
+# $(4) the submodules kept as black boxes, each named by its parameters.
 define PNR_SYN_RUN
-mkdir -p $(2)/syn && SYN_STAGES=$(2)/syn/stages SYN_PARAMETERS="$(3)" $(SYN_EXE) tools/synth.tcl $(1) $(PNR_FILE_LIST) \
-  $(2)/syn $(SYN_THREADS) $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS) > $(2)/syn/synth.log 2>&1 \
+mkdir -p $(2)/syn && SYN_STAGES=$(2)/syn/stages SYN_PARAMETERS="$(3)" SYN_BOXES="$(4)" $(SYN_EXE) tools/synth.tcl $(1) \
+  $(PNR_FILE_LIST) $(2)/syn $(SYN_THREADS) $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS) > $(2)/syn/synth.log 2>&1 \
   && grep -E 'FLOW-040' $(2)/syn/synth.log
 endef
 
-# Take the netlist through floorplan, placement, clock tree and routing, then report the routed unit
+# Write the ports of the unit's black boxes ($(2)/syn/boxes/ref.v.boxes), with the names that
+# synthesis gives them
+define PNR_BOXES_RUN
+rm -rf $(2)/syn/boxes && mkdir -p $(2)/syn/boxes \
+  && parameters="" && for word in $(3); do parameters="$$parameters -G $$word"; done \
+  && box_options="" && for box in $(4); do box_options="$$box_options --blackbox $$box"; done \
+  && $(SYN_EXE) ref --top $(1) $$parameters $$box_options --boxes-by-parameters \
+     $(foreach lib,$(ASAP7_MACRO_LIBS),--lib $(lib)) -o $(2)/syn/boxes/ref.v -f $(PNR_FILE_LIST) > $(2)/syn/boxes/ref.log 2>&1
+endef
+
+# Take the netlist through floorplan, placement, clock tree and routing, then report the routed unit.
+# $(3) holds layout settings of the unit as NAME=VALUE words.
 define PNR_LAYOUT_RUN
 mkdir -p $(call PNR_RESULTS,$(1),$(2)) \
   && cp $(2)/syn/$(1).v $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.v \
   && cp syn/constraints.sdc $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.sdc \
-  && $(call PNR_FLOW,$(1),$(2)) -o ./results/asap7/$(1)/base/1_2_yosys.v -o ./results/asap7/$(1)/base/1_2_yosys.sdc \
+  && $(call PNR_FLOW,$(1),$(2)) $(3) -o ./results/asap7/$(1)/base/1_2_yosys.v -o ./results/asap7/$(1)/base/1_2_yosys.sdc \
      route > $(2)/layout.log 2>&1 \
-  && $(call PNR_FLOW,$(1),$(2)) run RUN_SCRIPT=$(CURDIR)/pnr/report.tcl RUN_LOG_NAME_STEM=6_report > $(2)/report.log 2>&1
+  && $(call PNR_FLOW,$(1),$(2)) $(3) run RUN_SCRIPT=$(CURDIR)/pnr/report.tcl RUN_LOG_NAME_STEM=6_report > $(2)/report.log 2>&1
 endef
 
 # Prove the routed netlist equal to the RTL, with the macros compared at their pins.
-# The reference takes the same parameter overrides $(3) as the synthesis.
+# The reference takes the same parameter overrides $(3) and black boxes $(4) as the synthesis,
+# and the boxes are put back into the routed netlist of a unit laid out as its own logic.
 define PNR_EQ_RUN
 rm -rf $(2)/eq && mkdir -p $(2)/eq/in \
   && ref_parameters="" && for word in $(3); do ref_parameters="$$ref_parameters -G $$word"; done \
+  && box_options="" && for box in $(4); do box_options="$$box_options --blackbox $$box"; done \
   && $(SYN_EXE) ref --top $(1) $$ref_parameters $(foreach lib,$(ASAP7_MACRO_LIBS),--lib $(lib)) -o $(2)/eq/in/ref.v \
+     $${box_options:+$$box_options --boxes-by-parameters} \
      --findings $(2)/eq/in/ref.found -f $(PNR_FILE_LIST) > $(2)/eq/ref.log 2>&1 \
-  && cp $(call PNR_RESULTS,$(1),$(2))/5_route.v $(2)/eq/in/net.v \
+  && if [ -n "$$box_options" ]; then \
+       $(PYTHON) pnr/glue.py join $(call PNR_RESULTS,$(1),$(2))/5_route.v $(2)/syn/glue.json $(2)/eq/in/net.v; \
+     else cp $(call PNR_RESULTS,$(1),$(2))/5_route.v $(2)/eq/in/net.v; fi \
   && cp -r $(2)/syn/stages $(2)/eq/in/stages \
   && clocks="" && control_rule="" \
   && if grep -qE '^\s*input\s+clk\s*;' $(2)/eq/in/net.v; then clocks="'clk'"; fi \
