@@ -253,56 +253,78 @@ macro-count: tools-check
 	done
 
 # Place and route unit by unit at the slow and fast corners, for example make pnr UNITS=amv_regs.
-# FLOW_HOME names the OpenROAD flow scripts. The units are listed from the smallest up. A unit with
-# more than PNR_CELLS_MAX cells after synthesis is laid out as its submodules: the solver memory,
-# back substitution, warp interpolation, EWA unit, window, LDLT engine and stripe saliency. Units
-# without a submodule of their size are laid out at the reduced sizes of PNR_PARAMETERS, which
-# synthesis and the equivalence reference both take, and whatever their cell count.
+# FLOW_HOME names the OpenROAD flow scripts. The units are listed from the smallest up, and
+# PNR_JOBS of them run at once, the largest first. Each unit of PNR_GLUE is laid out as its own
+# logic, with the submodules named there kept as black boxes and laid out as units of their own.
+# Units without a submodule of their size are laid out at the sizes of PNR_PARAMETERS, which
+# synthesis and the equivalence reference both take whatever the cell count. Any other unit of
+# more than PNR_CELLS_MAX cells after synthesis fails.
 PNR_UNITS := amv_watchdog amv_unpack amv_sobel amv_stream_in amv_fp_mul amv_axi_rd_arb amv_line_buffer \
 	amv_scene_cut amv_box_filter amv_panel_out amv_axi_guard amv_axi_wr_arb amv_solver_ly_write \
 	amv_frame_fetch amv_frame_writer amv_fp_recip amv_ldlt_record amv_solver_ly_read amv_frame_sched \
 	amv_solver_warp_write amv_normalize amv_regs amv_scaler amv_grid_sample amv_features amv_binner \
-	amv_asm_core amv_asm_feeder amv_matcher amv_ewa_lattice amv_ewa_mul amv_ewa_lane amv_warp_fetch \
-	amv_warp_axis amv_warp_view amv_map_store amv_window_queue amv_window_sums amv_window_port \
-	amv_window_bank amv_phase_norm amv_sal_mul amv_fft_stage amv_pcs_lane amv_pcs_dot amv_fp_pack \
-	amv_fp_to_fixed amv_ldlt_lanes amv_l1_cache
+	amv_ram_tree amv_asm_core amv_asm_feeder amv_matcher amv_ewa_lattice amv_ewa_mul amv_ewa_lane \
+	amv_warp_fetch amv_warp_axis amv_warp_view amv_map_store amv_window_queue amv_window_sums \
+	amv_window_port amv_window_bank amv_phase_norm amv_sal_mul amv_fft_stage amv_pcs_lane amv_pcs_dot \
+	amv_fp_pack amv_fp_to_fixed amv_ldlt_lanes amv_l1_cache \
+	amv_core amv_solver_mem amv_fft amv_inline_top amv_analysis_stage amv_solve_stage \
+	amv_render_stage amv_ldlt_engine amv_ewa_unit amv_ewa_raster amv_saliency amv_warp_interp \
+	amv_back_sub amv_ewa_setup amv_qft_stripe amv_window
 UNITS ?= $(PNR_UNITS)
 PNR_FILE_LIST ?= rtl/amv_inline_top.f
-# Units whose own reset synchronizer drives the resets of their registers
-PNR_RESET_SYNC_UNITS := amv_axi_guard amv_panel_out
+# Units whose own reset synchronizer, or that of a submodule, drives the resets of their registers
+PNR_RESET_SYNC_UNITS := amv_axi_guard amv_panel_out amv_inline_top amv_core
 PNR_EQ_SECONDS ?= 3600
 PNR_CELLS_MAX := 40000
-# Units laid out at reduced sizes, with their parameter overrides
+# Units laid out at other sizes than their defaults, with their parameter overrides
 PNR_PARAMETERS := pnr/parameters.txt
+# Units laid out as their own logic, with the submodules kept as black boxes. Their box pins reach
+# registers with little logic between, so they take a lower utilization for the hold buffers.
+PNR_GLUE := pnr/glue.txt
+PNR_GLUE_UTILIZATION := 20
+PNR_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 PNR_BUILD = $(abspath $(BUILD))/pnr
+reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
 
 pnr: pnr-tools-check
 	@test -n "$(FLOW_HOME)" || { echo "pnr: set FLOW_HOME to the OpenROAD flow scripts"; exit 1; }
-	@for unit in $(UNITS); do \
-	  folder=$(PNR_BUILD)/$$unit; \
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(call reverse,$(UNITS))); \
+	  status=$$?; \
+	  $(PYTHON) pnr/check.py $(addprefix $(PNR_BUILD)/,$(UNITS)) && exit $$status
+
+# Synthesis, layout, report and equivalence check of one unit
+pnr-unit-%:
+	@unit=$*; folder=$(PNR_BUILD)/$$unit; \
 	  rm -rf $$folder && mkdir -p $$folder; \
 	  start=$$(date +%s); \
 	  parameters=$$(awk -v unit=$$unit '$$1 == unit {$$1 = ""; print}' $(PNR_PARAMETERS)); \
+	  boxes=$$(awk -v unit=$$unit '$$1 == unit {$$1 = ""; print}' $(PNR_GLUE)); \
 	  echo "parameters $$(echo $${parameters:-none} | tr ' ' ',')" > $$folder/parameters.txt; \
-	  echo "pnr: $$unit synthesis$${parameters:+, reduced to$$parameters}"; \
-	  ( $(call PNR_SYN_RUN,$$unit,$$folder,$$parameters) ) || { tail -n 20 $$folder/syn/synth.log; continue; }; \
+	  echo "boxes $$(echo $$boxes | wc -w)" >> $$folder/parameters.txt; \
+	  echo "pnr: $$unit synthesis$${parameters:+, at$$parameters}$${boxes:+, without$$boxes}"; \
+	  ( $(call PNR_SYN_RUN,$$unit,$$folder,$$parameters,$$boxes) ) || { tail -n 20 $$folder/syn/synth.log; exit 1; }; \
+	  if [ -n "$$boxes" ]; then \
+	    ( $(call PNR_BOXES_RUN,$$unit,$$folder,$$parameters,$$boxes) ) || { tail -n 20 $$folder/syn/boxes/ref.log; exit 1; }; \
+	    mv $$folder/syn/$$unit.v $$folder/syn/$$unit.boxes.v; \
+	    $(PYTHON) pnr/glue.py cut $$folder/syn/$$unit.boxes.v $$folder/syn/boxes/ref.v.boxes $$unit \
+	      $$folder/syn/$$unit.v $$folder/syn/glue.json || exit 1; \
+	  fi; \
 	  echo "synthesis_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
 	  cells=$$(awk '$$1 == "cells" {print $$2}' $$folder/syn/summary.txt); \
 	  if [ -z "$$parameters" ] && [ "$${cells:-0}" -gt $(PNR_CELLS_MAX) ]; then \
-	    echo "pnr: $$unit has $$cells cells after synthesis, more than $(PNR_CELLS_MAX), so its submodules are laid out instead"; \
-	    continue; \
+	    echo "pnr: $$unit has $$cells cells after synthesis, more than $(PNR_CELLS_MAX)"; \
+	    exit 1; \
 	  fi; \
 	  start=$$(date +%s); \
 	  echo "pnr: $$unit layout"; \
-	  ( $(call PNR_LAYOUT_RUN,$$unit,$$folder) ) || { tail -n 20 $$folder/layout.log $$folder/report.log; continue; }; \
+	  ( $(call PNR_LAYOUT_RUN,$$unit,$$folder,$${boxes:+CORE_UTILIZATION=$(PNR_GLUE_UTILIZATION)}) ) || { tail -n 20 $$folder/layout.log $$folder/report.log; exit 1; }; \
 	  echo "layout_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
 	  start=$$(date +%s); \
 	  echo "pnr: $$unit equivalence"; \
-	  ( $(call PNR_EQ_RUN,$$unit,$$folder,$$parameters) ); \
+	  ( $(call PNR_EQ_RUN,$$unit,$$folder,$$parameters,$$boxes) ); \
 	  echo "equivalence_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
 	  $(PYTHON) pnr/check.py $$folder | tail -n 1; \
-	done
-	@$(PYTHON) pnr/check.py $(addprefix $(PNR_BUILD)/,$(UNITS))
+	  $(PYTHON) pnr/check.py $$folder > /dev/null
 
 # Inline tests with video, with their expected files from the model; renders are kept between tests
 INLINE_VIDEO_TESTS := frames sink_random delay_min delay_max input_gaps full_rate early_sof \
