@@ -88,9 +88,9 @@ endef
 # synthesis gives them
 define PNR_BOXES_RUN
 rm -rf $(2)/syn/boxes && mkdir -p $(2)/syn/boxes \
-  && parameters="" && for word in $(3); do parameters="$$parameters -G $$word"; done \
+  && box_parameters="" && for word in $(3); do box_parameters="$$box_parameters -G $$word"; done \
   && box_options="" && for box in $(4); do box_options="$$box_options --blackbox $$box"; done \
-  && $(SYN_EXE) ref --top $(1) $$parameters $$box_options --boxes-by-parameters \
+  && $(SYN_EXE) ref --top $(1) $$box_parameters $$box_options --boxes-by-parameters \
      $(foreach lib,$(ASAP7_MACRO_LIBS),--lib $(lib)) -o $(2)/syn/boxes/ref.v -f $(PNR_FILE_LIST) > $(2)/syn/boxes/ref.log 2>&1
 endef
 
