@@ -282,6 +282,8 @@ PNR_PARAMETERS := pnr/parameters.txt
 # registers with little logic between, so they take a lower utilization for the hold buffers.
 PNR_GLUE := pnr/glue.txt
 PNR_GLUE_UTILIZATION := 20
+# Layout settings of single units, with their reasons
+PNR_SETTINGS := pnr/settings.txt
 PNR_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 PNR_BUILD = $(abspath $(BUILD))/pnr
 reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
@@ -317,7 +319,8 @@ pnr-unit-%:
 	  fi; \
 	  start=$$(date +%s); \
 	  echo "pnr: $$unit layout"; \
-	  ( $(call PNR_LAYOUT_RUN,$$unit,$$folder,$${boxes:+CORE_UTILIZATION=$(PNR_GLUE_UTILIZATION)}) ) || { tail -n 20 $$folder/layout.log $$folder/report.log; exit 1; }; \
+	  settings="$${boxes:+CORE_UTILIZATION=$(PNR_GLUE_UTILIZATION)} $$(awk -v unit=$$unit '$$1 == unit {$$1 = ""; print}' $(PNR_SETTINGS))"; \
+	  ( $(call PNR_LAYOUT_RUN,$$unit,$$folder,$$settings) ) || { tail -n 20 $$folder/layout.log $$folder/report.log; exit 1; }; \
 	  echo "layout_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
 	  start=$$(date +%s); \
 	  echo "pnr: $$unit equivalence"; \
