@@ -30,8 +30,8 @@ module amv_ewa_lane (
     lane_emit_r23,
     lane_weight_r23,
     lane_value_r23,
-    lane_off_r23,
-    lane_rr_r23
+    lane_off_r22,
+    lane_rr_r22
 );
 
   `include "amv_sizes.vh"
@@ -68,8 +68,8 @@ module amv_ewa_lane (
   output wire lane_emit_r23;
   output wire [AMV_LANE_WEIGHT_W-1:0] lane_weight_r23;
   output wire [AMV_LANE_VALUE_W-1:0] lane_value_r23;
-  output wire [AMV_LANE_OFF_W-1:0] lane_off_r23;
-  output wire [AMV_BOX_RR_W-1:0] lane_rr_r23;
+  output wire [AMV_LANE_OFF_W-1:0] lane_off_r22;
+  output wire [AMV_BOX_RR_W-1:0] lane_rr_r22;
 
   localparam [25:0] Q9_LIMIT = 26'd5184;
   localparam integer CODE_W = 10;
@@ -473,22 +473,22 @@ module amv_ewa_lane (
 
   amv_render_delay #(
       .WIDTH(8),
-      .DEPTH(19)
+      .DEPTH(18)
   ) u_delay_off (
       .clk(clk),
       .en (en),
       .d  (off_r4),
-      .q  (lane_off_r23)
+      .q  (lane_off_r22)
   );
 
   amv_render_delay #(
       .WIDTH(6),
-      .DEPTH(20)
+      .DEPTH(19)
   ) u_delay_rr (
       .clk(clk),
       .en (en),
       .d  (rr_r3),
-      .q  (lane_rr_r23)
+      .q  (lane_rr_r22)
   );
 
   assign lane_value_r23 = value_r23;

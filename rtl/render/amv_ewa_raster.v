@@ -295,8 +295,8 @@ module amv_ewa_raster (
   wire [   LANES-1:0] emit_r23;
   wire [LANES*13-1:0] weight_r23;
   wire [LANES*23-1:0] value_r23;
-  wire [ LANES*8-1:0] off_r23;
-  wire [ LANES*6-1:0] rr_r23;
+  wire [ LANES*8-1:0] off_r22;
+  wire [ LANES*6-1:0] rr_r22;
 
   genvar gen_lane;
   generate
@@ -332,8 +332,8 @@ module amv_ewa_raster (
           .lane_emit_r23  (emit_r23[gen_lane]),
           .lane_weight_r23(weight_r23[gen_lane*13+:13]),
           .lane_value_r23 (value_r23[gen_lane*23+:23]),
-          .lane_off_r23   (off_r23[gen_lane*8+:8]),
-          .lane_rr_r23    (rr_r23[gen_lane*6+:6])
+          .lane_off_r22   (off_r22[gen_lane*8+:8]),
+          .lane_rr_r22    (rr_r22[gen_lane*6+:6])
       );
     end
   endgenerate
@@ -342,12 +342,8 @@ module amv_ewa_raster (
   reg  [           LAST:2] valid_pipe;
   wire                     token_r23;
   wire [AMV_PANEL_Y_W-1:0] token_row_r23;
-  wire [AMV_BOX_COL_W-1:0] col_low_r23;
-
-  // Rows of the panel fit 12 bits, so the top of the origin row is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [AMV_BOX_ROW_W-1:0] row_low_r23;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [AMV_BOX_COL_W-1:0] col_low_r22;
+  wire [             11:0] row_low_r22;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,23 +354,37 @@ module amv_ewa_raster (
   end
 
   amv_render_delay #(
-      .WIDTH(1 + 12 + 16 + 15),
+      .WIDTH(1 + 12),
       .DEPTH(LAST - 1)
   ) u_delay_pass (
       .clk(clk),
       .en (ras_en),
-      .d  ({token_r1, token_row_r1, col_low_r1, row_low_r1}),
-      .q  ({token_r23, token_row_r23, col_low_r23, row_low_r23})
+      .d  ({token_r1, token_row_r1}),
+      .q  ({token_r23, token_row_r23})
+  );
+
+  // Carry the box origin to stage 22, where the lane offsets arrive. Rows of the panel fit 12 bits,
+  // so the top of the origin row is dropped.
+  amv_render_delay #(
+      .WIDTH(16 + 12),
+      .DEPTH(LAST - 2)
+  ) u_delay_origin (
+      .clk(clk),
+      .en (ras_en),
+      .d  ({col_low_r1, row_low_r1[11:0]}),
+      .q  ({col_low_r22, row_low_r22})
   );
 
   // Place every lane subpixel
   reg [LANES*16-1:0] col_r23;
   reg [LANES*12-1:0] row_r23;
 
-  always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      col_r23[lane*16+:16] = col_low_r23 + {8'd0, off_r23[lane*8+:8]};
-      row_r23[lane*12+:12] = row_low_r23[11:0] + {6'd0, rr_r23[lane*6+:6]};
+  always @(posedge clk) begin
+    if (ras_en) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        col_r23[lane*16+:16] <= col_low_r22 + {8'd0, off_r22[lane*8+:8]};
+        row_r23[lane*12+:12] <= row_low_r22 + {6'd0, rr_r22[lane*6+:6]};
+      end
     end
   end
 
