@@ -253,23 +253,26 @@ macro-count: tools-check
 	done
 
 # Place and route unit by unit at the slow and fast corners, for example make pnr UNITS=amv_regs.
-# FLOW_HOME names the OpenROAD flow scripts. The units are listed from the smallest up, and
-# PNR_JOBS of them run at once, the largest first. Each unit of PNR_GLUE is laid out as its own
+# FLOW_HOME names the OpenROAD flow scripts. The units laid out whole are listed from the smallest
+# up, then those laid out as their own logic, and PNR_JOBS of them run at once from the end of the
+# list. Each unit of PNR_GLUE is laid out as its own
 # logic, with the submodules named there kept as black boxes and laid out as units of their own.
 # Units without a submodule of their size are laid out at the sizes of PNR_PARAMETERS, which
-# synthesis and the equivalence reference both take whatever the cell count. Any other unit of
-# more than PNR_CELLS_MAX cells after synthesis fails.
+# synthesis and the equivalence reference both take whatever the cell count. A unit named
+# MODULE@VARIANT lays out MODULE with the parameters that PNR_PARAMETERS gives the variant. Any unit
+# of more than PNR_CELLS_MAX cells after synthesis that is not at a reduced size fails.
 PNR_UNITS := amv_watchdog amv_unpack amv_sobel amv_stream_in amv_fp_mul amv_axi_rd_arb amv_line_buffer \
 	amv_scene_cut amv_box_filter amv_panel_out amv_axi_guard amv_axi_wr_arb amv_solver_ly_write \
 	amv_frame_fetch amv_frame_writer amv_fp_recip amv_ldlt_record amv_solver_ly_read amv_frame_sched \
 	amv_solver_warp_write amv_normalize amv_regs amv_scaler amv_grid_sample amv_features amv_binner \
-	amv_ram_tree amv_asm_core amv_asm_feeder amv_matcher amv_ewa_lattice amv_ewa_mul amv_ewa_lane \
+	amv_ram_tree amv_asm_feed_words amv_asm_core amv_asm_feeder amv_matcher amv_ewa_lattice amv_ewa_mul amv_ewa_lane \
 	amv_warp_fetch amv_warp_axis amv_warp_view amv_map_store amv_window_queue amv_window_sums \
 	amv_window_port amv_window_bank amv_phase_norm amv_sal_mul amv_fft_stage amv_pcs_lane amv_pcs_dot \
 	amv_fp_pack amv_fp_to_fixed amv_ldlt_lanes amv_l1_cache \
 	amv_core amv_solver_mem amv_fft amv_inline_top amv_analysis_stage amv_solve_stage \
 	amv_render_stage amv_ldlt_engine amv_ewa_unit amv_ewa_raster amv_saliency amv_warp_interp \
-	amv_back_sub amv_ewa_setup amv_qft_stripe amv_window
+	amv_back_sub amv_ewa_setup amv_qft_stripe amv_window \
+	amv_regs@inline amv_frame_sched@inline amv_core@inline amv_analysis_stage@inline amv_render_stage@inline
 UNITS ?= $(PNR_UNITS)
 PNR_FILE_LIST ?= rtl/amv_inline_top.f
 # Units whose own reset synchronizer, or that of a submodule, drives the resets of their registers
@@ -296,35 +299,36 @@ pnr: pnr-tools-check
 
 # Synthesis, layout, report and equivalence check of one unit
 pnr-unit-%:
-	@unit=$*; folder=$(PNR_BUILD)/$$unit; \
+	@unit=$*; module=$${unit%@*}; folder=$(PNR_BUILD)/$$unit; \
 	  rm -rf $$folder && mkdir -p $$folder; \
 	  start=$$(date +%s); \
 	  parameters=$$(awk -v unit=$$unit '$$1 == unit {$$1 = ""; print}' $(PNR_PARAMETERS)); \
 	  boxes=$$(awk -v unit=$$unit '$$1 == unit {$$1 = ""; print}' $(PNR_GLUE)); \
 	  echo "parameters $$(echo $${parameters:-none} | tr ' ' ',')" > $$folder/parameters.txt; \
 	  echo "boxes $$(echo $$boxes | wc -w)" >> $$folder/parameters.txt; \
+	  echo "module $$module" >> $$folder/parameters.txt; \
 	  echo "pnr: $$unit synthesis$${parameters:+, at$$parameters}$${boxes:+, without$$boxes}"; \
-	  ( $(call PNR_SYN_RUN,$$unit,$$folder,$$parameters,$$boxes) ) || { tail -n 20 $$folder/syn/synth.log; exit 1; }; \
+	  ( $(call PNR_SYN_RUN,$$module,$$folder,$$parameters,$$boxes) ) || { tail -n 20 $$folder/syn/synth.log; exit 1; }; \
 	  if [ -n "$$boxes" ]; then \
-	    ( $(call PNR_BOXES_RUN,$$unit,$$folder,$$parameters,$$boxes) ) || { tail -n 20 $$folder/syn/boxes/ref.log; exit 1; }; \
-	    mv $$folder/syn/$$unit.v $$folder/syn/$$unit.boxes.v; \
-	    $(PYTHON) pnr/glue.py cut $$folder/syn/$$unit.boxes.v $$folder/syn/boxes/ref.v.boxes $$unit \
-	      $$folder/syn/$$unit.v $$folder/syn/glue.json || exit 1; \
+	    ( $(call PNR_BOXES_RUN,$$module,$$folder,$$parameters,$$boxes) ) || { tail -n 20 $$folder/syn/boxes/ref.log; exit 1; }; \
+	    mv $$folder/syn/$$module.v $$folder/syn/$$module.boxes.v; \
+	    $(PYTHON) pnr/glue.py cut $$folder/syn/$$module.boxes.v $$folder/syn/boxes/ref.v.boxes $$module \
+	      $$folder/syn/$$module.v $$folder/syn/glue.json $$boxes || exit 1; \
 	  fi; \
 	  echo "synthesis_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
 	  cells=$$(awk '$$1 == "cells" {print $$2}' $$folder/syn/summary.txt); \
-	  if [ -z "$$parameters" ] && [ "$${cells:-0}" -gt $(PNR_CELLS_MAX) ]; then \
+	  if { [ -z "$$parameters" ] || [ "$$unit" != "$$module" ]; } && [ "$${cells:-0}" -gt $(PNR_CELLS_MAX) ]; then \
 	    echo "pnr: $$unit has $$cells cells after synthesis, more than $(PNR_CELLS_MAX)"; \
 	    exit 1; \
 	  fi; \
 	  start=$$(date +%s); \
 	  echo "pnr: $$unit layout"; \
 	  settings="$${boxes:+CORE_UTILIZATION=$(PNR_GLUE_UTILIZATION)} $$(awk -v unit=$$unit '$$1 == unit {$$1 = ""; print}' $(PNR_SETTINGS))"; \
-	  ( $(call PNR_LAYOUT_RUN,$$unit,$$folder,$$settings) ) || { tail -n 20 $$folder/layout.log $$folder/report.log; exit 1; }; \
+	  ( $(call PNR_LAYOUT_RUN,$$module,$$folder,$$settings) ) || { tail -n 20 $$folder/layout.log $$folder/report.log; exit 1; }; \
 	  echo "layout_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
 	  start=$$(date +%s); \
 	  echo "pnr: $$unit equivalence"; \
-	  ( $(call PNR_EQ_RUN,$$unit,$$folder,$$parameters,$$boxes) ); \
+	  ( $(call PNR_EQ_RUN,$$module,$$folder,$$parameters,$$boxes) ); \
 	  echo "equivalence_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
 	  $(PYTHON) pnr/check.py $$folder | tail -n 1; \
 	  $(PYTHON) pnr/check.py $$folder > /dev/null

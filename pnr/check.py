@@ -23,7 +23,8 @@ def read_pairs(path):
 
 def judge(folder):
     unit = folder.name
-    report = read_pairs(folder / "flow" / "reports" / "asap7" / unit / "base" / "unit_report.txt")
+    module = read_pairs(folder / "parameters.txt").get("module", unit)
+    report = read_pairs(folder / "flow" / "reports" / "asap7" / module / "base" / "unit_report.txt")
     report.update(read_pairs(folder / "equivalence.txt"))
     report.update(read_pairs(folder / "times.txt"))
     report.update(read_pairs(folder / "parameters.txt"))
@@ -54,6 +55,8 @@ def judge(folder):
     for key in ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]:
         if key in report and float(report[key]) < 0:
             faults.append(f"{key} {report[key]} ps")
+        elif key in report and float(report[key]) >= 1e29:
+            faults.append(f"{key}: no path timed")
     if report.get("equivalence_exit", "0") != "0":
         faults.append(f"equivalence exit {report['equivalence_exit']}")
 

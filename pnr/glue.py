@@ -326,12 +326,16 @@ def cut(args):
         if cell in boxes:
             box_statements.append(instance)
             continue
+        if re.sub(r"__[0-9a-f]+$", "", cell) in args.names:
+            raise NetlistError(f"{name} is a {cell}, which the boxes file does not hold")
         for _, expression in connections:
             touched.update(expression_bits(expression, declared))
         kept.append(("instance", statement))
 
-    if not box_statements:
-        raise NetlistError(f"{args.top} holds no black box")
+    found = {re.sub(r"__[0-9a-f]+$", "", cell) for cell, _, _ in box_statements}
+    missing = sorted(set(args.names) - found)
+    if missing:
+        raise NetlistError(f"{args.top} holds no instance of {', '.join(missing)}")
 
     # Top-level ports that the unit's own logic does not use leave the cut netlist
     dropped = []
@@ -339,6 +343,9 @@ def cut(args):
         kind, bounds = declared[port]
         if not any(bit in touched for bit in range_bits(port, bounds)):
             dropped.append(port)
+    clocks = [port for port in dropped if port in ("clk", "panel_clk")]
+    if clocks:
+        raise NetlistError(f"{args.top}: its own logic uses no {clocks[0]}, so it cannot be timed alone")
     dropped_set = set(dropped)
 
     # Sort each box pin bit into a port of its own, a top-level port, a constant or a plain wire
@@ -409,7 +416,10 @@ def cut(args):
     for kind, statement in kept:
         if kind == "declaration":
             match = re.match(r"(input|output|inout)\b", statement)
-            if match and any(name in dropped_set for name in split_names(statement[match.end():])):
+            names = split_names(statement[match.end():]) if match else []
+            if any(name in dropped_set for name in names):
+                if len(names) > 1:
+                    raise NetlistError(f"a declaration of several ports holds a removed one: {statement[:80]}")
                 continue
         lines.append("  " + statement + (" ;" if re.search(r"\\\S+$", statement) else ";"))
     for port_entry in record["ports"]:
@@ -495,6 +505,7 @@ def main():
     cut_parser.add_argument("top")
     cut_parser.add_argument("output", type=pathlib.Path)
     cut_parser.add_argument("record", type=pathlib.Path)
+    cut_parser.add_argument("names", nargs="+", help="modules kept as black boxes")
     join_parser = commands.add_parser("join")
     join_parser.add_argument("netlist", type=pathlib.Path)
     join_parser.add_argument("record", type=pathlib.Path)
