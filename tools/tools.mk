@@ -107,7 +107,8 @@ endef
 
 # Prove the routed netlist equal to the RTL, with the macros compared at their pins.
 # The reference takes the same parameter overrides $(3) and black boxes $(4) as the synthesis,
-# and the boxes are put back into the routed netlist of a unit laid out as its own logic.
+# and the boxes are put back into the routed netlist of a unit laid out as its own logic. $(5)
+# names the unit as PNR_RESET_SYNC_UNITS does.
 define PNR_EQ_RUN
 rm -rf $(2)/eq && mkdir -p $(2)/eq/in \
   && ref_parameters="" && for word in $(3); do ref_parameters="$$ref_parameters -G $$word"; done \
@@ -123,7 +124,7 @@ rm -rf $(2)/eq && mkdir -p $(2)/eq/in \
   && if grep -qE '^\s*input\s+clk\s*;' $(2)/eq/in/net.v; then clocks="'clk'"; fi \
   && if grep -qE '^\s*input\s+panel_clk\s*;' $(2)/eq/in/net.v; then \
        clocks="$${clocks:+$$clocks, }'panel_clk'"; control_rule="control_rule: off"; fi \
-  && case " $(PNR_RESET_SYNC_UNITS) " in *" $(1) "*) control_rule="control_rule: off";; esac \
+  && case " $(PNR_RESET_SYNC_UNITS) " in *" $(5) "*) control_rule="control_rule: off";; esac \
   && { echo "input_paths:"; \
        echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
        echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
