@@ -276,7 +276,8 @@ PNR_UNITS := amv_watchdog amv_unpack amv_sobel amv_stream_in amv_fp_mul amv_axi_
 UNITS ?= $(PNR_UNITS)
 PNR_FILE_LIST ?= rtl/amv_inline_top.f
 # Units whose own reset synchronizer, or that of a submodule, drives the resets of their registers
-PNR_RESET_SYNC_UNITS := amv_axi_guard amv_panel_out amv_inline_top amv_core amv_solve_stage
+PNR_RESET_SYNC_UNITS := amv_axi_guard amv_panel_out amv_inline_top amv_core amv_core@inline amv_solve_stage \
+	amv_analysis_stage@inline
 PNR_EQ_SECONDS ?= 3600
 PNR_CELLS_MAX := 40000
 # Units laid out at other sizes than their defaults, with their parameter overrides
@@ -328,7 +329,7 @@ pnr-unit-%:
 	  echo "layout_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
 	  start=$$(date +%s); \
 	  echo "pnr: $$unit equivalence"; \
-	  ( $(call PNR_EQ_RUN,$$module,$$folder,$$parameters,$$boxes) ); \
+	  ( $(call PNR_EQ_RUN,$$module,$$folder,$$parameters,$$boxes,$$unit) ); \
 	  echo "equivalence_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
 	  $(PYTHON) pnr/check.py $$folder | tail -n 1; \
 	  $(PYTHON) pnr/check.py $$folder > /dev/null
