@@ -653,40 +653,135 @@ and +392 ps or more on the panel clock.
 Layout
 ------
 
-Each build holds about 4.6 M cells, far more than the 40,000 cells that the
-layout flow takes whole, so ``make pnr`` places and routes the design unit by
-unit. Every unit goes through the same steps with one set of layout settings
+Each build holds about 5.2 M cells (see *Results*), far more than the 40,000
+cells that the layout flow takes whole, so ``make pnr`` places and routes the
+design unit by unit. A unit whose submodules are small is laid out whole. A
+unit listed in ``pnr/glue.txt`` is laid out as its own logic, with its large
+submodules kept as black boxes, and each of these submodules is laid out as a
+unit in turn (see *Own logic of a unit*). Every module of both builds is thus
+placed and routed, either as a unit or inside the unit that instantiates it.
+The one exception is the top level of the memory-to-memory build. With
+``amv_core`` boxed, ``amv_m2m_top`` holds 17 cells after synthesis, among them
+14 buffers between ports and two tie cells that drive constant AXI fields, and
+no register or clock load, so it is not laid out.
+
+Every unit goes through the same steps with one set of layout settings
 (``pnr/config.mk``) and the synthesis constraints (``syn/constraints.sdc``):
 
 #. synthesis of the unit alone at the slow corner, as ``make synth-module``
-   does it,
+   does it, with the submodules that ``pnr/glue.txt`` names for the unit kept
+   as black boxes,
+#. for a unit of ``pnr/glue.txt``, removal of the boxes from the netlist
+   (``pnr/glue.py cut``),
 #. floorplan with macro placement, placement, clock tree, global and
    detailed routing in the stock OpenROAD flow scripts on ASAP7,
 #. a report of the routed unit (``pnr/report.tcl``), with parasitics
    extracted from the routed layout,
 #. an equivalence check of the routed netlist against the unit's RTL, with
-   the macros compared at their pins.
+   the macros compared at their pins and, for a unit of ``pnr/glue.txt``, the
+   boxes put back into the routed netlist (``pnr/glue.py join``) and kept as
+   boxes in the reference.
 
-A unit is a module that a build instantiates below ``amv_core`` or its top
-level, synthesized alone with its default parameters, which its parent may
-set otherwise. A unit with more than 40,000 cells after synthesis is not laid out
-whole (``PNR_CELLS_MAX``), and its submodules are laid out instead. The
-glue logic of such a unit between its submodules is then not laid out. A
-large unit without a submodule of its size is laid out at a reduced size
-instead (see *Reduced sizes*). The tool behind each step and its commands are
-described in ``tools/README.rst``.
+A unit is synthesized with its default parameters, which its parent may set
+otherwise, or with the overrides of ``pnr/parameters.txt`` (see *Reduced
+sizes*). A unit without overrides that has more than 40,000 cells after
+synthesis (``PNR_CELLS_MAX``) fails. The tool behind each step and its
+commands are described in ``tools/README.rst``.
+
+Own logic of a unit
+~~~~~~~~~~~~~~~~~~~
+
+When the boxes are cut out of a unit of ``pnr/glue.txt``, every box pin that
+the unit's own logic drives or reads becomes a port of the unit, named after
+the instance and the pin (``box_<instance>__<pin>``). These ports carry the
+same budgets as every other port (see *Port budgets of a unit*). A top-level
+port that only boxes use leaves the layout, and so do the wires that run only
+between boxes. The record of the cut (``syn/glue.json``) lists every box pin
+and what it connects to, and after routing the boxes are put back from it
+into the routed netlist. Both sides of the equivalence check then hold the
+same boxes, each named by its parameters.
+
+Smaller submodules (reset synchronizers, register slices, FIFOs, RAM wrappers
+and delay lines) stay inside the unit's own logic. The units of ``pnr/glue.txt`` take
+a utilization of 20 % (``PNR_GLUE_UTILIZATION``) in place of 40 %, because
+their box pins reach registers with little logic between and the hold repair
+needs room for its buffers there.
+
+The cell counts below are taken after synthesis with the boxes in place, in
+the first step of ``make pnr-unit-<unit>``.
+
+=======================  ====================================================  =====================
+Unit                     Black boxes                                           Cells (syn)
+=======================  ====================================================  =====================
+``amv_binner``           ``amv_ram_tree``                                      29,329
+``amv_fft``              ``amv_fft_stage``                                     218
+``amv_qft_stripe``       ``amv_fft``, ``amv_phase_norm``, ``amv_sal_mul``,     27,870
+                         ``amv_sobel``
+``amv_saliency``         ``amv_box_filter``, ``amv_grid_sample``,              13,139
+                         ``amv_qft_stripe``
+``amv_analysis_stage``   ``amv_binner``, ``amv_features``,                     782
+                         ``amv_frame_fetch``, ``amv_matcher``,
+                         ``amv_saliency``, ``amv_scaler``,
+                         ``amv_scene_cut``, ``amv_unpack``
+``amv_back_sub``         ``amv_fp_to_fixed``, ``amv_pcs_dot``                  27,444
+``amv_ldlt_engine``      ``amv_fp_mul``, ``amv_fp_recip``,                     4,426
+                         ``amv_ldlt_lanes``, ``amv_ldlt_record``,
+                         ``amv_pcs_dot``
+``amv_solver_mem``       ``amv_solver_ly_read``, ``amv_solver_ly_write``,      79
+                         ``amv_solver_warp_write``
+``amv_solve_stage``      ``amv_asm_core``, ``amv_asm_feeder``,                 658
+                         ``amv_back_sub``, ``amv_ldlt_engine``,
+                         ``amv_map_store``, ``amv_solver_mem``
+``amv_warp_interp``      ``amv_ewa_mul``, ``amv_warp_axis``,                   15,523
+                         ``amv_warp_fetch``, ``amv_warp_view``
+``amv_ewa_setup``        ``amv_ewa_mul``                                       27,886
+``amv_ewa_raster``       ``amv_ewa_lane``                                      12,586
+``amv_ewa_unit``         ``amv_ewa_lattice``, ``amv_ewa_raster``,              5,403
+                         ``amv_ewa_setup``
+``amv_window``           ``amv_window_bank``, ``amv_window_port``,             28,402 at 8 banks
+                         ``amv_window_sums``                                   (159,144 at 32)
+``amv_render_stage``     ``amv_ewa_unit``, ``amv_frame_fetch``,                1,177
+                         ``amv_frame_writer``, ``amv_l1_cache``,
+                         ``amv_line_buffer``, ``amv_normalize``,
+                         ``amv_warp_interp``, ``amv_window``
+``amv_core``             ``amv_analysis_stage``, ``amv_axi_guard``,            107
+                         ``amv_axi_rd_arb``, ``amv_axi_wr_arb``,
+                         ``amv_frame_sched``, ``amv_regs``,
+                         ``amv_render_stage``, ``amv_solve_stage``,
+                         ``amv_stream_in``, ``amv_watchdog``
+``amv_inline_top``       ``amv_core``                                          2,960
+=======================  ====================================================  =====================
+
+The own logic of ``amv_qft_stripe`` holds the 952 fakeregfile_64x64 of its
+stripe buffers, and that of ``amv_saliency`` the 512 macros of its rings.
+``amv_inline_top`` keeps ``amv_panel_out`` inside, and ``amv_panel_out`` is
+also laid out alone.
+
+With its cell window behind a staged RAM tree, the binner has 56,200 cells
+after synthesis, more than the flow takes whole. It is laid out as its own
+logic, and the cell window ``amv_ram_tree`` alone at the size that the binner
+gives it (see *Reduced sizes*).
+
+The equivalence check of a unit whose registers take their reset from a
+synchronizer inside the unit or inside one of its boxes runs without the
+checker's rule on glitches of control nets (``PNR_RESET_SYNC_UNITS``, see
+``tools/README.rst``). These units are ``amv_axi_guard``, ``amv_panel_out``,
+``amv_inline_top`` and ``amv_core``. The registers of ``amv_core`` take their
+reset from the synchronizer of the port guard, and with the rule on the check
+stopped undecided on ``axi_error_event_q``. With the rule off it proves the
+unit equal.
 
 Reduced sizes
 ~~~~~~~~~~~~~
 
-The file ``pnr/parameters.txt`` lists the units that are laid out at reduced
-sizes, each with its parameter overrides. ``make pnr`` passes them to the
-unit's synthesis and to the reference of its equivalence check alike, so the
-routed netlist is proved equal to the RTL at the same size, and it lays such a
-unit out whatever its cell count. The file ``parameters.txt`` in the unit's
-results folder records the overrides used. Each reduced size keeps every
-pipeline stage and every kind of RAM wrapper of the unit, and at least two of
-each replicated part.
+The file ``pnr/parameters.txt`` lists the units that are laid out at other
+sizes than their defaults, each with its parameter overrides. ``make pnr``
+passes them to the unit's synthesis and to the reference of its equivalence
+check alike, so the routed netlist is proved equal to the RTL at the same
+size, and it lays such a unit out whatever its cell count. The file
+``parameters.txt`` in the unit's results folder records the overrides used.
+Each reduced size keeps every pipeline stage and every kind of RAM wrapper of
+the unit, and at least two of each replicated part.
 
 ======================  ==============================  ==============================  =====================
 Unit                    Shipped size                    Reduced size                    Cells (syn)
@@ -699,7 +794,19 @@ Unit                    Shipped size                    Reduced size            
 ``amv_pcs_dot``         112 lanes, 4 tree stages        8 lanes, 2 tree stages          25,696
 ``amv_map_store``       4 banks of 10,368 words,        4 banks of 3,072 words,         16,793 (47,927)
                         11 groups each                  3 groups each
+``amv_window``          32 banks, retire queues         8 banks, retire queues          28,402 (159,144)
+                        of 16 entries                   of 8 entries
 ======================  ==============================  ==============================  =====================
+
+The window's cell counts are those of its own logic. At 16 banks, the size
+at which the window port is laid out, that logic holds 80,299 cells, and at 8
+banks with retire queues of 16 entries it holds 41,330. The bank address
+grows to 17 bits (``ADDR_W``) for the 1,440 columns of each of the 8 banks.
+
+The cell window of the binner, ``amv_ram_tree``, is not reduced. Its defaults
+are not the binner's, so it is laid out at the size that the binner
+instantiates (``WIDTH=256 DEPTH=3072 ADDR_W=12 GROUP_DEPTH=256 LEVELS=2``),
+16 rows of 192 cells of 256 bits in twelve groups of 256 words.
 
 The scalar product ``amv_pcs_dot`` is laid out at 8 lanes so that its
 partial-carry-save adder ``amv_pcs_add``, which is combinational, is timed
@@ -754,21 +861,31 @@ Running the layout
 
 Run ``make pnr`` from the repository root with ``FLOW_HOME`` set to the
 OpenROAD flow scripts. The default list of units is ``PNR_UNITS`` in the
-Makefile, from the smallest up, and ``make pnr UNITS=amv_regs`` runs one unit.
-The units of one call run one after another on two threads (``SYN_THREADS``,
-``NUM_CORES``). Two calls with different units can run side by side, each
-taking up to about 2.5 GB for the units below 40,000 cells. The reduced L1 cache
-took 4.0 GB, 40 minutes of layout on three threads and 22 minutes of
-equivalence check. Each unit of 40,000 cells or fewer took less than 8 minutes
-of layout on three threads, and ``amv_binner`` the most memory of them
-(2.5 GB). The units take the inline build's file list, which holds
-every module of both builds. The results of a unit go to
-``build/pnr/<unit>/``:
+Makefile, roughly from the smallest up, with the units of ``pnr/glue.txt``
+other than the binner last. ``make pnr`` runs ``PNR_JOBS`` units at once (half the machine's cores,
+rounded up, by default) and starts them from the end of the list, so the
+largest units start first. Each unit runs on two threads (``SYN_THREADS``,
+``NUM_CORES``). The layout flow of a unit runs its own make outside the job
+server of ``make pnr``, so ``PNR_JOBS`` alone sets how many units run at
+once. ``make pnr UNITS="amv_regs amv_fft"`` lays out the units named, and
+``make pnr-unit-amv_regs`` lays out one unit and fails if it fails a check.
+The units take the inline build's file list, which holds every module of both
+builds.
+
+In earlier runs, one unit at a time on three threads, each unit of 40,000
+cells or fewer took up to about 2.5 GB and less than 8 minutes of layout, and
+the reduced L1 cache took 4.0 GB, 40 minutes of layout and 22 minutes of
+equivalence check. A whole ``make pnr`` at the default of 4 units at once on
+8 cores took FIGURE hours of wall clock and FIGURE GB of memory at its peak.
+
+The results of a unit go to ``build/pnr/<unit>/``:
 
 ======================================================  ==================================================
 File                                                    Contents
 ======================================================  ==================================================
 ``syn/<unit>.v``, ``syn/synth.log``                     Netlist and log of the unit's synthesis
+``syn/<unit>.boxes.v``, ``syn/glue.json``               Netlist with the black boxes and record of the
+                                                        cut, for a unit of ``pnr/glue.txt``
 ``layout.log``, ``flow/logs/asap7/<unit>/base/``        Logs of the layout steps
 ``flow/reports/asap7/<unit>/base/unit_report.txt``      Figures of the routed unit
 ``flow/reports/asap7/<unit>/base/unit_setup_WC.txt``    Five latest paths at each corner, and likewise
@@ -778,12 +895,14 @@ File                                                    Contents
                                                         clocks)
 ``eq/eq.log``, ``equivalence.txt``                      Log and result of the equivalence check
 ``times.txt``                                           Seconds taken by each step
-``parameters.txt``                                      Parameter overrides of a reduced unit, or none
+``parameters.txt``                                      Parameter overrides of the unit, or none, and
+                                                        the number of its black boxes
 ======================================================  ==================================================
 
-The target prints one line for each unit as it finishes and a table of all
-units at the end, and fails if a unit fails. A unit passes when every one of
-the following holds:
+Each unit prints its steps as it runs and one line with its result. A unit
+that fails does not stop the others, and once all have ended, ``make pnr``
+prints a table of every unit and fails if a unit failed. A unit passes when
+every one of the following holds:
 
 * Every signal net with two pins or more has wires.
 * The router leaves no violation.
@@ -791,7 +910,8 @@ the following holds:
 * Setup and hold slack are zero or more at the slow and the fast corner.
 * In a unit with both clocks, paths run between them in each direction,
   and each meets its bound, in synthesis and at both corners of the layout.
-* The routed netlist is proved equal to the RTL.
+* The routed netlist is proved equal to the RTL, with the same black boxes on
+  both sides for a unit of ``pnr/glue.txt``.
 
 A step that fails, or a figure missing from the report, fails the unit.
 
@@ -805,8 +925,9 @@ Corner      Standard cells                               Use
 The memory macros have one Liberty corner, which both corners read. Each
 macro is placed with a halo of 2 um, the halo that the RAM wrapper counts
 when it chooses between macros and flops. A unit with many ports gets a lower
-utilization than the 40 % of the settings, so that its die edge holds every
-pin at about 0.125 um of edge a pin (``pnr/floorplan_pins.tcl``).
+utilization than the 40 % of the settings, or the 20 % of a unit of
+``pnr/glue.txt``, so that its die edge holds every pin at about 0.125 um of
+edge a pin (``pnr/floorplan_pins.tcl``).
 
 Port budgets of a unit
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -876,17 +997,19 @@ of the tree that was laid out. "Cells (syn)" is the cell count after
 synthesis, "Cells" the standard cells of the routed unit without fill and tap
 cells, and the area includes the macros. Slacks are in ps, at the slow (WC)
 and fast (BC) corners, with the port budgets timed from the routed tree. The
-units of ``pnr/parameters.txt`` are given at their reduced sizes. A row of
-commit df383d0 was laid out from the tree of that commit. A row whose commit
-is not recorded keeps the figures of an earlier ``make pnr`` run. Going by the
-commit history, the RTL of those units has changed since that run only by the
-RAM wrapper's ``READ_EVERY_CYCLE`` parameter, whose default leaves the
-wrapper's logic as it was, and by the change of the register file macros. Rows of commit c13da67 were laid out without a
-limit on clock skew, and rows of commit a7b92d6 with the skew of the clock
-tree held to 100 ps. Rows of commits fe1d24f, 13cb7a9 and 6791c84 were laid
-out with the same limit and with their large RAMs staged (see *Staged RAM*). A unit
-whose router ended with open nets, or that was stopped during routing, has no
-report, and its violations are the last count in the router's log.
+units of ``pnr/parameters.txt`` are given at the sizes of that file, and the
+units of ``pnr/glue.txt`` as their own logic. A row of commit df383d0 was laid
+out from the tree of that commit. A row whose commit is not recorded keeps the
+figures of an earlier ``make pnr`` run. Going by the commit history, the RTL
+of those units has changed since that run only by the RAM wrapper's
+``READ_EVERY_CYCLE`` parameter, whose default leaves the wrapper's logic as it
+was, and by the change of the register file macros. Rows of commit c13da67
+were laid out without a limit on clock skew, and rows of commit a7b92d6 with
+the skew of the clock tree held to 100 ps. Rows of commits fe1d24f, 13cb7a9
+and 6791c84 were laid out with the same limit and with their large RAMs staged
+(see *Staged RAM*). A unit whose router ended with open nets, or that was
+stopped during routing, has no report, and its violations are the last count
+in the router's log.
 
 =========================  ===========  =======  ==========  ==========  =======  ==========  =======  ==========  ===========  =========  ============  ========================================
 Unit                       Cells (syn)  Cells    Area (um2)  Setup WC    Hold WC  Setup BC    Hold BC  Violations  Equivalence  Result     Commit        Make target
@@ -942,44 +1065,22 @@ Unit                       Cells (syn)  Cells    Area (um2)  Setup WC    Hold WC
 ``amv_l1_cache``           182,369      276,753  31,166      +53.8       +32.2    +514.0      +17.0    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_l1_cache``
 =========================  ===========  =======  ==========  ==========  =======  ==========  =======  ==========  ===========  =========  ============  ========================================
 
-``amv_panel_out`` is the one unit of the list with paths between the two
-clocks. Against the maximum delay of *Timing exceptions* they keep +895.7 ps
-from ``clk`` to ``panel_clk`` and +908.8 ps back after routing, and +488.2 ps
-and +939.1 ps in its synthesis. ``pnr/check.py`` fails a unit with two clocks
-whose synthesis or layout report has no crossing section.
+``amv_panel_out`` and ``amv_inline_top``, which holds it, are the units with
+paths between the two clocks. Against the maximum delay of *Timing exceptions*
+those of ``amv_panel_out`` keep +895.7 ps from ``clk`` to ``panel_clk`` and
++908.8 ps back after routing, and +488.2 ps and +939.1 ps in its synthesis.
+Those of ``amv_inline_top`` keep FIGURE ps from ``clk`` to ``panel_clk`` and
+FIGURE ps back after routing.
+``pnr/check.py`` fails a unit with two clocks whose synthesis or layout report
+has no crossing section.
 
-The units above 40,000 cells after synthesis are laid out as follows. A
-submodule takes its default parameters, which are not always the widths that
-its parent gives it (``amv_ewa_mul`` is 16 x 16 bits unsigned by default). The
-logic of the parent between its submodules is not laid out.
+A unit laid out alone takes its default parameters, or those of
+``pnr/parameters.txt``, which are not always the parameters that its parent
+gives it. ``amv_ewa_mul``, for example, is 16 x 16 bits unsigned by default.
+The parent's box is the instance at the parent's parameters, so the
+submodule laid out alone can differ from it in its widths.
 
-======================  ===================  ==================================================
-Unit                    Cells (syn)          Laid out as
-======================  ===================  ==================================================
-``amv_solver_mem``      45,011               ``amv_solver_ly_write``, ``amv_solver_ly_read``,
-                                             ``amv_solver_warp_write``
-``amv_back_sub``        342,287              ``amv_pcs_dot`` at 8 lanes, which holds
-                                             ``amv_pcs_lane``, ``amv_pcs_add`` and
-                                             ``amv_fp_pack``, and ``amv_fp_to_fixed``
-``amv_ldlt_engine``     not synthesized      ``amv_ldlt_lanes`` (71,283 at 112 lanes) at
-                        alone                32 lanes, ``amv_pcs_dot`` at 8 lanes,
-                                             ``amv_fp_recip``, ``amv_fp_mul``, ``amv_ldlt_record``
-``amv_warp_interp``     74,141               ``amv_warp_fetch``, ``amv_warp_axis``,
-                                             ``amv_warp_view``, ``amv_ewa_mul``
-``amv_ewa_unit``        247,198 (earlier)    ``amv_ewa_lattice``, ``amv_ewa_mul`` (for
-                                             ``amv_ewa_setup``, 43,139), ``amv_ewa_lane``
-                                             (for ``amv_ewa_raster``, 211,268)
-``amv_window``          not synthesized      ``amv_window_port`` (49,126) at 16 bank queues,
-                        alone                ``amv_window_bank``, ``amv_window_sums``
-``amv_saliency``        not synthesized      ``amv_qft_stripe`` as ``amv_phase_norm``,
-                        alone                ``amv_fft_stage`` (for ``amv_fft``, 45,715),
-                                             ``amv_sal_mul`` and ``amv_sobel``, and
-                                             ``amv_box_filter``, ``amv_grid_sample``
-``amv_matcher``         40,402               ``amv_matcher`` at 8 bank lanes
-``amv_l1_cache``        304,231 (earlier)    ``amv_l1_cache`` at 32 entries
-======================  ===================  ==================================================
-
-Every unit laid out at a reduced size passes every check. The matcher's
+FIGURE of the seven units at reduced sizes pass every check. The matcher's
 synthesis estimate missed the clock by 115 ps (139 ps at full size) on the
 path from the input ``cfg_step_x`` through the 667 ps input budget into the
 first stage of a coordinate multiplier, and the layout's repair closed it.
