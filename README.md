@@ -126,12 +126,16 @@ suites and their times are described in
 [doc/verification.rst](doc/verification.rst). The
 Python packages are NumPy, SciPy and pytest, and the clip generator needs
 Debian's `ffmpeg`. `.ci/run` installs them. Outside CI, `make synth`
-synthesizes and times each build at the slow corner, `make pnr` places and
-routes the design unit by unit, with six units that have no submodule of
-their size at reduced sizes (see [doc/synthesis.rst](doc/synthesis.rst),
-Layout), `make gate-NAME` and `make gate-reset` simulate the synthesized
-netlist of the memory-to-memory build (doc/verification.rst, Gate-level
-simulation), and the full-size measurements below have targets of their own.
+synthesizes and times each build at the slow corner. `make pnr` places and
+routes every module of both builds unit by unit, several units at a time
+(`PNR_JOBS`), and `make pnr-unit-NAME` lays out one unit. The units of
+`pnr/glue.txt` are laid out as their own logic, with their large submodules
+kept as black boxes and laid out as units of their own, and seven units are
+laid out at the reduced sizes of `pnr/parameters.txt` (see
+[doc/synthesis.rst](doc/synthesis.rst), Layout). `make gate-NAME` and
+`make gate-reset` simulate the synthesized netlist of the memory-to-memory
+build (doc/verification.rst, Gate-level simulation), and the full-size
+measurements below have targets of their own.
 
 ## Measured results
 
@@ -166,8 +170,8 @@ simulation), and the full-size measurements below have targets of their own.
 | Core clock worst slack at the slow corner, inline build (5.14 M cells, 863,931 registers, 12,852 macros, 3.71 M um2) | 0 ps | -10 ps, on the same kind of path | `make synth` on commit 332badb |
 | Panel clock worst slack at the slow corner, inline build | 0 ps | +353 ps before repair | `make synth` on commit 332badb |
 | Paths between `clk` and `panel_clk` against their maximum delay of 1,667 ps, inline build | 0 ps or more | +1,007 ps (77 paths) from `clk` to `panel_clk` and +1,445 ps (15 paths) back in synthesis, +895.7 ps and +908.8 ps in the layout of `amv_panel_out` | `make synth` on commit 332badb, `make pnr UNITS=amv_panel_out` on commit 35267e2 |
-| Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL | every unit | 49 of 49 listed units, six of them at reduced sizes. `amv_frame_fetch` was laid out from commit 332badb, `amv_frame_sched` and `amv_axi_guard` from commit 4cc9cc1 and `amv_panel_out` from 35267e2, the units whose RTL or constraints changed last, 16 more from commits c13da67, a7b92d6, fe1d24f, 13cb7a9 and 6791c84, and the rest keep the figures of earlier runs (doc/synthesis.rst, Layout) | `make pnr` |
-| Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup +4.2 ps (`amv_ewa_lane`, slow, from an earlier run), hold +3.0 ps (`amv_window_bank`, fast, commit fe1d24f). Of the units laid out again, setup +14.3 ps (`amv_matcher`, slow) | `make pnr` |
+| Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL (with the same black boxes for a unit laid out as its own logic) | every unit | FIGURE of 66 units: 49 laid out whole and 17 as their own logic, seven of them at reduced sizes (doc/synthesis.rst, Layout) | `make pnr` on commit FIGURE |
+| Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup FIGURE ps (FIGURE, slow), hold FIGURE ps (FIGURE, fast) | `make pnr` on commit FIGURE |
 | Long tests of `dv/tests_long.txt`, random start state, every checker bound | every test passes | 34 of 34 passed, 3,936 s wall and 282 processor-minutes at four tests at a time beside synthesis. After the FIFO's read pointer change, `inline-por`, `inline-sink_random`, `inline-core_reset_video` and `unit-render_stage_inline` passed again on commit 166d704 | `make test-long TEST_JOBS=4` on commit 4cc9cc1 |
 | `make ci` through `.ci/run` on a clean clone with an empty home directory, 8 cores | 30 minutes, about 180 processor-minutes | 1,047 s and 132 processor-minutes | `make ci` on commit 4895c4f |
 | Line and branch coverage of both shipped builds, cover points of the test plan | 90 %, every point | 99.5 % of lines, 99.3 % of branches, 6 of 6, every RTL file at 91 % or more of its lines and branches (`amv_core.v`, `amv_config_check.v` and `amv_ewa_lattice.v` at 100 %) | `make coverage` in the same run |
@@ -193,7 +197,7 @@ current tree and the weaknesses found so far. The verification plan
 | Core clock | Missed timing | `make synth` on commit 332badb gives -10 ps in both builds by the layout estimate, as on commits 4cc9cc1, 35267e2 and bc1bc26 (best figure after -111 ps, -30 ps and -39 ps in earlier runs). The latest path runs from a read enable to the enable pin of a fakeregfile_32x46 inside a RAM wrapper, timed against the share of the period that synthesis guesses for the wrapper border, and every unit that holds such a wrapper meets setup in layout (doc/synthesis.rst, Results). |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. In layout the units that hold them meet setup at the slow corner with 20 ps to 143 ps (`make pnr`). |
 | LDLT lanes at full size | Missed timing in layout | `amv_ldlt_lanes` at 112 lanes routes with no violation and is proved equal to its RTL, but misses setup by 163.1 ps from the lane bank's read register to the `operand_a` output behind its 667 ps output budget. `make pnr` lays out the 32-lane form, which passes. |
-| Place and route | Partly run | All 49 units of `make pnr` pass every check, six of them at the reduced sizes of `pnr/parameters.txt` (doc/synthesis.rst, Layout). Four units (`amv_frame_fetch`, `amv_frame_sched`, `amv_axi_guard`, `amv_panel_out`) were laid out after the last change of their RTL and constraints, 16 from the commits of the table, and 29 keep the figures of earlier runs, as the layout table marks. The full-size map store (47,927 cells) and the glue logic of the units laid out as their submodules are not laid out, so the changes to the frame end of `amv_render_stage` and `amv_window` and to the reset wiring of `amv_core` and `amv_inline_top` are timed only in `make synth`. |
+| Place and route | Partly run | `make pnr` lays out every module of both builds except `amv_m2m_top`, which holds no register, and FIGURE of its 66 units pass every check on commit FIGURE (doc/synthesis.rst, Layout). Seven units are laid out at reduced sizes, among them the L1 cache at 32 of its 64 entries and the window's own logic at 8 of its 32 banks, so the full-size L1 cache, window and map store (47,927 cells) are not laid out. A unit laid out alone takes its default parameters, which are not always those that its parent gives it. The units are not assembled into one layout, so a path from one unit to another is timed in layout only against the port budgets. |
 | Gate-level top-level test | Not run | `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render, runs the whole netlist at about 16 cycles per processor second, about 21 hours for its 1.19 M cycles, and has not been run to its end. On the netlist of commit 332badb, as on that of 4cc9cc1, `make gate-reset`, `make gate-core_reset` and `make gate-reg_reset` pass and `make gate-reset-probe` fails as it must. The other short gate-level tests (`make gate-reg_rw` and eight more) passed on the netlist of commit bc1bc26 and were not run again (doc/verification.rst, Gate-level results). |
 | Formal proofs | Bounded proofs | `make formal` runs 24 proofs with a limit of 600 s each and fails on a failure, an undecided proof or a time-out. Bounded only: the window's ownership and bank order at 20 cycles (no discard or second frame), the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. The window's `order` task comes nearest to its limit on a loaded machine. |
 | Staged RAM internals | Weakness | The window bank checker does not see the registers inside `amv_ram_tree`. The bank proof and `make unit-ram_tree` check them. |
