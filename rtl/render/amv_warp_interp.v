@@ -110,8 +110,16 @@ module amv_warp_interp #(
   wire [5:0] cfg_margin;
   wire [AMV_VIEWS_MAX-1:0] cfg_source;
   wire [15:0] cfg_position[0:AMV_VIEWS_MAX-1];
-  wire [AMV_GRID_X_W-1:0] cfg_col_last;
-  wire [AMV_GRID_Y_W-1:0] cfg_row_last;
+
+  // Frame terms held in registers
+  reg [AMV_GRID_X_W-1:0] grid_col_last;
+  reg [AMV_GRID_Y_W-1:0] grid_row_last;
+  reg [AMV_VIEW_X_W-1:0] view_col_last;
+  reg [AMV_VIEW_Y_W-1:0] view_row_last;
+  reg [15:0] walk_recip_x;
+  reg [15:0] walk_recip_y;
+  reg [15:0] walk_scale_x;
+  reg [15:0] walk_scale_y;
 
   // Control
   reg [2:0] state;
@@ -243,8 +251,6 @@ module amv_warp_interp #(
   assign cfg_scale_x = wi_set[32*AMV_WORD_PANEL_STEP+:16];
   assign cfg_scale_y = wi_set[32*AMV_WORD_PANEL_STEP+AMV_PANEL_STEP_Y_LSB+:AMV_PANEL_STEP_Y_W];
   assign cfg_margin = wi_set[32*AMV_WORD_OUT_DELAY+AMV_OUT_DELAY_MARGIN_LSB+:AMV_OUT_DELAY_FIELD_W];
-  assign cfg_col_last = cfg_grid_w - 8'd2;
-  assign cfg_row_last = cfg_grid_h - 7'd2;
 
   genvar gv;
   genvar gu;
@@ -254,6 +260,31 @@ module amv_warp_interp #(
       assign cfg_position[gv] = wi_set[32*(WORD_VIEW_K0+gv)+:16];
     end
   endgenerate
+
+  // Register the terms of the row walk and the clamps. The copies run a cycle behind the set,
+  // which keeps the set's input paths off the fetch column and the walk's adders. The set holds
+  // from before the start until the done, and the copies are first read late in the setup.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_col_last <= {AMV_GRID_X_W{1'b0}};
+      grid_row_last <= {AMV_GRID_Y_W{1'b0}};
+      view_col_last <= {AMV_VIEW_X_W{1'b0}};
+      view_row_last <= {AMV_VIEW_Y_W{1'b0}};
+      walk_recip_x  <= 16'd0;
+      walk_recip_y  <= 16'd0;
+      walk_scale_x  <= 16'd0;
+      walk_scale_y  <= 16'd0;
+    end else begin
+      grid_col_last <= cfg_grid_w - 8'd2;
+      grid_row_last <= cfg_grid_h - 7'd2;
+      view_col_last <= cfg_width - 11'd1;
+      view_row_last <= cfg_height - 11'd1;
+      walk_recip_x  <= cfg_recip_x;
+      walk_recip_y  <= cfg_recip_y;
+      walk_scale_x  <= cfg_scale_x;
+      walk_scale_y  <= cfg_scale_y;
+    end
+  end
 
   // Choose the setup product: view factors, step constants, last band row
   assign setup_index = setup_count[3:0];
@@ -327,8 +358,8 @@ module amv_warp_interp #(
         5'd11: step_yu <= setup_product[31:12];
         5'd12: step_yv <= setup_product[31:12];
         5'd13: begin
-          if (setup_product[32:16] > {10'd0, cfg_row_last}) begin
-            band_last <= cfg_row_last;
+          if (setup_product[32:16] > {10'd0, grid_row_last}) begin
+            band_last <= grid_row_last;
           end else begin
             band_last <= setup_product[22:16];
           end
@@ -422,7 +453,7 @@ module amv_warp_interp #(
   // Check the credits of the units that take a job
   assign job_mask = phase_used[phase];
   assign last_phase = (phase_count[source] == 2'd0) | (phase == phase_count[source] - 2'd1);
-  assign row_end = column == cfg_width - 11'd1;
+  assign row_end = column == view_col_last;
 
   always @(*) begin
     credit_ok = 1'b1;
@@ -447,7 +478,7 @@ module amv_warp_interp #(
   // Walk rows, source views, pixels and phases
   assign gy_cell = grid_y[ACC_W-1:16];
   assign py_row = panel_y[ACC_W-1:12] > {3'd0, ROW_CAP} ? ROW_CAP : panel_y[23:12];
-  assign panel_y_next = panel_y + {11'd0, cfg_scale_y};
+  assign panel_y_next = panel_y + {11'd0, walk_scale_y};
   assign py_next = panel_y_next[ACC_W-1:12] > {3'd0, ROW_CAP} ? ROW_CAP : panel_y_next[23:12];
 
   always @(posedge clk or negedge rst_n) begin
@@ -494,15 +525,15 @@ module amv_warp_interp #(
         end
         ST_ROW_CALC: begin
           state <= ST_ROW_WAIT;
-          if (gy_cell > {4'd0, cfg_row_last}) begin
-            cell_row <= cfg_row_last;
+          if (gy_cell > {4'd0, grid_row_last}) begin
+            cell_row <= grid_row_last;
             frac_y   <= 17'h1_0000;
           end else begin
             cell_row <= gy_cell[AMV_GRID_Y_W-1:0];
             frac_y   <= {1'b0, grid_y[15:0]};
           end
           row_nominal <= py_row;
-          token_row   <= (row == cfg_height - 11'd1) ? ROW_END : py_next;
+          token_row   <= (row == view_row_last) ? ROW_END : py_next;
         end
         ST_ROW_WAIT: begin
           if (band_ok & throttle_ok) begin
@@ -531,20 +562,20 @@ module amv_warp_interp #(
                 end
               end else begin
                 column  <= column + 11'd1;
-                grid_x  <= grid_x + {11'd0, cfg_recip_x};
-                panel_x <= panel_x + {11'd0, cfg_scale_x};
+                grid_x  <= grid_x + {11'd0, walk_recip_x};
+                panel_x <= panel_x + {11'd0, walk_scale_x};
               end
             end
           end
         end
         ST_TOKEN: begin
           if (token_issue) begin
-            if (row == cfg_height - 11'd1) begin
+            if (row == view_row_last) begin
               state <= ST_DRAIN;
             end else begin
               state <= ST_ROW_CALC;
               row <= row + 11'd1;
-              grid_y <= grid_y + {11'd0, cfg_recip_y};
+              grid_y <= grid_y + {11'd0, walk_recip_y};
               panel_y <= panel_y_next;
             end
           end
@@ -561,7 +592,7 @@ module amv_warp_interp #(
       // End the frame at the next job boundary with the frame-end token
       if (wi_abort && (state == ST_ROW_CALC || state == ST_ROW_WAIT || state == ST_PIXELS)) begin
         state <= ST_TOKEN;
-        row <= cfg_height - 11'd1;
+        row <= view_row_last;
         token_row <= ROW_END;
       end
     end
@@ -628,8 +659,8 @@ module amv_warp_interp #(
 
   // Find the cell column and read its band words
   assign gx_cell_s1 = grid_x_s1[ACC_W-1:16];
-  assign cell_col_s1 = (gx_cell_s1 > {3'd0, cfg_col_last}) ? cfg_col_last : gx_cell_s1[AMV_GRID_X_W-1:0];
-  assign frac_x_s1 = (gx_cell_s1 > {3'd0, cfg_col_last}) ? 17'h1_0000 : {1'b0, grid_x_s1[15:0]};
+  assign cell_col_s1 = (gx_cell_s1 > {3'd0, grid_col_last}) ? grid_col_last : gx_cell_s1[AMV_GRID_X_W-1:0];
+  assign frac_x_s1 = (gx_cell_s1 > {3'd0, grid_col_last}) ? 17'h1_0000 : {1'b0, grid_x_s1[15:0]};
 
   always @(posedge clk) begin
     frac_x_s2 <= frac_x_s1;
