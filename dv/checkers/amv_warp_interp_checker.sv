@@ -23,6 +23,16 @@ module amv_warp_interp_checker #(
     input logic [         6:0] wf_band_row,
     input logic [        11:0] row_nominal,
     input logic [         5:0] cfg_margin,
+    input logic [        10:0] cfg_width,
+    input logic [        10:0] cfg_height,
+    input logic [         7:0] cfg_grid_w,
+    input logic [         6:0] cfg_grid_h,
+    input logic [        63:0] cfg_steps,
+    input logic [         7:0] grid_col_last,
+    input logic [         6:0] grid_row_last,
+    input logic [        10:0] view_col_last,
+    input logic [        10:0] view_row_last,
+    input logic [        63:0] walk_steps,
     input logic [         3:0] issue_mask,
     input logic [         3:0] fifo_in_ready,
     input logic [         3:0] push,
@@ -103,6 +113,14 @@ module amv_warp_interp_checker #(
       wi_retire_row
   )) + 13'd48)
   else $error("%m: row started beyond the window");
+
+  // Read the registered frame terms only while they match the set
+  a_terms_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state != ST_IDLE |-> grid_col_last == cfg_grid_w - 8'd2 && grid_row_last == cfg_grid_h - 7'd2
+      && view_col_last == cfg_width - 11'd1 && view_row_last == cfg_height - 11'd1
+      && walk_steps == cfg_steps)
+  else $error("%m: registered frame terms behind the set");
 
   // Finish only with every job taken
   a_done_drained :
