@@ -16,5 +16,5 @@ bind amv_warp_fetch amv_warp_fetch_checker #(
     .ret_buf        (ret_buf),
     .bank_write     (bank_write),
     .wf_rd_en       (wf_rd_en),
-    .wf_band_release(wf_band_release)
+    .band_release   (band_release)
 );

@@ -15,7 +15,7 @@ module amv_warp_fetch_checker #(
     input logic        ret_buf,
     input logic [ 3:0] bank_write,
     input logic        wf_rd_en,
-    input logic        wf_band_release
+    input logic        band_release
 );
 
   amv_valid_ready_checker #(
@@ -46,7 +46,7 @@ module amv_warp_fetch_checker #(
 
   // Release only a filled band
   a_release_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) wf_band_release |-> filled[head_buf])
+  assert property (@(posedge clk) disable iff (!rst_n) band_release |-> filled[head_buf])
   else $error("%m: band released before it was filled");
 
   a_filled_owned :

@@ -13,7 +13,8 @@ module amv_warp_fetch #(
     wf_busy,
     wf_band_ready,
     wf_band_row,
-    wf_band_release,
+    wf_band_wait,
+    wf_band_want,
     wf_rd_en,
     wf_rd_col,
     wf_rd_view,
@@ -44,7 +45,8 @@ module amv_warp_fetch #(
   output wire wf_busy;
   output wire wf_band_ready;
   output wire [AMV_GRID_Y_W-1:0] wf_band_row;
-  input wire wf_band_release;
+  input wire wf_band_wait;
+  input wire [AMV_GRID_Y_W-1:0] wf_band_want;
   input wire wf_rd_en;
   input wire [AMV_GRID_X_W-1:0] wf_rd_col;
   input wire wf_rd_view;
@@ -78,6 +80,7 @@ module amv_warp_fetch #(
   reg     [               1:0] filled;
   reg     [               6:0] band_row      [0:1];
   reg                          head_buf;
+  wire                         band_release;
 
   // Issue side
   reg                          frame_active;
@@ -147,6 +150,10 @@ module amv_warp_fetch #(
   assign wf_band_ready = filled[head_buf];
   assign wf_band_row = band_row[head_buf];
   assign wf_busy = frame_active | iss_active | (outstanding != {COUNT_W{1'b0}}) | beat_valid_s1;
+
+  // Release the head band once the walk waits for a later row. The compare is made here, on the
+  // band registers, so that no path leaves the fetch and comes back within a cycle.
+  assign band_release = wf_band_wait & filled[head_buf] & (band_row[head_buf] < wf_band_want);
 
   // Start a band when its buffer is free
   assign band_go = frame_active & ~iss_active & ~owned[next_buf];
@@ -321,16 +328,16 @@ module amv_warp_fetch #(
           if (band_go && (next_buf == buf_index[0])) begin
             owned[buf_index] <= 1'b1;
             band_row[buf_index] <= next_row;
-          end else if (wf_band_release && (head_buf == buf_index[0])) begin
+          end else if (band_release && (head_buf == buf_index[0])) begin
             owned[buf_index] <= 1'b0;
           end
           if (beat_valid_s1 && ret_last_beat && (ret_buf == buf_index[0])) begin
             filled[buf_index] <= 1'b1;
-          end else if (wf_band_release && (head_buf == buf_index[0])) begin
+          end else if (band_release && (head_buf == buf_index[0])) begin
             filled[buf_index] <= 1'b0;
           end
         end
-        if (wf_band_release) begin
+        if (band_release) begin
           head_buf <= ~head_buf;
         end
       end

@@ -167,7 +167,7 @@ module amv_warp_interp #(
 
   // Issue
   wire band_ok;
-  wire band_old;
+  wire band_wait;
   wire throttle_ok;
   wire [UNITS-1:0] phase_used[0:PHASE_SLOTS-1];
   wire [AMV_VIEW_ID_W-1:0] phase_view[0:PHASE_SLOTS-1][0:UNITS-1];
@@ -181,7 +181,6 @@ module amv_warp_interp #(
   wire last_phase;
   wire row_end;
   wire [UNITS-1:0] issue_mask;
-  wire band_release;
   wire [ACC_W-1:0] panel_y_next;
   wire [AMV_VIEW_Y_W-1:0] gy_cell;
   wire [AMV_PANEL_Y_W-1:0] py_row;
@@ -430,7 +429,7 @@ module amv_warp_interp #(
 
   // Check the band and the window throttle
   assign band_ok = ~warp_valid | (wf_band_ready & (wf_band_row == cell_row));
-  assign band_old = warp_valid & wf_band_ready & (wf_band_row < cell_row);
+  assign band_wait = (state == ST_ROW_WAIT) & warp_valid;
   assign throttle_ok = {1'b0, row_nominal} + {7'd0, cfg_margin} < {1'b0, wi_retire_row} + 13'd48;
 
   // Pad the phase slots of the source to every phase index so that no read passes their end
@@ -681,7 +680,8 @@ module amv_warp_interp #(
       .wf_busy        (wf_busy),
       .wf_band_ready  (wf_band_ready),
       .wf_band_row    (wf_band_row),
-      .wf_band_release(band_release),
+      .wf_band_wait   (band_wait),
+      .wf_band_want   (cell_row),
       .wf_rd_en       (|mask_pipe[1]),
       .wf_rd_col      (cell_col_s1),
       .wf_rd_view     (source_s1),
@@ -695,8 +695,6 @@ module amv_warp_interp #(
       .rd_rresp       (rd_rresp),
       .rd_rlast       (rd_rlast)
   );
-
-  assign band_release = (state == ST_ROW_WAIT) & band_old;
 
   // Upsample both displacement axes
   amv_warp_axis u_axis_x (
