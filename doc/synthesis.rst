@@ -684,8 +684,13 @@ Every unit goes through the same steps with one set of layout settings
 
 A unit is synthesized with its default parameters, which its parent may set
 otherwise, or with the overrides of ``pnr/parameters.txt`` (see *Reduced
-sizes*). A unit without overrides that has more than 40,000 cells after
-synthesis (``PNR_CELLS_MAX``) fails. The tool behind each step and its
+sizes*). A unit named ``MODULE@VARIANT`` lays out the module with the
+overrides that ``pnr/parameters.txt`` gives the variant. The inline build's
+forms of ``amv_core``, ``amv_analysis_stage``, ``amv_render_stage``,
+``amv_regs`` and ``amv_frame_sched`` are laid out this way as
+``<module>@inline`` with ``INLINE=1``, beside their memory-to-memory forms. A
+unit that has more than 40,000 cells after synthesis (``PNR_CELLS_MAX``)
+fails, unless it is laid out at a reduced size. The tool behind each step and its
 commands are described in ``tools/README.rst``.
 
 Own logic of a unit
@@ -705,7 +710,16 @@ Smaller submodules (reset synchronizers, register slices, FIFOs, RAM wrappers
 and delay lines) stay inside the unit's own logic. The units of ``pnr/glue.txt`` take
 a utilization of 20 % (``PNR_GLUE_UTILIZATION``) in place of 40 %, because
 their box pins reach registers with little logic between and the hold repair
-needs room for its buffers there.
+needs room for its buffers there. At 40 % the own logic of ``amv_fft`` filled
+its rows with hold buffers and kept -22.9 ps of hold at the fast corner.
+``pnr/settings.txt`` gives single units flow settings of their own, each with
+its reason. The own logic of ``amv_core`` takes 5 %, because the reset that
+leaves the port guard reaches most of its registers without logic, and the
+binner's cell window a hold margin of 30 ps for the write pins of its macros.
+
+The cut fails when a box that ``pnr/glue.txt`` names has no instance, when
+an instance of a named box is missing from the ports that the reference
+writes for the boxes, and when the unit's own logic would lose its clock.
 
 The cell counts below are taken after synthesis with the boxes in place, in
 the first step of ``make pnr-unit-<unit>``.
@@ -742,13 +756,20 @@ Unit                     Black boxes                                           C
                          ``amv_window_sums``                                   (159,144 at 32)
 ``amv_render_stage``     ``amv_ewa_unit``, ``amv_frame_fetch``,                1,177
                          ``amv_frame_writer``, ``amv_l1_cache``,
-                         ``amv_line_buffer``, ``amv_normalize``,
-                         ``amv_warp_interp``, ``amv_window``
+                         ``amv_normalize``, ``amv_warp_interp``,
+                         ``amv_window``
 ``amv_core``             ``amv_analysis_stage``, ``amv_axi_guard``,            107
                          ``amv_axi_rd_arb``, ``amv_axi_wr_arb``,
                          ``amv_frame_sched``, ``amv_regs``,
                          ``amv_render_stage``, ``amv_solve_stage``,
-                         ``amv_stream_in``, ``amv_watchdog``
+                         ``amv_watchdog``
+``amv_asm_feeder``       ``amv_asm_feed_words``                                31,520
+``amv_analysis_stage``   as ``amv_analysis_stage`` without                     1,119
+``@inline``              ``amv_frame_fetch``
+``amv_render_stage``     ``amv_ewa_unit``, ``amv_l1_cache``,                   1,683
+``@inline``              ``amv_line_buffer``, ``amv_normalize``,
+                         ``amv_warp_interp``, ``amv_window``
+``amv_core@inline``      as ``amv_core``, with ``amv_stream_in``               62
 ``amv_inline_top``       ``amv_core``                                          2,960
 =======================  ====================================================  =====================
 
@@ -760,16 +781,30 @@ also laid out alone.
 With its cell window behind a staged RAM tree, the binner has 56,200 cells
 after synthesis, more than the flow takes whole. It is laid out as its own
 logic, and the cell window ``amv_ram_tree`` alone at the size that the binner
-gives it (see *Reduced sizes*).
+gives it (see *Reduced sizes*). The assembly feeder has 40,389 cells whole,
+and is laid out as its own logic with ``amv_asm_feed_words`` (9,031 cells)
+laid out alone.
+
+Two limits of this scheme should be kept in mind. A box that its parent
+instantiates with other parameters than the box's defaults is laid out only
+at its defaults, or at the sizes of ``pnr/parameters.txt``. The nine stages
+of ``amv_fft``, for example, differ in their ``STAGE`` parameter, and only
+the default stage is laid out alone. Each unit also meets its port budgets
+alone. A path that leaves one box, crosses the own logic of its parent and
+enters another box is timed in three parts, each against the budgets at its
+own ports, and the units are not assembled into one layout that times it
+whole.
 
 The equivalence check of a unit whose registers take their reset from a
 synchronizer inside the unit or inside one of its boxes runs without the
 checker's rule on glitches of control nets (``PNR_RESET_SYNC_UNITS``, see
 ``tools/README.rst``). These units are ``amv_axi_guard``, ``amv_panel_out``,
-``amv_inline_top`` and ``amv_core``. The registers of ``amv_core`` take their
+``amv_inline_top``, both forms of ``amv_core``, ``amv_solve_stage`` and
+``amv_analysis_stage@inline``. The registers of ``amv_core`` take their
 reset from the synchronizer of the port guard, and with the rule on the check
-stopped undecided on ``axi_error_event_q``. With the rule off it proves the
-unit equal.
+stopped undecided on ``axi_error_event_q``. The solve stage and the inline
+analysis stage clear their units through a synchronizer of their own
+(``unit_clear``). With the rule off each is proved equal.
 
 Reduced sizes
 ~~~~~~~~~~~~~
