@@ -53,6 +53,7 @@ module amv_window #(
   localparam integer ROW_W = AMV_PANEL_Y_W;
   localparam integer COL_W = AMV_SUBPIX_X_W;
   localparam integer SLOT_W = 6;
+  localparam integer SLOT_COUNT = 1 << SLOT_W;
   localparam integer MARGIN_W = 6;
   localparam integer WEIGHT_W = AMV_WEIGHT_W;
   localparam integer VALUE_W = AMV_VALUE_W;
@@ -208,6 +209,7 @@ module amv_window #(
 
   // Rows that hold contributions
   reg     [                 ROWS-1:0] row_written;
+  wire    [           SLOT_COUNT-1:0] slot_written;
   reg     [                ROW_W-1:0] rows_begun;
   reg                                 begin_pending;
   reg     [               SLOT_W-1:0] begin_slot;
@@ -245,9 +247,14 @@ module amv_window #(
   integer                             offset;
 
   assign contributions_open = alive & (state == STATE_RUN || state == STATE_DRAIN);
+
+  // Read the written flags through a copy that covers every slot number. The slot counter steps
+  // past the last slot as the sweep ends, and a read past the end of row_written would be x.
+  assign slot_written = {{(SLOT_COUNT - ROWS) {1'b0}}, row_written};
+
   // Sweep only the slots that hold contributions, after the last records in flight have landed
   assign sweeping = (state == STATE_SWEEP) &
-      (init_sweep | ((sweep_settle == SETTLE_LAST) & row_written[sweep_slot]));
+      (init_sweep | ((sweep_settle == SETTLE_LAST) & slot_written[sweep_slot]));
   assign sweep_slot_end = ~sweeping | (sweep_col == COLS_VALUE - 1'b1);
   assign sweep_last_slot = sweep_slot == SLOT_LAST;
 
