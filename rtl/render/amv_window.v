@@ -62,6 +62,8 @@ module amv_window #(
   localparam integer COUNT_W = AMV_DROP_COUNT_W;
   localparam integer UNIT_W = $clog2(UNITS);
   localparam integer IN_W = RECORDS * AMV_ACC_REC_W;
+  localparam integer PAIRS = UNITS * (UNITS - 1) / 2;
+  localparam integer PAIRS_W = PAIRS > 0 ? PAIRS : 1;
 
   // Queue entry: {tag, row, weight, value, bank address}
   localparam integer ENTRY_VALUE_LSB = ADDR_W;
@@ -182,6 +184,7 @@ module amv_window #(
 
   // Bank select stage
   reg     [               UNIT_W-1:0] turn               [0:BANKS-1];
+  reg     [              PAIRS_W-1:0] ahead              [0:BANKS-1];
   reg     [                BANKS-1:0] pick_valid;
   reg     [               UNIT_W-1:0] pick_unit          [0:BANKS-1];
   reg     [                BANKS-1:0] bank_clear;
@@ -245,6 +248,8 @@ module amv_window #(
   integer                             bank;
   integer                             record;
   integer                             offset;
+  integer                             unit;
+  integer                             rival;
 
   assign contributions_open = alive & (state == STATE_RUN || state == STATE_DRAIN);
 
@@ -392,9 +397,45 @@ module amv_window #(
     end
   end
 
+  // Order the units of a round robin from a first one, with one bit for each pair of units v < u
+  // that is set when v comes ahead of u
+  function automatic [PAIRS_W-1:0] unit_order;
+    input [UNIT_W-1:0] first;
+    integer ahead_unit;
+    integer behind_unit;
+    integer pair;
+    reg [UNIT_W-1:0] ahead_place;
+    reg [UNIT_W-1:0] behind_place;
+    begin
+      unit_order = {PAIRS_W{1'b0}};
+      pair = 0;
+      for (behind_unit = 1; behind_unit < UNITS; behind_unit = behind_unit + 1) begin
+        for (ahead_unit = 0; ahead_unit < behind_unit; ahead_unit = ahead_unit + 1) begin
+          ahead_place = ahead_unit[UNIT_W-1:0] - first;
+          behind_place = behind_unit[UNIT_W-1:0] - first;
+          unit_order[pair] = ahead_place < behind_place;
+          pair = pair + 1;
+        end
+      end
+    end
+  endfunction
+
+  // Tell whether one unit comes ahead of another in such an order
+  function automatic unit_ahead;
+    input [PAIRS_W-1:0] order;
+    input integer ahead_unit;
+    input integer behind_unit;
+    begin
+      if (ahead_unit < behind_unit) begin
+        unit_ahead = order[behind_unit*(behind_unit-1)/2+ahead_unit];
+      end else begin
+        unit_ahead = ~order[ahead_unit*(ahead_unit-1)/2+behind_unit];
+      end
+    end
+  endfunction
+
   // Select one operation a bank: the sweep, then a retire, then the unit queues in turn
   always @(*) begin
-    pop = {(UNITS * BANKS) {1'b0}};
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       bank_clear[bank] = sweeping | (retire_issue & retire_hit[bank]);
       pick_valid[bank] = 1'b0;
@@ -407,8 +448,23 @@ module amv_window #(
           pick_unit[bank]  = candidate;
         end
       end
-      if (pick_valid[bank] && !bank_clear[bank]) begin
-        pop[pick_unit[bank]*BANKS+bank] = 1'b1;
+    end
+  end
+
+  // Pop a head when no valid head comes ahead of it in the bank's registered order. The order is
+  // kept beside the turn so that the heads reach the pops through two gate levels, where the turn
+  // would take an adder and a priority chain.
+  always @(*) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      for (unit = 0; unit < UNITS; unit = unit + 1) begin : pops
+        reg outranked;
+        outranked = 1'b0;
+        for (rival = 0; rival < UNITS; rival = rival + 1) begin
+          if (rival != unit && head_valid[rival*BANKS+bank] && unit_ahead(ahead[bank], rival, unit)) begin
+            outranked = 1'b1;
+          end
+        end
+        pop[unit*BANKS+bank] = head_valid[unit*BANKS+bank] & ~bank_clear[bank] & ~outranked;
       end
     end
   end
@@ -417,13 +473,15 @@ module amv_window #(
     if (!rst_n) begin
       sel_valid <= {BANKS{1'b0}};
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        turn[bank] <= {UNIT_W{1'b0}};
+        turn[bank]  <= {UNIT_W{1'b0}};
+        ahead[bank] <= unit_order({UNIT_W{1'b0}});
       end
     end else begin
       sel_valid <= bank_clear | pick_valid;
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         if (pick_valid[bank] && !bank_clear[bank]) begin
-          turn[bank] <= pick_unit[bank] + 1'b1;
+          turn[bank]  <= pick_unit[bank] + 1'b1;
+          ahead[bank] <= unit_order(pick_unit[bank] + 1'b1);
         end
       end
     end
