@@ -60,7 +60,10 @@ Analysis stream
 The unit takes ``AMV_APIX`` records in the order of the scaler: left line b,
 then right line b, for b = 0 to AH - 1. It counts pixels and lines itself, and
 uses start of frame and end of line only in its checker. The records are kept
-in a ring of 32 lines per view, one 32-bit word {luma, R, G, B} per pixel. Line
+in a ring of 32 lines per view, one 32-bit word {luma, R, G, B} per pixel. The
+ring is a staged RAM (``amv_ram_tree``, *Staged RAM* in ``doc/synthesis.rst``)
+of 16 groups of 2,048 words behind 2 register levels, so a word reaches the
+stripe unit 5 cycles after its read. Line
 b may enter the ring only when b < K + 32, where K is the first line still
 needed by the stripe now in (or waiting for) its row pass, so the unit holds
 ``apix_ready`` low when it falls behind. Saliency therefore paces the analysis
@@ -358,14 +361,16 @@ Rate
 
 At 512 x 288 a stripe of one view takes AW (O + 2M) x 2 + AW x 2 SL x 2 +
 AW O x 2 = 108,544 core steps plus one pipeline flush per run, about 110 k
-cycles. A frame of 32 stripes takes about 3.5 M cycles, inside the 4.2 M
+cycles. The flush of each run includes the read latency of the row ring, which
+every run waits for, because the feed keeps the stripe buffer words in step
+with the ring's. A frame of 32 stripes takes about 3.5 M cycles, inside the 4.2 M
 budget. ``make unit-saliency`` measures these figures:
 
 ==========  ================  =================
 Image       Cycles a stripe   Cycles a frame
 ==========  ================  =================
-512 x 288   109,858           3,549,968
-256 x 144   28,418            919,275
+512 x 288   109,874           3,550,480
+256 x 144   28,434            919,747
 ==========  ================  =================
 
 The frame figures include the last readout, box filter and sampler, with the

@@ -252,7 +252,7 @@ cannot meet one, so only the detector depends on the first point.
      - No
      - The read pointer is one ahead of the write pointer.
    * - ``amv_saliency`` (``u_ring``)
-     - ``amv_ram_1r1w``
+     - ``amv_ram_tree``
      - No
      - The stripe reads only complete lines from ``ring_first_line`` up, and
        the input fills a line less than 32 lines past ``ring_first_line``.

@@ -47,6 +47,11 @@ localparam integer AMV_MAP_LEVELS = 2;
 localparam integer AMV_MAP_READ_LATENCY = 1 + 2 * AMV_MAP_LEVELS;
 localparam integer AMV_WARP_ROWS_PADDED = 112;
 
+// Saliency row ring and stripe buffers, staged
+localparam integer AMV_SAL_GROUP_DEPTH = 2048;
+localparam integer AMV_SAL_LEVELS = 2;
+localparam integer AMV_SAL_READ_LATENCY = 1 + 2 * AMV_SAL_LEVELS;
+
 // Solver band
 localparam integer AMV_BAND_MAX = 112;
 localparam integer AMV_BAND_W = 7;

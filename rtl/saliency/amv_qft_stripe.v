@@ -18,6 +18,8 @@ module amv_qft_stripe (
     out_edge
 );
 
+  `include "amv_sizes.vh"
+
   localparam integer SAL_W = 20;
   localparam integer EDGE_W = 13;
 
@@ -48,6 +50,7 @@ module amv_qft_stripe (
   localparam [5:0] STRIPE_LAST = 6'd31;
   localparam integer S_LATENCY = 7;
   localparam integer PN_LATENCY = 19;
+  localparam integer READ_LATENCY = AMV_SAL_READ_LATENCY;
 
   localparam [1:0] LENGTH_512 = 2'd0;
   localparam [1:0] LENGTH_256 = 2'd1;
@@ -302,31 +305,66 @@ module amv_qft_stripe (
   assign ring_rd_addr = {stripe_view, line_mirror[ROW_W-1:0], feed_point};
   assign sb_rd_addr = {feed_row, feed_col};
 
-  // Stage 1: read data arrives
-  reg               f_valid_s1;
-  reg               f_keep_s1;
-  reg               f_channel_s1;
-  reg               f_zero_s1;
-  reg               f_sobel_s1;
-  wire [WORD_W-1:0] sb_rd_data0;
-  wire [WORD_W-1:0] sb_rd_data1;
+  // Stage 1: read data arrives, READ_LATENCY cycles after the feed counters
+  reg  [READ_LATENCY-1:0] f_valid_pipe;
+  reg  [READ_LATENCY-1:0] f_keep_pipe;
+  reg  [READ_LATENCY-1:0] f_sobel_pipe;
+  reg  [READ_LATENCY-1:0] f_channel_pipe;
+  reg  [READ_LATENCY-1:0] f_zero_pipe;
+  wire                    f_valid_s1;
+  wire                    f_keep_s1;
+  wire                    f_channel_s1;
+  wire                    f_zero_s1;
+  wire                    f_sobel_s1;
+  wire [      WORD_W-1:0] sb_rd_data0;
+  wire [      WORD_W-1:0] sb_rd_data1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      f_valid_s1 <= 1'b0;
-      f_keep_s1  <= 1'b0;
-      f_sobel_s1 <= 1'b0;
+      f_valid_pipe <= {READ_LATENCY{1'b0}};
+      f_keep_pipe  <= {READ_LATENCY{1'b0}};
+      f_sobel_pipe <= {READ_LATENCY{1'b0}};
     end else begin
-      f_valid_s1 <= feed_active && !feed_done;
-      f_keep_s1  <= feed_keep;
-      f_sobel_s1 <= feed_keep && feed_sobel;
+      f_valid_pipe <= {f_valid_pipe[READ_LATENCY-2:0], feed_active && !feed_done};
+      f_keep_pipe  <= {f_keep_pipe[READ_LATENCY-2:0], feed_keep};
+      f_sobel_pipe <= {f_sobel_pipe[READ_LATENCY-2:0], feed_keep && feed_sobel};
     end
   end
 
   always @(posedge clk) begin
-    f_channel_s1 <= feed_channel;
-    f_zero_s1    <= feed_zero_row || !feed_keep;
+    f_channel_pipe <= {f_channel_pipe[READ_LATENCY-2:0], feed_channel};
+    f_zero_pipe    <= {f_zero_pipe[READ_LATENCY-2:0], feed_zero_row || !feed_keep};
   end
+
+  assign f_valid_s1   = f_valid_pipe[READ_LATENCY-1];
+  assign f_keep_s1    = f_keep_pipe[READ_LATENCY-1];
+  assign f_sobel_s1   = f_sobel_pipe[READ_LATENCY-1];
+  assign f_channel_s1 = f_channel_pipe[READ_LATENCY-1];
+  assign f_zero_s1    = f_zero_pipe[READ_LATENCY-1];
+
+  // Delay the stripe buffer reads so that their words arrive with the ring's
+  reg  [READ_LATENCY-2:0] sb_rd_en_pipe;
+  reg  [      ADDR_W-1:0] sb_rd_addr_pipe [0:READ_LATENCY-2];
+  wire                    sb_rd_en_late;
+  wire [      ADDR_W-1:0] sb_rd_addr_late;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_rd_en_pipe <= {(READ_LATENCY - 1) {1'b0}};
+    end else begin
+      sb_rd_en_pipe <= {sb_rd_en_pipe[READ_LATENCY-3:0], feed_active && (run != RUN_ROWS)};
+    end
+  end
+
+  always @(posedge clk) begin
+    sb_rd_addr_pipe[0] <= sb_rd_addr;
+    for (i = 1; i < READ_LATENCY - 1; i = i + 1) begin
+      sb_rd_addr_pipe[i] <= sb_rd_addr_pipe[i-1];
+    end
+  end
+
+  assign sb_rd_en_late   = sb_rd_en_pipe[READ_LATENCY-2];
+  assign sb_rd_addr_late = sb_rd_addr_pipe[READ_LATENCY-2];
 
   // Stage 2: register the read data. A large wrapper delivers its word late
   // in the cycle, which leaves no room for the pixel arithmetic or a squarer.
@@ -569,8 +607,8 @@ module amv_qft_stripe (
       .wr_en  (sb_wr_en && !out_channel),
       .wr_addr(sb_wr_addr),
       .wr_data({fft_out_re, fft_out_im}),
-      .rd_en  (feed_active && (run != RUN_ROWS)),
-      .rd_addr(sb_rd_addr),
+      .rd_en  (sb_rd_en_late),
+      .rd_addr(sb_rd_addr_late),
       .rd_data(sb_rd_data0)
   );
 
@@ -583,8 +621,8 @@ module amv_qft_stripe (
       .wr_en  (sb_wr_en && out_channel),
       .wr_addr(sb_wr_addr),
       .wr_data({fft_out_re, fft_out_im}),
-      .rd_en  (feed_active && (run != RUN_ROWS)),
-      .rd_addr(sb_rd_addr),
+      .rd_en  (sb_rd_en_late),
+      .rd_addr(sb_rd_addr_late),
       .rd_data(sb_rd_data1)
   );
 

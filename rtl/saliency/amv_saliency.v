@@ -112,6 +112,7 @@ module amv_saliency (
   wire                   ring_rd_en;
   wire [RING_ADDR_W-1:0] ring_rd_addr;
   wire [    PIXEL_W-1:0] ring_rd_data;
+  wire                   ring_rd_valid;
 
   assign ring_limit = {1'b0, ring_first_line} + RING_LINES;
   assign apix_ready = sal_busy && (apix_line != image_h) && ({1'b0, apix_line} < ring_limit);
@@ -139,18 +140,22 @@ module amv_saliency (
     end
   end
 
-  amv_ram_1r1w #(
-      .WIDTH (PIXEL_W),
-      .DEPTH (VIEWS * RING_LINES * 512),
-      .ADDR_W(RING_ADDR_W)
+  amv_ram_tree #(
+      .WIDTH      (PIXEL_W),
+      .DEPTH      (VIEWS * RING_LINES * 512),
+      .ADDR_W     (RING_ADDR_W),
+      .GROUP_DEPTH(AMV_SAL_GROUP_DEPTH),
+      .LEVELS     (AMV_SAL_LEVELS)
   ) u_ring (
-      .clk    (clk),
-      .wr_en  (apix_take),
-      .wr_addr({apix_view, apix_line[4:0], apix_col}),
-      .wr_data(apix_data[PIXEL_W-1:0]),
-      .rd_en  (ring_rd_en),
-      .rd_addr(ring_rd_addr),
-      .rd_data(ring_rd_data)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (apix_take),
+      .wr_addr ({apix_view, apix_line[4:0], apix_col}),
+      .wr_data (apix_data[PIXEL_W-1:0]),
+      .rd_en   (ring_rd_en),
+      .rd_addr (ring_rd_addr),
+      .rd_data (ring_rd_data),
+      .rd_valid(ring_rd_valid)
   );
 
   // Stripe transforms, Sobel and readout
@@ -277,6 +282,6 @@ module amv_saliency (
   assign map_wr_edge = view_wr_edge[grant_view];
 
   wire unused_top;
-  assign unused_top = ^{stripe_busy, sample_busy, apix_data[AMV_APIX_W-1:PIXEL_W]};
+  assign unused_top = ^{stripe_busy, sample_busy, ring_rd_valid, apix_data[AMV_APIX_W-1:PIXEL_W]};
 
 endmodule

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/amv_ram_1r1w.v
+rtl/common/amv_ram_tree.v
 rtl/common/amv_sync_fifo.v
 rtl/saliency/amv_fft_twiddle.v
 rtl/saliency/amv_fft_delay.v
