@@ -171,11 +171,14 @@ Run    Direction           Length  Halving  Input and output
 
 Each run processes channel 0 and then channel 1 of a row or column before the
 next one. The stripe buffer holds one complex word (44 bits) per channel and
-point, AW x SL x 2 channels, in two ``amv_ram_1r1w`` (16384 x 44 at most).
-Every run writes its results in place. The words read from the stripe buffers,
-the row ring and the buffer that holds channel 0 of the row inverse run are
-registered before any arithmetic, because a large RAM wrapper delivers its word
-late in the cycle (``doc/synthesis.rst``, Memories).
+point, AW x SL x 2 channels, in two staged RAMs of 16384 x 44 bits at most
+(``amv_ram_tree``, 8 groups of 2,048 words behind 2 levels). Every run writes
+its results in place. A run reads the row ring or the stripe buffers 5 cycles
+ahead of the words' arrival and carries the control of each point along with
+the read. The words read from the stripe buffers, the row ring and the buffer
+that holds channel 0 of the row inverse run are registered before any
+arithmetic, because they come from across the macros (``doc/synthesis.rst``,
+Memories).
 
 Phase normalization
 -------------------
@@ -361,9 +364,8 @@ Rate
 
 At 512 x 288 a stripe of one view takes AW (O + 2M) x 2 + AW x 2 SL x 2 +
 AW O x 2 = 108,544 core steps plus one pipeline flush per run, about 110 k
-cycles. The flush of each run includes the read latency of the row ring, which
-every run waits for, because the feed keeps the stripe buffer words in step
-with the ring's. A frame of 32 stripes takes about 3.5 M cycles, inside the 4.2 M
+cycles. The flush of each run includes the 5-cycle read latency of the row ring and
+the stripe buffers. A frame of 32 stripes takes about 3.5 M cycles, inside the 4.2 M
 budget. ``make unit-saliency`` measures these figures:
 
 ==========  ================  =================

@@ -228,7 +228,7 @@ cannot meet one, so only the detector depends on the first point.
      - No
      - ``in_ready`` is low in every cycle that reads the lines.
    * - ``amv_qft_stripe`` (``u_stripe0``, ``u_stripe1``)
-     - ``amv_ram_1r1w``
+     - ``amv_ram_tree``
      - No taken word
      - The FFT returns no point of a transform before the transform has been
        fed whole. Channel 0 of a column can be written while channel 1 of

@@ -305,7 +305,7 @@ module amv_qft_stripe (
   assign ring_rd_addr = {stripe_view, line_mirror[ROW_W-1:0], feed_point};
   assign sb_rd_addr = {feed_row, feed_col};
 
-  // Stage 1: read data arrives, READ_LATENCY cycles after the feed counters
+  // Stage 1: read data arrive from the staged RAMs
   reg  [READ_LATENCY-1:0] f_valid_pipe;
   reg  [READ_LATENCY-1:0] f_keep_pipe;
   reg  [READ_LATENCY-1:0] f_sobel_pipe;
@@ -318,6 +318,7 @@ module amv_qft_stripe (
   wire                    f_sobel_s1;
   wire [      WORD_W-1:0] sb_rd_data0;
   wire [      WORD_W-1:0] sb_rd_data1;
+  wire [             1:0] sb_rd_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,32 +343,8 @@ module amv_qft_stripe (
   assign f_channel_s1 = f_channel_pipe[READ_LATENCY-1];
   assign f_zero_s1    = f_zero_pipe[READ_LATENCY-1];
 
-  // Delay the stripe buffer reads so that their words arrive with the ring's
-  reg  [READ_LATENCY-2:0] sb_rd_en_pipe;
-  reg  [      ADDR_W-1:0] sb_rd_addr_pipe [0:READ_LATENCY-2];
-  wire                    sb_rd_en_late;
-  wire [      ADDR_W-1:0] sb_rd_addr_late;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sb_rd_en_pipe <= {(READ_LATENCY - 1) {1'b0}};
-    end else begin
-      sb_rd_en_pipe <= {sb_rd_en_pipe[READ_LATENCY-3:0], feed_active && (run != RUN_ROWS)};
-    end
-  end
-
-  always @(posedge clk) begin
-    sb_rd_addr_pipe[0] <= sb_rd_addr;
-    for (i = 1; i < READ_LATENCY - 1; i = i + 1) begin
-      sb_rd_addr_pipe[i] <= sb_rd_addr_pipe[i-1];
-    end
-  end
-
-  assign sb_rd_en_late   = sb_rd_en_pipe[READ_LATENCY-2];
-  assign sb_rd_addr_late = sb_rd_addr_pipe[READ_LATENCY-2];
-
-  // Stage 2: register the read data. A large wrapper delivers its word late
-  // in the cycle, which leaves no room for the pixel arithmetic or a squarer.
+  // Stage 2: register the read data. The words come from across the macro
+  // field, which leaves no room for the pixel arithmetic or a squarer.
   reg              f_valid_s2;
   reg              f_keep_s2;
   reg              f_channel_s2;
@@ -435,38 +412,6 @@ module amv_qft_stripe (
       {14'd0, pix_b}
   ));
 
-  // Stage 3: the point for the core, except in the column inverse run
-  reg                     f_valid_s3;
-  reg                     f_keep_s3;
-  reg signed [DATA_W-1:0] f_re_s3;
-  reg signed [DATA_W-1:0] f_im_s3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      f_valid_s3 <= 1'b0;
-      f_keep_s3  <= 1'b0;
-    end else begin
-      f_valid_s3 <= f_valid_s2 && (run != RUN_COLS_INV);
-      f_keep_s3  <= f_keep_s2;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (f_zero_s2) begin
-      f_re_s3 <= {DATA_W{1'b0}};
-      f_im_s3 <= {DATA_W{1'b0}};
-    end else if (run == RUN_ROWS) begin
-      f_re_s3 <= f_channel_s2 ? chan1_re : {DATA_W{1'b0}};
-      f_im_s3 <= f_channel_s2 ? chan1_im : chan0_im;
-    end else if (f_channel_s2) begin
-      f_re_s3 <= sb_data1_s2[WORD_W-1:DATA_W];
-      f_im_s3 <= sb_data1_s2[DATA_W-1:0];
-    end else begin
-      f_re_s3 <= sb_data0_s2[WORD_W-1:DATA_W];
-      f_im_s3 <= sb_data0_s2[DATA_W-1:0];
-    end
-  end
-
   // Phase spectrum for the column inverse run
   wire                         pn_valid;
   wire signed [    DATA_W-1:0] pn_a0;
@@ -475,10 +420,6 @@ module amv_qft_stripe (
   wire signed [    DATA_W-1:0] pn_b1;
   reg         [PN_LATENCY-1:0] pn_keep_pipe;
   reg         [PN_LATENCY-1:0] pn_channel_pipe;
-  reg                          pn_valid_s3;
-  reg                          pn_keep_s3;
-  reg signed  [    DATA_W-1:0] pn_re_s3;
-  reg signed  [    DATA_W-1:0] pn_im_s3;
 
   amv_phase_norm u_phase_norm (
       .clk      (clk),
@@ -498,35 +439,59 @@ module amv_qft_stripe (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pn_keep_pipe <= {PN_LATENCY{1'b0}};
-      pn_valid_s3  <= 1'b0;
-      pn_keep_s3   <= 1'b0;
     end else begin
       pn_keep_pipe <= {pn_keep_pipe[PN_LATENCY-2:0], f_keep_s2};
-      pn_valid_s3  <= pn_valid;
-      pn_keep_s3   <= pn_keep_pipe[PN_LATENCY-1];
     end
   end
 
   always @(posedge clk) begin
     pn_channel_pipe <= {pn_channel_pipe[PN_LATENCY-2:0], f_channel_s2};
-    pn_re_s3 <= pn_channel_pipe[PN_LATENCY-1] ? pn_a1 : pn_a0;
-    pn_im_s3 <= pn_channel_pipe[PN_LATENCY-1] ? pn_b1 : pn_b0;
+  end
+
+  // Stage 3: the point for the core, from the feed or the phase spectrum. One
+  // register drives each core input, so that no select sits behind it.
+  reg                     in_valid_s3;
+  reg                     in_keep_s3;
+  reg signed [DATA_W-1:0] in_re_s3;
+  reg signed [DATA_W-1:0] in_im_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_s3 <= 1'b0;
+      in_keep_s3  <= 1'b0;
+    end else begin
+      in_valid_s3 <= pn_valid || (f_valid_s2 && (run != RUN_COLS_INV));
+      in_keep_s3  <= pn_valid ? pn_keep_pipe[PN_LATENCY-1] : f_keep_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pn_valid) begin
+      in_re_s3 <= pn_channel_pipe[PN_LATENCY-1] ? pn_a1 : pn_a0;
+      in_im_s3 <= pn_channel_pipe[PN_LATENCY-1] ? pn_b1 : pn_b0;
+    end else if (f_zero_s2) begin
+      in_re_s3 <= {DATA_W{1'b0}};
+      in_im_s3 <= {DATA_W{1'b0}};
+    end else if (run == RUN_ROWS) begin
+      in_re_s3 <= f_channel_s2 ? chan1_re : {DATA_W{1'b0}};
+      in_im_s3 <= f_channel_s2 ? chan1_im : chan0_im;
+    end else if (f_channel_s2) begin
+      in_re_s3 <= sb_data1_s2[WORD_W-1:DATA_W];
+      in_im_s3 <= sb_data1_s2[DATA_W-1:0];
+    end else begin
+      in_re_s3 <= sb_data0_s2[WORD_W-1:DATA_W];
+      in_im_s3 <= sb_data0_s2[DATA_W-1:0];
+    end
   end
 
   // FFT core, always drained at once
   wire                     fft_in_valid;
   wire                     fft_in_ready;
-  wire                     fft_in_keep;
-  wire signed [DATA_W-1:0] fft_in_re;
-  wire signed [DATA_W-1:0] fft_in_im;
   wire                     fft_out_valid;
   wire signed [DATA_W-1:0] fft_out_re;
   wire signed [DATA_W-1:0] fft_out_im;
 
-  assign fft_in_valid = f_valid_s3 || pn_valid_s3;
-  assign fft_in_keep = pn_valid_s3 ? pn_keep_s3 : f_keep_s3;
-  assign fft_in_re = pn_valid_s3 ? pn_re_s3 : f_re_s3;
-  assign fft_in_im = pn_valid_s3 ? pn_im_s3 : f_im_s3;
+  assign fft_in_valid = in_valid_s3;
 
   amv_fft u_fft (
       .clk        (clk),
@@ -537,9 +502,9 @@ module amv_qft_stripe (
       .fft_halve  (fft_halve),
       .in_valid   (fft_in_valid),
       .in_ready   (fft_in_ready),
-      .in_keep    (fft_in_keep),
-      .in_re      (fft_in_re),
-      .in_im      (fft_in_im),
+      .in_keep    (in_keep_s3),
+      .in_re      (in_re_s3),
+      .in_im      (in_im_s3),
       .out_valid  (fft_out_valid),
       .out_ready  (1'b1),
       .out_re     (fft_out_re),
@@ -598,32 +563,40 @@ module amv_qft_stripe (
   assign run_done = out_all && !feed_active;
 
   // Stripe buffer, one RAM per channel
-  amv_ram_1r1w #(
-      .WIDTH (WORD_W),
-      .DEPTH (1 << ADDR_W),
-      .ADDR_W(ADDR_W)
+  amv_ram_tree #(
+      .WIDTH      (WORD_W),
+      .DEPTH      (1 << ADDR_W),
+      .ADDR_W     (ADDR_W),
+      .GROUP_DEPTH(AMV_SAL_GROUP_DEPTH),
+      .LEVELS     (AMV_SAL_LEVELS)
   ) u_stripe0 (
-      .clk    (clk),
-      .wr_en  (sb_wr_en && !out_channel),
-      .wr_addr(sb_wr_addr),
-      .wr_data({fft_out_re, fft_out_im}),
-      .rd_en  (sb_rd_en_late),
-      .rd_addr(sb_rd_addr_late),
-      .rd_data(sb_rd_data0)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (sb_wr_en && !out_channel),
+      .wr_addr (sb_wr_addr),
+      .wr_data ({fft_out_re, fft_out_im}),
+      .rd_en   (feed_active && (run != RUN_ROWS)),
+      .rd_addr (sb_rd_addr),
+      .rd_data (sb_rd_data0),
+      .rd_valid(sb_rd_valid[0])
   );
 
-  amv_ram_1r1w #(
-      .WIDTH (WORD_W),
-      .DEPTH (1 << ADDR_W),
-      .ADDR_W(ADDR_W)
+  amv_ram_tree #(
+      .WIDTH      (WORD_W),
+      .DEPTH      (1 << ADDR_W),
+      .ADDR_W     (ADDR_W),
+      .GROUP_DEPTH(AMV_SAL_GROUP_DEPTH),
+      .LEVELS     (AMV_SAL_LEVELS)
   ) u_stripe1 (
-      .clk    (clk),
-      .wr_en  (sb_wr_en && out_channel),
-      .wr_addr(sb_wr_addr),
-      .wr_data({fft_out_re, fft_out_im}),
-      .rd_en  (sb_rd_en_late),
-      .rd_addr(sb_rd_addr_late),
-      .rd_data(sb_rd_data1)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (sb_wr_en && out_channel),
+      .wr_addr (sb_wr_addr),
+      .wr_data ({fft_out_re, fft_out_im}),
+      .rd_en   (feed_active && (run != RUN_ROWS)),
+      .rd_addr (sb_rd_addr),
+      .rd_data (sb_rd_data1),
+      .rd_valid(sb_rd_valid[1])
   );
 
   // Keep channel 0 of the row inverse run until channel 1 of the same bin comes out
@@ -903,7 +876,7 @@ module amv_qft_stripe (
   assign out_edge  = ro_fifo_out[EDGE_W-1:0];
 
   wire unused_qft;
-  assign unused_qft = ^{fft_in_ready, sobel_in_ready, ro_fifo_ready, line_mirror[COL_W-1:ROW_W],
+  assign unused_qft = ^{fft_in_ready, sb_rd_valid, sobel_in_ready, ro_fifo_ready, line_mirror[COL_W-1:ROW_W],
                        line_mirror_high[COL_W]};
 
 endmodule
