@@ -245,6 +245,12 @@ During run 1 the luma of stripe rows M - 1 to M + O of channel 0 feeds
 ``amv_sobel``, whose output for the own rows is kept in a double-buffered edge
 stripe (2 x 18 x 512 x 13 bits) and sent with the readout.
 
+The saliency buffer and both edge banks are staged RAMs (``amv_ram_tree``, 5
+groups of 2,048 words behind 2 levels), which return a word 5 cycles after its
+read. The readout goes through an 8-word FIFO and issues a read only while the
+words in the FIFO and the reads in flight leave room for it, so a stalled box
+filter loses no word.
+
 Sobel magnitude
 ---------------
 
@@ -371,8 +377,8 @@ budget. ``make unit-saliency`` measures these figures:
 ==========  ================  =================
 Image       Cycles a stripe   Cycles a frame
 ==========  ================  =================
-512 x 288   109,874           3,550,480
-256 x 144   28,434            919,747
+512 x 288   109,874           3,550,484
+256 x 144   28,434            919,748
 ==========  ================  =================
 
 The frame figures include the last readout, box filter and sampler, with the

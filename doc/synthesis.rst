@@ -238,12 +238,12 @@ cannot meet one, so only the detector depends on the first point.
      - No
      - Written at channel 0 outputs and read at channel 1 outputs.
    * - ``amv_qft_stripe`` (``u_saliency``)
-     - ``amv_ram_1r1w``
+     - ``amv_ram_tree``
      - No
      - The inverse row run that writes it waits for the readout to end
        (``RS_HOLD``), and the readout starts only after that run's last write.
    * - ``amv_qft_stripe`` (``u_edge``, 2 banks)
-     - ``amv_ram_1r1w``
+     - ``amv_ram_tree``
      - No taken word
      - Ping-pong banks by stripe parity. A write goes to the bank that the
        readout does not take.

@@ -709,21 +709,26 @@ module amv_qft_stripe (
   wire [ADDR_W-1:0] ro_addr;
   wire              ro_read;
   wire [ SAL_W-1:0] ro_sal;
+  wire              ro_valid;
 
   assign sal_wr_addr = sq_addr_pipe[S_LATENCY-2];
 
-  amv_ram_1r1w #(
-      .WIDTH (SAL_W),
-      .DEPTH (OWN_DEPTH),
-      .ADDR_W(ADDR_W)
+  amv_ram_tree #(
+      .WIDTH      (SAL_W),
+      .DEPTH      (OWN_DEPTH),
+      .ADDR_W     (ADDR_W),
+      .GROUP_DEPTH(AMV_SAL_GROUP_DEPTH),
+      .LEVELS     (AMV_SAL_LEVELS)
   ) u_saliency (
-      .clk    (clk),
-      .wr_en  (sq_valid_pipe[S_LATENCY-2]),
-      .wr_addr(sal_wr_addr),
-      .wr_data(sal_s7),
-      .rd_en  (ro_read),
-      .rd_addr(ro_addr),
-      .rd_data(ro_sal)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (sq_valid_pipe[S_LATENCY-2]),
+      .wr_addr (sal_wr_addr),
+      .wr_data (sal_s7),
+      .rd_en   (ro_read),
+      .rd_addr (ro_addr),
+      .rd_data (ro_sal),
+      .rd_valid(ro_valid)
   );
 
   // Sobel on the luma of stripe rows M - 1 to M + O during the row run
@@ -734,6 +739,7 @@ module amv_qft_stripe (
   reg  [ ROW_W-1:0] edge_row;
   reg               edge_parity;
   wire [EDGE_W-1:0] ro_edge_bank    [0:1];
+  wire [       1:0] ro_edge_valid;
 
   amv_sobel u_sobel (
       .clk        (clk),
@@ -774,36 +780,42 @@ module amv_qft_stripe (
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_edge
-      amv_ram_1r1w #(
-          .WIDTH (EDGE_W),
-          .DEPTH (OWN_DEPTH),
-          .ADDR_W(ADDR_W)
+      amv_ram_tree #(
+          .WIDTH      (EDGE_W),
+          .DEPTH      (OWN_DEPTH),
+          .ADDR_W     (ADDR_W),
+          .GROUP_DEPTH(AMV_SAL_GROUP_DEPTH),
+          .LEVELS     (AMV_SAL_LEVELS)
       ) u_edge (
-          .clk    (clk),
-          .wr_en  (sobel_out_valid && (edge_parity == bank)),
-          .wr_addr({edge_row, edge_col}),
-          .wr_data(sobel_edge),
-          .rd_en  (ro_read),
-          .rd_addr(ro_addr),
-          .rd_data(ro_edge_bank[bank])
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .wr_en   (sobel_out_valid && (edge_parity == bank)),
+          .wr_addr ({edge_row, edge_col}),
+          .wr_data (sobel_edge),
+          .rd_en   (ro_read),
+          .rd_addr (ro_addr),
+          .rd_data (ro_edge_bank[bank]),
+          .rd_valid(ro_edge_valid[bank])
       );
     end
   endgenerate
 
   // Readout of extended rows: four mirrored rows before stripe 0 and after stripe 15
-  reg  [ROW_W-1:0] ro_step;
-  reg  [  COL_W:0] ro_point;
-  wire [ROW_W-1:0] ro_steps_last;
-  wire [ROW_W-1:0] ro_own_step;
-  wire [ROW_W-1:0] ro_row;
-  wire [COL_W-1:0] ro_col;
-  wire [  COL_W:0] ro_point_last;
-  wire [      3:0] ro_fifo_level;
-  wire             ro_fifo_ready;
-  reg              ro_pending;
-  reg              ro_view_s1;
-  reg              ro_parity_s1;
-  wire [     33:0] ro_fifo_out;
+  reg  [       ROW_W-1:0] ro_step;
+  reg  [         COL_W:0] ro_point;
+  wire [       ROW_W-1:0] ro_steps_last;
+  wire [       ROW_W-1:0] ro_own_step;
+  wire [       ROW_W-1:0] ro_row;
+  wire [       COL_W-1:0] ro_col;
+  wire [         COL_W:0] ro_point_last;
+  wire [             3:0] ro_fifo_level;
+  wire                    ro_fifo_ready;
+  reg  [             2:0] ro_in_flight;
+  reg  [READ_LATENCY-1:0] ro_view_pipe;
+  reg  [READ_LATENCY-1:0] ro_parity_pipe;
+  wire                    ro_view_out;
+  wire                    ro_parity_out;
+  wire [            33:0] ro_fifo_out;
 
   assign ro_steps_last = own_rows - 5'd1 + ((readout_k == 4'd0) ? 5'd4 : 5'd0) +
       ((readout_k == 4'd15) ? 5'd4 : 5'd0);
@@ -815,7 +827,8 @@ module amv_qft_stripe (
       (ro_point > {1'b0, width_last} + 10'd4) ?
       width_last + width_last + 9'd5 - ro_point[COL_W-1:0] : ro_point[COL_W-1:0] - 9'd4;
   assign ro_addr = {ro_row, ro_col};
-  assign ro_read = readout_busy && (ro_fifo_level < 4'd6);
+  // Read only while the FIFO has room for every read in flight
+  assign ro_read = readout_busy && ({1'b0, ro_fifo_level} + {2'b00, ro_in_flight} < 5'd8);
   assign readout_last = (ro_step == ro_steps_last) && (ro_point == ro_point_last);
 
   always @(posedge clk or negedge rst_n) begin
@@ -826,9 +839,13 @@ module amv_qft_stripe (
       readout_parity <= 1'b0;
       ro_step        <= {ROW_W{1'b0}};
       ro_point       <= {(COL_W + 1) {1'b0}};
-      ro_pending     <= 1'b0;
+      ro_in_flight   <= 3'd0;
     end else begin
-      ro_pending <= ro_read;
+      if (ro_read && !ro_valid) begin
+        ro_in_flight <= ro_in_flight + 1'b1;
+      end else if (!ro_read && ro_valid) begin
+        ro_in_flight <= ro_in_flight - 1'b1;
+      end
       if (rs_state == RS_DRAIN && run == RUN_ROWS_INV && run_done && s_idle) begin
         readout_busy   <= 1'b1;
         readout_k      <= stripe_k;
@@ -851,9 +868,12 @@ module amv_qft_stripe (
   end
 
   always @(posedge clk) begin
-    ro_view_s1   <= readout_view;
-    ro_parity_s1 <= readout_parity;
+    ro_view_pipe   <= {ro_view_pipe[READ_LATENCY-2:0], readout_view};
+    ro_parity_pipe <= {ro_parity_pipe[READ_LATENCY-2:0], readout_parity};
   end
+
+  assign ro_view_out   = ro_view_pipe[READ_LATENCY-1];
+  assign ro_parity_out = ro_parity_pipe[READ_LATENCY-1];
 
   amv_sync_fifo #(
       .WIDTH (1 + SAL_W + EDGE_W),
@@ -862,9 +882,9 @@ module amv_qft_stripe (
   ) u_readout_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (ro_pending),
+      .in_valid (ro_valid),
       .in_ready (ro_fifo_ready),
-      .in_data  ({ro_view_s1, ro_sal, ro_edge_bank[ro_parity_s1]}),
+      .in_data  ({ro_view_out, ro_sal, ro_edge_bank[ro_parity_out]}),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data (ro_fifo_out),
@@ -876,7 +896,7 @@ module amv_qft_stripe (
   assign out_edge  = ro_fifo_out[EDGE_W-1:0];
 
   wire unused_qft;
-  assign unused_qft = ^{fft_in_ready, sb_rd_valid, sobel_in_ready, ro_fifo_ready, line_mirror[COL_W-1:ROW_W],
+  assign unused_qft = ^{fft_in_ready, sb_rd_valid, ro_edge_valid, sobel_in_ready, ro_fifo_ready, line_mirror[COL_W-1:ROW_W],
                        line_mirror_high[COL_W]};
 
 endmodule

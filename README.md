@@ -144,7 +144,7 @@ simulation), and the full-size measurements below have targets of their own.
 | LDLT cycles per column at band 109, n = 20,736 | 111 | 110.8 | `make unit-ldlt_engine-full` |
 | Backward substitution cycles per column | about 12, at most 16 | 14 | `make unit-back_sub` |
 | Analysis of one 1080p side-by-side frame at 512x288 | 10.0 M cycles | 4,573,177 cycles | `make unit-analysis_stage-full` |
-| Saliency of one 512x288 frame | 4.2 M cycles | 3,550,480 cycles | `make unit-saliency` |
+| Saliency of one 512x288 frame | 4.2 M cycles | 3,550,484 cycles | `make unit-saliency` |
 | Saliency samples clipped at 65535, two frames of each test clip source, both views | at most 1 % | 0 % of 10,032 at 256x144, 0.083 % of 331,776 at 512x288 (0.26 % for `mandelbrot`) | `make model-test` |
 | Rendered 10-bit subpixels within 2 codes of a float64 EWA model, 640x360 panel, nine views | 99 % | 99.956 % to 100 % | `make unit-render_stage` |
 | Render cycles per 1080p input line of the unit with three views, 3840-wide panel, nine views | 8,889 cycles | 6,720 cycles (0.857 splats a cycle, 4.48 records a splat), the same again with the window banks on staged RAMs and a 7-cycle read-modify-write loop | `make unit-render_stage-full` |
