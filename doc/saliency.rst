@@ -60,7 +60,10 @@ Analysis stream
 The unit takes ``AMV_APIX`` records in the order of the scaler: left line b,
 then right line b, for b = 0 to AH - 1. It counts pixels and lines itself, and
 uses start of frame and end of line only in its checker. The records are kept
-in a ring of 32 lines per view, one 32-bit word {luma, R, G, B} per pixel. Line
+in a ring of 32 lines per view, one 32-bit word {luma, R, G, B} per pixel. The
+ring is a staged RAM (``amv_ram_tree``, *Staged RAM* in ``doc/synthesis.rst``)
+of 16 groups of 2,048 words behind 2 register levels, so a word reaches the
+stripe unit 5 cycles after its read. Line
 b may enter the ring only when b < K + 32, where K is the first line still
 needed by the stripe now in (or waiting for) its row pass, so the unit holds
 ``apix_ready`` low when it falls behind. Saliency therefore paces the analysis
@@ -168,11 +171,14 @@ Run    Direction           Length  Halving  Input and output
 
 Each run processes channel 0 and then channel 1 of a row or column before the
 next one. The stripe buffer holds one complex word (44 bits) per channel and
-point, AW x SL x 2 channels, in two ``amv_ram_1r1w`` (16384 x 44 at most).
-Every run writes its results in place. The words read from the stripe buffers,
-the row ring and the buffer that holds channel 0 of the row inverse run are
-registered before any arithmetic, because a large RAM wrapper delivers its word
-late in the cycle (``doc/synthesis.rst``, Memories).
+point, AW x SL x 2 channels, in two staged RAMs of 16384 x 44 bits at most
+(``amv_ram_tree``, 8 groups of 2,048 words behind 2 levels). Every run writes
+its results in place. A run reads the row ring or the stripe buffers 5 cycles
+ahead of the words' arrival and carries the control of each point along with
+the read. The words read from the stripe buffers, the row ring and the buffer
+that holds channel 0 of the row inverse run are registered before any
+arithmetic, because they come from across the macros (``doc/synthesis.rst``,
+Memories).
 
 Phase normalization
 -------------------
@@ -238,6 +244,12 @@ therefore sends AH + 8 extended rows of AW + 8 points to its box filter.
 During run 1 the luma of stripe rows M - 1 to M + O of channel 0 feeds
 ``amv_sobel``, whose output for the own rows is kept in a double-buffered edge
 stripe (2 x 18 x 512 x 13 bits) and sent with the readout.
+
+The saliency buffer and both edge banks are staged RAMs (``amv_ram_tree``, 5
+groups of 2,048 words behind 2 levels), which return a word 5 cycles after its
+read. The readout goes through an 8-word FIFO and issues a read only while the
+words in the FIFO and the reads in flight leave room for it, so a stalled box
+filter loses no word.
 
 Sobel magnitude
 ---------------
@@ -358,14 +370,15 @@ Rate
 
 At 512 x 288 a stripe of one view takes AW (O + 2M) x 2 + AW x 2 SL x 2 +
 AW O x 2 = 108,544 core steps plus one pipeline flush per run, about 110 k
-cycles. A frame of 32 stripes takes about 3.5 M cycles, inside the 4.2 M
+cycles. The flush of each run includes the 5-cycle read latency of the row ring and
+the stripe buffers. A frame of 32 stripes takes about 3.5 M cycles, inside the 4.2 M
 budget. ``make unit-saliency`` measures these figures:
 
 ==========  ================  =================
 Image       Cycles a stripe   Cycles a frame
 ==========  ================  =================
-512 x 288   109,858           3,549,968
-256 x 144   28,418            919,275
+512 x 288   109,874           3,550,484
+256 x 144   28,434            919,748
 ==========  ================  =================
 
 The frame figures include the last readout, box filter and sampler, with the

@@ -228,7 +228,7 @@ cannot meet one, so only the detector depends on the first point.
      - No
      - ``in_ready`` is low in every cycle that reads the lines.
    * - ``amv_qft_stripe`` (``u_stripe0``, ``u_stripe1``)
-     - ``amv_ram_1r1w``
+     - ``amv_ram_tree``
      - No taken word
      - The FFT returns no point of a transform before the transform has been
        fed whole. Channel 0 of a column can be written while channel 1 of
@@ -238,12 +238,12 @@ cannot meet one, so only the detector depends on the first point.
      - No
      - Written at channel 0 outputs and read at channel 1 outputs.
    * - ``amv_qft_stripe`` (``u_saliency``)
-     - ``amv_ram_1r1w``
+     - ``amv_ram_tree``
      - No
      - The inverse row run that writes it waits for the readout to end
        (``RS_HOLD``), and the readout starts only after that run's last write.
    * - ``amv_qft_stripe`` (``u_edge``, 2 banks)
-     - ``amv_ram_1r1w``
+     - ``amv_ram_tree``
      - No taken word
      - Ping-pong banks by stripe parity. A write goes to the bank that the
        readout does not take.
@@ -252,7 +252,7 @@ cannot meet one, so only the detector depends on the first point.
      - No
      - The read pointer is one ahead of the write pointer.
    * - ``amv_saliency`` (``u_ring``)
-     - ``amv_ram_1r1w``
+     - ``amv_ram_tree``
      - No
      - The stripe reads only complete lines from ``ring_first_line`` up, and
        the input fills a line less than 32 lines past ``ring_first_line``.

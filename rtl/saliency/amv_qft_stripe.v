@@ -18,6 +18,8 @@ module amv_qft_stripe (
     out_edge
 );
 
+  `include "amv_sizes.vh"
+
   localparam integer SAL_W = 20;
   localparam integer EDGE_W = 13;
 
@@ -48,6 +50,7 @@ module amv_qft_stripe (
   localparam [5:0] STRIPE_LAST = 6'd31;
   localparam integer S_LATENCY = 7;
   localparam integer PN_LATENCY = 19;
+  localparam integer READ_LATENCY = AMV_SAL_READ_LATENCY;
 
   localparam [1:0] LENGTH_512 = 2'd0;
   localparam [1:0] LENGTH_256 = 2'd1;
@@ -302,34 +305,46 @@ module amv_qft_stripe (
   assign ring_rd_addr = {stripe_view, line_mirror[ROW_W-1:0], feed_point};
   assign sb_rd_addr = {feed_row, feed_col};
 
-  // Stage 1: read data arrives
-  reg               f_valid_s1;
-  reg               f_keep_s1;
-  reg               f_channel_s1;
-  reg               f_zero_s1;
-  reg               f_sobel_s1;
-  wire [WORD_W-1:0] sb_rd_data0;
-  wire [WORD_W-1:0] sb_rd_data1;
+  // Stage 1: read data arrive from the staged RAMs
+  reg  [READ_LATENCY-1:0] f_valid_pipe;
+  reg  [READ_LATENCY-1:0] f_keep_pipe;
+  reg  [READ_LATENCY-1:0] f_sobel_pipe;
+  reg  [READ_LATENCY-1:0] f_channel_pipe;
+  reg  [READ_LATENCY-1:0] f_zero_pipe;
+  wire                    f_valid_s1;
+  wire                    f_keep_s1;
+  wire                    f_channel_s1;
+  wire                    f_zero_s1;
+  wire                    f_sobel_s1;
+  wire [      WORD_W-1:0] sb_rd_data0;
+  wire [      WORD_W-1:0] sb_rd_data1;
+  wire [             1:0] sb_rd_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      f_valid_s1 <= 1'b0;
-      f_keep_s1  <= 1'b0;
-      f_sobel_s1 <= 1'b0;
+      f_valid_pipe <= {READ_LATENCY{1'b0}};
+      f_keep_pipe  <= {READ_LATENCY{1'b0}};
+      f_sobel_pipe <= {READ_LATENCY{1'b0}};
     end else begin
-      f_valid_s1 <= feed_active && !feed_done;
-      f_keep_s1  <= feed_keep;
-      f_sobel_s1 <= feed_keep && feed_sobel;
+      f_valid_pipe <= {f_valid_pipe[READ_LATENCY-2:0], feed_active && !feed_done};
+      f_keep_pipe  <= {f_keep_pipe[READ_LATENCY-2:0], feed_keep};
+      f_sobel_pipe <= {f_sobel_pipe[READ_LATENCY-2:0], feed_keep && feed_sobel};
     end
   end
 
   always @(posedge clk) begin
-    f_channel_s1 <= feed_channel;
-    f_zero_s1    <= feed_zero_row || !feed_keep;
+    f_channel_pipe <= {f_channel_pipe[READ_LATENCY-2:0], feed_channel};
+    f_zero_pipe    <= {f_zero_pipe[READ_LATENCY-2:0], feed_zero_row || !feed_keep};
   end
 
-  // Stage 2: register the read data. A large wrapper delivers its word late
-  // in the cycle, which leaves no room for the pixel arithmetic or a squarer.
+  assign f_valid_s1   = f_valid_pipe[READ_LATENCY-1];
+  assign f_keep_s1    = f_keep_pipe[READ_LATENCY-1];
+  assign f_sobel_s1   = f_sobel_pipe[READ_LATENCY-1];
+  assign f_channel_s1 = f_channel_pipe[READ_LATENCY-1];
+  assign f_zero_s1    = f_zero_pipe[READ_LATENCY-1];
+
+  // Stage 2: register the read data. The words come from across the macro
+  // field, which leaves no room for the pixel arithmetic or a squarer.
   reg              f_valid_s2;
   reg              f_keep_s2;
   reg              f_channel_s2;
@@ -397,38 +412,6 @@ module amv_qft_stripe (
       {14'd0, pix_b}
   ));
 
-  // Stage 3: the point for the core, except in the column inverse run
-  reg                     f_valid_s3;
-  reg                     f_keep_s3;
-  reg signed [DATA_W-1:0] f_re_s3;
-  reg signed [DATA_W-1:0] f_im_s3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      f_valid_s3 <= 1'b0;
-      f_keep_s3  <= 1'b0;
-    end else begin
-      f_valid_s3 <= f_valid_s2 && (run != RUN_COLS_INV);
-      f_keep_s3  <= f_keep_s2;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (f_zero_s2) begin
-      f_re_s3 <= {DATA_W{1'b0}};
-      f_im_s3 <= {DATA_W{1'b0}};
-    end else if (run == RUN_ROWS) begin
-      f_re_s3 <= f_channel_s2 ? chan1_re : {DATA_W{1'b0}};
-      f_im_s3 <= f_channel_s2 ? chan1_im : chan0_im;
-    end else if (f_channel_s2) begin
-      f_re_s3 <= sb_data1_s2[WORD_W-1:DATA_W];
-      f_im_s3 <= sb_data1_s2[DATA_W-1:0];
-    end else begin
-      f_re_s3 <= sb_data0_s2[WORD_W-1:DATA_W];
-      f_im_s3 <= sb_data0_s2[DATA_W-1:0];
-    end
-  end
-
   // Phase spectrum for the column inverse run
   wire                         pn_valid;
   wire signed [    DATA_W-1:0] pn_a0;
@@ -437,10 +420,6 @@ module amv_qft_stripe (
   wire signed [    DATA_W-1:0] pn_b1;
   reg         [PN_LATENCY-1:0] pn_keep_pipe;
   reg         [PN_LATENCY-1:0] pn_channel_pipe;
-  reg                          pn_valid_s3;
-  reg                          pn_keep_s3;
-  reg signed  [    DATA_W-1:0] pn_re_s3;
-  reg signed  [    DATA_W-1:0] pn_im_s3;
 
   amv_phase_norm u_phase_norm (
       .clk      (clk),
@@ -460,35 +439,59 @@ module amv_qft_stripe (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pn_keep_pipe <= {PN_LATENCY{1'b0}};
-      pn_valid_s3  <= 1'b0;
-      pn_keep_s3   <= 1'b0;
     end else begin
       pn_keep_pipe <= {pn_keep_pipe[PN_LATENCY-2:0], f_keep_s2};
-      pn_valid_s3  <= pn_valid;
-      pn_keep_s3   <= pn_keep_pipe[PN_LATENCY-1];
     end
   end
 
   always @(posedge clk) begin
     pn_channel_pipe <= {pn_channel_pipe[PN_LATENCY-2:0], f_channel_s2};
-    pn_re_s3 <= pn_channel_pipe[PN_LATENCY-1] ? pn_a1 : pn_a0;
-    pn_im_s3 <= pn_channel_pipe[PN_LATENCY-1] ? pn_b1 : pn_b0;
+  end
+
+  // Stage 3: the point for the core, from the feed or the phase spectrum. One
+  // register drives each core input, so that no select sits behind it.
+  reg                     in_valid_s3;
+  reg                     in_keep_s3;
+  reg signed [DATA_W-1:0] in_re_s3;
+  reg signed [DATA_W-1:0] in_im_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_s3 <= 1'b0;
+      in_keep_s3  <= 1'b0;
+    end else begin
+      in_valid_s3 <= pn_valid || (f_valid_s2 && (run != RUN_COLS_INV));
+      in_keep_s3  <= pn_valid ? pn_keep_pipe[PN_LATENCY-1] : f_keep_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pn_valid) begin
+      in_re_s3 <= pn_channel_pipe[PN_LATENCY-1] ? pn_a1 : pn_a0;
+      in_im_s3 <= pn_channel_pipe[PN_LATENCY-1] ? pn_b1 : pn_b0;
+    end else if (f_zero_s2) begin
+      in_re_s3 <= {DATA_W{1'b0}};
+      in_im_s3 <= {DATA_W{1'b0}};
+    end else if (run == RUN_ROWS) begin
+      in_re_s3 <= f_channel_s2 ? chan1_re : {DATA_W{1'b0}};
+      in_im_s3 <= f_channel_s2 ? chan1_im : chan0_im;
+    end else if (f_channel_s2) begin
+      in_re_s3 <= sb_data1_s2[WORD_W-1:DATA_W];
+      in_im_s3 <= sb_data1_s2[DATA_W-1:0];
+    end else begin
+      in_re_s3 <= sb_data0_s2[WORD_W-1:DATA_W];
+      in_im_s3 <= sb_data0_s2[DATA_W-1:0];
+    end
   end
 
   // FFT core, always drained at once
   wire                     fft_in_valid;
   wire                     fft_in_ready;
-  wire                     fft_in_keep;
-  wire signed [DATA_W-1:0] fft_in_re;
-  wire signed [DATA_W-1:0] fft_in_im;
   wire                     fft_out_valid;
   wire signed [DATA_W-1:0] fft_out_re;
   wire signed [DATA_W-1:0] fft_out_im;
 
-  assign fft_in_valid = f_valid_s3 || pn_valid_s3;
-  assign fft_in_keep = pn_valid_s3 ? pn_keep_s3 : f_keep_s3;
-  assign fft_in_re = pn_valid_s3 ? pn_re_s3 : f_re_s3;
-  assign fft_in_im = pn_valid_s3 ? pn_im_s3 : f_im_s3;
+  assign fft_in_valid = in_valid_s3;
 
   amv_fft u_fft (
       .clk        (clk),
@@ -499,9 +502,9 @@ module amv_qft_stripe (
       .fft_halve  (fft_halve),
       .in_valid   (fft_in_valid),
       .in_ready   (fft_in_ready),
-      .in_keep    (fft_in_keep),
-      .in_re      (fft_in_re),
-      .in_im      (fft_in_im),
+      .in_keep    (in_keep_s3),
+      .in_re      (in_re_s3),
+      .in_im      (in_im_s3),
       .out_valid  (fft_out_valid),
       .out_ready  (1'b1),
       .out_re     (fft_out_re),
@@ -560,32 +563,40 @@ module amv_qft_stripe (
   assign run_done = out_all && !feed_active;
 
   // Stripe buffer, one RAM per channel
-  amv_ram_1r1w #(
-      .WIDTH (WORD_W),
-      .DEPTH (1 << ADDR_W),
-      .ADDR_W(ADDR_W)
+  amv_ram_tree #(
+      .WIDTH      (WORD_W),
+      .DEPTH      (1 << ADDR_W),
+      .ADDR_W     (ADDR_W),
+      .GROUP_DEPTH(AMV_SAL_GROUP_DEPTH),
+      .LEVELS     (AMV_SAL_LEVELS)
   ) u_stripe0 (
-      .clk    (clk),
-      .wr_en  (sb_wr_en && !out_channel),
-      .wr_addr(sb_wr_addr),
-      .wr_data({fft_out_re, fft_out_im}),
-      .rd_en  (feed_active && (run != RUN_ROWS)),
-      .rd_addr(sb_rd_addr),
-      .rd_data(sb_rd_data0)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (sb_wr_en && !out_channel),
+      .wr_addr (sb_wr_addr),
+      .wr_data ({fft_out_re, fft_out_im}),
+      .rd_en   (feed_active && (run != RUN_ROWS)),
+      .rd_addr (sb_rd_addr),
+      .rd_data (sb_rd_data0),
+      .rd_valid(sb_rd_valid[0])
   );
 
-  amv_ram_1r1w #(
-      .WIDTH (WORD_W),
-      .DEPTH (1 << ADDR_W),
-      .ADDR_W(ADDR_W)
+  amv_ram_tree #(
+      .WIDTH      (WORD_W),
+      .DEPTH      (1 << ADDR_W),
+      .ADDR_W     (ADDR_W),
+      .GROUP_DEPTH(AMV_SAL_GROUP_DEPTH),
+      .LEVELS     (AMV_SAL_LEVELS)
   ) u_stripe1 (
-      .clk    (clk),
-      .wr_en  (sb_wr_en && out_channel),
-      .wr_addr(sb_wr_addr),
-      .wr_data({fft_out_re, fft_out_im}),
-      .rd_en  (feed_active && (run != RUN_ROWS)),
-      .rd_addr(sb_rd_addr),
-      .rd_data(sb_rd_data1)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (sb_wr_en && out_channel),
+      .wr_addr (sb_wr_addr),
+      .wr_data ({fft_out_re, fft_out_im}),
+      .rd_en   (feed_active && (run != RUN_ROWS)),
+      .rd_addr (sb_rd_addr),
+      .rd_data (sb_rd_data1),
+      .rd_valid(sb_rd_valid[1])
   );
 
   // Keep channel 0 of the row inverse run until channel 1 of the same bin comes out
@@ -698,21 +709,26 @@ module amv_qft_stripe (
   wire [ADDR_W-1:0] ro_addr;
   wire              ro_read;
   wire [ SAL_W-1:0] ro_sal;
+  wire              ro_valid;
 
   assign sal_wr_addr = sq_addr_pipe[S_LATENCY-2];
 
-  amv_ram_1r1w #(
-      .WIDTH (SAL_W),
-      .DEPTH (OWN_DEPTH),
-      .ADDR_W(ADDR_W)
+  amv_ram_tree #(
+      .WIDTH      (SAL_W),
+      .DEPTH      (OWN_DEPTH),
+      .ADDR_W     (ADDR_W),
+      .GROUP_DEPTH(AMV_SAL_GROUP_DEPTH),
+      .LEVELS     (AMV_SAL_LEVELS)
   ) u_saliency (
-      .clk    (clk),
-      .wr_en  (sq_valid_pipe[S_LATENCY-2]),
-      .wr_addr(sal_wr_addr),
-      .wr_data(sal_s7),
-      .rd_en  (ro_read),
-      .rd_addr(ro_addr),
-      .rd_data(ro_sal)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (sq_valid_pipe[S_LATENCY-2]),
+      .wr_addr (sal_wr_addr),
+      .wr_data (sal_s7),
+      .rd_en   (ro_read),
+      .rd_addr (ro_addr),
+      .rd_data (ro_sal),
+      .rd_valid(ro_valid)
   );
 
   // Sobel on the luma of stripe rows M - 1 to M + O during the row run
@@ -723,6 +739,7 @@ module amv_qft_stripe (
   reg  [ ROW_W-1:0] edge_row;
   reg               edge_parity;
   wire [EDGE_W-1:0] ro_edge_bank    [0:1];
+  wire [       1:0] ro_edge_valid;
 
   amv_sobel u_sobel (
       .clk        (clk),
@@ -763,36 +780,42 @@ module amv_qft_stripe (
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_edge
-      amv_ram_1r1w #(
-          .WIDTH (EDGE_W),
-          .DEPTH (OWN_DEPTH),
-          .ADDR_W(ADDR_W)
+      amv_ram_tree #(
+          .WIDTH      (EDGE_W),
+          .DEPTH      (OWN_DEPTH),
+          .ADDR_W     (ADDR_W),
+          .GROUP_DEPTH(AMV_SAL_GROUP_DEPTH),
+          .LEVELS     (AMV_SAL_LEVELS)
       ) u_edge (
-          .clk    (clk),
-          .wr_en  (sobel_out_valid && (edge_parity == bank)),
-          .wr_addr({edge_row, edge_col}),
-          .wr_data(sobel_edge),
-          .rd_en  (ro_read),
-          .rd_addr(ro_addr),
-          .rd_data(ro_edge_bank[bank])
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .wr_en   (sobel_out_valid && (edge_parity == bank)),
+          .wr_addr ({edge_row, edge_col}),
+          .wr_data (sobel_edge),
+          .rd_en   (ro_read),
+          .rd_addr (ro_addr),
+          .rd_data (ro_edge_bank[bank]),
+          .rd_valid(ro_edge_valid[bank])
       );
     end
   endgenerate
 
   // Readout of extended rows: four mirrored rows before stripe 0 and after stripe 15
-  reg  [ROW_W-1:0] ro_step;
-  reg  [  COL_W:0] ro_point;
-  wire [ROW_W-1:0] ro_steps_last;
-  wire [ROW_W-1:0] ro_own_step;
-  wire [ROW_W-1:0] ro_row;
-  wire [COL_W-1:0] ro_col;
-  wire [  COL_W:0] ro_point_last;
-  wire [      3:0] ro_fifo_level;
-  wire             ro_fifo_ready;
-  reg              ro_pending;
-  reg              ro_view_s1;
-  reg              ro_parity_s1;
-  wire [     33:0] ro_fifo_out;
+  reg  [       ROW_W-1:0] ro_step;
+  reg  [         COL_W:0] ro_point;
+  wire [       ROW_W-1:0] ro_steps_last;
+  wire [       ROW_W-1:0] ro_own_step;
+  wire [       ROW_W-1:0] ro_row;
+  wire [       COL_W-1:0] ro_col;
+  wire [         COL_W:0] ro_point_last;
+  wire [             3:0] ro_fifo_level;
+  wire                    ro_fifo_ready;
+  reg  [             2:0] ro_in_flight;
+  reg  [READ_LATENCY-1:0] ro_view_pipe;
+  reg  [READ_LATENCY-1:0] ro_parity_pipe;
+  wire                    ro_view_out;
+  wire                    ro_parity_out;
+  wire [            33:0] ro_fifo_out;
 
   assign ro_steps_last = own_rows - 5'd1 + ((readout_k == 4'd0) ? 5'd4 : 5'd0) +
       ((readout_k == 4'd15) ? 5'd4 : 5'd0);
@@ -804,7 +827,8 @@ module amv_qft_stripe (
       (ro_point > {1'b0, width_last} + 10'd4) ?
       width_last + width_last + 9'd5 - ro_point[COL_W-1:0] : ro_point[COL_W-1:0] - 9'd4;
   assign ro_addr = {ro_row, ro_col};
-  assign ro_read = readout_busy && (ro_fifo_level < 4'd6);
+  // Read only while the FIFO has room for every read in flight
+  assign ro_read = readout_busy && ({1'b0, ro_fifo_level} + {2'b00, ro_in_flight} < 5'd8);
   assign readout_last = (ro_step == ro_steps_last) && (ro_point == ro_point_last);
 
   always @(posedge clk or negedge rst_n) begin
@@ -815,9 +839,13 @@ module amv_qft_stripe (
       readout_parity <= 1'b0;
       ro_step        <= {ROW_W{1'b0}};
       ro_point       <= {(COL_W + 1) {1'b0}};
-      ro_pending     <= 1'b0;
+      ro_in_flight   <= 3'd0;
     end else begin
-      ro_pending <= ro_read;
+      if (ro_read && !ro_valid) begin
+        ro_in_flight <= ro_in_flight + 1'b1;
+      end else if (!ro_read && ro_valid) begin
+        ro_in_flight <= ro_in_flight - 1'b1;
+      end
       if (rs_state == RS_DRAIN && run == RUN_ROWS_INV && run_done && s_idle) begin
         readout_busy   <= 1'b1;
         readout_k      <= stripe_k;
@@ -840,9 +868,12 @@ module amv_qft_stripe (
   end
 
   always @(posedge clk) begin
-    ro_view_s1   <= readout_view;
-    ro_parity_s1 <= readout_parity;
+    ro_view_pipe   <= {ro_view_pipe[READ_LATENCY-2:0], readout_view};
+    ro_parity_pipe <= {ro_parity_pipe[READ_LATENCY-2:0], readout_parity};
   end
+
+  assign ro_view_out   = ro_view_pipe[READ_LATENCY-1];
+  assign ro_parity_out = ro_parity_pipe[READ_LATENCY-1];
 
   amv_sync_fifo #(
       .WIDTH (1 + SAL_W + EDGE_W),
@@ -851,9 +882,9 @@ module amv_qft_stripe (
   ) u_readout_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (ro_pending),
+      .in_valid (ro_valid),
       .in_ready (ro_fifo_ready),
-      .in_data  ({ro_view_s1, ro_sal, ro_edge_bank[ro_parity_s1]}),
+      .in_data  ({ro_view_out, ro_sal, ro_edge_bank[ro_parity_out]}),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data (ro_fifo_out),
@@ -865,7 +896,7 @@ module amv_qft_stripe (
   assign out_edge  = ro_fifo_out[EDGE_W-1:0];
 
   wire unused_qft;
-  assign unused_qft = ^{fft_in_ready, sobel_in_ready, ro_fifo_ready, line_mirror[COL_W-1:ROW_W],
+  assign unused_qft = ^{fft_in_ready, sb_rd_valid, ro_edge_valid, sobel_in_ready, ro_fifo_ready, line_mirror[COL_W-1:ROW_W],
                        line_mirror_high[COL_W]};
 
 endmodule
