@@ -166,10 +166,10 @@ measurements below have targets of their own.
 | `vin_tready` low at the start of frame after a 256x144 frame on the 360-row panel that follows a frame without a solve | 16 cycles | 5 cycles up to the take of its eighth pixel, 8 up to the end of its line 0 (170,848 and 170,851 before the rows below the image were allowed at once) | `make inline-cut_resize` |
 | `vin_tready` low at the four starts of frame of `inline-trunc_resize`: two 320x180 frames, an early start of frame with a change to 256x144, and a normal 256x144 frame after it | 16 cycles, and 4,096 in all after the early one | 5, 5, 15 (18 in all) and 5 cycles up to the eighth pixel, where the last was 170,851 up to the end of line 0 before | `make inline-trunc_resize` |
 | Output frames of the memory-to-memory build against the model, 320x180 clip, 32x18 grid, nine views | bit-exact | 0 wrong pixels, 99.96 % of subpixels within 2 codes of float64 | `make top-e2e_frames`, `make top-e2e_baseline2` |
-| Core clock worst slack at the slow corner, memory-to-memory build (5.16 M cells, 867,375 registers, 12,863 macros, 3.68 M um2) | 0 ps | -10 ps by the layout estimate, on the enable pin of a register-file macro inside a RAM wrapper timed against the share of the period guessed at the wrapper border (doc/synthesis.rst, Results) | `make synth` on commit 332badb |
-| Core clock worst slack at the slow corner, inline build (5.14 M cells, 863,931 registers, 12,852 macros, 3.71 M um2) | 0 ps | -10 ps, on the same kind of path | `make synth` on commit 332badb |
-| Panel clock worst slack at the slow corner, inline build | 0 ps | +353 ps before repair | `make synth` on commit 332badb |
-| Paths between `clk` and `panel_clk` against their maximum delay of 1,667 ps, inline build | 0 ps or more | +1,007 ps (77 paths) from `clk` to `panel_clk` and +1,445 ps (15 paths) back in synthesis, +895.7 ps and +908.8 ps in the layout of `amv_panel_out` | `make synth` on commit 332badb, `make pnr UNITS=amv_panel_out` on commit 35267e2 |
+| Core clock worst slack at the slow corner, memory-to-memory build (5.14 M cells, 868,513 registers, 12,863 macros, 3.68 M um2) | 0 ps | -10 ps by the layout estimate, on the enable pin of a register-file macro inside a RAM wrapper timed against the share of the period guessed at the wrapper border (doc/synthesis.rst, Results) | `make synth` on commit 5cd9621 |
+| Core clock worst slack at the slow corner, inline build (5.13 M cells, 865,054 registers, 12,852 macros, 3.70 M um2) | 0 ps | -10 ps, on the same kind of path | `make synth` on commit 5cd9621 |
+| Panel clock worst slack at the slow corner, inline build | 0 ps | +302.6 ps before repair | `make synth` on commit 5cd9621 |
+| Paths between `clk` and `panel_clk` against their maximum delay of 1,667 ps, inline build | 0 ps or more | +1,007.3 ps (77 paths) from `clk` to `panel_clk` and +1,444.9 ps (15 paths) back in synthesis, PANELOUT in the layout of `amv_panel_out` and INLINETOP in that of the own logic of `amv_inline_top` | `make synth` and `make pnr` on commit 5cd9621 |
 | Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL (with the same black boxes for a unit laid out as its own logic) | every unit | FIGURE of 66 units: 49 laid out whole and 17 as their own logic, seven of them at reduced sizes (doc/synthesis.rst, Layout) | `make pnr` on commit FIGURE |
 | Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup FIGURE ps (FIGURE, slow), hold FIGURE ps (FIGURE, fast) | `make pnr` on commit FIGURE |
 | Long tests of `dv/tests_long.txt`, random start state, every checker bound | every test passes | 34 of 34 passed, 3,936 s wall and 282 processor-minutes at four tests at a time beside synthesis. After the FIFO's read pointer change, `inline-por`, `inline-sink_random`, `inline-core_reset_video` and `unit-render_stage_inline` passed again on commit 166d704 | `make test-long TEST_JOBS=4` on commit 4cc9cc1 |
@@ -194,10 +194,10 @@ current tree and the weaknesses found so far. The verification plan
 | Twice the baseline inline at 1080p | Restriction | At a vertical step of 2 the token and throttle rules accept at most 16, 18, 20 and 22 rows at delays of 10, 11, 12 and 13 to 16 lines. At 1080p and a `SIGMA2_DISP` of 417, views at twice the baseline (-0.5 to 1.5 at baseline scale 2) need a margin of 27 rows for a keystone of 11 pixels by the model, so the inline build renders them only up to a keystone of 8 pixels (21 rows), at a delay of at least 13 lines (doc/interface.rst, Supported range of the inline build). The 320x180 `baseline2` tests are not affected. |
 | Delay and margin rules | Restriction | The token rule takes every line offset, so at a vertical step with few trailing zero bits (0x1555, 0x2001) it refuses a few pairs that a short frame would not make wait. The throttle rule keeps one line period more than a render at full rate needs: the model's full-rate timing (`make model-test`, `test_inline.py`) finds 11 refused edge pairs, such as 14 lines and 23 rows at a step of 2, at which the held row ends in the line period in which its first dependent row is granted. |
 | Warp stretch | Restriction | The configuration check refuses a panel step above 0x6B1F across or 0x6690 down (code 9), where an unwarped splat's 3 sigma leaves the bounding box. A warp that stretches splats further cannot be refused at configuration time, and such a frame is rendered with its boxes clipped, outside the range in which the output meets the float64 target (doc/interface.rst, Panel step limits). |
-| Core clock | Missed timing | `make synth` on commit 332badb gives -10 ps in both builds by the layout estimate, as on commits 4cc9cc1, 35267e2 and bc1bc26 (best figure after -111 ps, -30 ps and -39 ps in earlier runs). The latest path runs from a read enable to the enable pin of a fakeregfile_32x46 inside a RAM wrapper, timed against the share of the period that synthesis guesses for the wrapper border, and every unit that holds such a wrapper meets setup in layout (doc/synthesis.rst, Results). |
+| Core clock | Missed timing | `make synth` on commit 5cd9621 gives -10 ps in both builds by the layout estimate, as on commits 332badb, 4cc9cc1, 35267e2 and bc1bc26 (best figure after -111 ps, -30 ps and -39 ps in earlier runs). The latest path runs from a read enable to the enable pin of a fakeregfile_32x46 inside a RAM wrapper, timed against the share of the period that synthesis guesses for the wrapper border. In layout the own logic of `amv_saliency` and of `amv_qft_stripe`, which hold the largest unstaged RAM wrappers, miss setup by far (see Place and route). |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. In layout the units that hold them meet setup at the slow corner with 20 ps to 143 ps (`make pnr`). |
 | LDLT lanes at full size | Missed timing in layout | `amv_ldlt_lanes` at 112 lanes routes with no violation and is proved equal to its RTL, but misses setup by 163.1 ps from the lane bank's read register to the `operand_a` output behind its 667 ps output budget. `make pnr` lays out the 32-lane form, which passes. |
-| Place and route | Partly run | `make pnr` lays out every module of both builds except `amv_m2m_top`, which holds no register, and FIGURE of its 66 units pass every check on commit FIGURE (doc/synthesis.rst, Layout). Seven units are laid out at reduced sizes, among them the L1 cache at 32 of its 64 entries and the window's own logic at 8 of its 32 banks, so the full-size L1 cache, window and map store (47,927 cells) are not laid out. A unit laid out alone takes its default parameters, which are not always those that its parent gives it. The units are not assembled into one layout, so a path from one unit to another is timed in layout only against the port budgets. |
+| Place and route | Missed in layout | `make pnr` lays out every module of both builds except `amv_m2m_top`, which holds no register, as UNITCOUNT units, and fails. On commit 5cd9621 PASSCOUNT units pass every check and three miss (doc/synthesis.rst, Layout). The own logic of `amv_saliency` misses setup by 1,102.8 ps at the slow corner and 334.3 ps at the fast corner on the read of its 32,768-word row ring, a RAM wrapper of 512 fakeregfile_64x64 whose read data passes an OR tree over every macro row to the stripe. The own logic of `amv_qft_stripe` misses setup by 793.1 ps and 97.1 ps and hold by 10.0 ps at the fast corner on the reads of its stripe buffers (2 x 476 fakeregfile_64x64) into the FFT. These RAMs are not staged as the window banks and the map store are, and putting them behind `amv_ram_tree` changes the read latency of the stripe pipeline. The own logic of `amv_window`, at 8 banks, misses setup by 23.3 ps on the per-bank round-robin pick from the port queues' `head_valid` to their `pop` (55.2 ps at 8 banks with full retire queues), misses hold by 0.4 ps at the fast corner, and its equivalence check ends undecided (exit 2, no relation found between the registers) at both reduced sizes tried. Seven units are laid out at reduced sizes, so the full-size L1 cache, window and map store (47,927 cells) are not laid out, and a box that its parent instantiates with other parameters than its defaults is laid out only at its defaults. The units are not assembled into one layout, so a path from one unit to another is timed in layout only against the port budgets of each part. |
 | Gate-level top-level test | Not run | `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render, runs the whole netlist at about 16 cycles per processor second, about 21 hours for its 1.19 M cycles, and has not been run to its end. On the netlist of commit 332badb, as on that of 4cc9cc1, `make gate-reset`, `make gate-core_reset` and `make gate-reg_reset` pass and `make gate-reset-probe` fails as it must. The other short gate-level tests (`make gate-reg_rw` and eight more) passed on the netlist of commit bc1bc26 and were not run again (doc/verification.rst, Gate-level results). |
 | Formal proofs | Bounded proofs | `make formal` runs 24 proofs with a limit of 600 s each and fails on a failure, an undecided proof or a time-out. Bounded only: the window's ownership and bank order at 20 cycles (no discard or second frame), the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. The window's `order` task comes nearest to its limit on a loaded machine. |
 | Staged RAM internals | Weakness | The window bank checker does not see the registers inside `amv_ram_tree`. The bank proof and `make unit-ram_tree` check them. |
