@@ -910,8 +910,10 @@ builds.
 In earlier runs, one unit at a time on three threads, each unit of 40,000
 cells or fewer took up to about 2.5 GB and less than 8 minutes of layout, and
 the reduced L1 cache took 4.0 GB, 40 minutes of layout and 22 minutes of
-equivalence check. A whole ``make pnr`` at the default of 4 units at once on
-8 cores took FIGURE hours of wall clock and FIGURE GB of memory at its peak.
+equivalence check. A whole ``make pnr`` has not yet run to its end in one call on the current
+tree (see *Results*). With the own logic of the parents laid out, the units
+of ``amv_qft_stripe`` and the reduced L1 cache are the longest, at about 160
+and 35 minutes of layout on one and two threads.
 
 The results of a unit go to ``build/pnr/<unit>/``:
 
@@ -1026,86 +1028,114 @@ the 8 macros of ``amv_line_buffer`` routed with no violation.
 Results
 ~~~~~~~
 
-Measured by ``make pnr``, one unit at a time on two or three threads, on a
-machine shared with other jobs. Each row names the make target and the commit
-of the tree that was laid out. "Cells (syn)" is the cell count after
-synthesis, "Cells" the standard cells of the routed unit without fill and tap
-cells, and the area includes the macros. Slacks are in ps, at the slow (WC)
-and fast (BC) corners, with the port budgets timed from the routed tree. The
-units of ``pnr/parameters.txt`` are given at the sizes of that file, and the
-units of ``pnr/glue.txt`` as their own logic. A row of commit df383d0 was laid
-out from the tree of that commit. A row whose commit is not recorded keeps the
-figures of an earlier ``make pnr`` run. Going by the commit history, the RTL
-of those units has changed since that run only by the RAM wrapper's
-``READ_EVERY_CYCLE`` parameter, whose default leaves the wrapper's logic as it
-was, and by the change of the register file macros. Rows of commit c13da67
-were laid out without a limit on clock skew, and rows of commit a7b92d6 with
-the skew of the clock tree held to 100 ps. Rows of commits fe1d24f, 13cb7a9
-and 6791c84 were laid out with the same limit and with their large RAMs staged
-(see *Staged RAM*). A unit whose router ended with open nets, or that was
-stopped during routing, has no report, and its violations are the last count
-in the router's log.
+Measured by ``make pnr``, on a machine shared with other jobs. Each row
+names the commit of the tree that was laid out. "Cells (syn)" is the cell
+count after synthesis, "Cells" the standard cells of the routed unit without
+fill and tap cells, and the area includes the macros. Slacks are in ps, at
+the slow (WC) and fast (BC) corners, with the port budgets timed from the
+routed tree. The units of ``pnr/parameters.txt`` are given at the sizes of
+that file, and the units of ``pnr/glue.txt`` as their own logic.
 
-=========================  ===========  =======  ==========  ==========  =======  ==========  =======  ==========  ===========  =========  ============  ========================================
-Unit                       Cells (syn)  Cells    Area (um2)  Setup WC    Hold WC  Setup BC    Hold BC  Violations  Equivalence  Result     Commit        Make target
-=========================  ===========  =======  ==========  ==========  =======  ==========  =======  ==========  ===========  =========  ============  ========================================
-``amv_watchdog``           232          362      41          +231.5      +70.5    +601.0      +18.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_watchdog``
-``amv_unpack``             516          1,206    131         +156.7      +45.6    +571.2      +19.8    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_unpack``
-``amv_sobel``              897          2,637    2,115       +64.6       +49.7    +174.5      +17.0    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_sobel``
-``amv_stream_in``          1,474        2,822    325         +354.8      +48.0    +657.0      +19.3    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_stream_in``
-``amv_fp_mul``             1,749        2,483    306         +40.7       +48.0    +509.4      +19.1    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_fp_mul``
-``amv_axi_rd_arb``         1,836        5,390    560         +9.8        +47.6    +144.8      +18.4    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_axi_rd_arb``
-``amv_line_buffer``        2,088        4,891    27,647      +56.3       +51.8    +181.4      +7.4     0           Proved       Pass       df383d0       ``make pnr UNITS=amv_line_buffer``
-``amv_scene_cut``          12,940       67,121   80,092      +177.4      +60.5    +565.1      +10.7    0           Proved       Pass       13cb7a9       ``make pnr UNITS=amv_scene_cut``
-``amv_box_filter``         3,794        24,621   35,460      +65.8       +49.4    +174.9      +13.2    0           Proved       Pass       a7b92d6       ``make pnr UNITS=amv_box_filter``
-``amv_panel_out``          2,924        5,102    644         +27.7       +57.8    +164.7      +18.6    0           Proved       Pass       35267e2       ``make pnr UNITS=amv_panel_out``
-``amv_axi_guard``          3,088        9,390    1,004       +47.5       +53.2    +168.8      +18.0    0           Proved       Pass       4cc9cc1       ``make pnr UNITS=amv_axi_guard``
-``amv_axi_wr_arb``         3,121        8,638    880         +15.9       +56.6    +148.7      +14.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_axi_wr_arb``
-``amv_solver_ly_write``    3,877        12,521   1,858       +33.6       +63.1    +168.8      +14.0    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_solver_ly_write``
-``amv_frame_fetch``        4,575        11,711   1,883       +39.8       +43.1    +558.5      +18.4    0           Proved       Pass       332badb       ``make pnr UNITS=amv_frame_fetch``
-``amv_frame_writer``       6,636        13,845   2,287       +64.6       +63.4    +558.0      +16.0    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_frame_writer``
-``amv_fp_recip``           7,847        13,715   1,703       +61.7       +61.2    +550.7      +18.4    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_fp_recip``
-``amv_ldlt_record``        7,919        15,845   3,685       +334.4      +61.8    +633.5      +17.5    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_ldlt_record``
-``amv_solver_ly_read``     9,258        21,013   6,067       +68.8       +50.8    +181.3      +16.8    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_solver_ly_read``
-``amv_frame_sched``        9,666        28,748   3,014       +19.5       +24.4    +157.2      +12.3    0           Proved       Pass       4cc9cc1       ``make pnr UNITS=amv_frame_sched``
-``amv_solver_warp_write``  9,582        17,637   2,125       +27.1       +44.5    +166.2      +16.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_solver_warp_write``
-``amv_normalize``          11,579       17,144   2,080       +31.7       +56.6    +162.1      +17.8    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_normalize``
-``amv_regs``               13,091       24,056   2,999       +67.5       +21.8    +180.7      +14.5    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_regs``
-``amv_scaler``             14,474       29,408   14,532      +32.8       +60.1    +497.3      +14.2    0           Proved       Pass       a7b92d6       ``make pnr UNITS=amv_scaler``
-``amv_grid_sample``        14,312       25,591   8,122       +54.9       +54.2    +497.6      +15.7    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_grid_sample``
-``amv_features``           34,357       86,672   63,268      +86.3       +43.6    +469.8      +12.7    0           Proved       Pass       a7b92d6       ``make pnr UNITS=amv_features``
-``amv_binner``             39,681       86,072   54,469      +26.2       +60.5    +519.6      +11.2    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_binner``
-``amv_asm_core``           36,621       60,299   12,373      +76.3       +42.9    +554.9      +10.5    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_asm_core``
-``amv_asm_feeder``         38,161       88,558   12,871      +29.5       +30.3    +479.1      +16.1    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_asm_feeder``
-``amv_matcher``            28,066       66,922   35,419      +14.3       +63.3    +186.2      +16.7    0           Proved       Pass       a7b92d6       ``make pnr UNITS=amv_matcher``
-``amv_ewa_lattice``        979          2,129    251         +459.0      +56.1    +709.6      +17.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_ewa_lattice``
-``amv_ewa_mul``            1,020        1,603    185         +20.1       +61.9    +495.9      +17.7    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_ewa_mul``
-``amv_ewa_lane``           8,813        12,804   1,547       +4.2        +36.5    +501.4      +16.7    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_ewa_lane``
-``amv_warp_fetch``         3,913        11,877   6,855       +57.9       +76.4    +534.4      +19.9    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_warp_fetch``
-``amv_warp_axis``          10,799       16,805   2,176       +29.5       +55.0    +503.8      +16.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_warp_axis``
-``amv_warp_view``          8,811        14,238   1,808       +13.2       +47.5    +500.6      +16.6    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_warp_view``
-``amv_map_store``          16,793       49,109   49,950      +47.2       +69.2    +174.5      +6.7     0           Proved       Pass       6791c84       ``make pnr UNITS=amv_map_store``
-``amv_window_queue``       1,341        2,512    304         +161.7      +39.4    +573.5      +19.7    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_window_queue``
-``amv_window_sums``        16,321       37,901   4,862       +50.7       +45.2    +677.0      +16.4    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_window_sums``
-``amv_window_port``        25,656       46,150   5,569       +14.8       +45.2    +156.9      +16.0    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_window_port``
-``amv_window_bank``        26,958       97,062   135,405     +109.9      +86.9    +458.3      +3.0     0           Proved       Pass       fe1d24f       ``make pnr UNITS=amv_window_bank``
-``amv_phase_norm``         15,969       24,652   3,115       +27.3       +36.7    +511.0      +16.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_phase_norm``
-``amv_sal_mul``            1,395        1,963    236         +21.9       +67.6    +499.2      +18.9    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_sal_mul``
-``amv_fft_stage``          6,378        8,810    2,007       +42.5       +51.0    +495.4      +17.4    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_fft_stage``
-``amv_pcs_lane``           2,740        4,313    511         +143.2      +48.8    +736.0      +18.8    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_pcs_lane``
-``amv_pcs_dot``            25,696       36,650   4,696       +111.7      +49.5    +675.6      +16.3    0           Proved       Pass       c13da67       ``make pnr UNITS=amv_pcs_dot``
-``amv_fp_pack``            954          1,666    203         +23.8       +51.5    +518.6      +18.5    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_fp_pack``
-``amv_fp_to_fixed``        401          753      81          +321.7      +49.5    +738.6      +19.4    0           Proved       Pass       not recorded  ``make pnr UNITS=amv_fp_to_fixed``
-``amv_ldlt_lanes``         20,552       55,468   9,177       +63.6       +44.2    +513.2      +19.3    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_ldlt_lanes``
-``amv_l1_cache``           182,369      276,753  31,166      +53.8       +32.2    +514.0      +17.0    0           Proved       Pass       df383d0       ``make pnr UNITS=amv_l1_cache``
-=========================  ===========  =======  ==========  ==========  =======  ==========  =======  ==========  ===========  =========  ============  ========================================
+All rows come from layouts with the settings of the current tree. A whole
+``make pnr`` was started on commit 5cd9621. It stopped when the disk of the
+machine filled, the units that had not finished were started again from the
+same tree, and its rows of that commit are from those two calls. Rows of commit c05b827 are from runs of the same units one after
+another earlier in that work, before the own logic of the parents was laid
+out, and the RTL of those units has not changed since. The rows of
+``amv_binner``, ``amv_ram_tree``, ``amv_asm_feeder`` and
+``amv_asm_feed_words`` come from runs of those units alone while their split
+was made (commits 1e663b8, 34ece8f and 0225bf6). ``amv_ewa_lane`` (commit
+8092008) and ``amv_warp_fetch`` (commit 6d794f3) were laid out after the
+change of their ports, and ``amv_window`` (bb4e3bf) after the change of its
+round-robin pick. ``amv_saliency`` and ``amv_qft_stripe`` were laid out from
+the commits that staged their RAMs, ada02d3 and b802a44, and were not laid
+out again from the merged tree. The figures of ``amv_ewa_lane`` after the
+change do not include its area, which that run did not record.
+
+=============================  ===========  =======  ==========  ========  =======  ========  =======  ==========  ===========  ======  =======
+Unit                           Cells (syn)  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Violations  Equivalence  Result  Commit
+=============================  ===========  =======  ==========  ========  =======  ========  =======  ==========  ===========  ======  =======
+``amv_watchdog``               232          362      41          +231.5    +70.5    +601.0    +18.9    0           Proved       Pass    c05b827
+``amv_unpack``                 516          1,200    133         +128.6    +66.4    +558.4    +19.3    0           Proved       Pass    c05b827
+``amv_sobel``                  897          2,568    2,114       +67.8     +38.3    +176.2    +17.3    0           Proved       Pass    c05b827
+``amv_stream_in``              1,474        2,815    325         +350.6    +50.3    +660.4    +18.8    0           Proved       Pass    c05b827
+``amv_fp_mul``                 1,749        2,483    306         +40.7     +48.0    +509.4    +19.1    0           Proved       Pass    c05b827
+``amv_axi_rd_arb``             1,836        5,390    560         +9.8      +47.6    +144.8    +18.4    0           Proved       Pass    c05b827
+``amv_line_buffer``            2,088        4,891    27,647      +56.3     +51.8    +181.4    +7.4     0           Proved       Pass    c05b827
+``amv_scene_cut``              12,940       67,121   80,092      +177.4    +60.5    +565.1    +10.7    0           Proved       Pass    c05b827
+``amv_box_filter``             3,794        24,621   35,460      +65.8     +49.4    +174.9    +13.2    0           Proved       Pass    c05b827
+``amv_panel_out``              2,924        5,102    644         +27.7     +57.8    +164.7    +18.6    0           Proved       Pass    c05b827
+``amv_axi_guard``              3,088        9,390    1,004       +47.5     +53.2    +168.8    +18.0    0           Proved       Pass    c05b827
+``amv_axi_wr_arb``             3,121        8,783    896         +16.5     +73.9    +148.8    +9.4     0           Proved       Pass    c05b827
+``amv_solver_ly_write``        3,877        10,113   1,679       +15.2     +62.3    +177.5    +14.5    0           Proved       Pass    c05b827
+``amv_frame_fetch``            4,575        11,711   1,883       +39.8     +43.1    +558.5    +18.4    0           Proved       Pass    c05b827
+``amv_frame_writer``           6,636        13,534   2,260       +35.9     +67.5    +569.2    +15.0    0           Proved       Pass    c05b827
+``amv_fp_recip``               7,847        13,715   1,703       +61.7     +61.2    +550.7    +18.4    0           Proved       Pass    c05b827
+``amv_ldlt_record``            7,919        15,701   3,681       +384.7    +72.3    +653.2    +14.8    0           Proved       Pass    c05b827
+``amv_solver_ly_read``         9,258        20,351   6,002       +65.3     +81.5    +186.2    +15.5    0           Proved       Pass    c05b827
+``amv_frame_sched``            9,666        28,748   3,014       +19.5     +24.4    +157.2    +12.3    0           Proved       Pass    c05b827
+``amv_solver_warp_write``      9,582        17,570   2,127       +16.3     +56.4    +168.2    +17.7    0           Proved       Pass    c05b827
+``amv_normalize``              11,579       17,344   2,092       +70.2     +58.8    +187.0    +16.6    0           Proved       Pass    c05b827
+``amv_regs``                   13,091       23,790   3,002       +44.0     +35.7    +178.4    +14.8    0           Proved       Pass    c05b827
+``amv_scaler``                 14,474       29,408   14,532      +32.8     +60.1    +497.3    +14.2    0           Proved       Pass    c05b827
+``amv_grid_sample``            14,312       23,844   7,980       +85.8     +70.1    +534.6    +13.5    0           Proved       Pass    c05b827
+``amv_features``               34,357       86,672   63,268      +86.3     +43.6    +469.8    +12.7    0           Proved       Pass    c05b827
+``amv_binner``                 29,329       53,936   7,264       +66.8     +64.2    +540.1    +14.8    0           Proved       Pass    1e663b8
+``amv_ram_tree``               27,539       74,506   53,153      +248.9    +53.1    +560.7    +10.6    0           Proved       Pass    34ece8f
+``amv_asm_feed_words``         9,031        16,429   2,074       +28.3     +52.4    +514.7    +15.7    0           Proved       Pass    0225bf6
+``amv_asm_core``               36,621       59,545   12,280      +73.1     +38.6    +534.9    +4.0     0           Proved       Pass    c05b827
+``amv_asm_feeder``             31,520       70,491   10,782      +16.4     +29.7    +457.0    +12.1    0           Proved       Pass    0225bf6
+``amv_matcher``                28,066       66,922   35,419      +14.3     +63.3    +186.2    +16.7    0           Proved       Pass    c05b827
+``amv_ewa_lattice``            979          2,129    251         +459.0    +56.1    +709.6    +17.9    0           Proved       Pass    c05b827
+``amv_ewa_mul``                1,020        1,571    183         +30.8     +65.2    +505.3    +19.2    0           Proved       Pass    c05b827
+``amv_ewa_lane``               8,749        13,242   -           +59.9     +56.0    +526.2    +17.0    0           Proved       Pass    8092008
+``amv_warp_fetch``             3,919        10,891   6,695       +9.7      +59.1    +503.1    +10.9    0           Proved       Pass    6d794f3
+``amv_warp_axis``              10,799       16,805   2,176       +29.5     +55.0    +503.8    +16.6    0           Proved       Pass    c05b827
+``amv_warp_view``              8,811        14,238   1,808       +13.2     +47.5    +500.6    +16.6    0           Proved       Pass    c05b827
+``amv_map_store``              16,793       49,109   49,950      +47.2     +69.2    +174.5    +6.7     0           Proved       Pass    c05b827
+``amv_window_queue``           1,341        2,683    309         +193.4    +49.4    +588.9    +19.8    0           Proved       Pass    5cd9621
+``amv_window_sums``            16,321       38,999   4,917       +62.9     +40.0    +616.0    +18.1    0           Proved       Pass    5cd9621
+``amv_window_port``            25,656       43,813   5,412       +49.6     +44.4    +163.1    +13.5    0           Proved       Pass    c05b827
+``amv_window_bank``            26,958       97,062   135,405     +109.9    +86.9    +458.3    +3.0     0           Proved       Pass    c05b827
+``amv_phase_norm``             15,969       24,652   3,115       +27.3     +36.7    +511.0    +16.9    0           Proved       Pass    5cd9621
+``amv_sal_mul``                1,395        1,963    236         +21.9     +67.6    +499.2    +18.9    0           Proved       Pass    5cd9621
+``amv_fft_stage``              6,378        8,810    2,007       +42.5     +51.0    +495.4    +17.4    0           Proved       Pass    5cd9621
+``amv_pcs_lane``               2,740        4,327    512         +150.2    +61.2    +738.3    +18.7    0           Proved       Pass    5cd9621
+``amv_pcs_dot``                25,696       36,650   4,696       +111.7    +49.5    +675.6    +16.3    0           Proved       Pass    5cd9621
+``amv_fp_pack``                954          1,666    203         +23.8     +51.5    +518.6    +18.5    0           Proved       Pass    5cd9621
+``amv_fp_to_fixed``            401          753      81          +321.7    +49.5    +738.6    +19.4    0           Proved       Pass    5cd9621
+``amv_ldlt_lanes``             20,552       52,157   8,652       +223.7    +18.8    +489.6    +14.5    0           Proved       Pass    5cd9621
+``amv_l1_cache``               182,369      277,190  31,132      +56.3     +46.1    +538.1    +15.0    0           Proved       Pass    c05b827
+``amv_core``                   107          464      35          +21.9     +65.9    +154.1    +21.0    0           Proved       Pass    5cd9621
+``amv_solver_mem``             79           213      21          +22.1     +65.2    +150.1    +19.4    0           Proved       Pass    5cd9621
+``amv_fft``                    218          918      90          +38.4     +64.3    +161.7    +19.1    0           Proved       Pass    5cd9621
+``amv_inline_top``             2,960        5,816    680         +21.8     +70.2    +178.4    +18.3    0           Proved       Pass    5cd9621
+``amv_analysis_stage``         782          1,867    210         +75.6     +49.8    +182.3    +17.7    0           Proved       Pass    5cd9621
+``amv_solve_stage``            658          1,531    165         +46.6     +66.1    +161.9    +19.6    0           Proved       Pass    5cd9621
+``amv_render_stage``           1,177        2,356    296         +18.7     +42.9    +492.1    +18.3    0           Proved       Pass    5cd9621
+``amv_ldlt_engine``            4,426        8,992    1,021       +15.8     +52.8    +150.4    +18.0    0           Proved       Pass    5cd9621
+``amv_ewa_unit``               5,403        20,016   2,032       +39.8     +24.7    +158.2    +10.0    0           Proved       Pass    5cd9621
+``amv_ewa_raster``             14,351       37,298   3,955       +81.7     +13.6    +182.0    +9.4     0           Proved       Pass    5cd9621
+``amv_saliency``               15,424       89,899   126,779     -9.9      +76.0    +139.0    +0.2     0           Proved       Fail    ada02d3
+``amv_warp_interp``            15,677       48,294   6,820       +56.7     +56.5    +168.9    +10.7    0           Proved       Pass    5cd9621
+``amv_back_sub``               27,445       65,362   7,074       +9.9      +19.4    +131.6    +6.8     0           Proved       Pass    5cd9621
+``amv_ewa_setup``              27,886       47,110   5,633       +77.6     +29.5    +183.0    +13.1    0           Proved       Pass    5cd9621
+``amv_qft_stripe``             32,191       186,720  237,931     -670.8    +33.2    -8.5      -4.9     302         Proved       Fail    b802a44
+``amv_window``                 28,455       56,853   6,591       +7.5      +39.1    +145.3    +3.5     0           Proved       Pass    bb4e3bf
+``amv_regs@inline``            12,921       23,784   2,988       +22.7     +34.1    +178.6    +10.5    0           Proved       Pass    5cd9621
+``amv_frame_sched@inline``     10,296       24,845   2,646       +4.0      +41.9    +152.6    +8.5     0           Proved       Pass    5cd9621
+``amv_core@inline``            62           378      33          +22.0     +58.2    +155.6    +19.3    0           Proved       Pass    5cd9621
+``amv_analysis_stage@inline``  1,119        2,424    275         +27.3     +40.0    +157.5    +18.7    0           Proved       Pass    5cd9621
+``amv_render_stage@inline``    1,683        3,007    349         +34.2     +46.5    +179.8    +18.0    0           Proved       Pass    5cd9621
+=============================  ===========  =======  ==========  ========  =======  ========  =======  ==========  ===========  ======  =======
 
 ``amv_panel_out`` and ``amv_inline_top``, which holds it, are the units with
 paths between the two clocks. Against the maximum delay of *Timing exceptions*
 those of ``amv_panel_out`` keep +895.7 ps from ``clk`` to ``panel_clk`` and
 +908.8 ps back after routing, and +488.2 ps and +939.1 ps in its synthesis.
-Those of ``amv_inline_top`` keep FIGURE ps from ``clk`` to ``panel_clk`` and
-FIGURE ps back after routing.
+Those of ``amv_inline_top`` keep +621.7 ps from ``clk`` to ``panel_clk`` and
++1,404.7 ps back after routing, and +1,021.6 ps and +1,471.9 ps in its
+synthesis.
 ``pnr/check.py`` fails a unit with two clocks whose synthesis or layout report
 has no crossing section.
 
@@ -1115,7 +1145,7 @@ gives it. ``amv_ewa_mul``, for example, is 16 x 16 bits unsigned by default.
 The parent's box is the instance at the parent's parameters, so the
 submodule laid out alone can differ from it in its widths.
 
-FIGURE of the seven units at reduced sizes pass every check. The matcher's
+Every one of the seven units at reduced sizes passes every check. The matcher's
 synthesis estimate missed the clock by 115 ps (139 ps at full size) on the
 path from the input ``cfg_step_x`` through the 667 ps input budget into the
 first stage of a coordinate multiplier, and the layout's repair closed it.
