@@ -729,9 +729,9 @@ Unit                     Black boxes                                           C
 =======================  ====================================================  =====================
 ``amv_binner``           ``amv_ram_tree``                                      29,329
 ``amv_fft``              ``amv_fft_stage``                                     218
-``amv_qft_stripe``       ``amv_fft``, ``amv_phase_norm``, ``amv_sal_mul``,     27,870
+``amv_qft_stripe``       ``amv_fft``, ``amv_phase_norm``, ``amv_sal_mul``,     32,191
                          ``amv_sobel``
-``amv_saliency``         ``amv_box_filter``, ``amv_grid_sample``,              13,139
+``amv_saliency``         ``amv_box_filter``, ``amv_grid_sample``,              15,424
                          ``amv_qft_stripe``
 ``amv_analysis_stage``   ``amv_binner``, ``amv_features``,                     782
                          ``amv_frame_fetch``, ``amv_matcher``,
@@ -752,7 +752,7 @@ Unit                     Black boxes                                           C
 ``amv_ewa_raster``       ``amv_ewa_lane``                                      12,586
 ``amv_ewa_unit``         ``amv_ewa_lattice``, ``amv_ewa_raster``,              5,403
                          ``amv_ewa_setup``
-``amv_window``           ``amv_window_bank``, ``amv_window_port``,             28,402 at 8 banks
+``amv_window``           ``amv_window_bank``, ``amv_window_port``,             28,455 at 8 banks
                          ``amv_window_sums``                                   (159,144 at 32)
 ``amv_render_stage``     ``amv_ewa_unit``, ``amv_frame_fetch``,                1,177
                          ``amv_frame_writer``, ``amv_l1_cache``,
@@ -829,7 +829,7 @@ Unit                    Shipped size                    Reduced size            
 ``amv_pcs_dot``         112 lanes, 4 tree stages        8 lanes, 2 tree stages          25,696
 ``amv_map_store``       4 banks of 10,368 words,        4 banks of 3,072 words,         16,793 (47,927)
                         11 groups each                  3 groups each
-``amv_window``          32 banks, retire queues         8 banks, retire queues          28,402 (159,144)
+``amv_window``          32 banks, retire queues         8 banks, retire queues          28,455 (159,144)
                         of 16 entries                   of 8 entries
 ======================  ==============================  ==============================  =====================
 
