@@ -255,8 +255,8 @@ macro-count: tools-check
 # Place and route unit by unit at the slow and fast corners, for example make pnr UNITS=amv_regs.
 # FLOW_HOME names the OpenROAD flow scripts. The units laid out whole are listed from the smallest
 # up, then those laid out as their own logic, and PNR_JOBS of them run at once from the end of the
-# list. Each unit of PNR_GLUE is laid out as its own
-# logic, with the submodules named there kept as black boxes and laid out as units of their own.
+# list. Each unit of PNR_GLUE is laid out as its own logic, with the submodules named there kept
+# as black boxes and laid out as units of their own.
 # Units without a submodule of their size are laid out at the sizes of PNR_PARAMETERS, which
 # synthesis and the equivalence reference both take whatever the cell count. A unit named
 # MODULE@VARIANT lays out MODULE with the parameters that PNR_PARAMETERS gives the variant. Any unit
@@ -291,6 +291,8 @@ PNR_SETTINGS := pnr/settings.txt
 PNR_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 PNR_BUILD = $(abspath $(BUILD))/pnr
 reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
+# The words that a file of units gives the unit $$unit of a recipe
+pnr_words = $$(awk -v unit=$$unit '$$1 == unit {$$1 = ""; print}' $(1))
 
 pnr: pnr-tools-check
 	@test -n "$(FLOW_HOME)" || { echo "pnr: set FLOW_HOME to the OpenROAD flow scripts"; exit 1; }
@@ -303,8 +305,8 @@ pnr-unit-%:
 	@unit=$*; module=$${unit%@*}; folder=$(PNR_BUILD)/$$unit; \
 	  rm -rf $$folder && mkdir -p $$folder; \
 	  start=$$(date +%s); \
-	  parameters=$$(awk -v unit=$$unit '$$1 == unit {$$1 = ""; print}' $(PNR_PARAMETERS)); \
-	  boxes=$$(awk -v unit=$$unit '$$1 == unit {$$1 = ""; print}' $(PNR_GLUE)); \
+	  parameters=$(call pnr_words,$(PNR_PARAMETERS)); \
+	  boxes=$(call pnr_words,$(PNR_GLUE)); \
 	  echo "parameters $$(echo $${parameters:-none} | tr ' ' ',')" > $$folder/parameters.txt; \
 	  echo "boxes $$(echo $$boxes | wc -w)" >> $$folder/parameters.txt; \
 	  echo "module $$module" >> $$folder/parameters.txt; \
@@ -324,7 +326,7 @@ pnr-unit-%:
 	  fi; \
 	  start=$$(date +%s); \
 	  echo "pnr: $$unit layout"; \
-	  settings="$${boxes:+CORE_UTILIZATION=$(PNR_GLUE_UTILIZATION)} $$(awk -v unit=$$unit '$$1 == unit {$$1 = ""; print}' $(PNR_SETTINGS))"; \
+	  settings="$${boxes:+CORE_UTILIZATION=$(PNR_GLUE_UTILIZATION)} $(call pnr_words,$(PNR_SETTINGS))"; \
 	  ( $(call PNR_LAYOUT_RUN,$$module,$$folder,$$settings) ) || { tail -n 20 $$folder/layout.log $$folder/report.log; exit 1; }; \
 	  echo "layout_s $$(( $$(date +%s) - start ))" >> $$folder/times.txt; \
 	  start=$$(date +%s); \
