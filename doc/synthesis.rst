@@ -1047,9 +1047,10 @@ out, and the RTL of those units has not changed since. The rows of
 was made (commits 1e663b8, 34ece8f and 0225bf6). ``amv_ewa_lane`` (commit
 8092008) and ``amv_warp_fetch`` (commit 6d794f3) were laid out after the
 change of their ports, and ``amv_window`` (bb4e3bf) after the change of its
-round-robin pick. ``amv_saliency`` and ``amv_qft_stripe`` were laid out from
-the commits that staged their RAMs, ada02d3 and b802a44, and were not laid
-out again from the merged tree. The figures of ``amv_ewa_lane`` after the
+round-robin pick. ``amv_saliency`` was laid out from the commit that staged
+its ring, ada02d3, and again from bb4e3bf with the same figures.
+``amv_qft_stripe`` was laid out from the commit that staged its buffers,
+b802a44, and not again from the merged tree. The figures of ``amv_ewa_lane`` after the
 change do not include its area, which that run did not record.
 
 =============================  ===========  =======  ==========  ========  =======  ========  =======  ==========  ===========  ======  =======
@@ -1116,7 +1117,7 @@ Unit                           Cells (syn)  Cells    Area (um2)  Setup WC  Hold 
 ``amv_ldlt_engine``            4,426        8,992    1,021       +15.8     +52.8    +150.4    +18.0    0           Proved       Pass    5cd9621
 ``amv_ewa_unit``               5,403        20,016   2,032       +39.8     +24.7    +158.2    +10.0    0           Proved       Pass    5cd9621
 ``amv_ewa_raster``             14,351       37,298   3,955       +81.7     +13.6    +182.0    +9.4     0           Proved       Pass    5cd9621
-``amv_saliency``               15,424       89,899   126,779     -9.9      +76.0    +139.0    +0.2     0           Proved       Fail    ada02d3
+``amv_saliency``               15,424       89,899   126,779     -9.9      +76.0    +139.0    +0.2     0           Proved       Fail    bb4e3bf
 ``amv_warp_interp``            15,677       48,294   6,820       +56.7     +56.5    +168.9    +10.7    0           Proved       Pass    5cd9621
 ``amv_back_sub``               27,445       65,362   7,074       +9.9      +19.4    +131.6    +6.8     0           Proved       Pass    5cd9621
 ``amv_ewa_setup``              27,886       47,110   5,633       +77.6     +29.5    +183.0    +13.1    0           Proved       Pass    5cd9621

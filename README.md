@@ -173,7 +173,7 @@ measurements below have targets of their own.
 | Units of `make pnr` that pass every layout check: every net routed, no router violation, minimum and maximum delays on every port, no negative slack at the slow and fast corners, routed netlist proved equal to the RTL (with the same black boxes for a unit laid out as its own logic) | every unit | 70 of 72 units: 51 laid out whole and 21 as their own logic, seven at reduced sizes and five in the inline build's form. `amv_saliency` misses setup by 9.9 ps and `amv_qft_stripe` by 670.8 ps with 302 router violations (Known issues). Each row of doc/synthesis.rst (Layout, Results) names its commit | `make pnr`, `make pnr-unit-NAME` |
 | Worst setup and hold slack of the units that pass, slow and fast corners | 0 ps or more | setup +4.0 ps (`amv_frame_sched@inline`, slow, commit 5cd9621), hold +3.0 ps (`amv_window_bank`, fast, commit c05b827) | `make pnr` |
 | Long tests of `dv/tests_long.txt`, random start state, every checker bound | every test passes | 34 of 34 passed, 3,936 s wall and 282 processor-minutes at four tests at a time beside synthesis. After the FIFO's read pointer change, `inline-por`, `inline-sink_random`, `inline-core_reset_video` and `unit-render_stage_inline` passed again on commit 166d704 | `make test-long TEST_JOBS=4` on commit 4cc9cc1 |
-| `make ci` through `.ci/run` on a clean clone with an empty home directory, 8 cores | 30 minutes, about 180 processor-minutes | 1,047 s and 132 processor-minutes | `make ci` on commit 4895c4f |
+| `make ci` through `.ci/run` on a clean clone with an empty home directory, 8 cores | 30 minutes, about 180 processor-minutes | 2,110 s and 210 processor-minutes on commit bb4e3bf, beside layout runs that kept the load of the machine at about 20. 1,047 s and 132 processor-minutes on commit 4895c4f without other jobs | `make ci` |
 | Line and branch coverage of both shipped builds, cover points of the test plan | 90 %, every point | 99.5 % of lines, 99.3 % of branches, 6 of 6, every RTL file at 91 % or more of its lines and branches (`amv_core.v`, `amv_config_check.v` and `amv_ewa_lattice.v` at 100 %) | `make coverage` in the same run |
 | Synthesized netlist of the memory-to-memory build, started from X: control outputs known before the first clock edge in reset, in reset and for 400 cycles after it | every one | every one | `make gate-reset` on the netlist of commit 332badb (and of 4cc9cc1 and bc1bc26) |
 | The same test on a copy of the netlist whose `axi_arvalid` flop has no reset | fails on `axi_arvalid` | fails on `axi_arvalid` | `make gate-reset-probe` on the netlist of commit 332badb (and of 4cc9cc1) |
@@ -197,7 +197,7 @@ current tree and the weaknesses found so far. The verification plan
 | Core clock | Missed timing | `make synth` on commit 5cd9621 gives -10 ps in both builds by the layout estimate, as on commits 332badb, 4cc9cc1, 35267e2 and bc1bc26 (best figure after -111 ps, -30 ps and -39 ps in earlier runs). The latest path runs from a read enable to the enable pin of a fakeregfile_32x46 inside a RAM wrapper, timed against the share of the period that synthesis guesses for the wrapper border. In layout the own logic of `amv_saliency` and of `amv_qft_stripe`, which hold the largest unstaged RAM wrappers, miss setup by far (see Place and route). |
 | Multiplier margins | Open | Module runs (`make synth-module`) leave the lane multiplier, the FFT twiddle multiply and the saliency multipliers within about 20 ps of the clock, because synthesis spends spare time on area. In layout the units that hold them meet setup at the slow corner with 20 ps to 143 ps (`make pnr`). |
 | LDLT lanes at full size | Missed timing in layout | `amv_ldlt_lanes` at 112 lanes routes with no violation and is proved equal to its RTL, but misses setup by 163.1 ps from the lane bank's read register to the `operand_a` output behind its 667 ps output budget. `make pnr` lays out the 32-lane form, which passes. |
-| Place and route | Missed in layout | `make pnr` lays out every module of both builds except `amv_m2m_top`, which holds no register, as 72 units, and fails: 70 pass every check and two miss (doc/synthesis.rst, Layout, Results, where each row names its commit). No single call of `make pnr` has run all 72 units to the end on one tree. The own logic of `amv_saliency` missed setup by 1,102.8 ps at the slow corner on the read of its row ring, a RAM wrapper of 512 fakeregfile_64x64 whose read data passed an OR tree over every macro row. With the ring behind `amv_ram_tree` (commit ada02d3) it misses by 9.9 ps, from a register clocked 580 ps late by the unit's tree to the `apix_ready` port. The own logic of `amv_qft_stripe` missed setup by 793.1 ps. With its stripe, saliency and edge buffers staged (commit b802a44) it misses by 670.8 ps at the slow corner, 8.5 ps of setup and 4.9 ps of hold at the fast corner, with 302 router violations: its clock tree over 952 macros is about 1 ns deep, and the latest path runs from a register clocked 883 ps late to the `ring_rd_addr` port. Both are best figures after two attempts. Seven units are laid out at reduced sizes, so the full-size L1 cache, window and map store (47,927 cells) are not laid out, and a box that its parent instantiates with other parameters than its defaults is laid out only at its defaults. The units are not assembled into one layout, so a path from one unit to another is timed in layout only against the port budgets of each part. |
+| Place and route | Missed in layout | `make pnr` lays out every module of both builds except `amv_m2m_top`, which holds no register, as 72 units, and fails: 70 pass every check and two miss (doc/synthesis.rst, Layout, Results, where each row names its commit). No single call of `make pnr` has run all 72 units to the end on one tree. The own logic of `amv_saliency` missed setup by 1,102.8 ps at the slow corner on the read of its row ring, a RAM wrapper of 512 fakeregfile_64x64 whose read data passed an OR tree over every macro row. With the ring behind `amv_ram_tree` (commits ada02d3 and bb4e3bf) it misses by 9.9 ps, from a register clocked 580 ps late by the unit's tree to the `apix_ready` port. The own logic of `amv_qft_stripe` missed setup by 793.1 ps. With its stripe, saliency and edge buffers staged (commit b802a44) it misses by 670.8 ps at the slow corner, 8.5 ps of setup and 4.9 ps of hold at the fast corner, with 302 router violations: its clock tree over 952 macros is about 1 ns deep, and the latest path runs from a register clocked 883 ps late to the `ring_rd_addr` port. Both are best figures after two attempts. Seven units are laid out at reduced sizes, so the full-size L1 cache, window and map store (47,927 cells) are not laid out, and a box that its parent instantiates with other parameters than its defaults is laid out only at its defaults. The units are not assembled into one layout, so a path from one unit to another is timed in layout only against the port budgets of each part. |
 | Gate-level top-level test | Not run | `make gate-e2e_short_band`, the shortest test that takes a frame through analysis, solve and render, runs the whole netlist at about 16 cycles per processor second, about 21 hours for its 1.19 M cycles, and has not been run to its end. On the netlist of commit 332badb, as on that of 4cc9cc1, `make gate-reset`, `make gate-core_reset` and `make gate-reg_reset` pass and `make gate-reset-probe` fails as it must. The other short gate-level tests (`make gate-reg_rw` and eight more) passed on the netlist of commit bc1bc26 and were not run again (doc/verification.rst, Gate-level results). |
 | Formal proofs | Bounded proofs | `make formal` runs 24 proofs with a limit of 600 s each and fails on a failure, an undecided proof or a time-out. Bounded only: the window's ownership and bank order at 20 cycles (no discard or second frame), the L1 cache at 12 and 10 cycles on a four-lane cache, and the port guard at 16. The window's `order` task comes nearest to its limit on a loaded machine. |
 | Staged RAM internals | Weakness | The window bank checker does not see the registers inside `amv_ram_tree`. The bank proof and `make unit-ram_tree` check them. |
